@@ -1,0 +1,3 @@
+`verilator_config
+// Configuration values and wire constants that a given build does not use
+lint_off -rule UNUSEDPARAM -file "*/bfh_pkg.sv"
