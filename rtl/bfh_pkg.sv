@@ -418,7 +418,6 @@ package bfh_pkg;
   } endpoint_t;
 
   typedef struct packed {
-    logic                        enable;        // global enable
     logic [BfhCfgEnc.Channels-1:0] chan_enable;
     endpoint_t                   local_ep;      // block's unicast address, replies
     endpoint_t                   server_ep;     // retransmission server

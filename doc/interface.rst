@@ -1,0 +1,873 @@
+Balsam-FH interface specification
+=================================
+
+Balsam-FH receives the A and B copies of an encrypted multicast market-data feed
+from two line MACs, decrypts and authenticates every packet with AES-GCM, keeps the
+first verified copy of each sequence for each of 32 channels, fills gaps from the
+peer line or from a retransmission server, and delivers every channel's messages
+exactly once and in order on one 128-bit message stream. This note states what is
+seen at the ports and registers. It is the reference for the testbench and the
+transaction-level reference model.
+
+Two builds share one port list. ``bfh_top_enc`` is the encrypted build.
+``bfh_top_clear`` serves the venue's unencrypted feed, has no AES-GCM logic and no
+key registers, and uses the clear header and no tag.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` (333 MHz). ``rst_ni`` is asynchronous when
+asserted and must be released synchronously to ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - reset, active low
+   * - ``time_i``
+     - in
+     - 64
+     - time input, free running, in the units of every timer register
+   * - ``rx_a_tvalid_i``, ``rx_a_tready_o``
+     - in, out
+     - 1, 1
+     - line A receive handshake
+   * - ``rx_a_tdata_i``, ``rx_a_tkeep_i``
+     - in
+     - 128, 16
+     - line A receive data and byte enables
+   * - ``rx_a_tlast_i``
+     - in
+     - 1
+     - last beat of a frame
+   * - ``rx_a_tuser_i``
+     - in
+     - 1
+     - MAC error (bad FCS or PHY error), valid on the last beat
+   * - ``rx_b_*``
+     - as line A
+     -
+     - line B receive
+   * - ``rx_r_*``
+     - as line A
+     -
+     - receive from the MAC facing the retransmission server (replies)
+   * - ``tx_r_tvalid_o``, ``tx_r_tready_i``
+     - out, in
+     - 1, 1
+     - request transmit handshake
+   * - ``tx_r_tdata_o``, ``tx_r_tkeep_o``, ``tx_r_tlast_o``
+     - out
+     - 128, 16, 1
+     - request frames
+   * - ``msg_tvalid_o``, ``msg_tready_i``
+     - out, in
+     - 1, 1
+     - message output handshake
+   * - ``msg_tdata_o``, ``msg_tkeep_o``, ``msg_tlast_o``
+     - out
+     - 128, 16, 1
+     - message bytes, ``tlast`` on the last beat of each message
+   * - ``msg_tuser_o``
+     - out
+     - 153
+     - sideband of the message, see Message output
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     -
+     - addr 16, data 32
+     - AXI4-Lite slave (``awaddr``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``,
+       ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``, ``araddr``,
+       ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``, each
+       with the ``_i`` or ``_o`` suffix of its direction)
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt
+
+Every AXI4-Stream port carries wire byte ``i`` of a beat in ``tdata[8*i+7:8*i]`` and
+its enable in ``tkeep[i]``. Receive beats other than the last must have all 16 bytes
+valid, and the last beat has its valid bytes at the bottom. The receive ports
+accept frames without FCS. A frame may be paced with idle cycles at any point.
+
+Wire format
+-----------
+
+A feed packet is an Ethernet II frame, with at most one 802.1Q tag, carrying IPv4
+and UDP. Byte offsets below count from the first byte of the frame. ``V`` is 4 when
+the frame has a VLAN tag and 0 otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - bytes
+     - field
+     - rule
+   * - 0
+     - 6
+     - destination MAC
+     - not checked
+   * - 6
+     - 6
+     - source MAC
+     - not checked
+   * - 12
+     - 4
+     - 802.1Q tag (0x8100 and TCI), when present
+     - the TCI is not checked
+   * - 12 + V
+     - 2
+     - EtherType
+     - must be 0x0800
+   * - 14 + V
+     - 20
+     - IPv4 header
+     - version 4, IHL 5, protocol 17, no fragment (MF 0 and offset 0), valid header
+       checksum, total length = UDP length + 20
+   * - 30 + V
+     - 4
+     - IPv4 destination
+     - flow lookup, or the block's unicast address for a reply
+   * - 34 + V
+     - 8
+     - UDP header
+     - the destination port takes part in the flow lookup, the UDP checksum is not
+       checked, the UDP length sets the end of the packet
+   * - 42 + V
+     - 16
+     - clear header
+     - see below
+   * - 58 + V
+     - N
+     - text (ciphertext), N = UDP length - 40
+     - N at most 1440
+   * - 58 + V + N
+     - 16
+     - GCM tag
+     -
+
+Bytes after the end that the UDP length gives (Ethernet padding) are ignored.
+
+The clear header is 16 bytes. Multi-byte fields are big-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - byte
+     - field
+     - rule
+   * - 0
+     - version
+     - 0x01 in the encrypted build, 0x02 in the clear build
+   * - 1
+     - channel
+     - 0 to 31, and equal to the channel of the matched flow
+   * - 2
+     - key epoch
+     - selects the key slot; reserved (ignored) in the clear build
+   * - 3
+     - reserved
+     - ignored
+   * - 4 to 5
+     - message count
+     - number of messages in the text
+   * - 6 to 7
+     - reserved
+     - ignored
+   * - 8 to 15
+     - sequence number
+     - 64 bits, counts packets of the channel
+
+Encryption follows AES-GCM with a 96-bit IV. The IV is the channel's 32-bit salt
+followed by the 8-byte sequence number. J0 is the IV followed by the 32-bit value 1,
+and text block ``k`` (from 0) is encrypted with counter block IV followed by
+``k + 2``. The AAD is the 16-byte clear header. The key is the AES-128 or AES-256 key
+of the slot that the epoch selects. The tag is the full 16 bytes.
+
+In the clear build the text follows the header directly, N = UDP length - 24, and
+there is no tag.
+
+The plaintext is a run of messages. Each message is a 2-byte big-endian length from
+1 to 1438 followed by that many body bytes. The messages must fill the text exactly
+and their number must equal the header's message count. A packet with a message
+count of zero and no text is a heartbeat. It carries a sequence number like any
+other packet.
+
+Flows and replies
+~~~~~~~~~~~~~~~~~
+
+A frame on line A or B belongs to a flow when its IPv4 destination and UDP
+destination port equal those of a valid flow table entry. The entry gives the
+channel. A frame on the reply port (and on line B) whose IPv4 destination and UDP
+destination port equal the block's own unicast address and port (``LOCAL_IP`` and
+``LOCAL_PORT``) is a reply. A reply is the original feed packet, byte for byte apart
+from its Ethernet, IPv4 and UDP headers. Its channel comes from the clear header,
+and it is tagged line R. Replies are merged into line B's path between frames, line
+B first, so a reply waits while line B carries traffic, and a reply that has started
+runs to its end.
+
+Request frame
+~~~~~~~~~~~~~
+
+A retransmission request is a 58-byte frame (62 with a VLAN tag) sent on the request
+transmit port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - destination MAC, source MAC
+     - ``SERVER_MAC``, ``LOCAL_MAC``
+   * - 802.1Q tag
+     - 0x8100 and ``REQ_VLAN.tci`` when ``REQ_VLAN.enable`` is set
+   * - IPv4
+     - version 4, IHL 5, TOS 0, total length 44, identification 0, flags DF
+       (0x4000), TTL 64, protocol 17, header checksum, source ``LOCAL_IP``,
+       destination ``SERVER_IP``
+   * - UDP
+     - source port ``LOCAL_PORT``, destination port ``SERVER_PORT``, length 24,
+       checksum 0
+   * - payload byte 0
+     - request version 0x01
+   * - payload byte 1
+     - channel
+   * - payload bytes 2 to 3
+     - count of sequences requested, big-endian
+   * - payload bytes 4 to 7
+     - zero
+   * - payload bytes 8 to 15
+     - first sequence requested, big-endian
+
+The server answers with the requested packets as replies, in any order, possibly
+only some of them.
+
+Receive checks
+--------------
+
+The checks below run in this order. A frame that fails one is dropped whole and
+counted in the per-line error counter named, and nothing of it reaches the
+sequencing logic. Replies are counted on line R.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - outcome
+     - counter
+   * - frame ends before the clear header is complete
+     - dropped
+     - ``RUNT``
+   * - MAC error flagged on the last beat of a frame that ends before its clear header
+       is complete
+     - dropped
+     - ``MAC_ERROR``
+   * - EtherType, IPv4 version, IHL, protocol, fragment, or total length disagreeing
+       with the UDP length
+     - dropped
+     - ``IP_FORMAT``
+   * - IPv4 header checksum
+     - dropped
+     - ``CHECKSUM``
+   * - no matching flow, or channel byte unequal to the flow's channel, or a reply
+       whose channel is 32 or more
+     - dropped
+     - ``NO_FLOW``
+   * - channel disabled in ``CHAN_ENABLE``
+     - dropped
+     - ``DISABLED``
+   * - header version
+     - dropped
+     - ``VERSION``
+   * - text longer than 1440 bytes, or UDP length below 40 (24 in the clear build)
+     - dropped
+     - ``TOO_LONG``
+
+A frame that passes these checks is announced to the decrypt path. If it then ends
+before the end that its UDP length gives, it is counted ``TRUNCATED``, and if its
+last beat carries a MAC error it is counted ``MAC_ERROR``. Either way the packet
+fails authentication and is handled as a lost copy. While such a frame is padded
+out internally the port's ``tready`` stays low for at most as many cycles as the
+frame had missing 16-byte blocks plus two, and the following frames on that line are
+not affected.
+
+Authentication
+--------------
+
+Every announced packet gets a verdict. It passes when the computed tag equals the
+received tag, the frame was complete and free of MAC errors, and a valid key slot
+of the packet's channel holds the header's epoch. A packet whose epoch matches no
+valid slot is a key miss and fails. A failed packet never changes sequencing state,
+its sequence number is never used, none of its bytes is delivered, and it is counted
+in the channel's ``AUTH_FAIL`` counter (and in the line's ``KEY_MISS`` counter for a
+key miss). In the clear build every complete packet without a MAC error passes.
+
+Sequencing
+----------
+
+Each channel has a next expected sequence ``next`` (the lowest sequence not yet
+delivered or declared lost) and a highest accepted sequence ``highest``. Verified
+packets are classified one at a time, in the order of their verdicts. When a line A
+and a line B verdict are ready in the same cycle, line A is classified first. A
+reply (line R) verdict is classified in line B's order.
+
+For a verified packet with sequence ``s``, ``d = s - next`` taken modulo 2^64 as a
+signed number, ``W`` is ``WINDOW`` and ``Wb`` is ``STALE_DIST``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - channel not synchronised, line A or B
+     - delivered, the channel synchronises with ``next = s + 1`` and ``highest = s``
+   * - channel not synchronised, line R
+     - dropped as a late reply
+   * - ``d = 0``
+     - delivered. If it closes the lowest gap, the held packets up to the next gap are
+       delivered after it, and ``next`` moves past them
+   * - ``0 < d`` and ``s <= highest``, ``s`` inside an open gap
+     - held in its place (a fill). The gap shrinks, splits or closes
+   * - ``0 < d`` and ``s <= highest``, not inside an open gap
+     - dropped as a duplicate (already held, or inside a gap declared lost)
+   * - ``highest < s`` and ``d < W``, line A or B
+     - held. When ``s > highest + 1`` the range ``highest + 1`` to ``s - 1`` becomes
+       a new gap. ``highest = s``
+   * - ``-Wb <= d < 0``
+     - dropped as stale (already delivered)
+   * - any other ``d``, line A or B, no hold-off active
+     - session reset, see below
+   * - any other case
+     - dropped
+
+A reply only ever fills an open gap. It never synchronises a channel, extends it
+above ``highest``, opens a gap or resets a session. Drops of verified packets count
+in the channel's ``DUPLICATE`` counter. A dropped reply also counts in line R's
+``LATE_REPLY`` counter, and a stale drop in the line's ``STALE`` counter.
+
+Exactly once and in order
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every channel the output carries each sequence at most once, and the records of
+a channel (packets, loss markers and reset markers) leave in strictly increasing
+sequence order within a session. Every sequence between synchronisation and
+``highest`` is delivered or covered by exactly one loss marker. Channels are
+independent, and records of different channels may interleave at message
+boundaries in any order.
+
+Gaps
+~~~~
+
+A new gap waits ``PEER_WAIT`` time units for the other line to fill it. When the line
+that did not open the gap is stale for the channel, it does not wait. It then asks
+for a retransmission of its whole remaining range, and repeats the request after
+``RETRY_INTERVAL``, ``2 * RETRY_INTERVAL``, ``4 * RETRY_INTERVAL`` and so on, as long
+as fewer than ``RETRY_LIMIT`` requests have been sent. When the last interval ends,
+or right after the peer wait when ``RETRY_LIMIT`` is 0, the gap is declared lost.
+
+A lost gap is reported in place. When it becomes the channel's lowest gap, a loss
+marker for its range is delivered, followed by the held packets above it, and
+``next`` moves past them. Each declared range counts once in ``LOST`` and sets the
+channel's bit in ``LOST_STATUS``.
+
+The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
+``P + I * (2^L - 1)`` time units from its opening to its loss declaration, plus at most
+64 cycles. A gap also ends early when the table or the reorder buffer runs out, as
+below.
+
+Every gap counts once in ``GAP_OPEN``. A fill from line A or B counts in
+``FILL_PEER`` and a fill from a reply in ``FILL_RETX``. Each accepted packet counts
+in ``WIN_A``, ``WIN_B`` or ``WIN_R`` by its line.
+
+Session reset and hold-off
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A session reset ends the channel's current session. Every open gap is declared
+lost, and the held packets are delivered in order with their loss markers in place.
+A reset marker then follows, carrying the new sequence and the old ``next``, and
+then the new packet. The channel continues with ``next = s + 1`` and
+``highest = s``, and counts the reset in the line's ``RESET`` counter.
+
+For ``HOLDOFF`` time units after a reset, a line A or B packet whose sequence lies
+in the old window, from old ``next - Wb`` to old ``next + W - 1``, is dropped as stale.
+This check comes before the classification above. It keeps the lagging line's
+copies of the old session from resetting the session again. Restarts closer to the
+old sequence than ``W + Wb`` cannot be told from old copies during the hold-off.
+
+Flush
+~~~~~
+
+Writing a channel number to ``CHAN_FLUSH`` discards everything the channel holds,
+frees its gaps without loss markers and makes the channel unsynchronised. Packets of
+the channel already decided for direct delivery before the flush are still
+delivered. The next verified line A or B packet synchronises the channel again.
+
+Resources
+~~~~~~~~~
+
+The gap table has 64 entries shared by all channels. When a new gap finds it full,
+the lowest gap of the channel holding the most entries is declared lost at once,
+and the new gap takes an entry within 16 cycles. Each eviction counts in
+``GAP_FULL``.
+
+The reorder buffer holds 2048 cells of 64 bytes. A held packet takes one cell per
+64 bytes of text, and a heartbeat takes one cell. A packet that cannot get its cells
+is dropped and counted in ``REORDER_FULL``, and its sequence is then missing like a
+lost copy. When the free cells fall below ``LOW_WATER``, the lowest gap of the
+channel holding the most cells is declared lost, which releases that channel's held
+data.
+
+Up to 16 requests are outstanding. A gap whose wait has ended while every request
+slot is busy waits for a slot, counted once per wait in ``SLOTS_FULL``. A slot
+frees when its whole range has been answered, when its gap is filled, closed or
+declared lost, or ``REPLY_TIMEOUT`` after the request. Requests leave at least
+``REQ_PACING`` time units apart.
+
+Message output
+--------------
+
+Each record of a channel leaves as one or more messages on the message port.
+
+* A data packet leaves as its messages in order. Each message starts on a new beat,
+  carries only its body bytes (the length prefix is removed) with ``tkeep`` set for
+  them, and ends with ``tlast``. A packet without messages produces no beat.
+* A loss marker or a reset marker is one beat with ``tkeep`` all ones and ``tlast``.
+  ``tdata[63:0]`` holds the first lost sequence (loss) or the new sequence (reset),
+  and ``tdata[127:64]`` the last lost sequence (loss) or the old ``next`` (reset).
+
+A data packet whose plaintext breaks the message framing (a length of zero, a
+message running past the text, bytes left over, or a count that disagrees with the
+messages) is delivered up to the last complete message that lies within both the
+text and the header's count. The rest is discarded and counted in the line's
+``FRAMING`` counter.
+
+``msg_tuser_o`` is packed as below, most significant field first (bit 152 down to 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 152:151
+     - kind
+     - 0 data, 1 loss marker, 2 reset marker
+   * - 150:149
+     - line
+     - line of the winning copy: 0 A, 1 B, 2 R (markers: 0)
+   * - 148:144
+     - channel
+     -
+   * - 143:80
+     - sequence
+     - the packet's sequence (markers: as ``tdata[63:0]``)
+   * - 79:64
+     - message index
+     - 0 for the first message of a packet (markers: 0)
+   * - 63:0
+     - arrival time
+     - ``time_i`` in the cycle the winning copy's first beat was accepted (markers: 0)
+
+``msg_tuser_o`` is constant over the beats of a message. The output follows
+``msg_tready_i``, and backpressure holds the block's inputs back through their
+``tready`` without loss.
+
+Keys
+----
+
+Each channel has two key slots. A slot holds an AES-128 or AES-256 key, the salt, an
+epoch number and a valid bit. A packet uses the valid slot whose epoch equals its
+header's epoch, and the key is read once per packet, so a packet always uses one
+consistent key.
+
+To load a key, the host writes ``KEY_WORD0`` to ``KEY_WORD7``, ``KEY_SALT`` and
+``KEY_CTRL`` and then writes 1 (commit) to ``KEY_CMD``. The commit is refused with
+SLVERR when the target slot is valid or a load is in progress. An accepted commit
+loads the slot in the background, and the slot becomes valid when ``KEY_STATUS.busy``
+clears (within 200 cycles). Writing 2 (retire) to ``KEY_CMD`` invalidates the slot
+that ``KEY_CTRL`` names at once. Packets that already read the key finish with it.
+Packets that read it later are key misses. A wrong or unused key is replaced by a
+retire followed by a commit.
+
+Key rotation with a grace window is not yet built. The host rotates by committing the
+next epoch into the free slot before the publisher switches, and retiring the old
+slot afterwards.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - the same sequence verified on lines A and B in one cycle
+     - line A's copy wins, line B's is a duplicate
+   * - a commit or retire of a slot while packets read it
+     - a packet uses the slot as it was when its key was read (at its clear header)
+   * - a flush while stores of that channel are in flight
+     - the stores complete into discarded cells, nothing of them is delivered, and no
+       other channel's data is affected
+   * - an AXI4-Lite write and a read of one register in one cycle
+     - the read returns the value before the write
+   * - a counter read while it increments
+     - reading the low word latches the high word, so the two reads form one value of
+       the counter, before or after the increment
+   * - a gap's timer expiry in the cycle a fill closes the gap
+     - the fill wins, and no request, retry or loss follows for that gap
+   * - a reply for a range already declared lost
+     - dropped, counted in ``DUPLICATE`` and line R's ``LATE_REPLY``
+   * - a write to ``CHAN_FLUSH`` and a verified packet of that channel in one cycle
+     - the order is free, both outcomes keep the exactly-once rule
+
+Registers
+---------
+
+Registers are 32 bits, little-endian on the AXI4-Lite bus. Writes honour ``wstrb``.
+An access to an unmapped address, a write to a read-only register and a refused
+command answer SLVERR. Reads of write-only registers return 0. Time values are in
+``time_i`` units, and the gap timers compare the low 32 bits of ``time_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x42464801
+     - block identifier and version
+   * - 0x000C
+     - ``IRQ_STATUS``
+     - RO
+     - 0
+     - bit 0 any ``LOST_STATUS`` bit, bit 1 any ``STALE_A`` or ``STALE_B`` bit
+   * - 0x0010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - bit 0 gap lost, bit 1 line stale
+   * - 0x0014
+     - ``CHAN_ENABLE``
+     - RW
+     - 0
+     - bit per channel
+   * - 0x0018
+     - ``CHAN_FLUSH``
+     - WO
+     -
+     - bits 4:0 channel to flush
+   * - 0x001C
+     - ``LOST_STATUS``
+     - W1C
+     - 0
+     - bit per channel, set when a gap of the channel is declared lost
+   * - 0x0020
+     - ``STALE_A``
+     - W1C
+     - 0
+     - bit per channel, set when line A becomes stale for the channel
+   * - 0x0024
+     - ``STALE_B``
+     - W1C
+     - 0
+     - bit per channel, set when line B becomes stale for the channel
+   * - 0x0040
+     - ``WINDOW``
+     - RW
+     - 4096
+     - W, bits 15:0, at most 32768
+   * - 0x0044
+     - ``STALE_DIST``
+     - RW
+     - 4096
+     - Wb, bits 15:0
+   * - 0x0048
+     - ``PEER_WAIT``
+     - RW
+     - 1000
+     - peer wait
+   * - 0x004C
+     - ``RETRY_INTERVAL``
+     - RW
+     - 4000
+     - first retry interval
+   * - 0x0050
+     - ``RETRY_LIMIT``
+     - RW
+     - 3
+     - bits 3:0, requests per gap
+   * - 0x0054
+     - ``REQ_PACING``
+     - RW
+     - 100
+     - minimum time between request frames
+   * - 0x0058
+     - ``REPLY_TIMEOUT``
+     - RW
+     - 20000
+     - request slot lifetime
+   * - 0x005C
+     - ``STALE_TIMEOUT``
+     - RW
+     - 1000000
+     - line-stale timeout
+   * - 0x0060
+     - ``GRACE``
+     - RW
+     - 100000
+     - key grace window (reserved until rotation is built)
+   * - 0x0064
+     - ``HOLDOFF``
+     - RW
+     - 1000
+     - session-reset hold-off
+   * - 0x0068
+     - ``LOW_WATER``
+     - RW
+     - 64
+     - bits 11:0, free cells below which the fullest channel gives up a gap
+   * - 0x0080
+     - ``LOCAL_MAC_HI``
+     - RW
+     - 0
+     - bits 15:0 MAC bytes 0 and 1 (byte 0 in bits 15:8)
+   * - 0x0084
+     - ``LOCAL_MAC_LO``
+     - RW
+     - 0
+     - MAC bytes 2 to 5 (byte 2 in bits 31:24)
+   * - 0x0088
+     - ``LOCAL_IP``
+     - RW
+     - 0
+     - IPv4 address, first octet in bits 31:24
+   * - 0x008C
+     - ``LOCAL_PORT``
+     - RW
+     - 0
+     - bits 15:0
+   * - 0x0090
+     - ``SERVER_MAC_HI``
+     - RW
+     - 0
+     - as ``LOCAL_MAC_HI``
+   * - 0x0094
+     - ``SERVER_MAC_LO``
+     - RW
+     - 0
+     - as ``LOCAL_MAC_LO``
+   * - 0x0098
+     - ``SERVER_IP``
+     - RW
+     - 0
+     - as ``LOCAL_IP``
+   * - 0x009C
+     - ``SERVER_PORT``
+     - RW
+     - 0
+     - bits 15:0
+   * - 0x00A0
+     - ``REQ_VLAN``
+     - RW
+     - 0
+     - bit 16 enable, bits 15:0 TCI
+   * - 0x0100 + 4k
+     - ``KEY_WORDk`` (k = 0 to 7)
+     - WO
+     -
+     - key bytes 4k to 4k+3, byte 4k in bits 31:24. AES-128 uses words 0 to 3
+   * - 0x0120
+     - ``KEY_SALT``
+     - WO
+     -
+     - salt, IV byte 0 in bits 31:24
+   * - 0x0124
+     - ``KEY_CTRL``
+     - RW
+     - 0
+     - bits 4:0 channel, bit 8 slot, bits 23:16 epoch, bit 24 AES-256
+   * - 0x0128
+     - ``KEY_CMD``
+     - WO
+     -
+     - 1 commit, 2 retire
+   * - 0x012C
+     - ``KEY_STATUS``
+     - RO
+     - 0
+     - bit 0 busy, bit 1 last command refused
+   * - 0x0140 + 4c
+     - ``KEY_SLOTc`` (c = 0 to 31)
+     - RO
+     - 0
+     - bit 0 slot 0 valid, bits 15:8 slot 0 epoch, bit 16 slot 1 valid, bits 31:24
+       slot 1 epoch
+   * - 0x0200 + 16e
+     - ``FLOW_GROUPe`` (e = 0 to 63)
+     - RW
+     - 0
+     - IPv4 destination, first octet in bits 31:24
+   * - 0x0204 + 16e
+     - ``FLOW_PORTe``
+     - RW
+     - 0
+     - bits 15:0 UDP destination port
+   * - 0x0208 + 16e
+     - ``FLOW_CHANe``
+     - RW
+     - 0
+     - bits 4:0 channel, bit 31 valid
+   * - 0x0800 + 0x80l + 4k
+     - ``LINE_ERRl_k``
+     - RO
+     - 0
+     - 32-bit per-line error counter k of line l (0 A, 1 B, 2 R)
+   * - 0x0A00 + 8k
+     - ``GLOBAL_k``
+     - RO
+     - 0
+     - 48-bit global counter k, low word then high word (bits 15:0)
+   * - 0x1000 + 0x80c + 8k
+     - ``CHAN_c_k``
+     - RO
+     - 0
+     - 48-bit counter k of channel c, low word then high word (bits 15:0)
+
+Reads of the low word of a 48-bit counter latch its upper 16 bits, which the next
+read of the high word returns. All counters wrap and are cleared only by reset. In
+the clear build the key registers are unmapped.
+
+.. list-table:: Counter indices
+   :header-rows: 1
+
+   * - k
+     - per channel (``CHAN_c_k``)
+     - per line (``LINE_ERRl_k``)
+     - global (``GLOBAL_k``)
+   * - 0
+     - ``WIN_A``
+     - ``RUNT``
+     - ``REQ_SENT``
+   * - 1
+     - ``WIN_B``
+     - ``CHECKSUM``
+     - ``REPLY_MATCHED``
+   * - 2
+     - ``WIN_R``
+     - ``IP_FORMAT``
+     - ``REPLY_PARTIAL``
+   * - 3
+     - ``AUTH_FAIL``
+     - ``NO_FLOW``
+     - ``REPLY_UNMATCHED``
+   * - 4
+     - ``DUPLICATE``
+     - ``DISABLED``
+     - ``GAP_FULL``
+   * - 5
+     - ``GAP_OPEN``
+     - ``VERSION``
+     - ``SLOTS_FULL``
+   * - 6
+     - ``FILL_PEER``
+     - ``TOO_LONG``
+     - ``REORDER_FULL``
+   * - 7
+     - ``FILL_RETX``
+     - ``TRUNCATED``
+     -
+   * - 8
+     - ``LOST``
+     - ``MAC_ERROR``
+     -
+   * - 9
+     -
+     - ``KEY_MISS``
+     -
+   * - 10
+     -
+     - ``FRAMING``
+     -
+   * - 11
+     -
+     - ``STALE``
+     -
+   * - 12
+     -
+     - ``LATE_REPLY``
+     -
+   * - 13
+     -
+     - ``RESET``
+     -
+
+``REPLY_MATCHED`` counts verified replies that fall in an outstanding request,
+``REPLY_PARTIAL`` counts requests that freed with part of their range unanswered, and
+``REPLY_UNMATCHED`` counts verified replies outside every outstanding request.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. A line and channel
+pair becomes stale when no verified packet of the channel has arrived on that line
+for ``STALE_TIMEOUT``, checked at least once every 128 cycles, and only for an enabled,
+synchronised channel. The stale bit is set once per stale period.
+
+Reset
+-----
+
+There is one clock domain and one reset. Reset clears every register to its reset
+value, every counter, every channel's state, every gap, request and held packet,
+and every key slot. While ``rst_ni`` is low every ``tready``, ``awready``, ``wready``
+and ``arready`` is low and no output is valid. Every port can accept a transfer in
+the first cycle after reset, and a frame or register access that starts in that
+cycle is handled normally. Reset in the middle of traffic abandons every frame and
+record in flight. A frame that was partly accepted before reset is not resumed, so
+the MAC models drop the rest of it.
+
+Targets
+-------
+
+The figures below are the customer's targets. The top-level tests measure them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - limit
+     - measured as
+   * - throughput
+     - both lines at 25 Gb/s of back-to-back 128-byte frames while replies arrive at
+       5 Gb/s, nothing dropped, inputs behind a 2 KiB MAC FIFO model
+     - MAC FIFO high-water mark and overflow count over the run
+   * - latency
+     - 24 cycles from the last input beat of an in-order packet to its first message
+       beat
+     - minimum and maximum over the throughput run
+   * - peer fill
+     - 8 cycles from the fill's verdict to the first released beat
+     - from the last input beat of the fill, minus the verdict latency of a frame of
+       that length
+   * - retransmission
+     - 32 cycles from the wait timer's expiry to the request's first beat
+     - with a free slot, the pacing interval elapsed and the MAC ready
+
+The no-drop target holds for at most 15 output beats per 128-byte packet, which is
+at most 4 messages of up to 32 body bytes each in a 54-byte text. The
+retransmission load of 5 Gb/s of replies is reached with ranges of at least 11
+sequences on average, or with a server delay shorter than 40 us.
