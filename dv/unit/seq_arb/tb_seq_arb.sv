@@ -1,0 +1,1307 @@
+// Sequencing core (seq_arb with gap_mgr) against a reference model of the sequencing rules.
+module tb_seq_arb;
+
+  import bfh_pkg::*;
+
+  localparam bfh_cfg_t Cfg = BfhCfgEnc;
+  localparam int Channels = Cfg.Channels;
+  localparam int Entries = Cfg.GapEntries;
+  localparam int Cells = Cfg.Cells;
+  localparam int TicketMod = 1 << TicketW;
+  localparam logic [63:0] TimeStart = 64'h0000_0001_ffff_c000;  // low word wraps early
+
+  // REGISTER SETTINGS
+  localparam int Window = 128;
+  localparam int StaleDist = 128;
+  localparam int PeerWait = 60;
+  localparam int RetryInterval = 40;
+  localparam int RetryLimit = 2;
+  localparam int StaleTimeout = 3000;
+  localparam int Holdoff = 400;
+  localparam int TimerSlack = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  longint cycle = 0;
+  logic [63:0] now_time;
+  assign now_time = TimeStart + 64'(cycle);
+
+  bfh_regs_t regs;
+
+  // DUT SIGNALS
+  logic va_valid, va_ready, vb_valid, vb_ready;
+  arb_verdict_t va, vb;
+  logic gevt_valid, gevt_ready;
+  gap_evt_t gevt;
+  logic exh_valid, exh_ready;
+  logic flush_valid, flush_ready;
+  logic [ChanW-1:0] flush_channel;
+  logic done_valid;
+  logic [ChanW-1:0] done_channel;
+  logic alloc_valid, alloc_pop;
+  logic [CellW-1:0] alloc_handle;
+  logic [1:0] cells_freed;
+  logic free_valid, evict_req;
+  logic [GapIdxW-1:0] free_index;
+  gap_lookup_t lookup;
+  logic by_index;
+  logic [GapIdxW-1:0] lookup_index;
+  gap_hit_t hit, read_hit;
+  logic [GenW-1:0] hit_gen;
+  logic [ChanW-1:0] hit_channel;
+  logic hit_next_valid;
+  logic [GapIdxW-1:0] hit_next, read_index;
+  logic gop_valid;
+  gap_op_t gop;
+  logic [GapIdxW-1:0] gop_link;
+  logic da_valid, db_valid;
+  disp_t da, db;
+  logic lop_valid;
+  list_op_t lop;
+  logic cnt_valid;
+  chan_cnt_evt_t cnt;
+  logic lerr_valid;
+  line_err_evt_t lerr;
+  logic full_pulse, lost_valid, stale_valid;
+  logic [ChanW-1:0] lost_channel, stale_channel;
+  line_e stale_line;
+  logic [1:0][Channels-1:0] line_stale;
+  logic req_valid, req_ready, cancel_valid, gap_full;
+  retx_req_t req;
+  retx_cancel_t cancel;
+
+  bfh_seq_arb #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .time_i               (now_time),
+      .regs_i               (regs),
+      .verdict_a_valid_i    (va_valid),
+      .verdict_a_ready_o    (va_ready),
+      .verdict_a_i          (va),
+      .verdict_b_valid_i    (vb_valid),
+      .verdict_b_ready_o    (vb_ready),
+      .verdict_b_i          (vb),
+      .gap_evt_valid_i      (gevt_valid),
+      .gap_evt_ready_o      (gevt_ready),
+      .gap_evt_i            (gevt),
+      .exhaust_valid_i      (exh_valid),
+      .exhaust_ready_o      (exh_ready),
+      .flush_valid_i        (flush_valid),
+      .flush_ready_o        (flush_ready),
+      .flush_channel_i      (flush_channel),
+      .drain_done_valid_i   (done_valid),
+      .drain_done_channel_i (done_channel),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_handle_i       (alloc_handle),
+      .alloc_pop_o          (alloc_pop),
+      .cells_freed_i        (cells_freed),
+      .gap_free_valid_i     (free_valid),
+      .gap_free_index_i     (free_index),
+      .gap_evict_req_o      (evict_req),
+      .gap_lookup_o         (lookup),
+      .gap_lookup_by_index_o(by_index),
+      .gap_lookup_index_o   (lookup_index),
+      .gap_hit_i            (hit),
+      .gap_hit_gen_i        (hit_gen),
+      .gap_hit_channel_i    (hit_channel),
+      .gap_hit_next_valid_i (hit_next_valid),
+      .gap_hit_next_index_i (hit_next),
+      .gap_read_index_o     (read_index),
+      .gap_read_i           (read_hit),
+      .gap_op_valid_o       (gop_valid),
+      .gap_op_o             (gop),
+      .gap_op_link_o        (gop_link),
+      .disp_a_valid_o       (da_valid),
+      .disp_a_o             (da),
+      .disp_b_valid_o       (db_valid),
+      .disp_b_o             (db),
+      .list_op_valid_o      (lop_valid),
+      .list_op_o            (lop),
+      .cnt_valid_o          (cnt_valid),
+      .cnt_o                (cnt),
+      .lerr_valid_o         (lerr_valid),
+      .lerr_o               (lerr),
+      .reorder_full_o       (full_pulse),
+      .gap_lost_valid_o     (lost_valid),
+      .gap_lost_channel_o   (lost_channel),
+      .stale_set_valid_o    (stale_valid),
+      .stale_set_line_o     (stale_line),
+      .stale_set_channel_o  (stale_channel),
+      .line_stale_o         (line_stale)
+  );
+
+  bfh_gap_mgr #(
+      .Cfg(Cfg)
+  ) gaps (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .time_i           (now_time),
+      .regs_i           (regs),
+      .line_stale_i     (line_stale),
+      .lookup_i         (lookup),
+      .lookup_by_index_i(by_index),
+      .lookup_index_i   (lookup_index),
+      .hit_o            (hit),
+      .hit_gen_o        (hit_gen),
+      .hit_channel_o    (hit_channel),
+      .hit_next_valid_o (hit_next_valid),
+      .hit_next_index_o (hit_next),
+      .read_index_i     (read_index),
+      .read_o           (read_hit),
+      .op_valid_i       (gop_valid),
+      .op_i             (gop),
+      .op_link_i        (gop_link),
+      .free_valid_o     (free_valid),
+      .free_index_o     (free_index),
+      .evict_req_i      (evict_req),
+      .evt_valid_o      (gevt_valid),
+      .evt_ready_i      (gevt_ready),
+      .evt_o            (gevt),
+      .gap_full_o       (gap_full),
+      .req_valid_o      (req_valid),
+      .req_ready_i      (req_ready),
+      .req_o            (req),
+      .cancel_valid_o   (cancel_valid),
+      .cancel_o         (cancel)
+  );
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $error("tb_seq_arb @%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int cells_of(int text_bytes);
+    return (text_bytes == 0) ? 1 : (text_bytes + 63) / 64;
+  endfunction
+
+  // Sequence order with wrap: a before b when the signed distance is negative
+  function automatic bit seq_before(logic [63:0] a, logic [63:0] b);
+    logic [63:0] diff;
+    diff = a - b;
+    return diff[63];
+  endfunction
+
+  // DELIVERED ITEMS
+  class Item;
+    int kind;  // 0 data, 1 run, 2 loss, 3 reset
+    logic [63:0] seq;
+    logic [63:0] aux;
+    logic [63:0] run[$];
+    function string text();
+      string s;
+      case (kind)
+        0: s = $sformatf("D %0h", seq);
+        1: begin
+          s = "R";
+          foreach (run[i]) s = {s, $sformatf(" %0h", run[i])};
+        end
+        2: s = $sformatf("L %0h..%0h", seq, aux);
+        default: s = $sformatf("X %0h old %0h", seq, aux);
+      endcase
+      return s;
+    endfunction
+  endclass
+
+  // STIMULUS QUEUES
+  typedef struct {
+    arb_verdict_t v;
+    longint ready;
+  } pending_t;
+
+  pending_t qa[$];
+  pending_t qb[$];
+  longint last_ready_a = 0;
+  longint last_ready_b = 0;
+
+  function automatic arb_verdict_t make_verdict(line_e line, int ch, logic [63:0] seq, int text,
+                                                bit pass, bit key_miss);
+    arb_verdict_t v;
+    v = '0;
+    v.line = line;
+    v.pass = pass;
+    v.key_miss = key_miss;
+    v.channel = ChanW'(ch);
+    v.seq = seq;
+    v.msg_count = MsgCntW'(text / 50);
+    v.text_bytes = LenW'(text);
+    return v;
+  endfunction
+
+  // Line A feeds input A; lines B and R share input B, as the parser merges them.
+  function automatic void push(bit to_b, arb_verdict_t v, int delay);
+    pending_t p;
+    p.v = v;
+    if (!to_b) begin
+      p.ready = (cycle + delay > last_ready_a) ? cycle + delay : last_ready_a;
+      last_ready_a = p.ready;
+      qa.push_back(p);
+    end else begin
+      p.ready = (cycle + delay > last_ready_b) ? cycle + delay : last_ready_b;
+      last_ready_b = p.ready;
+      qb.push_back(p);
+    end
+  endfunction
+
+  // PUBLISHER
+  logic [63:0] pub_next[Channels];
+  int pub_text[Channels][logic [63:0]];
+  int skew_b[Channels];
+  int loss_pct = 6;
+  int fail_pct = 3;
+  int dup_pct = 2;
+  int swap_pct = 3;
+
+  function automatic void publish(int ch);
+    logic [63:0] s;
+    int text;
+    bit fail_a, fail_b;
+    s = pub_next[ch];
+    pub_next[ch] = s + 1;
+    text = ($urandom_range(9) == 0) ? 0 : $urandom_range(1440);
+    pub_text[ch][s] = text;
+    fail_a = $urandom_range(99) < fail_pct;
+    fail_b = $urandom_range(99) < fail_pct;
+    if ($urandom_range(99) >= loss_pct) begin
+      push(0, make_verdict(LINE_A, ch, s, text, !fail_a, fail_a && $urandom_range(1)),
+           $urandom_range(3));
+      if ($urandom_range(99) < dup_pct) push(0, make_verdict(LINE_A, ch, s, text, 1, 0), 1);
+      if ($urandom_range(99) < swap_pct && qa.size() >= 3) begin
+        pending_t t;
+        t = qa[qa.size()-1];
+        qa[qa.size()-1].v = qa[qa.size()-2].v;
+        qa[qa.size()-2].v = t.v;
+      end
+    end
+    if ($urandom_range(99) >= loss_pct) begin
+      push(1, make_verdict(LINE_B, ch, s, text, !fail_b, 0), skew_b[ch] + $urandom_range(3));
+      if ($urandom_range(99) < swap_pct && qb.size() >= 3) begin
+        pending_t t;
+        t = qb[qb.size()-1];
+        qb[qb.size()-1].v = qb[qb.size()-2].v;
+        qb[qb.size()-2].v = t.v;
+      end
+    end
+  endfunction
+
+  // RETRANSMISSION SERVER
+  typedef struct {
+    int ch;
+    logic [63:0] lo;
+    int count;
+    longint at;
+  } reply_t;
+
+  reply_t replies[$];
+  int silent_pct = 10;
+  int requests_seen = 0;
+  int replies_sent = 0;
+
+  function automatic void serve_replies();
+    for (int i = 0; i < replies.size(); i++) begin
+      if (replies[i].at <= cycle) begin
+        reply_t r;
+        r = replies[i];
+        replies.delete(i);
+        for (int k = 0; k < r.count && k < 64; k++) begin
+          logic [63:0] s;
+          s = r.lo + 64'(k);
+          if (pub_text[r.ch].exists(s) && $urandom_range(9) != 0) begin
+            push(1, make_verdict(LINE_R, r.ch, s, pub_text[r.ch][s], 1, 0), 0);
+            replies_sent++;
+          end
+        end
+        break;
+      end
+    end
+  endfunction
+
+  // REORDER AND DRAIN MODEL
+  typedef struct {
+    int ch;
+    logic [63:0] seq;
+    int cells[$];
+  } packet_t;
+
+  packet_t pkt[int];
+  int pkt_cells[int][$];
+  bit a_taken = 0, b_taken = 0, flush_taken = 0, exh_taken = 0;
+  int chain[Channels][$];
+  int pool[$];
+  int free_fifo[$];
+
+  typedef struct {
+    int kind;  // 0 run, 1 marker, 2 discard
+    int ch;
+    int cells[$];
+  } drain_rec_t;
+
+  drain_rec_t drain[$];
+  int drain_slow_pct = 40;
+
+  // REFERENCE MODEL STATE
+  typedef struct {
+    logic [63:0] seq;
+    int handle;
+    int cells;
+  } held_t;
+
+  typedef struct {
+    logic [63:0] lo;
+    logic [63:0] hi;
+    bit lost;
+    int index;
+    longint origin;
+  } gap_t;
+
+  bit m_synced[Channels];
+  logic [63:0] m_next[Channels];
+  logic [63:0] m_high[Channels];
+  bit m_hold[Channels];
+  logic [63:0] m_hold_next[Channels];
+  logic [31:0] m_hold_deadline[Channels];
+  int m_ticket[Channels];
+  held_t m_held[Channels][$];
+  gap_t m_gaps[Channels][$];
+  int m_drain[Channels];
+  int m_resv = Cells;
+  int m_gen[Entries];
+  bit m_gen_valid[Entries];
+  Item m_expect[Channels][int];
+  string m_disp[2][$];
+  arb_verdict_t m_in[2][$];
+  longint m_in_time[2][$];
+
+  // Coverage of the cases the brief names
+  int cov_peer_fill = 0, cov_retx_fill = 0, cov_drain_fill = 0, cov_reset = 0, cov_stale = 0;
+  int cov_holdoff = 0, cov_split = 0, cov_lost = 0, cov_stale_evt = 0, cov_park = 0;
+  int cov_full_drop = 0, cov_exhaust = 0, cov_flush = 0, cov_window_edge = 0, cov_late = 0;
+  int cov_evict = 0, cov_timer = 0;
+
+  function automatic int live_entries();
+    int n = 0;
+    for (int c = 0; c < Channels; c++) n += m_gaps[c].size();
+    return n;
+  endfunction
+
+  function automatic void expect_rec(int ch, Item it);
+    int t;
+    t = m_ticket[ch];
+    if (m_expect[ch].exists(t)) fail($sformatf("model ticket %0d of channel %0d reused", t, ch));
+    m_expect[ch][t] = it;
+    m_ticket[ch] = (t + 1) % TicketMod;
+  endfunction
+
+  function automatic Item new_item(int kind, logic [63:0] seq, logic [63:0] aux);
+    Item it = new();
+    it.kind = kind;
+    it.seq  = seq;
+    it.aux  = aux;
+    return it;
+  endfunction
+
+  function automatic void model_store(int ch, logic [63:0] s, int handle, int cells);
+    held_t h;
+    int pos;
+    h.seq = s;
+    h.handle = handle;
+    h.cells = cells;
+    pos = m_held[ch].size();
+    while (pos > 0 && seq_before(s, m_held[ch][pos-1].seq)) pos--;
+    m_held[ch].insert(pos, h);
+    m_resv -= cells;
+  endfunction
+
+  // Releases what lies below the channel's lowest gap, and each lost gap reached.
+  function automatic void model_advance(int ch);
+    forever begin
+      logic [63:0] upto;
+      Item run;
+      upto = (m_gaps[ch].size() != 0) ? m_gaps[ch][0].lo : m_high[ch] + 1;
+      run  = new_item(1, 0, 0);
+      while (m_held[ch].size() != 0 && seq_before(
+          m_held[ch][0].seq, upto
+      )) begin
+        run.run.push_back(m_held[ch][0].seq);
+        void'(m_held[ch].pop_front());
+      end
+      if (run.run.size() != 0) expect_rec(ch, run);
+      m_next[ch] = upto;
+      if (m_gaps[ch].size() != 0 && m_gaps[ch][0].lost) begin
+        model_lose_lowest(ch);
+      end else begin
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void model_lose_lowest(int ch);
+    gap_t g;
+    g = m_gaps[ch].pop_front();
+    expect_rec(ch, new_item(2, g.lo, g.hi));
+    m_next[ch] = g.hi + 1;
+    m_gen_valid[g.index] = 0;
+    cov_lost++;
+  endfunction
+
+  function automatic void model_open(int ch, logic [63:0] lo, logic [63:0] hi, int index,
+                                     longint origin);
+    gap_t g;
+    g.lo = lo;
+    g.hi = hi;
+    g.lost = 0;
+    g.index = index;
+    g.origin = origin;
+    if (m_gen_valid[index]) fail($sformatf("entry %0d allocated twice", index));
+    m_gen_valid[index] = 1;
+    m_gen[index] = (m_gen[index] + 1) % 16;
+    m_gaps[ch].push_back(g);
+    for (
+        int i = m_gaps[ch].size() - 1;
+        i > 0 && seq_before(m_gaps[ch][i].lo, m_gaps[ch][i-1].lo);
+        i--
+    ) begin
+      gap_t t;
+      t = m_gaps[ch][i];
+      m_gaps[ch][i] = m_gaps[ch][i-1];
+      m_gaps[ch][i-1] = t;
+    end
+  endfunction
+
+  // One verdict, decided in the cycle the DUT decides it
+  function automatic void model_verdict(int input_b, bit store_ok, int handle, bit free_ok,
+                                        int free_idx, logic [31:0] time_s0, logic [31:0] time_s1);
+    arb_verdict_t v;
+    int ch, k, gi;
+    logic [63:0] s, d, dh, dold;
+    bit hold_live, in_old, r_line;
+    string disp;
+    logic [31:0] hdiff;
+
+    v = m_in[input_b].pop_front();
+    void'(m_in_time[input_b].pop_front());
+    ch = v.channel;
+    s = v.seq;
+    k = cells_of(v.text_bytes);
+    r_line = (v.line == LINE_R);
+    disp = "DROP";
+    hdiff = time_s0 - m_hold_deadline[ch];
+    hold_live = m_hold[ch] && hdiff[31];
+    dold = s - m_hold_next[ch];
+    in_old = (!dold[63] && dold < 64'(Window)) || (dold[63] && -dold <= 64'(StaleDist));
+    d = s - m_next[ch];
+    dh = s - m_high[ch];
+
+    if (!v.pass) begin
+      // failed packets change nothing
+    end else if (!r_line && hold_live && in_old) begin
+      cov_holdoff++;
+    end else if (!m_synced[ch]) begin
+      if (!r_line) begin
+        disp = $sformatf("DELIVER %0d", m_ticket[ch]);
+        expect_rec(ch, new_item(0, s, 0));
+        m_synced[ch] = 1;
+        m_next[ch]   = s + 1;
+        m_high[ch]   = s;
+      end else cov_late++;
+    end else if (d == 0) begin
+      bit gap_here;
+      gap_here = m_gaps[ch].size() != 0 && m_gaps[ch][0].lo == s;
+      if (gap_here && m_gaps[ch][0].lost) fail("lowest gap lost and not released");
+      if (gap_here) begin
+        if (m_drain[ch] == 0) begin
+          disp = $sformatf("DELIVER %0d", m_ticket[ch]);
+          expect_rec(ch, new_item(0, s, 0));
+        end else if (store_ok) begin
+          disp = $sformatf("STORE %0d", handle);
+          model_store(ch, s, handle, k);
+          cov_drain_fill++;
+        end else begin
+          cov_full_drop++;
+        end
+        if (m_drain[ch] == 0 || store_ok) begin
+          if (r_line) cov_retx_fill++;
+          else cov_peer_fill++;
+          if (m_gaps[ch][0].hi == s) begin
+            m_gen_valid[m_gaps[ch][0].index] = 0;
+            void'(m_gaps[ch].pop_front());
+          end else begin
+            m_gaps[ch][0].lo = s + 1;
+          end
+          m_next[ch] = s + 1;
+          model_advance(ch);
+        end
+      end else if (r_line) begin
+        cov_late++;
+      end else if (m_drain[ch] == 0) begin
+        disp = $sformatf("DELIVER %0d", m_ticket[ch]);
+        expect_rec(ch, new_item(0, s, 0));
+        m_next[ch] = s + 1;
+        m_high[ch] = s;
+      end else if (store_ok) begin
+        disp = $sformatf("STORE %0d", handle);
+        model_store(ch, s, handle, k);
+        m_high[ch] = s;
+        m_next[ch] = s + 1;
+        model_advance(ch);
+        cov_drain_fill++;
+      end else begin
+        cov_full_drop++;
+      end
+    end else if (!d[63] && (dh == 0 || dh[63])) begin
+      gi = -1;
+      foreach (m_gaps[ch][i]) begin
+        if (!seq_before(s, m_gaps[ch][i].lo) && !seq_before(m_gaps[ch][i].hi, s)) gi = i;
+      end
+      if (gi < 0 || m_gaps[ch][gi].lost) begin
+        if (r_line) cov_late++;
+      end else if (!store_ok) begin
+        cov_full_drop++;
+      end else begin
+        gap_t g;
+        g = m_gaps[ch][gi];
+        disp = $sformatf("STORE %0d", handle);
+        model_store(ch, s, handle, k);
+        if (r_line) cov_retx_fill++;
+        else cov_peer_fill++;
+        if (g.lo == s && g.hi == s) begin
+          m_gen_valid[g.index] = 0;
+          m_gaps[ch].delete(gi);
+        end else if (g.lo == s) begin
+          m_gaps[ch][gi].lo = s + 1;
+        end else if (g.hi == s) begin
+          m_gaps[ch][gi].hi = s - 1;
+        end else begin
+          if (!free_ok) fail("split decided without a free entry");
+          m_gaps[ch][gi].hi = s - 1;
+          model_open(ch, s + 1, g.hi, free_idx, g.origin);
+          cov_split++;
+        end
+      end
+    end else if (r_line) begin
+      cov_late++;
+    end else if (!d[63] && d < 64'(Window)) begin
+      if (d == 64'(Window - 1)) cov_window_edge++;
+      if (!store_ok) begin
+        cov_full_drop++;
+      end else begin
+        disp = $sformatf("STORE %0d", handle);
+        model_store(ch, s, handle, k);
+        if (dh != 1) begin
+          if (!free_ok) fail("gap opened without a free entry");
+          model_open(ch, m_high[ch] + 1, s - 1, free_idx, cycle);
+        end
+        m_high[ch] = s;
+      end
+    end else if (d[63] && -d <= 64'(StaleDist)) begin
+      cov_stale++;
+      if (-d == 64'(StaleDist)) cov_window_edge++;
+    end else if (!hold_live) begin
+      // Session reset: every gap lost, the chain released in order, then the marker
+      cov_reset++;
+      foreach (m_gaps[ch][i]) m_gaps[ch][i].lost = 1;
+      m_hold[ch] = 1;
+      m_hold_next[ch] = m_high[ch] + 1;
+      m_hold_deadline[ch] = time_s1 + Holdoff;
+      if (m_gaps[ch].size() != 0) begin
+        model_lose_lowest(ch);
+        model_advance(ch);
+      end
+      if (m_held[ch].size() != 0) fail("reset left packets held");
+      expect_rec(ch, new_item(3, s, m_high[ch] + 1));
+      disp = $sformatf("DELIVER %0d", m_ticket[ch]);
+      expect_rec(ch, new_item(0, s, 0));
+      m_next[ch] = s + 1;
+      m_high[ch] = s;
+    end
+    m_disp[input_b].push_back(disp);
+  endfunction
+
+  function automatic void model_gap_event(gap_evt_t e);
+    int ch, gi;
+    ch = e.channel;
+    gi = -1;
+    foreach (m_gaps[ch][i]) if (m_gaps[ch][i].index == e.index) gi = i;
+    if (gi < 0 || !m_gen_valid[e.index] || m_gen[e.index] != e.gen || m_gaps[ch][gi].lost) begin
+      cov_stale_evt++;
+      return;
+    end
+    if (e.kind == GAP_EVT_EVICT) cov_evict++;
+    if (gi == 0) begin
+      model_lose_lowest(ch);
+      model_advance(ch);
+    end else begin
+      m_gaps[ch][gi].lost = 1;
+    end
+  endfunction
+
+  function automatic void model_flush(int ch);
+    foreach (m_gaps[ch][i]) m_gen_valid[m_gaps[ch][i].index] = 0;
+    m_gaps[ch].delete();
+    m_held[ch].delete();
+    m_synced[ch] = 0;
+    m_hold[ch]   = 0;
+    cov_flush++;
+  endfunction
+
+  // DUT RECORDS AND DELIVERED ORDER
+  Item got[Channels][int];
+  int got_next[Channels];
+  bit chk_synced[Channels];
+  logic [63:0] chk_next[Channels];
+  int resync_at[Channels][$];
+  int delivered_items = 0;
+  int delivered_seqs = 0;
+  int lost_seqs = 0;
+
+  function automatic void order_check(int ch);
+    while (got[ch].exists(
+        got_next[ch]
+    )) begin
+      Item it;
+      it = got[ch][got_next[ch]];
+      got[ch].delete(got_next[ch]);
+      if (resync_at[ch].size() != 0 && resync_at[ch][0] == got_next[ch]) begin
+        void'(resync_at[ch].pop_front());
+        chk_synced[ch] = 0;
+      end
+      got_next[ch] = (got_next[ch] + 1) % TicketMod;
+      delivered_items++;
+      case (it.kind)
+        0: begin
+          if (chk_synced[ch] && it.seq != chk_next[ch])
+            fail($sformatf("ch %0d delivered %0h, expected %0h", ch, it.seq, chk_next[ch]));
+          chk_synced[ch] = 1;
+          chk_next[ch]   = it.seq + 1;
+          delivered_seqs++;
+        end
+        1: begin
+          foreach (it.run[i]) begin
+            if (!chk_synced[ch] || it.run[i] != chk_next[ch])
+              fail($sformatf("ch %0d run delivers %0h, expected %0h", ch, it.run[i], chk_next[ch]));
+            chk_next[ch] = it.run[i] + 1;
+            delivered_seqs++;
+          end
+        end
+        2: begin
+          if (!chk_synced[ch] || it.seq != chk_next[ch] || seq_before(it.aux, it.seq))
+            fail($sformatf(
+                 "ch %0d loss %0h..%0h, expected from %0h", ch, it.seq, it.aux, chk_next[ch]));
+          lost_seqs += int'(it.aux - it.seq) + 1;
+          chk_next[ch] = it.aux + 1;
+        end
+        default: begin
+          if (!chk_synced[ch] || it.aux != chk_next[ch])
+            fail($sformatf("ch %0d reset marker old %0h, expected %0h", ch, it.aux, chk_next[ch]));
+          chk_next[ch] = it.seq;
+        end
+      endcase
+    end
+  endfunction
+
+  function automatic void got_rec(int ch, int ticket, Item it);
+    if (!m_expect[ch].exists(ticket)) begin
+      fail($sformatf("ch %0d ticket %0d: DUT %s, model has nothing", ch, ticket, it.text()));
+    end else begin
+      if (m_expect[ch][ticket].text() != it.text())
+        fail($sformatf(
+             "ch %0d ticket %0d: DUT %s, model %s",
+             ch,
+             ticket,
+             it.text(),
+             m_expect[ch][ticket].text()
+             ));
+      m_expect[ch].delete(ticket);
+    end
+    if (got[ch].exists(ticket)) fail($sformatf("ch %0d ticket %0d issued twice", ch, ticket));
+    got[ch][ticket] = it;
+    order_check(ch);
+  endfunction
+
+  // Disposition in order per line, checked against the model
+  arb_verdict_t disp_in[2][$];
+  longint disp_in_time[2][$];
+  int lat_min = 1000, lat_max = 0;
+  longint lat_sum = 0;
+  int lat_count = 0;
+  int fill_min = 1000, fill_max = 0, fill_count = 0;
+  longint dec_time[2][$];
+  int dec_min = 1000, dec_max = 0;
+
+  function automatic void take_disp(int input_b, disp_t dsp, output Item direct,
+                                    output int direct_ticket, output longint accepted,
+                                    output int channel);
+    arb_verdict_t v;
+    string s;
+    direct = null;
+    direct_ticket = -1;
+    accepted = 0;
+    channel = 0;
+    if (disp_in[input_b].size() == 0) begin
+      fail("disposition without verdict");
+      return;
+    end
+    v = disp_in[input_b].pop_front();
+    accepted = disp_in_time[input_b].pop_front();
+    channel = v.channel;
+    if (cycle - accepted < lat_min) lat_min = int'(cycle - accepted);
+    if (cycle - accepted > lat_max) lat_max = int'(cycle - accepted);
+    lat_sum += cycle - accepted;
+    lat_count++;
+    case (dsp.action)
+      DISP_DELIVER: s = $sformatf("DELIVER %0d", dsp.ticket);
+      DISP_STORE: s = $sformatf("STORE %0d", dsp.handle);
+      default: s = "DROP";
+    endcase
+    if (m_disp[input_b].size() == 0) fail("disposition before the model's decision");
+    else begin
+      string e;
+      e = m_disp[input_b].pop_front();
+      if (e != s)
+        fail($sformatf(
+             "line %s ch %0d seq %0h: DUT %s, model %s", input_b ? "B" : "A", v.channel, v.seq, s, e
+             ));
+    end
+    if (dsp.action == DISP_STORE) begin
+      packet_t p;
+      p.ch  = v.channel;
+      p.seq = v.seq;
+      if (pkt.exists(dsp.handle)) fail($sformatf("handle %0d stored twice", dsp.handle));
+      pkt[dsp.handle] = p;
+    end
+    if (dsp.action == DISP_DELIVER) begin
+      direct = new_item(0, v.seq, 0);
+      direct_ticket = dsp.ticket;
+    end
+  endfunction
+
+  function automatic int chain_find(int ch, int handle);
+    foreach (chain[ch][i]) if (chain[ch][i] == handle) return i;
+    return -1;
+  endfunction
+
+  function automatic void take_list_op(list_op_t op);
+    int ch, pos;
+    drain_rec_t r;
+    Item it;
+    ch = op.channel;
+    case (op.op)
+      LIST_APPEND: chain[ch].push_back(op.handle);
+      LIST_INSERT: begin
+        if (op.at_head) chain[ch].push_front(op.handle);
+        else begin
+          pos = chain_find(ch, op.after);
+          if (pos < 0) fail($sformatf("insert after handle %0d not in chain %0d", op.after, ch));
+          else chain[ch].insert(pos + 1, op.handle);
+        end
+      end
+      LIST_DETACH: begin
+        pos = chain_find(ch, op.last);
+        if (pos < 0) fail($sformatf("detach to handle %0d not in chain %0d", op.last, ch));
+        it = new_item(1, 0, 0);
+        r.kind = 0;
+        r.ch = ch;
+        for (int i = 0; i <= pos; i++) begin
+          int h;
+          h = chain[ch].pop_front();
+          foreach (pkt_cells[h][j]) r.cells.push_back(pkt_cells[h][j]);
+          pkt_cells.delete(h);
+          it.run.push_back(pkt[h].seq);
+          pkt.delete(h);
+        end
+        drain.push_back(r);
+        got_rec(ch, op.ticket, it);
+      end
+      LIST_MARKER: begin
+        r.kind = 1;
+        r.ch   = ch;
+        drain.push_back(r);
+        got_rec(ch, op.ticket, new_item((op.marker == KIND_LOSS) ? 2 : 3, op.seq, op.seq_aux));
+      end
+      LIST_FLUSH: begin
+        r.kind = 2;
+        r.ch   = ch;
+        while (chain[ch].size() != 0) begin
+          int h;
+          h = chain[ch].pop_front();
+          foreach (pkt_cells[h][j]) r.cells.push_back(pkt_cells[h][j]);
+          pkt_cells.delete(h);
+          pkt.delete(h);
+        end
+        drain.push_back(r);
+      end
+      default: fail("unknown list operation");
+    endcase
+  endfunction
+
+  // GAP TIMER CHECKS
+  longint entry_origin[Entries];
+  bit entry_no_wait[Entries];
+  int timer_bound;
+  longint evict_seen = 0;
+
+  // MONITOR
+  // Every cycle: inputs taken, outputs of the previous decision, then the
+  // decision of this cycle, then the frees and drain completions.
+  logic [31:0] time_prev;
+  longint measure_fill_acc[Channels];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      Item direct_a, direct_b;
+      int ticket_a, ticket_b, ch_a, ch_b;
+      longint acc_a, acc_b;
+      direct_a = null;
+      direct_b = null;
+
+      // accepted inputs
+      if (va_valid && va_ready) begin
+        m_in[0].push_back(va);
+        m_in_time[0].push_back(cycle);
+        disp_in[0].push_back(va);
+        disp_in_time[0].push_back(cycle);
+      end
+      if (vb_valid && vb_ready) begin
+        m_in[1].push_back(vb);
+        m_in_time[1].push_back(cycle);
+        disp_in[1].push_back(vb);
+        disp_in_time[1].push_back(cycle);
+      end
+
+      // outputs
+      a_taken = va_valid && va_ready;
+      b_taken = vb_valid && vb_ready;
+      flush_taken = flush_valid && flush_ready;
+      exh_taken = exh_valid && exh_ready;
+      if (da_valid) take_disp(0, da, direct_a, ticket_a, acc_a, ch_a);
+      if (db_valid) take_disp(1, db, direct_b, ticket_b, acc_b, ch_b);
+      if (direct_a != null) got_rec(ch_a, ticket_a, direct_a);
+      if (direct_b != null) got_rec(ch_b, ticket_b, direct_b);
+      // Peer-fill release: the run leaves with the fill's own disposition
+      if (lop_valid && lop.op == LIST_DETACH) begin
+        if (direct_a != null && (ticket_a + 1) % TicketMod == int'(lop.ticket) && ch_a == lop.channel)
+          note_fill(cycle - acc_a);
+        if (direct_b != null && (ticket_b + 1) % TicketMod == int'(lop.ticket) && ch_b == lop.channel)
+          note_fill(cycle - acc_b);
+      end
+      if (lop_valid) take_list_op(lop);
+
+      // decision
+      if (dut.s1_q.valid) begin
+        if (dut.park_now) begin
+          cov_park++;
+          if (live_entries() < Entries - 2)
+            fail($sformatf("parked with %0d of %0d gap entries in use", live_entries(), Entries));
+        end else begin
+          case (int'(dut.s1_q.kind))
+            0: begin
+              int b;
+              b = dut.s1_q.line_b;
+              if (m_in[b].size() == 0) fail("decision without accepted verdict");
+              else begin
+                if (m_in[b][0] != dut.s1_q.verdict) fail("decision order differs from input order");
+                dec_time[b].push_back(cycle - m_in_time[b][0]);
+                if (cycle - m_in_time[b][0] < dec_min) dec_min = int'(cycle - m_in_time[b][0]);
+                if (cycle - m_in_time[b][0] > dec_max) dec_max = int'(cycle - m_in_time[b][0]);
+                model_verdict(b, (m_resv >= cells_of(dut.s1_q.verdict.text_bytes)) && alloc_valid,
+                              alloc_handle, free_valid, free_index, time_prev, now_time[31:0]);
+              end
+            end
+            1: model_gap_event(dut.s1_q.evt);
+            2: begin
+              model_flush(dut.s1_q.channel);
+              resync_at[dut.s1_q.channel].push_back(m_ticket[dut.s1_q.channel]);
+            end
+            3: begin
+              int ch;
+              ch = dut.s1_q.channel;
+              cov_exhaust++;
+              if (m_gaps[ch].size() != 0) begin
+                model_lose_lowest(ch);
+                model_advance(ch);
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+
+      // drain records and frees of this cycle
+      if (lop_valid && (lop.op == LIST_DETACH || lop.op == LIST_MARKER)) m_drain[lop.channel]++;
+      if (done_valid) m_drain[done_channel]--;
+      m_resv += cells_freed;
+      if (alloc_pop) begin
+        int k;
+        k = cells_of(dut.s1_q.verdict.text_bytes);
+        if (pool.size() < k) fail("store promised more cells than are free");
+        else begin
+          void'(pool.pop_front());
+          if (pkt_cells.exists(alloc_handle)) fail("allocated handle still holds cells");
+          pkt_cells[alloc_handle].push_back(alloc_handle);
+          for (int i = 1; i < k; i++) pkt_cells[alloc_handle].push_back(pool.pop_front());
+        end
+      end
+
+      // gap manager
+      // A split keeps its parent's schedule.
+      if (gop_valid && gop.op == GAP_OP_OPEN) begin
+        entry_origin[gop.index]  = cycle;
+        entry_no_wait[gop.index] = line_stale[(gop.line==LINE_B)?0 : 1][gop.channel];
+      end
+      if (gop_valid && gop.op == GAP_OP_SPLIT) begin
+        entry_origin[gop.index]  = entry_origin[gop_link];
+        entry_no_wait[gop.index] = entry_no_wait[gop_link];
+      end
+      if (gevt_valid && gevt_ready && gevt.kind == GAP_EVT_EVICT) evict_seen++;
+      // Loss declared exactly on the retry schedule from the gap's opening
+      for (int i = 0; i < Entries; i++) begin
+        if (gaps.lose_vec[i]) begin
+          longint age, due;
+          age = cycle - entry_origin[i];
+          due = RetryInterval * ((1 << RetryLimit) - 1) + (entry_no_wait[i] ? 0 : PeerWait);
+          if (age < due || age > due + TimerSlack)
+            fail($sformatf("entry %0d declared lost after %0d cycles, schedule %0d", i, age, due));
+          cov_timer++;
+        end
+      end
+      if (req_valid && req_ready) begin
+        reply_t r;
+        int ch, gi;
+        requests_seen++;
+        ch = req.channel;
+        gi = -1;
+        foreach (m_gaps[ch][i]) if (m_gaps[ch][i].index == req.index) gi = i;
+        if (gi >= 0 && (seq_before(
+                m_gaps[ch][gi].lo, req.lo
+            ) || seq_before(
+                req.lo + 64'(req.count) - 1, m_gaps[ch][gi].hi
+            )))
+          fail($sformatf(
+               "request %0h+%0d does not cover gap %0h..%0h",
+               req.lo,
+               req.count,
+               m_gaps[ch][gi].lo,
+               m_gaps[ch][gi].hi
+               ));
+        if ($urandom_range(99) >= silent_pct) begin
+          r.ch = ch;
+          r.lo = req.lo;
+          r.count = req.count;
+          r.at = cycle + $urandom_range(20, 150);
+          replies.push_back(r);
+        end
+      end
+      time_prev <= now_time[31:0];
+      cycle <= cycle + 1;
+    end
+  end
+
+  function automatic void note_fill(longint lat);
+    if (lat < fill_min) fill_min = int'(lat);
+    if (lat > fill_max) fill_max = int'(lat);
+    fill_count++;
+  endfunction
+
+  // DRIVERS
+  int free_cursor = 0;
+  bit reorder_slow = 0;
+  int exhaust_gap = 0;
+
+  task automatic drive_inputs();
+    // verdicts: valid held until taken
+    if (!va_valid || a_taken) begin
+      if (qa.size() != 0 && qa[0].ready <= cycle) begin
+        va = qa.pop_front().v;
+        va_valid = 1;
+      end else va_valid = 0;
+    end
+    if (!vb_valid || b_taken) begin
+      if (qb.size() != 0 && qb[0].ready <= cycle) begin
+        vb = qb.pop_front().v;
+        vb_valid = 1;
+      end else vb_valid = 0;
+    end
+    serve_replies();
+
+    // allocator offer
+    alloc_valid  = pool.size() != 0 && ($urandom_range(19) != 0);
+    alloc_handle = (pool.size() != 0) ? CellW'(pool[0]) : '0;
+
+    // drain: one record at a time, two cells a cycle
+    cells_freed  = 0;
+    done_valid   = 0;
+    if (drain.size() != 0 && $urandom_range(99) >= (reorder_slow ? 90 : drain_slow_pct)) begin
+      drain_rec_t r;
+      r = drain[0];
+      if (r.cells.size() != 0) begin
+        while (drain[0].cells.size() != 0 && cells_freed < 2) begin
+          pool.push_back(drain[0].cells.pop_front());
+          cells_freed++;
+        end
+      end else begin
+        if (r.kind != 2) begin
+          done_valid   = 1;
+          done_channel = ChanW'(r.ch);
+        end
+        void'(drain.pop_front());
+      end
+    end
+
+    // exhaustion request while the pool is low, held until taken
+    if (!exh_valid || exh_taken) begin
+      exh_valid = 0;
+      if (exhaust_gap > 0) exhaust_gap--;
+      else if (pool.size() < 256) begin
+        exh_valid   = 1;
+        exhaust_gap = 64;
+      end
+    end
+    if (flush_taken) flush_valid = 0;
+    req_ready = $urandom_range(3) != 0;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      drive_inputs();
+    end
+  end
+
+  // SCENARIOS
+  task automatic run_random(int cycles, int active, int rate_pct);
+    repeat (cycles) begin
+      @(negedge clk);
+      if ($urandom_range(99) < rate_pct) publish($urandom_range(active - 1));
+    end
+  endtask
+
+  task automatic wait_idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic flush(int ch);
+    @(negedge clk);
+    flush_channel = ChanW'(ch);
+    flush_valid   = 1;
+    while (flush_valid) @(negedge clk);
+  endtask
+
+  // Restart with the lagging line B still carrying the old session, then an
+  // old-session reply.
+  task automatic restart(int ch, logic [63:0] new_seq);
+    logic [63:0] old;
+    old = pub_next[ch] - 3;
+    pub_next[ch] = new_seq;
+    repeat (4) begin
+      run_random(3, 1, 0);
+      publish(ch);
+    end
+    // late copies of the old session on line B and a late reply
+    push(1, make_verdict(LINE_B, ch, old, 100, 1, 0), 2);
+    push(1, make_verdict(LINE_R, ch, old - 1, 100, 1, 0), 4);
+    push(0, make_verdict(LINE_A, ch, old + 1, 100, 1, 0), 6);
+  endtask
+
+  // R9: an entry's loss event waits while a fill frees the entry and
+  // another channel's new gap reuses it. Line A is kept busy on three
+  // channels in turn, so the event cannot be taken meanwhile.
+  int flood_turn = 0;
+
+  function automatic void flood_one();
+    int ch;
+    ch = 22 + (flood_turn % 3);
+    flood_turn++;
+    push(0, make_verdict(LINE_A, ch, pub_next[ch], 0, 1, 0), 0);
+    pub_next[ch]++;
+  endfunction
+
+  task automatic race_generation();
+    int ch0 = 20, ch1 = 21;
+    logic [63:0] base0, base1;
+    int waited;
+    silent_pct = 100;
+    base0 = pub_next[ch0];
+    base1 = pub_next[ch1];
+    push(0, make_verdict(LINE_A, ch0, base0, 0, 1, 0), 0);
+    push(0, make_verdict(LINE_A, ch1, base1, 0, 1, 0), 0);
+    push(0, make_verdict(LINE_A, ch0, base0 + 2, 0, 1, 0), 1);
+    wait_idle(20);
+    waited = 0;
+    while (!(gevt_valid && gevt.channel == ch0) && waited < 2000) begin
+      @(negedge clk);
+      if (qa.size() < 2) flood_one();
+      waited++;
+    end
+    push(0, make_verdict(LINE_A, ch0, base0 + 1, 0, 1, 0), 0);
+    repeat (6) flood_one();
+    push(0, make_verdict(LINE_A, ch1, base1 + 2, 0, 1, 0), 0);
+    repeat (8) flood_one();
+    pub_next[ch0] = base0 + 3;
+    pub_next[ch1] = base1 + 3;
+    push(0, make_verdict(LINE_A, ch1, base1 + 1, 0, 1, 0), 40);
+    silent_pct = 10;
+  endtask
+
+  // Window edges on one channel: d = W-1 is held, d = -Wb is stale, and just
+  // past either a session reset.
+  task automatic window_edges(int ch);
+    logic [63:0] n;
+    n = pub_next[ch];
+    push(0, make_verdict(LINE_A, ch, n, 10, 1, 0), 0);
+    push(0, make_verdict(LINE_A, ch, n + Window, 10, 1, 0), 2);
+    push(0, make_verdict(LINE_A, ch, n - StaleDist + 1, 10, 1, 0), 2);
+    for (logic [63:0] s = n + 1; s != n + Window; s++) begin
+      push(1, make_verdict(LINE_B, ch, s, 0, 1, 0), 1);
+    end
+    push(1, make_verdict(LINE_B, ch, n + Window + 1, 0, 1, 0), 1);
+    pub_next[ch] = n + Window + 2;
+    // one past the window resets the session
+    n = pub_next[ch+1];
+    push(0, make_verdict(LINE_A, ch + 1, n, 10, 1, 0), 0);
+    push(0, make_verdict(LINE_A, ch + 1, n + 1 + Window, 10, 1, 0), 2);
+    pub_next[ch+1] = n + Window + 2;
+  endtask
+
+  // Table full: many single-sequence gaps across channels with silent replies
+  task automatic fill_table();
+    silent_pct = 100;
+    for (int i = 0; i < 90; i++) begin
+      int ch;
+      ch = 24 + (i % 8);
+      push(0, make_verdict(LINE_A, ch, pub_next[ch] + 1, 0, 1, 0), 0);
+      pub_next[ch] += 2;
+    end
+    wait_idle(400);
+    silent_pct = 10;
+  endtask
+
+  initial begin
+    regs = '0;
+    regs.chan_enable = '1;
+    regs.window = 16'(Window);
+    regs.stale_dist = 16'(StaleDist);
+    regs.peer_wait = PeerWait;
+    regs.retry_interval = RetryInterval;
+    regs.retry_limit = 4'(RetryLimit);
+    regs.stale_timeout = StaleTimeout;
+    regs.holdoff = Holdoff;
+    timer_bound = PeerWait + RetryInterval * ((1 << RetryLimit) - 1) + TimerSlack;
+    va_valid = 0;
+    vb_valid = 0;
+    va = '0;
+    vb = '0;
+    exh_valid = 0;
+    flush_valid = 0;
+    flush_channel = '0;
+    done_valid = 0;
+    done_channel = '0;
+    alloc_valid = 0;
+    alloc_handle = '0;
+    cells_freed = 0;
+    req_ready = 0;
+    for (int i = 0; i < Cells; i++) pool.push_back(i);
+    for (int c = 0; c < Channels; c++) begin
+      pub_next[c] = 64'(1000 * c + 5);
+      skew_b[c] = $urandom_range(0, 12);
+      m_next[c] = 0;
+      m_high[c] = 0;
+      m_ticket[c] = 0;
+      m_drain[c] = 0;
+      m_synced[c] = 0;
+      m_hold[c] = 0;
+      got_next[c] = 0;
+      chk_synced[c] = 0;
+    end
+    // two channels wrap their 64-bit sequence during the run
+    pub_next[3] = 64'hffff_ffff_ffff_ffc0;
+    pub_next[5] = 64'hffff_ffff_ffff_fff0;
+    for (int i = 0; i < Entries; i++) begin
+      m_gen[i] = 0;
+      m_gen_valid[i] = 0;
+    end
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1;
+
+    // random traffic with loss, duplicates, swaps, failures and skew
+    run_random(6000, 8, 30);
+    restart(2, pub_next[2] + 64'(Window * 40));
+    run_random(3000, 8, 30);
+    restart(6, 64'd1);
+    run_random(3000, 8, 30);
+    flush(4);
+    run_random(2000, 8, 30);
+    window_edges(10);
+    run_random(2000, 12, 30);
+    wait_idle(1500);
+    race_generation();
+    wait_idle(300);
+    // slow drain: in-order packets during a drain, reservation exhaustion
+    reorder_slow = 1;
+    loss_pct = 20;
+    run_random(6000, 8, 40);
+    reorder_slow = 0;
+    loss_pct = 6;
+    fill_table();
+    run_random(4000, 16, 30);
+    // quiet: the backlog drains, then timers resolve every gap
+    loss_pct = 0;
+    for (int i = 0; i < 20000 && (qa.size() + qb.size() + replies.size()) != 0; i++) wait_idle(1);
+    wait_idle(2000);
+    finish();
+  end
+
+  task automatic finish();
+    int open_gaps, held, expected_left, entries_used;
+    open_gaps = 0;
+    held = 0;
+    expected_left = 0;
+    entries_used = 0;
+    for (int c = 0; c < Channels; c++) begin
+      open_gaps += m_gaps[c].size();
+      held += m_held[c].size();
+      expected_left += m_expect[c].size();
+      if (got[c].size() != 0)
+        fail($sformatf("ch %0d has %0d records past a missing ticket", c, got[c].size()));
+      if (m_expect[c].size() != 0) begin
+        foreach (m_expect[c][t]) begin
+          fail($sformatf("ch %0d ticket %0d never issued: %s", c, t, m_expect[c][t].text()));
+          break;
+        end
+      end
+    end
+    for (int i = 0; i < Entries; i++) if (gaps.entry_q[i].state != GAP_FREE) entries_used++;
+    if (open_gaps != 0) fail($sformatf("%0d gaps neither filled nor lost", open_gaps));
+    if (entries_used != 0) fail($sformatf("%0d gap entries still in use", entries_used));
+    if (held != 0) fail($sformatf("%0d packets still held", held));
+    if (m_disp[0].size() + m_disp[1].size() != 0) fail("decisions without disposition");
+    if (qa.size() + qb.size() != 0) fail("stimulus left over");
+    if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
+        cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
+        cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
+        cov_flush == 0 || cov_stale == 0)
+      fail("a required case was not reached");
+    $display("COVER peer_fill %0d retx_fill %0d drain_fill %0d reset %0d holdoff %0d split %0d",
+             cov_peer_fill, cov_retx_fill, cov_drain_fill, cov_reset, cov_holdoff, cov_split);
+    $display("COVER lost %0d stale_event %0d park %0d evict %0d full_drop %0d exhaust %0d",
+             cov_lost, cov_stale_evt, cov_park, cov_evict, cov_full_drop, cov_exhaust);
+    $display("COVER window_edge %0d late %0d flush %0d stale %0d requests %0d replies %0d",
+             cov_window_edge, cov_late, cov_flush, cov_stale, requests_seen, replies_sent);
+    $display("MEASURE seq_arb verdict_to_decision_cycles min %0d max %0d", dec_min, dec_max);
+    $display("MEASURE seq_arb verdict_to_disposition_cycles min %0d max %0d mean %0.2f", lat_min,
+             lat_max, real'(lat_sum) / real'(lat_count));
+    $display("MEASURE seq_arb peer_fill_to_release_cycles min %0d max %0d count %0d", fill_min,
+             fill_max, fill_count);
+    if (fill_count == 0) fail("no peer-fill release measured");
+    if (errors == 0)
+      $display(
+          "PASS tb_seq_arb items %0d seqs %0d lost %0d", delivered_items, delivered_seqs, lost_seqs
+      );
+    else $error("tb_seq_arb: %0d errors", errors);
+    $finish;
+  endtask
+
+endmodule

@@ -1,0 +1,719 @@
+// Gap table with range lookup, neighbour links, wait and retry timers, loss and eviction events.
+module bfh_gap_mgr #(
+    parameter bfh_pkg::bfh_cfg_t Cfg      = bfh_pkg::BfhCfgEnc,
+    parameter type               regs_t   = bfh_pkg::bfh_regs_t,
+    parameter type               lookup_t = bfh_pkg::gap_lookup_t,
+    parameter type               hit_t    = bfh_pkg::gap_hit_t,
+    parameter type               op_t     = bfh_pkg::gap_op_t,
+    parameter type               evt_t    = bfh_pkg::gap_evt_t,
+    parameter type               req_t    = bfh_pkg::retx_req_t,
+    parameter type               cancel_t = bfh_pkg::retx_cancel_t
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    // Only the low 32 bits of time and the timer registers are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [        bfh_pkg::TimeW-1:0]                   time_i,
+    input  regs_t                                                  regs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [                       1:0][Cfg.Channels-1:0] line_stale_i,
+    // lookup, answered in the same cycle
+    input  lookup_t                                                lookup_i,
+    input  logic                                                   lookup_by_index_i,
+    input  logic    [$clog2(Cfg.GapEntries)-1:0]                   lookup_index_i,
+    output hit_t                                                   hit_o,
+    output logic    [         bfh_pkg::GenW-1:0]                   hit_gen_o,
+    output logic    [  $clog2(Cfg.Channels)-1:0]                   hit_channel_o,
+    output logic                                                   hit_next_valid_o,
+    output logic    [$clog2(Cfg.GapEntries)-1:0]                   hit_next_index_o,
+    input  logic    [$clog2(Cfg.GapEntries)-1:0]                   read_index_i,
+    output hit_t                                                   read_o,
+    // updates
+    input  logic                                                   op_valid_i,
+    input  op_t                                                    op_i,
+    input  logic    [$clog2(Cfg.GapEntries)-1:0]                   op_link_i,
+    output logic                                                   free_valid_o,
+    output logic    [$clog2(Cfg.GapEntries)-1:0]                   free_index_o,
+    input  logic                                                   evict_req_i,
+    // events
+    output logic                                                   evt_valid_o,
+    input  logic                                                   evt_ready_i,
+    output evt_t                                                   evt_o,
+    output logic                                                   gap_full_o,
+    // retransmission
+    output logic                                                   req_valid_o,
+    input  logic                                                   req_ready_i,
+    output req_t                                                   req_o,
+    output logic                                                   cancel_valid_o,
+    output cancel_t                                                cancel_o
+);
+
+  import bfh_pkg::*;
+
+  localparam int unsigned Entries = Cfg.GapEntries;
+  localparam int unsigned Channels = Cfg.Channels;
+  localparam int unsigned IdxBits = $clog2(Entries);
+  localparam int unsigned ChanBits = $clog2(Channels);
+  localparam int unsigned SeqBits = Cfg.SeqWidth;
+  localparam int unsigned CellBits = $clog2(Cfg.Cells);
+  localparam int unsigned OffBits = (SeqBits < OffsetW) ? SeqBits : OffsetW;
+  localparam int unsigned CountBits = $clog2(Entries + 1);
+  localparam int unsigned RetryBits = 4;
+  localparam logic [DeadlineW-1:0] StepMax = {1'b0, {(DeadlineW - 1) {1'b1}}};
+  localparam int unsigned CountMax = 65535;
+  // Cycles from an accepted eviction until its entry shows as free
+  localparam logic [2:0] EvictGap = 3'd4;
+
+  typedef struct packed {
+    gap_state_e           state;
+    logic [ChanBits-1:0]  channel;
+    logic [SeqBits-1:0]   lo;
+    logic [SeqBits-1:0]   hi;
+    logic [GenW-1:0]      gen;
+    logic [DeadlineW-1:0] deadline;
+    logic [DeadlineW-1:0] step;        // next retry interval
+    logic [RetryBits-1:0] retries;     // retry deadlines passed
+    logic                 expired;     // retry limit reached, loss reported
+    logic [CellBits-1:0]  ins;
+    logic                 first;       // lowest entry of its channel
+    logic                 prev_valid;
+    logic [IdxBits-1:0]   prev;
+    logic                 next_valid;
+    logic [IdxBits-1:0]   next;
+  } entry_t;
+
+  entry_t                 entry_q       [ Entries];
+  entry_t                 entry_d       [ Entries];
+  logic   [  Entries-1:0] loss_pend_q;
+  logic   [  Entries-1:0] loss_pend_d;
+  logic   [  Entries-1:0] req_pend_q;
+  logic   [  Entries-1:0] req_pend_d;
+  logic   [  Entries-1:0] cancel_pend_q;
+  logic   [  Entries-1:0] cancel_pend_d;
+  logic   [  Entries-1:0] due_q;
+  logic   [CountBits-1:0] chan_count_q  [Channels];
+  logic   [DeadlineW-1:0] now;
+
+  assign now = time_i[DeadlineW-1:0];
+
+  function automatic logic [IdxBits-1:0] lowest(input logic [Entries-1:0] vec);
+    logic [IdxBits-1:0] index;
+    index = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (vec[i]) index = IdxBits'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic is_open(input gap_state_e state);
+    return (state == GAP_WAIT_PEER) || (state == GAP_REQUESTED);
+  endfunction
+
+  // Deadlines are compared wrap-safe, so a deadline may lie up to 2^31 units ahead.
+  function automatic logic reached(input logic [DeadlineW-1:0] time_now,
+                                   input logic [DeadlineW-1:0] deadline);
+    logic [DeadlineW-1:0] diff;
+    diff = time_now - deadline;
+    return !diff[DeadlineW-1];
+  endfunction
+
+  function automatic logic [DeadlineW-1:0] double_step(input logic [DeadlineW-1:0] step);
+    if (step[DeadlineW-1:DeadlineW-2] != '0) return StepMax;
+    return step << 1;
+  endfunction
+
+  function automatic logic [15:0] request_count(input logic [SeqBits-1:0] lo,
+                                                input logic [SeqBits-1:0] hi);
+    logic [SeqBits+16:0] span;
+    span = (SeqBits + 17)'(hi - lo) + 1'b1;
+    if (span > (SeqBits + 17)'(CountMax)) return 16'(CountMax);
+    return 16'(span);
+  endfunction
+
+  // LOOKUP
+  // A range test on 16-bit offsets is exact because every sequence that is
+  // looked up lies inside the window, which is at most 2^15 wide.
+  logic   [Entries-1:0] lookup_match;
+  logic   [IdxBits-1:0] hit_index;
+  // Views of one entry, of which each user takes a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t               hit_entry;
+  entry_t               read_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic [OffBits-1:0] above_lo;
+      logic [OffBits-1:0] below_hi;
+      above_lo = lookup_i.seq[OffBits-1:0] - entry_q[i].lo[OffBits-1:0];
+      below_hi = entry_q[i].hi[OffBits-1:0] - lookup_i.seq[OffBits-1:0];
+      lookup_match[i] = (entry_q[i].state != GAP_FREE) && (entry_q[i].channel == lookup_i.channel)
+          && !above_lo[OffBits-1] && !below_hi[OffBits-1];
+    end
+  end
+
+  assign hit_index  = lookup_by_index_i ? lookup_index_i : lowest(lookup_match);
+  assign hit_entry  = entry_q[hit_index];
+  assign read_entry = entry_q[read_index_i];
+
+  always_comb begin
+    hit_o = '0;
+    hit_o.hit = lookup_i.valid && (lookup_by_index_i ? (hit_entry.state != GAP_FREE) :
+        (|lookup_match));
+    hit_o.index = hit_index;
+    hit_o.state = hit_entry.state;
+    hit_o.lo = hit_entry.lo;
+    hit_o.hi = hit_entry.hi;
+    hit_o.ins = hit_entry.ins;
+    hit_o.ins_none = hit_entry.first;
+    read_o = '0;
+    read_o.hit = read_entry.state != GAP_FREE;
+    read_o.index = read_index_i;
+    read_o.state = read_entry.state;
+    read_o.lo = read_entry.lo;
+    read_o.hi = read_entry.hi;
+    read_o.ins = read_entry.ins;
+    read_o.ins_none = read_entry.first;
+  end
+
+  assign hit_gen_o = hit_entry.gen;
+  assign hit_channel_o = hit_entry.channel;
+  assign hit_next_valid_o = hit_entry.next_valid;
+  assign hit_next_index_o = hit_entry.next;
+
+  // FREE ENTRY
+  // The entry named by an allocation in flight is not offered again.
+  logic               op_alloc;
+  logic [Entries-1:0] free_vec;
+
+  assign op_alloc = op_valid_i && (op_i.op == GAP_OP_OPEN || op_i.op == GAP_OP_SPLIT);
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      free_vec[i] = (entry_q[i].state == GAP_FREE) && !cancel_pend_q[i] &&
+          !(op_alloc && op_i.index == IdxBits'(i));
+    end
+  end
+
+  assign free_valid_o = |free_vec;
+  assign free_index_o = lowest(free_vec);
+
+  // TIMERS
+  logic [Entries-1:0] kill_vec;
+  logic [Entries-1:0] final_vec;
+  logic [Entries-1:0] lose_vec;
+  logic [Entries-1:0] step_vec;
+
+  // An entry whose deadline moves this cycle is not due in the next one, as
+  // its compare still sees the old deadline.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q <= '0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        due_q[i] <= is_open(entry_q[i].state) && !entry_q[i].expired &&
+            reached(now, entry_q[i].deadline) && !step_vec[i];
+      end
+    end
+  end
+
+  // A fill or release of an entry in this cycle wins over its timer.
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      kill_vec[i] = op_valid_i && ((((op_i.op == GAP_OP_CLOSE) || (op_i.op == GAP_OP_LOST)) &&
+          (op_i.index == IdxBits'(i))) || ((op_i.op == GAP_OP_FLUSH) &&
+          (op_i.channel == entry_q[i].channel)));
+      final_vec[i] = ((entry_q[i].state == GAP_WAIT_PEER) && (regs_i.retry_limit == '0)) ||
+          ((entry_q[i].state == GAP_REQUESTED) && (entry_q[i].retries >= regs_i.retry_limit));
+      lose_vec[i] = due_q[i] && is_open(entry_q[i].state) && !entry_q[i].expired && final_vec[i] &&
+          !kill_vec[i];
+      step_vec[i] = due_q[i] && is_open(entry_q[i].state) && !entry_q[i].expired && !final_vec[i] &&
+          !kill_vec[i];
+    end
+  end
+
+  // Every entry at a deadline moves on its schedule in the same cycle. The
+  // requests this leaves pending are sent one at a time, picked round robin,
+  // so a slow retx_if delays a request but never the loss.
+  logic                 svc_valid_q;
+  logic   [IdxBits-1:0] svc_index_q;
+  logic   [   GenW-1:0] svc_gen_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t               svc_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 svc_live;
+  logic                 svc_killed;
+  logic                 svc_request;
+  logic                 svc_done;
+  logic                 svc_load;
+  logic   [Entries-1:0] pick_req;
+  logic                 pick_valid;
+  logic   [IdxBits-1:0] pick_index;
+  logic                 req_valid_q;
+  req_t                 req_q;
+  logic                 req_free;
+
+  assign svc_entry = entry_q[svc_index_q];
+  assign svc_live = svc_valid_q && is_open(
+      svc_entry.state
+  ) && !svc_entry.expired && (svc_entry.gen == svc_gen_q) && req_pend_q[svc_index_q];
+  assign svc_killed = kill_vec[svc_index_q];
+  assign req_free = !req_valid_q || req_ready_i;
+  assign svc_request = svc_live && !svc_killed && req_free;
+  assign svc_done = !svc_live || svc_killed || svc_request;
+  assign svc_load = pick_valid && (!svc_valid_q || svc_done);
+
+  always_comb begin
+    pick_req = req_pend_q;
+    if (svc_valid_q) begin
+      pick_req[svc_index_q] = 1'b0;
+    end
+  end
+
+  bfh_gap_rr #(
+      .Requests(Entries)
+  ) u_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (pick_req),
+      .take_i (svc_load),
+      .valid_o(pick_valid),
+      .index_o(pick_index)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      svc_valid_q <= 1'b0;
+      svc_index_q <= '0;
+      svc_gen_q   <= '0;
+    end else if (svc_load) begin
+      svc_valid_q <= 1'b1;
+      svc_index_q <= pick_index;
+      svc_gen_q   <= entry_q[pick_index].gen;
+    end else if (svc_done) begin
+      svc_valid_q <= 1'b0;
+    end
+  end
+
+  // REQUEST REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else if (svc_request) begin
+      req_valid_q   <= 1'b1;
+      req_q         <= '0;
+      req_q.index   <= svc_index_q;
+      req_q.gen     <= svc_entry.gen;
+      req_q.channel <= svc_entry.channel;
+      req_q.lo      <= svc_entry.lo;
+      req_q.count   <= request_count(svc_entry.lo, svc_entry.hi);
+    end else if (req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  assign req_valid_o = req_valid_q;
+  assign req_o = req_q;
+
+  // CANCELS
+  // A cancel waits while its entry's request is still offered, so retx_if
+  // never sees the cancel ahead of the request.
+  logic [Entries-1:0] cancel_vec;
+  logic               cancel_take;
+  logic [IdxBits-1:0] cancel_index;
+
+  always_comb begin
+    cancel_vec = cancel_pend_q;
+    if (req_valid_q) begin
+      cancel_vec[req_q.index] = 1'b0;
+    end
+  end
+
+  assign cancel_take  = |cancel_vec;
+  assign cancel_index = lowest(cancel_vec);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_valid_o <= 1'b0;
+      cancel_o       <= '0;
+    end else begin
+      cancel_valid_o <= cancel_take;
+      cancel_o       <= '0;
+      cancel_o.index <= cancel_index;
+      cancel_o.gen   <= entry_q[cancel_index].gen;
+    end
+  end
+
+  // EVICTION CANDIDATE
+  logic [ Channels-1:0][CountBits-1:0] count_flat;
+  logic [ ChanBits-1:0]                most_channel;
+  logic [CountBits-1:0]                most_count;
+  logic [  Entries-1:0]                cand_vec;
+  logic                                cand_valid_q;
+  logic [  IdxBits-1:0]                cand_index_q;
+  logic [ ChanBits-1:0]                cand_channel_q;
+  logic [     GenW-1:0]                cand_gen_q;
+
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      count_flat[c] = chan_count_q[c];
+    end
+    for (int i = 0; i < Entries; i++) begin
+      cand_vec[i] = (entry_q[i].state != GAP_FREE) && entry_q[i].first &&
+          (entry_q[i].channel == most_channel);
+    end
+  end
+
+  bfh_seq_argmax #(
+      .Values(Channels),
+      .Width (CountBits)
+  ) u_most (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .value_i(count_flat),
+      .index_o(most_channel),
+      .max_o  (most_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q   <= 1'b0;
+      cand_index_q   <= '0;
+      cand_channel_q <= '0;
+      cand_gen_q     <= '0;
+    end else begin
+      cand_valid_q   <= (|cand_vec) && (most_count != '0);
+      cand_index_q   <= lowest(cand_vec);
+      cand_channel_q <= most_channel;
+      cand_gen_q     <= entry_q[lowest(cand_vec)].gen;
+    end
+  end
+
+  // EVENTS
+  logic               evt_valid_q;
+  evt_t               evt_q;
+  logic               evt_load;
+  logic               evict_go;
+  logic [        2:0] evict_wait_q;
+  logic               loss_take;
+  logic [IdxBits-1:0] loss_index;
+
+  assign evt_load = !evt_valid_q || evt_ready_i;
+  assign evict_go = !free_valid_o && evict_req_i && cand_valid_q && (evict_wait_q == '0) &&
+      !(evt_valid_q && evt_q.kind == GAP_EVT_EVICT);
+  assign loss_index = lowest(loss_pend_q);
+  assign loss_take = evt_load && !evict_go && (|loss_pend_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q  <= 1'b0;
+      evt_q        <= '0;
+      evict_wait_q <= '0;
+      gap_full_o   <= 1'b0;
+    end else begin
+      gap_full_o <= evt_load && evict_go;
+      if (evt_load && evict_go) begin
+        evt_valid_q   <= 1'b1;
+        evt_q         <= '0;
+        evt_q.kind    <= GAP_EVT_EVICT;
+        evt_q.index   <= cand_index_q;
+        evt_q.channel <= cand_channel_q;
+        evt_q.gen     <= cand_gen_q;
+        evict_wait_q  <= EvictGap;
+      end else begin
+        if (loss_take) begin
+          evt_valid_q   <= 1'b1;
+          evt_q         <= '0;
+          evt_q.kind    <= GAP_EVT_LOST;
+          evt_q.index   <= loss_index;
+          evt_q.channel <= entry_q[loss_index].channel;
+          evt_q.gen     <= entry_q[loss_index].gen;
+        end else if (evt_load) begin
+          evt_valid_q <= 1'b0;
+        end
+        if (!evt_valid_q && evict_wait_q != '0) begin
+          evict_wait_q <= evict_wait_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign evt_valid_o = evt_valid_q;
+  assign evt_o = evt_q;
+
+  // ENTRY UPDATE
+  // The timer service is applied first and an operation from seq_arb on top,
+  // so a close or loss in the same cycle always wins.
+  logic [Entries-1:0] last_vec;
+  logic [IdxBits-1:0] last_index;
+  logic               peer_stale;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      last_vec[i] = (entry_q[i].state != GAP_FREE) && (entry_q[i].channel == op_i.channel) &&
+          !entry_q[i].next_valid;
+    end
+  end
+
+  assign last_index = lowest(last_vec);
+  assign peer_stale = line_stale_i[(op_i.line==LINE_B)?0 : 1][op_i.channel];
+
+  always_comb begin
+    logic [IdxBits-1:0] target;
+    logic [IdxBits-1:0] parent;
+    entry_d       = entry_q;
+    loss_pend_d   = loss_pend_q;
+    req_pend_d    = req_pend_q;
+    cancel_pend_d = cancel_pend_q;
+    target        = op_i.index;
+    parent        = op_link_i;
+
+    // timers
+    // Retry deadlines follow the previous deadline, not the time of the
+    // request, so a request held up by retx_if does not delay the loss.
+    for (int i = 0; i < Entries; i++) begin
+      if (lose_vec[i]) begin
+        entry_d[i].expired = 1'b1;
+        loss_pend_d[i]     = 1'b1;
+        req_pend_d[i]      = 1'b0;
+      end
+      if (step_vec[i]) begin
+        entry_d[i].state    = GAP_REQUESTED;
+        entry_d[i].deadline = entry_q[i].deadline + entry_q[i].step;
+        entry_d[i].step     = double_step(entry_q[i].step);
+        entry_d[i].retries  = entry_q[i].retries + 1'b1;
+        req_pend_d[i]       = 1'b1;
+      end
+    end
+    if (svc_request || (svc_valid_q && !svc_live)) begin
+      req_pend_d[svc_index_q] = 1'b0;
+    end
+    if (loss_take) begin
+      loss_pend_d[loss_index] = 1'b0;
+    end
+    if (cancel_take) begin
+      cancel_pend_d[cancel_index] = 1'b0;
+    end
+
+    // operation
+    if (op_valid_i) begin
+      unique case (op_i.op)
+        GAP_OP_OPEN: begin
+          entry_d[target] = '{
+              state: GAP_WAIT_PEER,
+              channel: op_i.channel,
+              lo: op_i.lo,
+              hi: op_i.hi,
+              gen: entry_q[target].gen + 1'b1,
+              deadline: peer_stale ? now : now + regs_i.peer_wait,
+              step: regs_i.retry_interval,
+              retries: '0,
+              expired: 1'b0,
+              ins: op_i.handle,
+              first: op_i.cell_none,
+              prev_valid: !op_i.cell_none,
+              prev: last_index,
+              next_valid: 1'b0,
+              next: '0
+          };
+          loss_pend_d[target] = 1'b0;
+          req_pend_d[target] = 1'b0;
+          if (!op_i.cell_none) begin
+            entry_d[last_index].next_valid = 1'b1;
+            entry_d[last_index].next = target;
+          end
+        end
+        GAP_OP_LO: begin
+          entry_d[target].lo  = entry_q[target].lo + 1'b1;
+          entry_d[target].ins = op_i.handle;
+        end
+        GAP_OP_HI: begin
+          entry_d[target].hi = entry_q[target].hi - 1'b1;
+        end
+        // The upper part keeps the parent's timers, so the split does not
+        // extend the time until the range is declared lost.
+        GAP_OP_SPLIT: begin
+          entry_d[target]            = entry_d[parent];
+          entry_d[target].lo         = op_i.seq + 1'b1;
+          entry_d[target].hi         = entry_q[parent].hi;
+          entry_d[target].gen        = entry_q[target].gen + 1'b1;
+          entry_d[target].ins        = op_i.handle;
+          entry_d[target].first      = 1'b0;
+          entry_d[target].prev_valid = 1'b1;
+          entry_d[target].prev       = parent;
+          entry_d[target].next_valid = entry_q[parent].next_valid;
+          entry_d[target].next       = entry_q[parent].next;
+          loss_pend_d[target]        = entry_d[parent].expired;
+          req_pend_d[target]         = req_pend_d[parent];
+          entry_d[parent].hi         = op_i.seq - 1'b1;
+          entry_d[parent].next_valid = 1'b1;
+          entry_d[parent].next       = target;
+          if (entry_q[parent].next_valid) begin
+            entry_d[entry_q[parent].next].prev = target;
+          end
+        end
+        GAP_OP_CLOSE: begin
+          if (entry_d[target].state == GAP_REQUESTED) begin
+            cancel_pend_d[target] = 1'b1;
+          end
+          entry_d[target].state = GAP_FREE;
+          loss_pend_d[target]   = 1'b0;
+          req_pend_d[target]    = 1'b0;
+          if (entry_q[target].prev_valid) begin
+            entry_d[entry_q[target].prev].next_valid = entry_q[target].next_valid;
+            entry_d[entry_q[target].prev].next = entry_q[target].next;
+          end
+          if (entry_q[target].next_valid) begin
+            entry_d[entry_q[target].next].prev_valid = entry_q[target].prev_valid;
+            entry_d[entry_q[target].next].prev = entry_q[target].prev;
+            entry_d[entry_q[target].next].first = !entry_q[target].prev_valid;
+          end
+        end
+        GAP_OP_LOST: begin
+          if (entry_d[target].state == GAP_REQUESTED) begin
+            cancel_pend_d[target] = 1'b1;
+          end
+          entry_d[target].state   = GAP_LOST;
+          entry_d[target].expired = 1'b0;
+          loss_pend_d[target]     = 1'b0;
+          req_pend_d[target]      = 1'b0;
+        end
+        GAP_OP_FLUSH: begin
+          for (int i = 0; i < Entries; i++) begin
+            if (entry_q[i].state != GAP_FREE && entry_q[i].channel == op_i.channel) begin
+              if (entry_d[i].state == GAP_REQUESTED) begin
+                cancel_pend_d[i] = 1'b1;
+              end
+              entry_d[i].state = GAP_FREE;
+              loss_pend_d[i]   = 1'b0;
+              req_pend_d[i]    = 1'b0;
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_pend_q   <= '0;
+      req_pend_q    <= '0;
+      cancel_pend_q <= '0;
+      for (int i = 0; i < Entries; i++) begin
+        entry_q[i] <= '{state: GAP_FREE, default: '0};
+      end
+    end else begin
+      loss_pend_q   <= loss_pend_d;
+      req_pend_q    <= req_pend_d;
+      cancel_pend_q <= cancel_pend_d;
+      for (int i = 0; i < Entries; i++) begin
+        entry_q[i] <= entry_d[i];
+      end
+    end
+  end
+
+  // ENTRIES PER CHANNEL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < Channels; c++) begin
+        chan_count_q[c] <= '0;
+      end
+    end else if (op_valid_i) begin
+      unique case (op_i.op)
+        GAP_OP_OPEN, GAP_OP_SPLIT: begin
+          chan_count_q[op_i.channel] <= chan_count_q[op_i.channel] + 1'b1;
+        end
+        GAP_OP_CLOSE: begin
+          chan_count_q[entry_q[op_i.index].channel] <=
+              chan_count_q[entry_q[op_i.index].channel] - 1'b1;
+        end
+        GAP_OP_FLUSH: begin
+          chan_count_q[op_i.channel] <= '0;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic op_on_entry;
+  assign op_on_entry = op_valid_i && (op_i.op == GAP_OP_LO || op_i.op == GAP_OP_HI ||
+      op_i.op == GAP_OP_CLOSE || op_i.op == GAP_OP_LOST);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_on_entry |-> entry_q[op_i.index].state != GAP_FREE)
+  else $error("bfh_gap_mgr: operation on a free entry");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_alloc |-> entry_q[op_i.index].state == GAP_FREE)
+  else $error("bfh_gap_mgr: allocation of an entry in use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_valid_i && op_i.op == GAP_OP_SPLIT |->
+                   entry_q[op_link_i].state != GAP_FREE && op_link_i != op_i.index)
+  else $error("bfh_gap_mgr: split of a free entry");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_on_entry || (op_valid_i && op_i.op == GAP_OP_SPLIT) |->
+                   entry_q[(op_i.op == GAP_OP_SPLIT) ? op_link_i : op_i.index].channel ==
+                   op_i.channel)
+  else $error("bfh_gap_mgr: operation names the wrong channel");
+  logic               alloc_q;
+  logic [IdxBits-1:0] alloc_index_q;
+  logic [   GenW-1:0] alloc_gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q       <= 1'b0;
+      alloc_index_q <= '0;
+      alloc_gen_q   <= '0;
+    end else begin
+      alloc_q       <= op_alloc;
+      alloc_index_q <= op_i.index;
+      alloc_gen_q   <= entry_q[op_i.index].gen + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_q |-> entry_q[alloc_index_q].gen == alloc_gen_q)
+  else $error("bfh_gap_mgr: generation not bumped at allocation");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_valid_i && op_i.op == GAP_OP_OPEN |-> (|last_vec) == !op_i.cell_none)
+  else $error("bfh_gap_mgr: open disagrees on the channel's entries");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_valid_o |-> entry_q[free_index_o].state == GAP_FREE)
+  else $error("bfh_gap_mgr: offered entry in use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
+      evt_o
+  ))
+  else $error("bfh_gap_mgr: event changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_o && !req_ready_i |=> req_valid_o && $stable(
+      req_o
+  ))
+  else $error("bfh_gap_mgr: request changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {op_valid_i, evt_ready_i, req_ready_i, evict_req_i}
+  ))
+  else $error("bfh_gap_mgr: unknown control input");
+
+  // Links stay consistent: a live entry's neighbours are live, on its channel.
+  for (genvar i = 0; i < Entries; i++) begin : g_link
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     entry_q[i].state != GAP_FREE && entry_q[i].next_valid |->
+                     entry_q[entry_q[i].next].state != GAP_FREE &&
+                     entry_q[entry_q[i].next].prev_valid &&
+                     entry_q[entry_q[i].next].prev == IdxBits'(i) &&
+                     entry_q[entry_q[i].next].channel == entry_q[i].channel)
+    else $error("bfh_gap_mgr: broken link at entry %0d", i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     entry_q[i].state != GAP_FREE |-> entry_q[i].first == !entry_q[i].prev_valid)
+    else $error("bfh_gap_mgr: first flag disagrees with links at entry %0d", i);
+  end
+`endif
+
+endmodule

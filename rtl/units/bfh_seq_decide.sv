@@ -1,0 +1,536 @@
+// Decision stage of the sequencing pipeline: the outcome of one event from its registered stage record.
+module bfh_seq_decide #(
+    parameter bfh_pkg::bfh_cfg_t Cfg       = bfh_pkg::BfhCfgEnc,
+    // Stage records of bfh_seq_arb, whose widths follow Cfg
+    parameter type               stage_t   = logic,
+    parameter type               state_t   = logic,
+    parameter type               follow_t  = logic,
+    parameter type               hit_t     = bfh_pkg::gap_hit_t,
+    parameter type               disp_t    = bfh_pkg::disp_t,
+    parameter type               list_op_t = bfh_pkg::list_op_t,
+    parameter type               gap_op_t  = bfh_pkg::gap_op_t
+) (
+    // The stage record and the neighbour entry are read only in part.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stage_t                                stage_i,
+    input  hit_t                                  read_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [    bfh_pkg::DeadlineW-1:0] now_i,
+    input  logic     [    bfh_pkg::DeadlineW-1:0] holdoff_i,
+    input  logic     [       $clog2(Cfg.Cells):0] resv_i,
+    input  logic                                  alloc_valid_i,
+    input  logic     [     $clog2(Cfg.Cells)-1:0] alloc_handle_i,
+    input  logic                                  free_valid_i,
+    input  logic     [$clog2(Cfg.GapEntries)-1:0] free_index_i,
+    input  logic     [        bfh_pkg::TicketW:0] drain_i,
+    input  logic     [       $clog2(Cfg.Cells):0] seg_hit_i,
+    input  logic     [       $clog2(Cfg.Cells):0] seg_next_i,
+    output logic                                  park_o,
+    output state_t                                state_o,
+    output logic                                  state_we_o,
+    output logic                                  disp_valid_o,
+    output disp_t                                 disp_o,
+    output logic                                  list_valid_o,
+    output list_op_t                              list_o,
+    output logic                                  gap_valid_o,
+    output gap_op_t                               gap_o,
+    output logic     [$clog2(Cfg.GapEntries)-1:0] link_o,
+    output logic     [ bfh_pkg::ChanCounters-1:0] cnt_o,
+    output logic     [   bfh_pkg::LineErrors-1:0] lerr_o,
+    output logic                                  lost_o,
+    output logic                                  full_o,
+    output follow_t                               follow_o,
+    output logic                                  store_o,
+    output logic                                  drain_inc_o,
+    output logic                                  seg_we_o,
+    output logic     [$clog2(Cfg.GapEntries)-1:0] seg_index_o,
+    output logic     [       $clog2(Cfg.Cells):0] seg_value_o,
+    output logic                                  seen_valid_o
+);
+
+  import bfh_pkg::*;
+  import bfh_seq_pkg::*;
+
+  localparam int unsigned SeqBits = Cfg.SeqWidth;
+  localparam int unsigned CellCntBits = $clog2(Cfg.Cells) + 1;
+  localparam int unsigned OffBits = (SeqBits < OffsetW) ? SeqBits : OffsetW;
+
+  function automatic int unsigned win_counter(input line_e line);
+    return (line == LINE_A) ? CNT_WIN_A : (line == LINE_B) ? CNT_WIN_B : CNT_WIN_R;
+  endfunction
+
+  logic                    store_ok;
+  logic                    hit_open;
+  logic                    at_lo;
+  logic                    at_hi;
+  logic                    evt_live;
+  logic                    do_loss;
+  logic  [CellCntBits-1:0] seg_succ;
+  logic  [    SeqBits-1:0] hit_hi_next;
+  logic  [    TicketW-1:0] ticket;
+  logic  [    TicketW-1:0] reset_ticket;
+  line_e                   line;
+
+  assign store_ok = (resv_i >= stage_i.cells) && alloc_valid_i;
+  assign hit_open = stage_i.hit.hit && (stage_i.hit.state == GAP_WAIT_PEER ||
+      stage_i.hit.state == GAP_REQUESTED);
+  assign at_lo = stage_i.seq[OffBits-1:0] == stage_i.hit.lo[OffBits-1:0];
+  assign at_hi = stage_i.seq[OffBits-1:0] == stage_i.hit.hi[OffBits-1:0];
+  assign evt_live = hit_open && (stage_i.hit_gen == stage_i.evt.gen) &&
+      (stage_i.hit_channel == stage_i.evt.channel);
+  assign seg_succ = stage_i.hit_next_valid ? seg_next_i : stage_i.state.above;
+  assign hit_hi_next = stage_i.hit.hi + 1'b1;
+  assign ticket = stage_i.state.ticket;
+  assign reset_ticket = ticket + TicketW'({stage_i.state.gaps, 1'b1});
+  assign line = stage_i.verdict.line;
+
+  // A verdict that needs a new gap entry while none is free waits in its
+  // line's park register, so gap events keep flowing and can free one.
+  assign park_o = stage_i.valid && (stage_i.kind == EV_VERDICT) && store_ok && !free_valid_i &&
+      (((stage_i.cls == CLS_INSIDE) && hit_open && !at_lo && !at_hi) ||
+      ((stage_i.cls == CLS_AHEAD) && stage_i.opens));
+
+  always_comb begin
+    state_o          = stage_i.state;
+    state_we_o       = 1'b0;
+    disp_valid_o     = 1'b0;
+    disp_o           = '0;
+    list_valid_o     = 1'b0;
+    list_o           = '0;
+    gap_valid_o      = 1'b0;
+    gap_o            = '0;
+    link_o           = '0;
+    cnt_o            = '0;
+    lerr_o           = '0;
+    lost_o           = 1'b0;
+    full_o           = 1'b0;
+    follow_o         = '0;
+    store_o          = 1'b0;
+    drain_inc_o      = 1'b0;
+    seg_we_o         = 1'b0;
+    seg_index_o      = stage_i.hit.index;
+    seg_value_o      = '0;
+    seen_valid_o     = 1'b0;
+    do_loss          = 1'b0;
+
+    list_o.channel   = stage_i.channel;
+    list_o.handle    = alloc_handle_i;
+    list_o.ticket    = ticket;
+    gap_o.channel    = stage_i.channel;
+    gap_o.index      = stage_i.hit.index;
+    gap_o.line       = line;
+    follow_o.channel = stage_i.channel;
+    follow_o.reset   = stage_i.follow.reset;
+    follow_o.seq     = stage_i.follow.seq;
+
+    if (stage_i.valid && !park_o) begin
+      state_we_o = 1'b1;
+      unique case (stage_i.kind)
+
+        // VERDICTS
+        EV_VERDICT: begin
+          disp_valid_o  = 1'b1;
+          disp_o.action = DISP_DROP;
+          seen_valid_o  = stage_i.verdict.pass && (line != LINE_R);
+          unique case (stage_i.cls)
+            CLS_FAIL: begin
+              cnt_o[CNT_AUTH_FAIL]  = 1'b1;
+              lerr_o[LERR_KEY_MISS] = stage_i.verdict.key_miss;
+            end
+            CLS_HOLDOFF, CLS_STALE: begin
+              cnt_o[CNT_DUPLICATE] = 1'b1;
+              lerr_o[LERR_STALE]   = 1'b1;
+            end
+            CLS_LATE: begin
+              cnt_o[CNT_DUPLICATE]    = 1'b1;
+              lerr_o[LERR_LATE_REPLY] = 1'b1;
+            end
+            CLS_DROP: begin
+              cnt_o[CNT_DUPLICATE] = 1'b1;
+            end
+            CLS_SYNC: begin
+              disp_o.action   = DISP_DELIVER;
+              disp_o.ticket   = ticket;
+              state_o.ticket  = ticket + 1'b1;
+              state_o.synced  = 1'b1;
+              state_o.next    = stage_i.seq_next;
+              state_o.highest = stage_i.seq;
+              state_o.gaps    = '0;
+              state_o.held    = '0;
+              state_o.above   = '0;
+              cnt_o[win_counter(line)] = 1'b1;
+            end
+            CLS_IN_ORDER: begin
+              if (!hit_open) begin
+                if (line == LINE_R) begin
+                  cnt_o[CNT_DUPLICATE]    = 1'b1;
+                  lerr_o[LERR_LATE_REPLY] = 1'b1;
+                end else if (drain_i == '0) begin
+                  disp_o.action   = DISP_DELIVER;
+                  disp_o.ticket   = ticket;
+                  state_o.ticket  = ticket + 1'b1;
+                  state_o.next    = stage_i.seq_next;
+                  state_o.highest = stage_i.seq;
+                  cnt_o[win_counter(line)] = 1'b1;
+                end else if (store_ok) begin
+                  // Held behind the channel's drain: stored and released alone
+                  store_o                  = 1'b1;
+                  disp_o.action            = DISP_STORE;
+                  disp_o.handle            = alloc_handle_i;
+                  list_valid_o             = 1'b1;
+                  list_o.op                = LIST_INSERT;
+                  list_o.at_head           = 1'b1;
+                  state_o.next             = stage_i.seq_next;
+                  state_o.highest          = stage_i.seq;
+                  state_o.tail             = alloc_handle_i;
+                  follow_o.valid           = 1'b1;
+                  follow_o.kind            = FOLLOW_RUN;
+                  follow_o.handle          = alloc_handle_i;
+                  cnt_o[win_counter(line)] = 1'b1;
+                end else begin
+                  full_o = 1'b1;
+                end
+              end else if (drain_i == '0) begin
+                // Peer fill of the lowest gap: the packet goes straight out
+                // and the run it uncovers is released in the same cycle.
+                disp_o.action = DISP_DELIVER;
+                disp_o.ticket = ticket;
+                cnt_o[win_counter(line)] = 1'b1;
+                cnt_o[(line==LINE_R)?CNT_FILL_RETX : CNT_FILL_PEER] = 1'b1;
+                gap_valid_o = 1'b1;
+                if (at_hi) begin
+                  gap_o.op       = GAP_OP_CLOSE;
+                  list_valid_o   = 1'b1;
+                  list_o.op      = LIST_DETACH;
+                  list_o.last    = stage_i.hit_next_valid ? read_i.ins : stage_i.state.tail;
+                  list_o.ticket  = ticket + 1'b1;
+                  drain_inc_o    = 1'b1;
+                  state_o.ticket = ticket + TicketW'(2);
+                  state_o.next   = stage_i.hit_next_valid ? read_i.lo : stage_i.high_next;
+                  state_o.gaps   = stage_i.state.gaps - 1'b1;
+                  state_o.low    = stage_i.hit_next;
+                  state_o.held   = stage_i.state.held - seg_succ;
+                  if (stage_i.hit_next_valid) begin
+                    seg_we_o    = 1'b1;
+                    seg_index_o = stage_i.hit_next;
+                    seg_value_o = '0;
+                  end else begin
+                    state_o.above = '0;
+                  end
+                  if (stage_i.hit_next_valid && read_i.state == GAP_LOST) begin
+                    follow_o.valid     = 1'b1;
+                    follow_o.kind      = FOLLOW_LOSS;
+                    follow_o.gap_valid = 1'b1;
+                    follow_o.gap       = stage_i.hit_next;
+                  end
+                end else begin
+                  gap_o.op       = GAP_OP_LO;
+                  state_o.ticket = ticket + 1'b1;
+                  state_o.next   = stage_i.seq_next;
+                end
+              end else if (store_ok) begin
+                // Fill behind a pending drain goes to the chain head and out with the run
+                store_o                                             = 1'b1;
+                disp_o.action                                       = DISP_STORE;
+                disp_o.handle                                       = alloc_handle_i;
+                list_valid_o                                        = 1'b1;
+                list_o.op                                           = LIST_INSERT;
+                list_o.at_head                                      = 1'b1;
+                gap_valid_o                                         = 1'b1;
+                follow_o.valid                                      = 1'b1;
+                cnt_o[win_counter(line)]                            = 1'b1;
+                cnt_o[(line==LINE_R)?CNT_FILL_RETX : CNT_FILL_PEER] = 1'b1;
+                if (at_hi) begin
+                  gap_o.op           = GAP_OP_CLOSE;
+                  state_o.gaps       = stage_i.state.gaps - 1'b1;
+                  state_o.low        = stage_i.hit_next;
+                  state_o.held       = stage_i.state.held + stage_i.cells;
+                  follow_o.kind      = FOLLOW_DETACH;
+                  follow_o.gap_valid = stage_i.hit_next_valid;
+                  follow_o.gap       = stage_i.hit_next;
+                  if (stage_i.hit_next_valid) begin
+                    seg_we_o    = 1'b1;
+                    seg_index_o = stage_i.hit_next;
+                    seg_value_o = seg_succ + stage_i.cells;
+                  end else begin
+                    state_o.above = stage_i.state.above + stage_i.cells;
+                  end
+                end else begin
+                  gap_o.op        = GAP_OP_LO;
+                  gap_o.handle    = alloc_handle_i;
+                  state_o.next    = stage_i.seq_next;
+                  follow_o.kind   = FOLLOW_RUN;
+                  follow_o.handle = alloc_handle_i;
+                end
+              end else begin
+                full_o = 1'b1;
+              end
+            end
+            CLS_INSIDE: begin
+              if (!hit_open) begin
+                cnt_o[CNT_DUPLICATE] = 1'b1;
+                lerr_o[LERR_LATE_REPLY] = (line == LINE_R);
+              end else if (!store_ok) begin
+                full_o = 1'b1;
+              end else begin
+                store_o = 1'b1;
+                disp_o.action = DISP_STORE;
+                disp_o.handle = alloc_handle_i;
+                list_valid_o = 1'b1;
+                list_o.op = LIST_INSERT;
+                list_o.after = stage_i.hit.ins;
+                list_o.at_head = stage_i.hit.ins_none;
+                gap_valid_o = 1'b1;
+                state_o.held = stage_i.state.held + stage_i.cells;
+                cnt_o[win_counter(line)] = 1'b1;
+                cnt_o[(line==LINE_R)?CNT_FILL_RETX : CNT_FILL_PEER] = 1'b1;
+                if (at_lo && at_hi) begin
+                  gap_o.op     = GAP_OP_CLOSE;
+                  state_o.gaps = stage_i.state.gaps - 1'b1;
+                  if (stage_i.hit_next_valid) begin
+                    seg_we_o    = 1'b1;
+                    seg_index_o = stage_i.hit_next;
+                    seg_value_o = seg_succ + seg_hit_i + stage_i.cells;
+                  end else begin
+                    state_o.above = stage_i.state.above + seg_hit_i + stage_i.cells;
+                  end
+                end else if (at_lo) begin
+                  gap_o.op     = GAP_OP_LO;
+                  gap_o.handle = alloc_handle_i;
+                  seg_we_o     = 1'b1;
+                  seg_value_o  = seg_hit_i + stage_i.cells;
+                end else if (at_hi) begin
+                  gap_o.op = GAP_OP_HI;
+                  if (stage_i.hit_next_valid) begin
+                    seg_we_o    = 1'b1;
+                    seg_index_o = stage_i.hit_next;
+                    seg_value_o = seg_succ + stage_i.cells;
+                  end else begin
+                    state_o.above = stage_i.state.above + stage_i.cells;
+                  end
+                end else begin
+                  gap_o.op     = GAP_OP_SPLIT;
+                  gap_o.index  = free_index_i;
+                  gap_o.seq    = stage_i.seq;
+                  gap_o.handle = alloc_handle_i;
+                  link_o       = stage_i.hit.index;
+                  state_o.gaps = stage_i.state.gaps + 1'b1;
+                  seg_we_o     = 1'b1;
+                  seg_index_o  = free_index_i;
+                  seg_value_o  = stage_i.cells;
+                end
+              end
+            end
+            CLS_AHEAD: begin
+              if (!store_ok) begin
+                full_o = 1'b1;
+              end else begin
+                store_o                  = 1'b1;
+                disp_o.action            = DISP_STORE;
+                disp_o.handle            = alloc_handle_i;
+                list_valid_o             = 1'b1;
+                list_o.op                = LIST_APPEND;
+                state_o.tail             = alloc_handle_i;
+                state_o.highest          = stage_i.seq;
+                state_o.held             = stage_i.state.held + stage_i.cells;
+                cnt_o[win_counter(line)] = 1'b1;
+                if (stage_i.opens) begin
+                  gap_valid_o         = 1'b1;
+                  gap_o.op            = GAP_OP_OPEN;
+                  gap_o.index         = free_index_i;
+                  gap_o.lo            = stage_i.high_next;
+                  gap_o.hi            = stage_i.seq_prev;
+                  gap_o.handle        = stage_i.state.tail;
+                  gap_o.cell_none     = (stage_i.state.gaps == '0);
+                  state_o.gaps        = stage_i.state.gaps + 1'b1;
+                  state_o.above       = stage_i.cells;
+                  seg_we_o            = 1'b1;
+                  seg_index_o         = free_index_i;
+                  seg_value_o         = stage_i.state.above;
+                  cnt_o[CNT_GAP_OPEN] = 1'b1;
+                  if (stage_i.state.gaps == '0) begin
+                    state_o.low = free_index_i;
+                  end
+                end else begin
+                  state_o.above = stage_i.state.above + stage_i.cells;
+                end
+              end
+            end
+            CLS_RESET: begin
+              // Every held packet and gap is released in order first, so the
+              // new packet's ticket comes after two records per gap and the
+              // reset marker.
+              disp_o.action            = DISP_DELIVER;
+              state_o.hold_active      = 1'b1;
+              state_o.hold_next        = stage_i.high_next;
+              state_o.hold_deadline    = now_i + holdoff_i;
+              cnt_o[win_counter(line)] = 1'b1;
+              lerr_o[LERR_RESET]       = 1'b1;
+              if (stage_i.state.gaps == '0) begin
+                disp_o.ticket   = ticket + 1'b1;
+                list_valid_o    = 1'b1;
+                list_o.op       = LIST_MARKER;
+                list_o.marker   = KIND_RESET;
+                list_o.seq      = stage_i.seq;
+                list_o.seq_aux  = stage_i.high_next;
+                drain_inc_o     = 1'b1;
+                state_o.ticket  = ticket + TicketW'(2);
+                state_o.next    = stage_i.seq_next;
+                state_o.highest = stage_i.seq;
+              end else begin
+                disp_o.ticket      = reset_ticket;
+                follow_o.valid     = 1'b1;
+                follow_o.kind      = FOLLOW_LOSS;
+                follow_o.gap_valid = 1'b1;
+                follow_o.gap       = stage_i.state.low;
+                follow_o.reset     = 1'b1;
+                follow_o.seq       = stage_i.seq;
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+
+        // LOSS AND EVICTION EVENTS
+        // An event whose entry was freed or reused since it was raised is dropped.
+        EV_GAP: begin
+          if (evt_live) begin
+            if (stage_i.hit.ins_none) begin
+              do_loss = 1'b1;
+            end else begin
+              gap_valid_o = 1'b1;
+              gap_o.op    = GAP_OP_LOST;
+            end
+          end
+        end
+
+        EV_EXHAUST: begin
+          do_loss = (stage_i.state.gaps != '0) && hit_open && stage_i.hit.ins_none;
+        end
+
+        EV_FLUSH: begin
+          list_valid_o        = 1'b1;
+          list_o.op           = LIST_FLUSH;
+          gap_valid_o         = 1'b1;
+          gap_o.op            = GAP_OP_FLUSH;
+          state_o.synced      = 1'b0;
+          state_o.hold_active = 1'b0;
+          state_o.gaps        = '0;
+          state_o.held        = '0;
+          state_o.above       = '0;
+        end
+
+        // FOLLOW-UP STEPS
+        EV_FOLLOW: begin
+          unique case (stage_i.follow.kind)
+            FOLLOW_RUN: begin
+              list_valid_o   = 1'b1;
+              list_o.op      = LIST_DETACH;
+              list_o.last    = stage_i.follow.handle;
+              drain_inc_o    = 1'b1;
+              state_o.ticket = ticket + 1'b1;
+            end
+            FOLLOW_DETACH: begin
+              list_valid_o   = 1'b1;
+              list_o.op      = LIST_DETACH;
+              list_o.last    = stage_i.follow.gap_valid ? stage_i.hit.ins : stage_i.state.tail;
+              drain_inc_o    = 1'b1;
+              state_o.ticket = ticket + 1'b1;
+              state_o.next   = stage_i.follow.gap_valid ? stage_i.hit.lo : stage_i.high_next;
+              if (stage_i.follow.gap_valid) begin
+                state_o.held = stage_i.state.held - seg_hit_i;
+                seg_we_o     = 1'b1;
+                seg_value_o  = '0;
+              end else begin
+                state_o.held  = stage_i.state.held - stage_i.state.above;
+                state_o.above = '0;
+              end
+              if (stage_i.follow.gap_valid && (stage_i.follow.reset || stage_i.hit.state == GAP_LOST)) begin
+                follow_o.valid     = 1'b1;
+                follow_o.kind      = FOLLOW_LOSS;
+                follow_o.gap_valid = 1'b1;
+                follow_o.gap       = stage_i.follow.gap;
+              end else if (stage_i.follow.reset) begin
+                follow_o.valid = 1'b1;
+                follow_o.kind  = FOLLOW_RESET;
+              end
+            end
+            FOLLOW_LOSS: begin
+              do_loss = 1'b1;
+            end
+            FOLLOW_RESET: begin
+              list_valid_o    = 1'b1;
+              list_o.op       = LIST_MARKER;
+              list_o.marker   = KIND_RESET;
+              list_o.seq      = stage_i.seq;
+              list_o.seq_aux  = stage_i.state.next;
+              drain_inc_o     = 1'b1;
+              state_o.ticket  = ticket + TicketW'(2);
+              state_o.next    = stage_i.seq_next;
+              state_o.highest = stage_i.seq;
+            end
+            default: begin
+            end
+          endcase
+        end
+
+        default: begin
+        end
+      endcase
+
+      // Release of the lowest gap as lost: marker, free the entry, then the run above it
+      if (do_loss) begin
+        list_valid_o       = 1'b1;
+        list_o.op          = LIST_MARKER;
+        list_o.marker      = KIND_LOSS;
+        list_o.seq         = stage_i.hit.lo;
+        list_o.seq_aux     = stage_i.hit.hi;
+        drain_inc_o        = 1'b1;
+        state_o.ticket     = ticket + 1'b1;
+        state_o.next       = hit_hi_next;
+        state_o.gaps       = stage_i.state.gaps - 1'b1;
+        state_o.low        = stage_i.hit_next;
+        gap_valid_o        = 1'b1;
+        gap_o.op           = GAP_OP_CLOSE;
+        cnt_o[CNT_LOST]    = 1'b1;
+        lost_o             = 1'b1;
+        follow_o.valid     = 1'b1;
+        follow_o.kind      = FOLLOW_DETACH;
+        follow_o.gap_valid = stage_i.hit_next_valid;
+        follow_o.gap       = stage_i.hit_next;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // In order per channel: a direct delivery is always the next sequence,
+  // and a loss marker starts at it, at the channel's lowest gap.
+  always_comb begin
+    if (stage_i.valid && disp_valid_o && disp_o.action == DISP_DELIVER &&
+        stage_i.cls == CLS_IN_ORDER) begin
+      assert final (stage_i.seq == stage_i.state.next)
+      else $error("bfh_seq_decide: direct delivery out of order");
+    end
+    if (do_loss) begin
+      assert final (stage_i.hit.lo == stage_i.state.next && stage_i.hit.ins_none)
+      else $error("bfh_seq_decide: loss marker not at the channel's next sequence");
+    end
+    if (stage_i.valid && stage_i.kind == EV_VERDICT && stage_i.cls == CLS_IN_ORDER &&
+        stage_i.hit.hit) begin
+      assert final (stage_i.hit.state != GAP_LOST && stage_i.hit.ins_none && at_lo)
+      else $error("bfh_seq_decide: lowest gap lost or not at next");
+    end
+    if (gap_valid_o && (gap_o.op == GAP_OP_OPEN || gap_o.op == GAP_OP_SPLIT)) begin
+      assert final (free_valid_i)
+      else $error("bfh_seq_decide: gap allocation without a free entry");
+    end
+    if (store_o) begin
+      assert final (alloc_valid_i && resv_i >= stage_i.cells)
+      else $error("bfh_seq_decide: store without cells");
+    end
+  end
+`endif
+
+endmodule
