@@ -30,7 +30,7 @@ module bfh_ram_sp #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> !$isunknown({we_i, addr_i}))
   else $error("bfh_ram_sp: unknown control");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> addr_i < Words)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> 32'(addr_i) < Words)
   else $error("bfh_ram_sp: address out of range");
 `endif
 

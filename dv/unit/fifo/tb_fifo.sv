@@ -6,7 +6,7 @@ module tb_fifo;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
 
   logic [15:0] in_data;
   logic        in_valid;
@@ -84,7 +84,7 @@ module tb_fifo;
         received++;
       end
       if (count > max_count) max_count = count;
-      #0.5;
+      #1;
       if (!in_valid || accepted) begin
         in_valid = ($urandom_range(3) != 0) && (sent < Items);
         in_data = 16'($urandom);
