@@ -9,6 +9,8 @@ UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
 -include dv/unit/*/test.mk
 -include dv/top/test.mk
+-include formal/formal.mk
+-include tools/synth.mk
 
 .PHONY: all lint test elab model unit top clean
 all: lint test elab
