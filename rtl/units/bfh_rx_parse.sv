@@ -1,0 +1,705 @@
+// Line parser: frame checks, flow lookup, descriptor and realigned text blocks.
+module bfh_rx_parse #(
+    parameter  bfh_pkg::bfh_cfg_t Cfg        = bfh_pkg::BfhCfgEnc,
+    parameter  bfh_pkg::line_e    Line       = bfh_pkg::LINE_A,
+    parameter  bit                ReplyMerge = 1'b0,
+    parameter  type               flow_t     = bfh_pkg::flow_entry_t,
+    parameter  type               endpoint_t = bfh_pkg::endpoint_t,
+    parameter  type               key_req_t  = bfh_pkg::key_req_t,
+    parameter  type               blk_t      = bfh_pkg::line_blk_t,
+    parameter  type               desc_t     = bfh_pkg::pkt_desc_t,
+    parameter  type               err_evt_t  = bfh_pkg::line_err_evt_t,
+    localparam int unsigned       CreditW    = $clog2(Cfg.HoldBeats + 1)
+) (
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic [bfh_pkg::TimeW-1:0] time_i,
+
+    // Line MAC
+    input  logic [bfh_pkg::BeatW-1:0] line_tdata_i,
+    input  logic [bfh_pkg::KeepW-1:0] line_tkeep_i,
+    input  logic                      line_tlast_i,
+    input  logic                      line_tuser_i,
+    input  logic                      line_tvalid_i,
+    output logic                      line_tready_o,
+
+    // Reply MAC, used when ReplyMerge is set
+    input  logic [bfh_pkg::BeatW-1:0] reply_tdata_i,
+    input  logic [bfh_pkg::KeepW-1:0] reply_tkeep_i,
+    input  logic                      reply_tlast_i,
+    input  logic                      reply_tuser_i,
+    input  logic                      reply_tvalid_i,
+    output logic                      reply_tready_o,
+
+    // Configuration
+    input flow_t                        flows_i      [Cfg.FlowEntries],
+    input logic      [Cfg.Channels-1:0] chan_enable_i,
+    input endpoint_t                    local_ep_i,
+
+    // Key request
+    output logic     key_req_valid_o,
+    output key_req_t key_req_o,
+
+    // Line stream
+    output logic  blk_valid_o,
+    output blk_t  blk_o,
+    output desc_t desc_o,
+
+    // Credits from the verdict buffer
+    input logic [CreditW-1:0] credit_beats_i,
+    input logic               credit_pkt_i,
+
+    // Error counter events
+    output logic     err_valid_o,
+    output err_evt_t err_o
+);
+
+  import bfh_pkg::*;
+
+  localparam int unsigned PktCreditW = $clog2(Cfg.HoldPackets + 1);
+  localparam int unsigned BeatIdxW = 7;
+  localparam int unsigned CsumW = 20;
+  localparam int unsigned ByteCntW = 5;
+  localparam int unsigned OverheadBytes = 8 + ClearHdrBytes + (Cfg.Encrypted != 0 ? TagBytes : 0);
+  localparam logic [7:0] HdrVersion = (Cfg.Encrypted != 0) ? HdrVersionEnc : HdrVersionClear;
+  localparam logic [BeatIdxW-1:0] HdrBeat = BeatIdxW'(3);  // beat that ends the clear header
+  localparam logic [7:0] IpVersionIhl = 8'h45;
+  localparam logic [15:0] FragMask = 16'h3fff;  // MF and fragment offset
+  localparam logic [15:0] IpHdrBytes = 16'd20;
+  localparam logic [15:0] PktEndBase = 16'd33;  // last byte of a packet is base + UDP length
+  localparam int unsigned TextOffset = 10;  // text start within a beat, untagged frames
+  localparam int unsigned TextOffsetVlan = 14;
+
+  typedef struct packed {
+    logic [BeatW-1:0] data;
+    logic [KeepW-1:0] keep;
+    logic             last;
+    logic             user;
+    logic [TimeW-1:0] time_stamp;
+  } beat_t;
+
+  typedef enum logic [1:0] {
+    PH_HEAD = 2'd0,  // beats 0 to 3
+    PH_BODY = 2'd1,  // text and tag beats of an accepted frame
+    PH_TAIL = 2'd2,  // padding after the packet end
+    PH_DROP = 2'd3   // rest of a refused frame
+  } phase_e;
+
+  function automatic logic [7:0] byte_at(input logic [BeatW-1:0] beat, input int unsigned index);
+    return beat[BeatW-1-8*index-:8];
+  endfunction
+
+  function automatic logic [15:0] word_at(input logic [BeatW-1:0] beat, input int unsigned index);
+    return {byte_at(beat, index), byte_at(beat, index + 1)};
+  endfunction
+
+  function automatic logic [ByteCntW-1:0] keep_bytes(input logic [KeepW-1:0] keep);
+    keep_bytes = '0;
+    for (int unsigned i = 0; i < KeepW; i++) begin
+      if (keep[i]) keep_bytes = ByteCntW'(i + 1);
+    end
+  endfunction
+
+  function automatic logic [BeatW-1:0] window_at(input logic [2*BeatW-1:0] window,
+                                                 input logic [ByteCntW-1:0] offset);
+    window_at = '0;
+    for (int unsigned i = 0; i <= KeepW; i++) begin
+      if (offset == ByteCntW'(i)) window_at = window[2*BeatW-1-8*i-:BeatW];
+    end
+  endfunction
+
+  function automatic logic [BeatW-1:0] keep_first(input logic [BeatW-1:0] block,
+                                                  input logic [ByteCntW-1:0] count);
+    for (int unsigned i = 0; i < KeepW; i++) begin
+      keep_first[BeatW-1-8*i-:8] = (ByteCntW'(i) < count) ? block[BeatW-1-8*i-:8] : 8'h00;
+    end
+  endfunction
+
+  function automatic logic [LineErrors-1:0] err_bit(input line_err_e cause);
+    return LineErrors'(1) << cause;
+  endfunction
+
+  // INPUT AND MERGE
+  logic                 in_valid;
+  logic                 in_ready;
+  beat_t                in_beat;
+  logic                 take;
+  logic  [   BeatW-1:0] din;
+  logic  [ByteCntW-1:0] in_bytes;
+
+  bfh_rx_merge #(
+      .beat_t    (beat_t),
+      .ReplyMerge(ReplyMerge)
+  ) u_merge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .time_i        (time_i),
+      .line_tdata_i  (line_tdata_i),
+      .line_tkeep_i  (line_tkeep_i),
+      .line_tlast_i  (line_tlast_i),
+      .line_tuser_i  (line_tuser_i),
+      .line_tvalid_i (line_tvalid_i),
+      .line_tready_o (line_tready_o),
+      .reply_tdata_i (reply_tdata_i),
+      .reply_tkeep_i (reply_tkeep_i),
+      .reply_tlast_i (reply_tlast_i),
+      .reply_tuser_i (reply_tuser_i),
+      .reply_tvalid_i(reply_tvalid_i),
+      .reply_tready_o(reply_tready_o),
+      .out_valid_o   (in_valid),
+      .out_ready_i   (in_ready),
+      .out_beat_o    (in_beat)
+  );
+
+  assign take     = in_valid && in_ready;
+  assign din      = in_beat.data;
+  assign in_bytes = keep_bytes(in_beat.keep);
+
+  // STATE
+  phase_e                  phase_q;
+  logic   [  BeatIdxW-1:0] beat_idx_q;
+  logic   [   BlkCntW-1:0] text_left_q;
+  logic   [   CreditW-1:0] beat_credit_q;
+  logic   [PktCreditW-1:0] pkt_credit_q;
+  logic   [   BlkCntW-1:0] fin_text_q;  // blocks still owed after the packet end
+  logic                    fin_zero_q;  // owed blocks are filler
+  logic                    fin_tag_q;
+  logic                    fin_armed_q;  // frame end seen, tag may go
+  logic                    fin_bad_q;
+  logic   [     BeatW-1:0] tag_q;
+  logic   [     BeatW-1:0] hist_q;  // previous beat of the frame
+
+  // Header fields, written by the beat that carries them
+  logic                    vlan_q;
+  logic                    format_err_q;
+  logic   [     CsumW-1:0] csum_acc_q;
+  logic   [          16:0] csum_fold_q;
+  logic   [          15:0] total_len_q;
+  logic   [          15:0] group_hi_q;
+  logic                    reply_q;
+  line_e                   line_q;
+  logic   [           7:0] channel_q;
+  logic                    channel_range_q;
+  logic                    channel_enabled_q;
+  logic                    version_ok_q;
+  logic                    length_err_q;
+  logic   [    EpochW-1:0] epoch_q;
+  logic   [   MsgCntW-1:0] msg_count_q;
+  logic   [      LenW-1:0] text_bytes_q;
+  logic   [   BlkCntW-1:0] text_blocks_q;
+  logic   [  ByteCntW-1:0] last_keep_q;
+  logic   [  BeatIdxW-1:0] end_beat_q;
+  logic   [  ByteCntW-1:0] end_bytes_q;
+  logic   [     TimeW-1:0] time_q;
+
+  logic                    head_beat;
+  logic                    head_last_beat;
+  logic                    body_beat;
+  logic                    tail_beat;
+  logic                    drop_beat;
+  assign head_beat      = take && (phase_q == PH_HEAD) && (beat_idx_q != HdrBeat);
+  assign head_last_beat = take && (phase_q == PH_HEAD) && (beat_idx_q == HdrBeat);
+  assign body_beat      = take && (phase_q == PH_BODY);
+  assign tail_beat      = take && (phase_q == PH_TAIL);
+  assign drop_beat      = take && (phase_q == PH_DROP);
+
+  // BEAT 0 FIELDS
+  logic        vlan_now;
+  logic        format_err0;
+  logic [15:0] csum_word0;
+
+  assign vlan_now = (word_at(din, 12) == EtherTypeVlan);
+  assign format_err0 = !vlan_now && ((word_at(
+      din, 12
+  ) != EtherTypeIpv4) || (byte_at(
+      din, 14
+  ) != IpVersionIhl));
+  assign csum_word0 = vlan_now ? 16'h0000 : word_at(din, 14);
+
+  // BEAT 1 FIELDS
+  logic [     15:0] total_len1;
+  logic [     15:0] frag1;
+  logic [      7:0] proto1;
+  logic             format_err1;
+  logic [CsumW-1:0] csum_sum1;
+
+  assign total_len1 = vlan_q ? word_at(din, 4) : word_at(din, 0);
+  assign frag1 = vlan_q ? word_at(din, 8) : word_at(din, 4);
+  assign proto1 = vlan_q ? byte_at(din, 11) : byte_at(din, 7);
+  assign format_err1 = (vlan_q && ((word_at(
+      din, 0
+  ) != EtherTypeIpv4) || (byte_at(
+      din, 2
+  ) != IpVersionIhl))) || ((frag1 & FragMask) != 16'h0000) || (proto1 != IpProtoUdp);
+
+  always_comb begin
+    csum_sum1 = csum_acc_q;
+    for (int unsigned w = 0; w < KeepW / 2; w++) begin
+      if (w != 0 || !vlan_q) csum_sum1 = csum_sum1 + CsumW'(word_at(din, 2 * w));
+    end
+  end
+
+  // BEAT 2 FIELDS
+  logic [     31:0] group2;
+  logic [     15:0] port2;
+  logic [     15:0] udp_len2;
+  logic [      7:0] version2;
+  logic [      7:0] channel2;
+  logic             reply2;
+  logic             channel_range2;
+  logic             channel_enabled2;
+  logic             length_err2;
+  logic [     15:0] text_bytes2;
+  logic [     15:0] last_byte2;
+  logic [      3:0] last_rem2;  // bytes in the last text block, less one
+  logic [CsumW-1:0] csum_sum2;
+
+  assign group2 = vlan_q ? {word_at(din, 2), word_at(din, 4)} : {group_hi_q, word_at(din, 0)};
+  assign port2 = vlan_q ? word_at(din, 8) : word_at(din, 4);
+  assign udp_len2 = vlan_q ? word_at(din, 10) : word_at(din, 6);
+  assign version2 = vlan_q ? byte_at(din, 14) : byte_at(din, 10);
+  assign channel2 = vlan_q ? byte_at(din, 15) : byte_at(din, 11);
+  assign reply2 = ReplyMerge && (group2 == local_ep_i.ip) && (port2 == local_ep_i.port);
+  assign channel_range2 = (channel2 < 8'(Cfg.Channels));
+
+  always_comb begin
+    channel_enabled2 = 1'b0;
+    for (int unsigned c = 0; c < Cfg.Channels; c++) begin
+      if (channel2 == 8'(c)) channel_enabled2 = chan_enable_i[c];
+    end
+  end
+
+  assign length_err2 = (udp_len2 != total_len_q - IpHdrBytes) ||
+      (udp_len2 < 16'(OverheadBytes)) || (udp_len2 > 16'(OverheadBytes + MaxTextBytes));
+  assign text_bytes2 = udp_len2 - 16'(OverheadBytes);
+  assign last_rem2 = text_bytes2[3:0] - 4'd1;
+  assign last_byte2 = udp_len2 + PktEndBase + (vlan_q ? 16'd4 : 16'd0);
+  assign csum_sum2 = csum_acc_q + CsumW'(word_at(
+      din, 0
+  )) + (vlan_q ? CsumW'(word_at(
+      din, 2
+  )) + CsumW'(word_at(
+      din, 4
+  )) : CsumW'(0));
+
+  logic flow_hit;
+  logic flow_channel_ok;
+
+  bfh_rx_flow #(
+      .Cfg   (Cfg),
+      .flow_t(flow_t)
+  ) u_flow (
+      .clk_i       (clk_i),
+      .capture_i   (head_beat && (beat_idx_q == BeatIdxW'(2))),
+      .group_i     (group2),
+      .port_i      (port2),
+      .channel_i   (channel2),
+      .flows_i     (flows_i),
+      .hit_o       (flow_hit),
+      .channel_ok_o(flow_channel_ok)
+  );
+
+  // HEADER REGISTERS
+  always_ff @(posedge clk_i) begin
+    if (head_beat) begin
+      unique case (beat_idx_q[1:0])
+        2'd0: begin
+          vlan_q       <= vlan_now;
+          format_err_q <= format_err0;
+          csum_acc_q   <= CsumW'(csum_word0);
+          time_q       <= in_beat.time_stamp;
+        end
+        2'd1: begin
+          format_err_q <= format_err_q || format_err1;
+          csum_acc_q   <= csum_sum1;
+          total_len_q  <= total_len1;
+          group_hi_q   <= word_at(din, 14);
+        end
+        default: begin
+          csum_fold_q       <= {1'b0, csum_sum2[15:0]} + 17'(csum_sum2[CsumW-1:16]);
+          reply_q           <= reply2;
+          line_q            <= reply2 ? LINE_R : Line;
+          channel_q         <= channel2;
+          channel_range_q   <= channel_range2;
+          channel_enabled_q <= channel_range2 && channel_enabled2;
+          version_ok_q      <= (version2 == HdrVersion);
+          length_err_q      <= length_err2;
+          epoch_q           <= byte_at(din, 12);
+          msg_count_q       <= word_at(din, 14);
+          text_bytes_q      <= LenW'(text_bytes2);
+          text_blocks_q     <= BlkCntW'((text_bytes2 + 16'd15) >> 4);
+          last_keep_q       <= ByteCntW'(last_rem2) + ByteCntW'(1);
+          end_beat_q        <= BeatIdxW'(last_byte2 >> 4);
+          end_bytes_q       <= ByteCntW'(last_byte2[3:0]) + ByteCntW'(1);
+        end
+      endcase
+    end
+  end
+
+  // HEADER DECISION
+  logic                    head_err;
+  line_err_e               head_cause;
+  logic      [ EpochW-1:0] epoch3;
+  logic      [MsgCntW-1:0] msg_count3;
+  logic      [   SeqW-1:0] seq3;
+  logic                    start_go;
+  logic                    start_short;  // accepted frame already ended short
+  logic                    start_complete;  // accepted frame ended at its packet end
+
+  always_comb begin
+    head_err   = 1'b1;
+    head_cause = LERR_RUNT;
+    if (in_beat.last && in_beat.user) begin
+      head_cause = LERR_MAC_ERROR;
+    end else if (in_beat.last && (in_bytes < (vlan_q ? ByteCntW'(TextOffsetVlan) :
+                                                       ByteCntW'(TextOffset)))) begin
+      head_cause = LERR_RUNT;
+    end else if (format_err_q) begin
+      head_cause = LERR_IP_FORMAT;
+    end else if (csum_fold_q != 17'h0ffff) begin
+      head_cause = LERR_CHECKSUM;
+    end else if (length_err_q) begin
+      head_cause = LERR_TOO_LONG;
+    end else if (!channel_range_q || (!reply_q && !(flow_hit && flow_channel_ok))) begin
+      head_cause = LERR_NO_FLOW;
+    end else if (!channel_enabled_q) begin
+      head_cause = LERR_DISABLED;
+    end else if (!version_ok_q) begin
+      head_cause = LERR_VERSION;
+    end else begin
+      head_err = 1'b0;
+    end
+  end
+
+  assign epoch3 = vlan_q ? byte_at(din, 0) : epoch_q;
+  assign msg_count3 = vlan_q ? word_at(din, 2) : msg_count_q;
+  assign seq3 = vlan_q ? din[BeatW-1-8*6-:SeqW] : din[BeatW-1-8*2-:SeqW];
+  assign start_go = head_last_beat && !head_err;
+  assign start_complete = in_beat.last && (end_beat_q == HdrBeat) && (in_bytes >= end_bytes_q);
+  assign start_short = in_beat.last && !start_complete;
+
+  // BODY BEATS
+  logic body_at_end;
+  logic body_short;
+  logic body_text;
+
+  assign body_at_end = (beat_idx_q == end_beat_q);
+  assign body_short  = in_beat.last && (!body_at_end || (in_bytes < end_bytes_q));
+  assign body_text   = body_beat && !body_short && (text_left_q != '0);
+
+  // OWED BLOCKS AND TAG
+  logic fin_text_go;
+  logic fin_tag_go;
+
+  assign fin_text_go = (fin_text_q != '0) && (beat_credit_q != '0);
+  assign fin_tag_go  = fin_tag_q && fin_armed_q && (fin_text_q == '0);
+
+  // READY
+  always_comb begin
+    unique case (phase_q)
+      PH_HEAD: begin
+        if (beat_idx_q != HdrBeat) begin
+          // The owed real block reads the history register, so the next
+          // frame may only start in the cycle that sends it.
+          in_ready = (fin_text_q == '0) || ((fin_text_q == BlkCntW'(1)) && fin_text_go);
+        end else begin
+          in_ready = (fin_text_q == '0) && !fin_tag_q && (head_err || (pkt_credit_q != '0));
+        end
+      end
+      PH_BODY: in_ready = (text_left_q == '0) || (beat_credit_q != '0);
+      default: in_ready = 1'b1;
+    endcase
+  end
+
+  // PHASE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q     <= PH_HEAD;
+      beat_idx_q  <= '0;
+      text_left_q <= '0;
+    end else begin
+      if (head_beat) begin
+        beat_idx_q <= in_beat.last ? '0 : beat_idx_q + 1'b1;
+      end
+      if (head_last_beat) begin
+        beat_idx_q <= beat_idx_q + 1'b1;
+        if (head_err) begin
+          phase_q <= in_beat.last ? PH_HEAD : PH_DROP;
+          beat_idx_q <= '0;
+        end else if (in_beat.last) begin
+          beat_idx_q <= '0;
+        end else if (end_beat_q == HdrBeat) begin
+          phase_q <= PH_TAIL;
+        end else begin
+          phase_q <= PH_BODY;
+          text_left_q <= text_blocks_q;
+        end
+      end
+      if (body_beat) begin
+        beat_idx_q <= beat_idx_q + 1'b1;
+        if (body_text) text_left_q <= text_left_q - 1'b1;
+        if (body_short || (body_at_end && in_beat.last)) begin
+          phase_q <= PH_HEAD;
+          beat_idx_q <= '0;
+        end else if (body_at_end) begin
+          phase_q <= PH_TAIL;
+        end
+      end
+      if ((tail_beat || drop_beat) && in_beat.last) begin
+        phase_q <= PH_HEAD;
+        beat_idx_q <= '0;
+      end
+    end
+  end
+
+  // FRAME END
+  logic [BlkCntW-1:0] body_left_next;
+  assign body_left_next = text_left_q - BlkCntW'(body_text);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fin_text_q  <= '0;
+      fin_zero_q  <= 1'b0;
+      fin_tag_q   <= 1'b0;
+      fin_armed_q <= 1'b0;
+      fin_bad_q   <= 1'b0;
+    end else begin
+      if (fin_text_go) fin_text_q <= fin_text_q - 1'b1;
+      if (fin_tag_go) begin
+        fin_tag_q   <= 1'b0;
+        fin_armed_q <= 1'b0;
+      end
+      if (start_go && in_beat.last) begin
+        fin_text_q  <= text_blocks_q;
+        fin_zero_q  <= start_short;
+        fin_tag_q   <= 1'b1;
+        fin_armed_q <= 1'b1;
+        fin_bad_q   <= start_short;
+      end else if (start_go && (end_beat_q == HdrBeat)) begin
+        fin_text_q  <= text_blocks_q;
+        fin_zero_q  <= 1'b0;
+        fin_tag_q   <= 1'b1;
+        fin_armed_q <= 1'b0;
+        fin_bad_q   <= 1'b0;
+      end
+      if (body_beat && body_short) begin
+        fin_text_q  <= text_left_q;
+        fin_zero_q  <= 1'b1;
+        fin_tag_q   <= 1'b1;
+        fin_armed_q <= 1'b1;
+        fin_bad_q   <= 1'b1;
+      end else if (body_beat && body_at_end) begin
+        fin_text_q  <= body_left_next;
+        fin_zero_q  <= 1'b0;
+        fin_tag_q   <= 1'b1;
+        fin_armed_q <= in_beat.last;
+        fin_bad_q   <= in_beat.last && in_beat.user;
+      end
+      if (tail_beat && in_beat.last) begin
+        fin_armed_q <= 1'b1;
+        fin_bad_q   <= in_beat.user;
+      end
+    end
+  end
+
+  // BEAT HISTORY AND TAG
+  always_ff @(posedge clk_i) begin
+    if (head_beat || head_last_beat || body_beat) begin
+      hist_q <= din;
+    end
+    if (body_beat && body_at_end) begin
+      tag_q <= (Cfg.Encrypted != 0) ? window_at({hist_q, din}, end_bytes_q) : '0;
+    end
+  end
+
+  // CREDITS
+  logic text_go;
+  assign text_go = body_text || fin_text_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_credit_q <= CreditW'(Cfg.HoldBeats);
+      pkt_credit_q  <= PktCreditW'(Cfg.HoldPackets);
+    end else begin
+      beat_credit_q <= beat_credit_q + credit_beats_i - CreditW'(text_go);
+      pkt_credit_q  <= pkt_credit_q + PktCreditW'(credit_pkt_i) - PktCreditW'(start_go);
+    end
+  end
+
+  // RECORDS
+  // Every record is decided in the cycle of its beat and leaves two cycles
+  // later, which puts START exactly KeyLatency cycles after its key request.
+  logic              rec_valid;
+  blk_t              rec;
+  logic  [BeatW-1:0] rec_block;
+  logic              stage_valid_q;
+  blk_t              stage_q;
+  logic              blk_valid_q;
+  blk_t              blk_q;
+  desc_t             desc_q;
+
+  assign rec_valid = start_go || body_text || fin_text_go || fin_tag_go;
+
+  always_comb begin
+    rec_block = window_at(
+      {
+        hist_q, (fin_text_go ? {BeatW{1'b0}} : din)
+      },
+      vlan_q ? ByteCntW'(TextOffsetVlan) : ByteCntW'(TextOffset)
+    );
+    rec = '0;
+    if (start_go) begin
+      rec.kind = BLK_START;
+      rec.data = rec_block;
+    end else if (fin_tag_go) begin
+      rec.kind = BLK_TAG;
+      rec.data = fin_zero_q ? '0 : tag_q;
+      rec.bad  = fin_bad_q;
+    end else if (fin_text_go) begin
+      rec.kind = BLK_TEXT;
+      rec.data = fin_zero_q ? '0 : keep_first(rec_block, last_keep_q);
+    end else begin
+      rec.kind = BLK_TEXT;
+      rec.data =
+          keep_first(rec_block, (text_left_q == BlkCntW'(1)) ? last_keep_q : ByteCntW'(KeepW));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      blk_valid_q   <= 1'b0;
+    end else begin
+      stage_valid_q <= rec_valid;
+      blk_valid_q   <= stage_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_valid) stage_q <= rec;
+    if (stage_valid_q) blk_q <= stage_q;
+  end
+
+  // DESCRIPTOR AND KEY REQUEST
+  always_ff @(posedge clk_i) begin
+    if (start_go) begin
+      desc_q.line       <= line_q;
+      desc_q.channel    <= channel_q[ChanW-1:0];
+      desc_q.epoch      <= epoch3;
+      desc_q.seq        <= seq3;
+      desc_q.msg_count  <= msg_count3;
+      desc_q.text_bytes <= text_bytes_q;
+      desc_q.time_stamp <= time_q;
+    end
+  end
+
+  always_comb begin
+    key_req_o = '0;
+    key_req_o.channel = channel_q[ChanW-1:0];
+    key_req_o.epoch = epoch3;
+  end
+
+  // Only the address and port of the local endpoint are compared
+  logic unused_config;
+  assign unused_config = ^{local_ep_i, channel_q};
+
+  assign key_req_valid_o = start_go && (Cfg.Encrypted != 0);
+  assign blk_valid_o = blk_valid_q;
+  assign blk_o = blk_q;
+  assign desc_o = desc_q;
+
+  // ERROR EVENTS
+  logic      err_valid_q;
+  err_evt_t  err_q;
+  logic      err_now;
+  line_err_e err_cause;
+  line_e     err_line;
+
+  always_comb begin
+    err_now   = 1'b0;
+    err_cause = LERR_RUNT;
+    err_line  = line_q;
+    if (head_beat && in_beat.last) begin
+      err_now   = 1'b1;
+      err_cause = in_beat.user ? LERR_MAC_ERROR : LERR_RUNT;
+      err_line  = Line;
+    end else if (head_last_beat && head_err) begin
+      err_now   = 1'b1;
+      err_cause = head_cause;
+    end else if (head_last_beat && start_short) begin
+      err_now   = 1'b1;
+      err_cause = LERR_TRUNCATED;
+    end else if (body_beat && body_short) begin
+      err_now   = 1'b1;
+      err_cause = in_beat.user ? LERR_MAC_ERROR : LERR_TRUNCATED;
+    end else if (((body_beat && body_at_end) || tail_beat) && in_beat.last && in_beat.user) begin
+      err_now   = 1'b1;
+      err_cause = LERR_MAC_ERROR;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= err_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (err_now) begin
+      err_q.line <= err_line;
+      err_q.inc  <= err_bit(err_cause);
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [BlkCntW:0] assert_text_q;  // TEXT records since the last START
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      assert_text_q <= '0;
+    end else if (blk_valid_o && blk_o.kind == BLK_START) begin
+      assert_text_q <= '0;
+    end else if (blk_valid_o && blk_o.kind == BLK_TEXT) begin
+      assert_text_q <= assert_text_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {start_go, body_text, fin_text_go, fin_tag_go}
+  ))
+  else $error("bfh_rx_parse: two records in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_credit_q <= CreditW'(Cfg.HoldBeats))
+  else $error("bfh_rx_parse: beat credits over capacity");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pkt_credit_q <= PktCreditW'(Cfg.HoldPackets))
+  else $error("bfh_rx_parse: packet credits over capacity");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) text_go |-> beat_credit_q != '0)
+  else $error("bfh_rx_parse: TEXT without a beat credit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_go |-> pkt_credit_q != '0)
+  else $error("bfh_rx_parse: START without a packet credit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start_go |-> ##2 blk_valid_o && blk_o.kind == BLK_START)
+  else $error("bfh_rx_parse: START not two cycles after the key request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_go |=> !start_go [* 3])
+  else $error("bfh_rx_parse: descriptor register overwritten before use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start_go |-> (fin_text_q == '0) && !fin_tag_q)
+  else $error("bfh_rx_parse: START before the previous packet ended");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   blk_valid_o && blk_o.kind == BLK_TAG |->
+                   assert_text_q == (BlkCntW + 1)'((32'(desc_o.text_bytes) + 15) >> 4))
+  else $error("bfh_rx_parse: TEXT count differs from the descriptor");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_beat |-> beat_idx_q <= end_beat_q)
+  else $error("bfh_rx_parse: body beat past the packet end");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   body_beat && body_at_end && !body_short |-> body_left_next <= BlkCntW'(1))
+  else $error("bfh_rx_parse: more than one block owed at the packet end");
+`endif
+
+endmodule
