@@ -1,0 +1,274 @@
+// Output stage that splits packets into messages and keeps per-channel order.
+module bfh_deliver #(
+    parameter bfh_pkg::bfh_cfg_t Cfg        = bfh_pkg::BfhCfgEnc,
+    parameter type               src_beat_t = bfh_pkg::src_beat_t,
+    parameter type               hdr_t      = bfh_pkg::item_hdr_t,
+    parameter type               user_t     = bfh_pkg::msg_user_t,
+    parameter type               err_evt_t  = bfh_pkg::line_err_evt_t
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           vbuf_a_valid_i,
+    output logic                           vbuf_a_ready_o,
+    input  src_beat_t                      vbuf_a_beat_i,
+    input  logic                           vbuf_b_valid_i,
+    output logic                           vbuf_b_ready_o,
+    input  src_beat_t                      vbuf_b_beat_i,
+    input  logic                           drain_valid_i,
+    output logic                           drain_ready_o,
+    input  src_beat_t                      drain_beat_i,
+    output logic                           m_axis_tvalid_o,
+    input  logic                           m_axis_tready_i,
+    output logic      [bfh_pkg::BeatW-1:0] m_axis_tdata_o,
+    output logic      [bfh_pkg::KeepW-1:0] m_axis_tkeep_o,
+    output logic                           m_axis_tlast_o,
+    output user_t                          m_axis_tuser_o,
+    output logic                           drain_done_valid_o,
+    output logic      [bfh_pkg::ChanW-1:0] drain_done_channel_o,
+    output logic                           line_err_valid_o,
+    output err_evt_t                       line_err_o
+);
+
+  import bfh_pkg::*;
+
+  localparam int unsigned Sources = 3;
+  localparam int unsigned SourceDrain = 2;
+  localparam int unsigned Channels = Cfg.Channels;
+
+  typedef struct packed {
+    logic [BeatW-1:0] data;
+    logic [KeepW-1:0] keep;
+    logic             last;
+    user_t            user;
+  } axis_t;
+
+  // SOURCES
+  logic      [        Sources-1:0]              src_valid;
+  logic      [        Sources-1:0]              src_ready;
+  src_beat_t                                    src_beat                    [Sources];
+
+  // SPLITTER ITEMS
+  logic      [        Sources-1:0]              item_valid;
+  logic      [        Sources-1:0]              item_ready;
+  logic      [        Sources-1:0]              item_beat;
+  logic      [        Sources-1:0][  BeatW-1:0] item_data;
+  logic      [        Sources-1:0][  KeepW-1:0] item_keep;
+  logic      [        Sources-1:0]              item_last;
+  user_t                                        item_user                   [Sources];
+  logic      [        Sources-1:0][TicketW-1:0] item_ticket;
+  logic      [        Sources-1:0]              item_rec_end;
+  logic      [        Sources-1:0]              item_error;
+
+  // ARBITER
+  logic      [       Channels-1:0][TicketW-1:0] next_ticket;
+  logic      [        Sources-1:0]              eligible;
+  logic      [        Sources-1:0]              can_go;
+  logic      [        Sources-1:0]              grant;
+  logic      [$clog2(Sources)-1:0]              grant_index;
+  logic                                         granted;
+  logic                                         locked;  // inside a message
+  logic      [$clog2(Sources)-1:0]              owner;
+  logic      [$clog2(Sources)-1:0]              last_grant;
+  logic                                         out_ready;
+  logic                                         out_push;
+  axis_t                                        out_in;
+  axis_t                                        out_data;
+
+  // EVENTS
+  logic                                         done_valid;
+  logic      [          ChanW-1:0]              done_channel;
+  logic                                         err_valid;
+  err_evt_t                                     err_event;
+
+  assign src_valid = {drain_valid_i, vbuf_b_valid_i, vbuf_a_valid_i};
+  assign src_beat[0] = vbuf_a_beat_i;
+  assign src_beat[1] = vbuf_b_beat_i;
+  assign src_beat[SourceDrain] = drain_beat_i;
+  assign vbuf_a_ready_o = src_ready[0];
+  assign vbuf_b_ready_o = src_ready[1];
+  assign drain_ready_o = src_ready[SourceDrain];
+
+  // SPLITTERS
+  for (genvar s = 0; s < Sources; s++) begin : gen_split
+    bfh_deliver_split #(
+        .Cfg(Cfg),
+        .src_beat_t(src_beat_t),
+        .hdr_t(hdr_t),
+        .user_t(user_t)
+    ) split (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .in_valid_i(src_valid[s]),
+        .in_ready_o(src_ready[s]),
+        .in_beat_i(src_beat[s]),
+        .out_valid_o(item_valid[s]),
+        .out_ready_i(item_ready[s]),
+        .out_beat_o(item_beat[s]),
+        .out_data_o(item_data[s]),
+        .out_keep_o(item_keep[s]),
+        .out_last_o(item_last[s]),
+        .out_user_o(item_user[s]),
+        .out_ticket_o(item_ticket[s]),
+        .out_rec_end_o(item_rec_end[s]),
+        .out_error_o(item_error[s])
+    );
+  end
+
+  // ELIGIBILITY
+  // A source's head item may go only when its ticket is its channel's next,
+  // and the ticket moves on with the item that ends the record.
+  for (genvar s = 0; s < Sources; s++) begin : gen_eligible
+    assign eligible[s] = item_valid[s] && (next_ticket[item_user[s].channel] == item_ticket[s]);
+    assign can_go[s]   = eligible[s] && (!item_beat[s] || out_ready);
+  end
+
+  // SOURCE SELECT
+  // Round robin among eligible sources, switching only between messages.
+  always_comb begin
+    grant = '0;
+    if (locked) begin
+      grant[owner] = can_go[owner];
+    end else begin
+      unique case (last_grant)
+        2'd0: begin
+          if (can_go[1]) grant[1] = 1'b1;
+          else if (can_go[2]) grant[2] = 1'b1;
+          else if (can_go[0]) grant[0] = 1'b1;
+        end
+        2'd1: begin
+          if (can_go[2]) grant[2] = 1'b1;
+          else if (can_go[0]) grant[0] = 1'b1;
+          else if (can_go[1]) grant[1] = 1'b1;
+        end
+        default: begin
+          if (can_go[0]) grant[0] = 1'b1;
+          else if (can_go[1]) grant[1] = 1'b1;
+          else if (can_go[2]) grant[2] = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    grant_index = '0;
+    for (int s = 0; s < Sources; s++) begin
+      if (grant[s]) begin
+        grant_index = ($clog2(Sources))'(s);
+      end
+    end
+  end
+
+  assign granted = (grant != '0);
+  assign item_ready = grant;
+  assign out_push = granted && item_beat[grant_index];
+
+  always_comb begin
+    out_in.data = item_data[grant_index];
+    out_in.keep = item_keep[grant_index];
+    out_in.last = item_last[grant_index];
+    out_in.user = item_user[grant_index];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked      <= 1'b0;
+      owner       <= '0;
+      last_grant  <= '0;
+      next_ticket <= '0;
+    end else if (granted) begin
+      last_grant <= grant_index;
+      owner      <= grant_index;
+      if (item_beat[grant_index]) begin
+        locked <= !item_last[grant_index];
+      end
+      if (item_rec_end[grant_index]) begin
+        next_ticket[item_user[grant_index].channel] <=
+            next_ticket[item_user[grant_index].channel] + 1'b1;
+      end
+    end
+  end
+
+  // OUTPUT REGISTER
+  bfh_skid #(
+      .T(axis_t)
+  ) out_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(out_push),
+      .in_ready_o(out_ready),
+      .in_data_i(out_in),
+      .out_valid_o(m_axis_tvalid_o),
+      .out_ready_i(m_axis_tready_i),
+      .out_data_o(out_data)
+  );
+
+  assign m_axis_tdata_o = out_data.data;
+  assign m_axis_tkeep_o = out_data.keep;
+  assign m_axis_tlast_o = out_data.last;
+  assign m_axis_tuser_o = out_data.user;
+
+  // EVENTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid   <= 1'b0;
+      done_channel <= '0;
+      err_valid    <= 1'b0;
+      err_event    <= '0;
+    end else begin
+      done_valid   <= granted && grant[SourceDrain] && item_rec_end[SourceDrain];
+      done_channel <= item_user[SourceDrain].channel;
+      err_valid    <= granted && item_error[grant_index];
+      err_event.line <= item_user[grant_index].line;
+      err_event.inc  <= LineErrors'(1) << LERR_FRAMING;
+    end
+  end
+
+  assign drain_done_valid_o   = done_valid;
+  assign drain_done_channel_o = done_channel;
+  assign line_err_valid_o     = err_valid;
+  assign line_err_o           = err_event;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic               shadow_open;  // an output message has started
+  logic [  ChanW-1:0] shadow_channel;
+  logic [   SeqW-1:0] shadow_seq;
+  logic [MsgCntW-1:0] shadow_index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_open    <= 1'b0;
+      shadow_channel <= '0;
+      shadow_seq     <= '0;
+      shadow_index   <= '0;
+    end else if (out_push) begin
+      shadow_open    <= !out_in.last;
+      shadow_channel <= out_in.user.channel;
+      shadow_seq     <= out_in.user.seq;
+      shadow_index   <= out_in.user.msg_index;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
+  else $error("bfh_deliver: two sources granted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   granted |-> next_ticket[item_user[grant_index].channel] == item_ticket[grant_index])
+  else $error("bfh_deliver: item passed out of ticket order");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_push && shadow_open |-> out_in.user.channel == shadow_channel &&
+                   out_in.user.seq == shadow_seq && out_in.user.msg_index == shadow_index)
+  else $error("bfh_deliver: message interleaved with another");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready)
+  else $error("bfh_deliver: beat pushed into a full output register");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_in.keep != '0)
+  else $error("bfh_deliver: empty output beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
+      out_data
+  ))
+  else $error("bfh_deliver: output changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({src_valid, m_axis_tready_i}))
+  else $error("bfh_deliver: unknown handshake");
+`endif
+
+endmodule

@@ -1,0 +1,350 @@
+// Message splitter of one deliver source, realigning message bodies to beats.
+module bfh_deliver_split #(
+    parameter bfh_pkg::bfh_cfg_t Cfg        = bfh_pkg::BfhCfgEnc,
+    parameter type               src_beat_t = bfh_pkg::src_beat_t,
+    parameter type               hdr_t      = bfh_pkg::item_hdr_t,
+    parameter type               user_t     = bfh_pkg::msg_user_t
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             in_valid_i,
+    output logic                             in_ready_o,
+    input  src_beat_t                        in_beat_i,
+    output logic                             out_valid_o,
+    input  logic                             out_ready_i,
+    output logic                             out_beat_o,     // item carries an output beat
+    output logic      [  bfh_pkg::BeatW-1:0] out_data_o,
+    output logic      [  bfh_pkg::KeepW-1:0] out_keep_o,
+    output logic                             out_last_o,
+    output user_t                            out_user_o,
+    output logic      [bfh_pkg::TicketW-1:0] out_ticket_o,
+    output logic                             out_rec_end_o,
+    output logic                             out_error_o
+);
+
+  import bfh_pkg::*;
+
+  localparam int unsigned PosW = $clog2(2 * KeepW + 1);
+  localparam int unsigned WindowBytes = 3 * KeepW;
+
+  typedef enum logic [2:0] {
+    ACT_NONE,
+    ACT_MARKER,
+    ACT_END,
+    ACT_FAULT,
+    ACT_DROP,
+    ACT_LENGTH,
+    ACT_EMIT
+  } action_e;
+
+  // WINDOW
+  logic    [        1:0]            win_valid;
+  logic    [        1:0][BeatW-1:0] win_data;
+  hdr_t                             win_hdr                                  [          2];
+  logic    [        1:0]            win_last;
+  logic    [        1:0]            win_rec_last;
+  logic    [        7:0]            win_bytes                                [WindowBytes];
+
+  // PACKET STATE
+  logic                             started;
+  logic    [   LenW-1:0]            remain;  // text bytes from the cursor on
+  logic    [MsgCntW-1:0]            msg_index;
+  logic    [   PosW-1:0]            cursor;
+  logic                             in_body;
+  logic    [   LenW-1:0]            body_left;
+  logic                             discard;
+
+  // OUTPUT REGISTER
+  logic                             out_valid;
+  logic                             advance;
+
+  // ACTION
+  action_e                          action;
+  hdr_t                             hdr;
+  logic    [   LenW-1:0]            now_remain;
+  logic    [MsgCntW-1:0]            now_index;
+  logic    [   PosW-1:0]            now_cursor;
+  logic    [       15:0]            length;
+  logic    [   PosW-1:0]            start;
+  logic    [   PosW-1:0]            take;  // body bytes in this beat
+  logic    [   PosW-1:0]            used;  // window bytes consumed
+  logic    [     PosW:0]            reach;
+  logic    [   LenW-1:0]            body_total;
+  logic    [   LenW-1:0]            next_body;
+  logic    [   LenW-1:0]            next_remain;
+  logic    [MsgCntW-1:0]            next_index;
+  logic    [     PosW:0]            next_cursor;
+  logic                             packet_end;
+  logic    [        1:0]            drop;
+  logic                             emit;
+  logic                             emit_rec_end;
+  logic                             emit_error;
+  logic                             accept;
+
+  assign hdr = win_hdr[0];
+  assign now_remain = started ? remain : hdr.text_bytes;
+  assign now_index = started ? msg_index : '0;
+  assign now_cursor = started ? cursor : '0;
+  assign advance = !out_valid || out_ready_i;
+
+  // WINDOW BYTES
+  always_comb begin
+    for (int i = 0; i < KeepW; i++) begin
+      win_bytes[i]         = win_data[0][BeatW-1-8*i-:8];
+      win_bytes[KeepW+i]   = win_valid[1] ? win_data[1][BeatW-1-8*i-:8] : 8'h00;
+      win_bytes[2*KeepW+i] = 8'h00;
+    end
+  end
+
+  assign length = {win_bytes[now_cursor], win_bytes[now_cursor+1'b1]};
+
+  // ACTION SELECT
+  // A message's length and its first body bytes go out in one cycle. Only a
+  // length that ends in the next beat with a long body takes a cycle alone,
+  // because its first beat would need three input beats.
+  always_comb begin
+    action     = ACT_NONE;
+    start      = now_cursor + PosW'(2);
+    body_total = LenW'(length);
+    take       = '0;
+    used       = '0;
+    if (in_body) begin
+      start      = now_cursor;
+      body_total = body_left;
+    end
+    take  = (body_total > LenW'(KeepW)) ? PosW'(KeepW) : PosW'(body_total);
+    reach = (PosW + 1)'(start) + (PosW + 1)'(take);
+    used  = in_body ? take : take + PosW'(2);
+    if (win_valid[0] && advance) begin
+      if (discard) begin
+        action = ACT_DROP;
+      end else if (hdr.kind != KIND_DATA) begin
+        action = ACT_MARKER;
+      end else if (in_body) begin
+        if (reach <= (PosW + 1)'(KeepW) || win_valid[1]) begin
+          action = ACT_EMIT;
+        end
+      end else if (now_remain == '0) begin
+        action = ACT_END;
+      end else if (now_remain == LenW'(1)) begin
+        action = ACT_FAULT;
+      end else if (now_cursor == PosW'(KeepW - 1) && !win_valid[1]) begin
+        action = ACT_NONE;
+      end else if (length == '0 || length > 16'(now_remain - LenW'(2)) ||
+                   now_index >= hdr.msg_count) begin
+        action = ACT_FAULT;
+      end else if (reach > (PosW + 1)'(2 * KeepW)) begin
+        action = ACT_LENGTH;
+      end else if (reach <= (PosW + 1)'(KeepW) || win_valid[1]) begin
+        action = ACT_EMIT;
+      end
+    end
+  end
+
+  // STATE AFTER THE ACTION
+  assign next_body   = body_total - LenW'(take);
+  assign next_remain = now_remain - LenW'(used);
+  assign next_index  = now_index + MsgCntW'(next_body == '0);
+  assign next_cursor = (PosW + 1)'(now_cursor) + (PosW + 1)'(used);
+  assign packet_end  = (next_body == '0) && (next_remain == '0);
+
+  always_comb begin
+    drop         = 2'd0;
+    emit         = 1'b0;
+    emit_rec_end = 1'b0;
+    emit_error   = 1'b0;
+    unique case (action)
+      ACT_DROP: begin
+        drop         = 2'd1;
+        emit         = win_last[0];
+        emit_rec_end = win_rec_last[0];
+        emit_error   = 1'b1;
+      end
+      ACT_MARKER: begin
+        drop         = 2'd1;
+        emit         = 1'b1;
+        emit_rec_end = win_rec_last[0];
+      end
+      ACT_END: begin
+        drop         = 2'd1;
+        emit_error   = (now_index != hdr.msg_count);
+        emit_rec_end = win_rec_last[0];
+        emit         = emit_rec_end || emit_error;
+      end
+      ACT_LENGTH: begin
+        drop = 2'd1;
+      end
+      ACT_EMIT: begin
+        emit = 1'b1;
+        if (packet_end) begin
+          // The beat that holds the end of the text is the packet's last.
+          drop         = (next_cursor > (PosW + 1)'(KeepW)) ? 2'd2 : 2'd1;
+          emit_rec_end = (next_cursor > (PosW + 1)'(KeepW)) ? win_rec_last[1] : win_rec_last[0];
+          emit_error   = (next_index != hdr.msg_count);
+        end else if (next_cursor >= (PosW + 1)'(2 * KeepW)) begin
+          drop = 2'd2;
+        end else if (next_cursor >= (PosW + 1)'(KeepW)) begin
+          drop = 2'd1;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // PACKET STATE UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started   <= 1'b0;
+      remain    <= '0;
+      msg_index <= '0;
+      cursor    <= '0;
+      in_body   <= 1'b0;
+      body_left <= '0;
+      discard   <= 1'b0;
+    end else begin
+      unique case (action)
+        ACT_DROP: begin
+          if (win_last[0]) begin
+            discard <= 1'b0;
+            started <= 1'b0;
+          end
+        end
+        ACT_MARKER, ACT_END: begin
+          started <= 1'b0;
+        end
+        ACT_FAULT: begin
+          discard <= 1'b1;
+          in_body <= 1'b0;
+        end
+        ACT_LENGTH: begin
+          started   <= 1'b1;
+          in_body   <= 1'b1;
+          body_left <= body_total;
+          remain    <= now_remain - LenW'(2);
+          msg_index <= now_index;
+          cursor    <= now_cursor + PosW'(2) - PosW'(KeepW);
+        end
+        ACT_EMIT: begin
+          started   <= !packet_end;
+          in_body   <= (next_body != '0);
+          body_left <= next_body;
+          remain    <= next_remain;
+          msg_index <= next_index;
+          cursor    <= PosW'(next_cursor[$clog2(KeepW)-1:0]);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // WINDOW UPDATE
+  assign in_ready_o = (32'(win_valid[0]) + 32'(win_valid[1]) - 32'(drop)) < 2;
+  assign accept = in_valid_i && in_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid <= '0;
+    end else begin
+      unique case (drop)
+        2'd1: win_valid <= {1'b0, win_valid[1]};
+        2'd2: win_valid <= 2'b00;
+        default: win_valid <= win_valid;
+      endcase
+      if (accept) begin
+        if (drop == 2'd2 || (drop == 2'd1 && !win_valid[1]) || (drop == 2'd0 && !win_valid[0])) begin
+          win_valid[0] <= 1'b1;
+        end else begin
+          win_valid[1] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drop == 2'd1) begin
+      win_data[0]     <= win_data[1];
+      win_hdr[0]      <= win_hdr[1];
+      win_last[0]     <= win_last[1];
+      win_rec_last[0] <= win_rec_last[1];
+    end
+    if (accept) begin
+      if (drop == 2'd2 || (drop == 2'd1 && !win_valid[1]) || (drop == 2'd0 && !win_valid[0])) begin
+        win_data[0]     <= in_beat_i.data;
+        win_hdr[0]      <= in_beat_i.hdr;
+        win_last[0]     <= in_beat_i.last;
+        win_rec_last[0] <= in_beat_i.rec_last;
+      end else begin
+        win_data[1]     <= in_beat_i.data;
+        win_hdr[1]      <= in_beat_i.hdr;
+        win_last[1]     <= in_beat_i.last;
+        win_rec_last[1] <= in_beat_i.rec_last;
+      end
+    end
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid <= 1'b0;
+    end else if (emit) begin
+      out_valid <= 1'b1;
+    end else if (out_ready_i) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      out_beat_o            <= (action == ACT_MARKER) || (action == ACT_EMIT);
+      out_last_o            <= (action == ACT_MARKER) || (next_body == '0);
+      out_ticket_o          <= hdr.ticket;
+      out_rec_end_o         <= emit_rec_end;
+      out_error_o           <= emit_error;
+      out_user_o.kind       <= hdr.kind;
+      out_user_o.line       <= hdr.line;
+      out_user_o.channel    <= hdr.channel;
+      out_user_o.seq        <= hdr.seq;
+      out_user_o.msg_index  <= (action == ACT_MARKER) ? '0 : now_index;
+      out_user_o.time_stamp <= hdr.time_stamp;
+      if (action == ACT_MARKER) begin
+        out_keep_o <= '1;
+        out_data_o <= {hdr.seq_aux, hdr.seq};
+      end else begin
+        // Wire byte j goes to tdata[8j+7:8j].
+        out_keep_o <= ~(KeepW'('1) << take);
+        for (int j = 0; j < KeepW; j++) begin
+          out_data_o[8*j+:8] <= (PosW'(j) < take) ? win_bytes[32'(start)+j] : 8'h00;
+        end
+      end
+    end
+  end
+
+  assign out_valid_o = out_valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_valid_i, out_ready_i}))
+  else $error("bfh_deliver_split: unknown handshake");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_beat_i
+  ))
+  else $error("bfh_deliver_split: source beat changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && !started && !discard && !win_valid[0] |-> in_beat_i.first)
+  else $error("bfh_deliver_split: packet does not start with a first beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_valid[1] |-> win_valid[0])
+  else $error("bfh_deliver_split: window hole");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   action == ACT_EMIT |-> take != '0 && reach <= (PosW + 1)'(2 * KeepW))
+  else $error("bfh_deliver_split: beat outside the window");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) started |-> cursor < PosW'(KeepW))
+  else $error("bfh_deliver_split: cursor past the window's first beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   win_valid[0] |-> 32'(hdr.channel) < Cfg.Channels)
+  else $error("bfh_deliver_split: channel out of range");
+`endif
+
+endmodule

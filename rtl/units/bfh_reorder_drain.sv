@@ -1,0 +1,345 @@
+// Reorder drain that reads released runs and markers out in release order.
+module bfh_reorder_drain #(
+    parameter bfh_pkg::bfh_cfg_t Cfg        = bfh_pkg::BfhCfgEnc,
+    parameter type               src_beat_t = bfh_pkg::src_beat_t,
+    parameter type               hdr_t      = bfh_pkg::item_hdr_t,
+    parameter int unsigned       QueueDepth = 512
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          release_valid_i,
+    input  bfh_pkg::list_op_e                             release_op_i,
+    input  logic               [      bfh_pkg::ChanW-1:0] release_channel_i,
+    input  logic               [    bfh_pkg::TicketW-1:0] release_ticket_i,
+    input  logic               [      bfh_pkg::CellW-1:0] release_first_i,
+    input  logic               [      bfh_pkg::CellW-1:0] release_last_i,
+    input  bfh_pkg::rec_kind_e                            release_marker_i,
+    input  logic               [       bfh_pkg::SeqW-1:0] release_seq_i,
+    input  logic               [       bfh_pkg::SeqW-1:0] release_seq_aux_i,
+    output logic                                          read_valid_o,
+    output logic                                          read_steal_o,
+    input  logic                                          read_grant_i,
+    output logic               [      bfh_pkg::CellW-1:0] read_cell_o,
+    output logic                                          read_first_o,
+    input  logic                                          cell_written_i,
+    input  logic               [bfh_pkg::CellBytes*8-1:0] cell_data_i,
+    input  logic               [      bfh_pkg::CellW-1:0] cell_link_i,
+    input  hdr_t                                          cell_hdr_i,
+    output logic                                          link_read_o,
+    output logic               [      bfh_pkg::CellW-1:0] link_handle_o,
+    input  logic               [      bfh_pkg::CellW-1:0] link_next_i,
+    output logic                                          free_valid_o,
+    output logic               [      bfh_pkg::CellW-1:0] free_cell_o,
+    output logic                                          out_valid_o,
+    input  logic                                          out_ready_i,
+    output src_beat_t                                     out_beat_o,
+    output logic               [$clog2(QueueDepth+1)-1:0] queue_count_o
+);
+
+  import bfh_pkg::*;
+
+  localparam int unsigned LaneW = $clog2(BeatsPerCell);
+  localparam int unsigned CellQueueDepth = 2;
+  localparam int unsigned BeatCntW = BlkCntW;
+
+  typedef struct packed {
+    list_op_e           op;       // DETACH, FLUSH or MARKER
+    logic [ChanW-1:0]   channel;
+    logic [TicketW-1:0] ticket;
+    logic [CellW-1:0]   first;
+    logic [CellW-1:0]   last;
+    rec_kind_e          marker;
+    logic [SeqW-1:0]    seq;
+    logic [SeqW-1:0]    seq_aux;
+  } item_t;
+
+  typedef struct packed {
+    hdr_t                               hdr;
+    logic [BeatsPerCell-1:0][BeatW-1:0] data;
+    logic [LaneW-1:0]                   final_lane;  // last beat of the cell
+    logic                               first;       // cell starts the packet
+    logic                               last;        // cell ends the packet
+    logic                               rec_last;    // cell ends the record
+    logic                               blank;       // marker or zero-length packet
+  } cell_rec_t;
+
+  item_t                                    release_item;
+  item_t                                    queue_item;
+  logic                                     queue_valid;
+  logic                                     queue_pop;
+  logic                                     queue_push;
+  logic      [    $clog2(QueueDepth+1)-1:0] queue_count;
+
+  // WALK STATE
+  logic                                     busy;
+  item_t                                    item;
+  logic      [                   CellW-1:0] walk_cell;  // next cell to read
+  logic      [                   CellW-1:0] walk_handle;  // packet being read
+  logic                                     walk_first;  // next read is a packet's first cell
+  logic      [                BeatCntW-1:0] beats_left;  // beats of the packet after the read
+  hdr_t                                     packet_hdr;
+  logic                                     pending;  // read issued last cycle
+  logic      [                   CellW-1:0] pending_cell;
+  logic                                     pending_first;
+
+  logic                                     start;
+  logic                                     bypass;
+  item_t                                    start_item;
+  logic                                     now_busy;
+  // The start path uses every field of an item except its last handle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t                                    now_item;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [                   CellW-1:0] now_cell;
+  logic      [                   CellW-1:0] now_handle;
+  logic                                     now_first;
+  logic                                     now_marker;
+  logic                                     now_discard;
+  logic                                     credit;
+  logic                                     read;
+  logic                                     marker_go;
+
+  // RESULT
+  hdr_t                                     result_hdr;
+  logic      [                BeatCntW-1:0] result_beats;
+  logic      [                BeatCntW-1:0] result_left;
+  logic      [                     LaneW:0] result_take;
+  logic                                     result_packet_end;
+  logic                                     result_run_end;
+
+  // CELL QUEUE
+  logic                                     cell_push;
+  cell_rec_t                                cell_push_rec;
+  logic                                     cell_valid;
+  logic                                     cell_pop;
+  cell_rec_t                                cell_head;
+  logic      [$clog2(CellQueueDepth+1)-1:0] cell_count;
+  logic                                     cell_room;
+  logic      [                   LaneW-1:0] lane;
+
+  // DRAIN QUEUE
+  always_comb begin
+    release_item.op      = release_op_i;
+    release_item.channel = release_channel_i;
+    release_item.ticket  = release_ticket_i;
+    release_item.first   = release_first_i;
+    release_item.last    = release_last_i;
+    release_item.marker  = release_marker_i;
+    release_item.seq     = release_seq_i;
+    release_item.seq_aux = release_seq_aux_i;
+  end
+
+  // A release that finds the drain idle and the queue empty starts at once,
+  // so its first read goes out in the cycle it arrives.
+  assign bypass = release_valid_i && !busy && (queue_count == '0);
+  assign queue_push = release_valid_i && !bypass;
+  assign queue_pop = !busy && queue_valid;
+  assign start = queue_pop || bypass;
+  assign start_item = queue_pop ? queue_item : release_item;
+
+  bfh_reorder_queue #(
+      .T(item_t),
+      .Depth(QueueDepth)
+  ) drain_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(queue_push),
+      .push_data_i(release_item),
+      .pop_valid_o(queue_valid),
+      .pop_ready_i(queue_pop),
+      .pop_data_o(queue_item),
+      .count_o(queue_count)
+  );
+
+  assign queue_count_o = queue_count;
+
+  // READ ISSUE
+  assign now_busy = start || busy;
+  assign now_item = start ? start_item : item;
+  assign now_cell = start ? now_item.first : walk_cell;
+  assign now_handle = start ? now_item.first : walk_handle;
+  assign now_first = start || walk_first;
+  assign now_marker = (now_item.op == LIST_MARKER);
+  assign now_discard = (now_item.op == LIST_FLUSH);
+  assign credit = (32'(cell_count) + 32'(pending)) < CellQueueDepth;
+
+  assign read_valid_o  = now_busy && !now_marker && !pending && cell_written_i &&
+      (now_discard || credit);
+  assign read_steal_o = bypass;
+  assign read_cell_o = now_cell;
+  assign read_first_o = now_first;
+  assign read = read_valid_o && read_grant_i;
+  assign marker_go = now_busy && now_marker && credit;
+  assign link_read_o = read && now_first;
+  assign link_handle_o = now_handle;
+
+  // READ RESULT
+  // The descriptor arrives with a packet's first cell. Every cell holds four
+  // beats except the packet's last, and a zero-length packet still takes one.
+  assign result_hdr = pending_first ? cell_hdr_i : packet_hdr;
+  always_comb begin
+    if (pending_first) begin
+      result_beats = BeatCntW'((32'(cell_hdr_i.text_bytes) + KeepW - 1) >> $clog2(KeepW));
+      if (result_beats == '0) begin
+        result_beats = BeatCntW'(1);
+      end
+    end else begin
+      result_beats = beats_left;
+    end
+    result_take = (result_beats > BeatCntW'(BeatsPerCell)) ?
+        (LaneW + 1)'(BeatsPerCell) : result_beats[LaneW:0];
+    result_left = result_beats - BeatCntW'(result_take);
+  end
+  assign result_packet_end = (result_left == '0);
+  assign result_run_end = result_packet_end && (walk_handle == item.last);
+
+  // WALK UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy    <= 1'b0;
+      walk_first   <= 1'b0;
+      pending <= 1'b0;
+    end else begin
+      pending <= read;
+      if (start) begin
+        busy <= 1'b1;
+        walk_first <= 1'b1;
+      end
+      if (read) begin
+        walk_first <= 1'b0;
+      end
+      if (marker_go) begin
+        busy <= 1'b0;
+      end
+      if (pending) begin
+        if (result_run_end) begin
+          busy <= 1'b0;
+        end else if (result_packet_end) begin
+          walk_first <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      item <= start_item;
+      walk_cell <= start_item.first;
+      walk_handle <= start_item.first;
+    end
+    if (read) begin
+      pending_cell  <= now_cell;
+      pending_first <= now_first;
+    end
+    if (pending) begin
+      packet_hdr <= result_hdr;
+      beats_left <= result_left;
+      if (!result_packet_end) begin
+        walk_cell <= cell_link_i;
+      end else begin
+        walk_cell   <= link_next_i;
+        walk_handle <= link_next_i;
+      end
+    end
+  end
+
+  // Cells go back to the allocator as they are read. A cell is read only once
+  // its write has landed, which also holds for discarded runs.
+  assign free_valid_o = pending;
+  assign free_cell_o  = pending_cell;
+
+  // CELL QUEUE
+  always_comb begin
+    cell_push_rec.hdr            = '0;
+    cell_push_rec.data           = cell_data_i;
+    cell_push_rec.final_lane     = LaneW'(result_take - 1'b1);
+    cell_push_rec.first          = pending_first;
+    cell_push_rec.last           = result_packet_end;
+    cell_push_rec.rec_last       = result_run_end;
+    cell_push_rec.blank          = (result_hdr.text_bytes == '0);
+    cell_push_rec.hdr.kind       = KIND_DATA;
+    cell_push_rec.hdr.line       = result_hdr.line;
+    cell_push_rec.hdr.channel    = item.channel;
+    cell_push_rec.hdr.seq        = result_hdr.seq;
+    cell_push_rec.hdr.msg_count  = result_hdr.msg_count;
+    cell_push_rec.hdr.text_bytes = result_hdr.text_bytes;
+    cell_push_rec.hdr.time_stamp = result_hdr.time_stamp;
+    cell_push_rec.hdr.ticket     = item.ticket;
+    if (marker_go) begin
+      cell_push_rec.data        = '0;
+      cell_push_rec.final_lane  = '0;
+      cell_push_rec.first       = 1'b1;
+      cell_push_rec.last        = 1'b1;
+      cell_push_rec.rec_last    = 1'b1;
+      cell_push_rec.blank       = 1'b1;
+      cell_push_rec.hdr         = '0;
+      cell_push_rec.hdr.kind    = now_item.marker;
+      cell_push_rec.hdr.channel = now_item.channel;
+      cell_push_rec.hdr.seq     = now_item.seq;
+      cell_push_rec.hdr.seq_aux = now_item.seq_aux;
+      cell_push_rec.hdr.ticket  = now_item.ticket;
+    end
+  end
+
+  assign cell_push = marker_go || (pending && item.op == LIST_DETACH);
+
+  bfh_fifo #(
+      .T(cell_rec_t),
+      .Depth(CellQueueDepth)
+  ) cell_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(cell_push),
+      .in_ready_o(cell_room),
+      .in_data_i(cell_push_rec),
+      .out_valid_o(cell_valid),
+      .out_ready_i(cell_pop),
+      .out_data_o(cell_head),
+      .count_o(cell_count)
+  );
+
+  // BEAT OUTPUT
+  assign cell_pop = out_valid_o && out_ready_i && (lane == cell_head.final_lane);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane <= '0;
+    end else if (out_valid_o && out_ready_i) begin
+      lane <= cell_pop ? '0 : lane + 1'b1;
+    end
+  end
+
+  always_comb begin
+    out_beat_o          = '0;
+    out_beat_o.hdr      = cell_head.hdr;
+    out_beat_o.data     = cell_head.blank ? '0 : cell_head.data[lane];
+    out_beat_o.first    = cell_head.first && (lane == '0);
+    out_beat_o.last     = cell_head.last && (lane == cell_head.final_lane);
+    out_beat_o.rec_last = cell_head.rec_last && (lane == cell_head.final_lane);
+  end
+
+  assign out_valid_o = cell_valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({out_ready_i, read_grant_i}))
+  else $error("bfh_reorder_drain: unknown handshake");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_grant_i |-> read_valid_o)
+  else $error("bfh_reorder_drain: read granted without a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_push |-> cell_room)
+  else $error("bfh_reorder_drain: cell queue overrun");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(marker_go && pending))
+  else $error("bfh_reorder_drain: marker while a read is in flight");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_beat_o
+  ))
+  else $error("bfh_reorder_drain: output changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_o |-> 32'(read_cell_o) < Cfg.Cells)
+  else $error("bfh_reorder_drain: cell index past the buffer");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending |-> busy)
+  else $error("bfh_reorder_drain: read result without a run");
+`endif
+
+endmodule

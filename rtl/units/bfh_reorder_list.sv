@@ -1,0 +1,298 @@
+// Ordered list pipeline that keeps the per-channel packet chains.
+module bfh_reorder_list #(
+    parameter bfh_pkg::bfh_cfg_t Cfg       = bfh_pkg::BfhCfgEnc,
+    parameter type               list_op_t = bfh_pkg::list_op_t
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      op_valid_i,
+    input  list_op_t                                  op_i,
+    output logic                                      release_valid_o,
+    output bfh_pkg::list_op_e                         release_op_o,
+    output logic               [  bfh_pkg::ChanW-1:0] release_channel_o,
+    output logic               [bfh_pkg::TicketW-1:0] release_ticket_o,
+    output logic               [  bfh_pkg::CellW-1:0] release_first_o,
+    output logic               [  bfh_pkg::CellW-1:0] release_last_o,
+    output bfh_pkg::rec_kind_e                        release_marker_o,
+    output logic               [   bfh_pkg::SeqW-1:0] release_seq_o,
+    output logic               [   bfh_pkg::SeqW-1:0] release_seq_aux_o,
+    input  logic                                      link_read_i,
+    input  logic               [  bfh_pkg::CellW-1:0] link_handle_i,
+    output logic               [  bfh_pkg::CellW-1:0] link_next_o
+);
+
+  import bfh_pkg::*;
+
+  localparam int unsigned Cells = Cfg.Cells;
+  localparam int unsigned Channels = Cfg.Channels;
+
+  // CHANNEL CHAINS
+  logic     [Channels-1:0]            chain_busy;
+  logic     [Channels-1:0][CellW-1:0] chain_head;
+  logic     [Channels-1:0][CellW-1:0] chain_tail;
+
+  // PACKET LINKS
+  // The links sit in two banks so that an insert can write both of its
+  // links in one cycle. The bank select per packet says which bank holds the
+  // newer link. Each bank has a second copy that only the drain reads.
+  logic     [   Cells-1:0]            bank_select;
+  logic                               write0;  // predecessor link, bank 0
+  logic     [   CellW-1:0]            write0_addr;
+  logic     [   CellW-1:0]            write0_data;
+  logic                               write1;  // new packet's link, bank 1
+  logic     [   CellW-1:0]            write1_addr;
+  logic     [   CellW-1:0]            write1_data;
+  logic     [   CellW-1:0]            read_addr;
+  logic     [   CellW-1:0]            bank0_rdata;
+  logic     [   CellW-1:0]            bank1_rdata;
+  logic     [   CellW-1:0]            drain0_rdata;
+  logic     [   CellW-1:0]            drain1_rdata;
+  logic                               drain_select;
+
+  // STAGE 2
+  logic                               stage_valid;
+  list_op_t                           stage_op;
+  logic     [   CellW-1:0]            stage_addr;
+  logic                               last0;  // last cycle's writes, for forwarding
+  logic     [   CellW-1:0]            last0_addr;
+  logic     [   CellW-1:0]            last0_data;
+  logic                               last1;
+  logic     [   CellW-1:0]            last1_addr;
+  logic     [   CellW-1:0]            last1_data;
+  logic     [   CellW-1:0]            next_link;
+  logic                               busy;
+  logic     [   CellW-1:0]            head;
+  logic     [   CellW-1:0]            tail;
+  logic                               set_busy;
+  logic                               clear_busy;
+  logic                               set_head;
+  logic     [   CellW-1:0]            new_head;
+  logic                               set_tail;
+  logic     [   CellW-1:0]            new_tail;
+
+  // STAGE 1
+  assign read_addr = (op_i.op == LIST_INSERT) ? op_i.after : op_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= op_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_valid_i) begin
+      stage_op   <= op_i;
+      stage_addr <= read_addr;
+    end
+  end
+
+  // LINK BANKS
+  bfh_ram_1r1w #(
+      .Words(Cells),
+      .Width(CellW)
+  ) bank0 (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(write0),
+      .waddr_i(write0_addr),
+      .wdata_i(write0_data),
+      .re_i(op_valid_i),
+      .raddr_i(read_addr),
+      .rdata_o(bank0_rdata)
+  );
+
+  bfh_ram_1r1w #(
+      .Words(Cells),
+      .Width(CellW)
+  ) bank1 (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(write1),
+      .waddr_i(write1_addr),
+      .wdata_i(write1_data),
+      .re_i(op_valid_i),
+      .raddr_i(read_addr),
+      .rdata_o(bank1_rdata)
+  );
+
+  bfh_ram_1r1w #(
+      .Words(Cells),
+      .Width(CellW)
+  ) drain_bank0 (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(write0),
+      .waddr_i(write0_addr),
+      .wdata_i(write0_data),
+      .re_i(link_read_i),
+      .raddr_i(link_handle_i),
+      .rdata_o(drain0_rdata)
+  );
+
+  bfh_ram_1r1w #(
+      .Words(Cells),
+      .Width(CellW)
+  ) drain_bank1 (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(write1),
+      .waddr_i(write1_addr),
+      .wdata_i(write1_data),
+      .re_i(link_read_i),
+      .raddr_i(link_handle_i),
+      .rdata_o(drain1_rdata)
+  );
+
+  // The select bits are storage like the banks and are never read before
+  // their packet's link is written, so they have no reset.
+  always_ff @(posedge clk_i) begin
+    if (write0) begin
+      bank_select[write0_addr] <= 1'b0;
+    end
+    if (write1) begin
+      bank_select[write1_addr] <= 1'b1;
+    end
+    if (link_read_i) begin
+      drain_select <= bank_select[link_handle_i];
+    end
+  end
+
+  assign link_next_o = drain_select ? drain1_rdata : drain0_rdata;
+
+  // STAGE 2 LINK
+  // A read in stage 1 misses the write of the op ahead of it, which lands in
+  // the same cycle, so that write is forwarded.
+  always_comb begin
+    if (last0 && last0_addr == stage_addr) begin
+      next_link = last0_data;
+    end else if (last1 && last1_addr == stage_addr) begin
+      next_link = last1_data;
+    end else begin
+      next_link = bank_select[stage_addr] ? bank1_rdata : bank0_rdata;
+    end
+  end
+
+  assign busy = chain_busy[stage_op.channel];
+  assign head = chain_head[stage_op.channel];
+  assign tail = chain_tail[stage_op.channel];
+
+  // STAGE 2 UPDATE
+  always_comb begin
+    write0          = 1'b0;
+    write0_addr     = tail;
+    write0_data     = stage_op.handle;
+    write1          = 1'b0;
+    write1_addr     = stage_op.handle;
+    write1_data     = next_link;
+    set_busy        = 1'b0;
+    clear_busy      = 1'b0;
+    set_head        = 1'b0;
+    new_head        = stage_op.handle;
+    set_tail        = 1'b0;
+    new_tail        = stage_op.handle;
+    release_valid_o = 1'b0;
+    release_first_o = head;
+    release_last_o  = stage_op.last;
+    if (stage_valid) begin
+      unique case (stage_op.op)
+        LIST_APPEND: begin
+          write0   = busy;
+          set_busy = 1'b1;
+          set_head = !busy;
+          set_tail = 1'b1;
+        end
+        LIST_INSERT: begin
+          set_busy = 1'b1;
+          if (stage_op.at_head || !busy) begin
+            write1      = busy;
+            write1_data = head;
+            set_head    = 1'b1;
+            set_tail    = !busy;
+          end else begin
+            write0      = 1'b1;
+            write0_addr = stage_op.after;
+            write1      = (stage_op.after != tail);
+            set_tail    = (stage_op.after == tail);
+          end
+        end
+        LIST_DETACH: begin
+          release_valid_o = 1'b1;
+          clear_busy      = (stage_op.last == tail);
+          set_head        = (stage_op.last != tail);
+          new_head        = next_link;
+        end
+        LIST_FLUSH: begin
+          release_valid_o = busy;
+          release_last_o  = tail;
+          clear_busy      = 1'b1;
+        end
+        LIST_MARKER: begin
+          release_valid_o = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign release_op_o      = stage_op.op;
+  assign release_channel_o = stage_op.channel;
+  assign release_ticket_o  = stage_op.ticket;
+  assign release_marker_o  = stage_op.marker;
+  assign release_seq_o     = stage_op.seq;
+  assign release_seq_aux_o = stage_op.seq_aux;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_busy <= '0;
+      chain_head <= '0;
+      chain_tail <= '0;
+      last0      <= 1'b0;
+      last1      <= 1'b0;
+      last0_addr <= '0;
+      last0_data <= '0;
+      last1_addr <= '0;
+      last1_data <= '0;
+    end else begin
+      if (set_busy) begin
+        chain_busy[stage_op.channel] <= 1'b1;
+      end
+      if (clear_busy) begin
+        chain_busy[stage_op.channel] <= 1'b0;
+      end
+      if (set_head) begin
+        chain_head[stage_op.channel] <= new_head;
+      end
+      if (set_tail) begin
+        chain_tail[stage_op.channel] <= new_tail;
+      end
+      last0      <= write0;
+      last0_addr <= write0_addr;
+      last0_data <= write0_data;
+      last1      <= write1;
+      last1_addr <= write1_addr;
+      last1_data <= write1_data;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(op_valid_i))
+  else $error("bfh_reorder_list: unknown op valid");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stage_valid && stage_op.op == LIST_DETACH |-> busy)
+  else $error("bfh_reorder_list: detach from an empty chain");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stage_valid && stage_op.op == LIST_INSERT && !stage_op.at_head |-> busy)
+  else $error("bfh_reorder_list: insert after a packet of an empty chain");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stage_valid |-> stage_op.op inside {LIST_APPEND, LIST_INSERT, LIST_DETACH,
+                                                       LIST_FLUSH, LIST_MARKER})
+  else $error("bfh_reorder_list: unknown list op");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(write0 && write1 && write0_addr == write1_addr))
+  else $error("bfh_reorder_list: both banks written at one packet");
+`endif
+
+endmodule
