@@ -183,6 +183,7 @@ module bfh_rx_parse #(
   logic                    channel_enabled_q;
   logic                    version_ok_q;
   logic                    length_err_q;
+  logic                    length_mismatch_q;
   logic   [    EpochW-1:0] epoch_q;
   logic   [   MsgCntW-1:0] msg_count_q;
   logic   [      LenW-1:0] text_bytes_q;
@@ -249,6 +250,7 @@ module bfh_rx_parse #(
   logic             channel_range2;
   logic             channel_enabled2;
   logic             length_err2;
+  logic             length_mismatch2;
   logic [     15:0] text_bytes2;
   logic [     15:0] last_byte2;
   logic [      3:0] last_rem2;  // bytes in the last text block, less one
@@ -269,8 +271,9 @@ module bfh_rx_parse #(
     end
   end
 
-  assign length_err2 = (udp_len2 != total_len_q - IpHdrBytes) ||
-      (udp_len2 < 16'(OverheadBytes)) || (udp_len2 > 16'(OverheadBytes + MaxTextBytes));
+  assign length_mismatch2 = (udp_len2 != total_len_q - IpHdrBytes);
+  assign length_err2 = (udp_len2 < 16'(OverheadBytes)) ||
+      (udp_len2 > 16'(OverheadBytes + MaxTextBytes));
   assign text_bytes2 = udp_len2 - 16'(OverheadBytes);
   assign last_rem2 = text_bytes2[3:0] - 4'd1;
   assign last_byte2 = udp_len2 + PktEndBase + (vlan_q ? 16'd4 : 16'd0);
@@ -324,6 +327,7 @@ module bfh_rx_parse #(
           channel_enabled_q <= channel_range2 && channel_enabled2;
           version_ok_q      <= (version2 == HdrVersion);
           length_err_q      <= length_err2;
+          length_mismatch_q <= length_mismatch2;
           epoch_q           <= byte_at(din, 12);
           msg_count_q       <= word_at(din, 14);
           text_bytes_q      <= LenW'(text_bytes2);
@@ -354,7 +358,7 @@ module bfh_rx_parse #(
     end else if (in_beat.last && (in_bytes < (vlan_q ? ByteCntW'(TextOffsetVlan) :
                                                        ByteCntW'(TextOffset)))) begin
       head_cause = LERR_RUNT;
-    end else if (format_err_q) begin
+    end else if (format_err_q || length_mismatch_q) begin
       head_cause = LERR_IP_FORMAT;
     end else if (csum_fold_q != 17'h0ffff) begin
       head_cause = LERR_CHECKSUM;

@@ -187,11 +187,14 @@ def reference(setup, frame, enc, merge, line):
     dst = struct.unpack(">I", fr[ip0 + 16 : ip0 + 20])[0]
     dport = struct.unpack(">H", fr[udp0 + 2 : udp0 + 4])[0]
     ethertype = fr[16:18] if vlan else fr[12:14]
+    total_len = struct.unpack(">H", fr[ip0 + 2 : ip0 + 4])[0]
+    udp_len = struct.unpack(">H", fr[udp0 + 4 : udp0 + 6])[0]
     if (
         ethertype != b"\x08\x00"
         or fr[ip0] != 0x45
         or (struct.unpack(">H", fr[ip0 + 6 : ip0 + 8])[0] & 0x3FFF) != 0
         or fr[ip0 + 9] != 17
+        or udp_len != total_len - 20
     ):
         return ("err", LERR_IP_FORMAT, fline)
     total = 0
@@ -201,10 +204,8 @@ def reference(setup, frame, enc, merge, line):
         total = (total & 0xFFFF) + (total >> 16)
     if total != 0xFFFF:
         return ("err", LERR_CHECKSUM, fline)
-    total_len = struct.unpack(">H", fr[ip0 + 2 : ip0 + 4])[0]
-    udp_len = struct.unpack(">H", fr[udp0 + 4 : udp0 + 6])[0]
     overhead = 8 + 16 + (16 if enc else 0)
-    if udp_len != total_len - 20 or udp_len < overhead or udp_len > overhead + MAX_TEXT:
+    if udp_len < overhead or udp_len > overhead + MAX_TEXT:
         return ("err", LERR_TOO_LONG, fline)
     hdr = fr[text_start - 16 : text_start]
     chan_byte = hdr[1]
