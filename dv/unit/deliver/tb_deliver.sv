@@ -1,0 +1,519 @@
+// Deliver against a message model, with per-channel tickets over three sources.
+module tb_deliver;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import bfh_pkg::*;
+
+  localparam int unsigned Channels = BfhCfgEnc.Channels;
+  localparam int unsigned Sources = 3;
+  localparam int unsigned StallLimit = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic          [Sources-1:0] src_valid;
+  logic          [Sources-1:0] src_ready;
+  src_beat_t                   src_beat     [Sources];
+  logic                        tvalid;
+  logic                        tready;
+  logic          [  BeatW-1:0] tdata;
+  logic          [  KeepW-1:0] tkeep;
+  logic                        tlast;
+  msg_user_t                   tuser;
+  logic                        done_valid;
+  logic          [  ChanW-1:0] done_channel;
+  logic                        err_valid;
+  line_err_evt_t               err_event;
+
+  bfh_deliver dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .vbuf_a_valid_i(src_valid[0]),
+      .vbuf_a_ready_o(src_ready[0]),
+      .vbuf_a_beat_i(src_beat[0]),
+      .vbuf_b_valid_i(src_valid[1]),
+      .vbuf_b_ready_o(src_ready[1]),
+      .vbuf_b_beat_i(src_beat[1]),
+      .drain_valid_i(src_valid[2]),
+      .drain_ready_o(src_ready[2]),
+      .drain_beat_i(src_beat[2]),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(tready),
+      .m_axis_tdata_o(tdata),
+      .m_axis_tkeep_o(tkeep),
+      .m_axis_tlast_o(tlast),
+      .m_axis_tuser_o(tuser),
+      .drain_done_valid_o(done_valid),
+      .drain_done_channel_o(done_channel),
+      .line_err_valid_o(err_valid),
+      .line_err_o(err_event)
+  );
+
+  // MODEL
+  typedef struct {
+    logic [BeatW-1:0] data;
+    logic [KeepW-1:0] keep;
+    logic             last;
+    msg_user_t        user;
+  } out_beat_t;
+
+  src_beat_t                  src_q         [ Sources] [$];
+  out_beat_t                  expected      [Channels] [$];
+  logic         [TicketW-1:0] next_ticket   [Channels];
+  int unsigned                exp_errors    [       4];
+  int unsigned                got_errors    [       4];
+  int unsigned                exp_done      [Channels];
+  int unsigned                got_done      [Channels];
+  logic         [       63:0] next_seq;
+
+  longint                     cycle;
+  longint                     last_progress;
+  int unsigned                errors;
+  int unsigned                out_beats;
+  int unsigned                messages;
+  int unsigned                packets;
+  int unsigned                markers;
+  int unsigned                framing;
+  int unsigned                empty_packets;
+  int unsigned                valid_pct     [ Sources];
+  int unsigned                ready_pct;
+
+  // Messages of the packet being built
+  byte unsigned               text          [       $];
+
+  // Expected output of one packet, from the message rules of the wire format
+  task automatic expect_packet(src_beat_t hdr_beat, int unsigned line_index);
+    int unsigned pos;
+    int unsigned index;
+    int unsigned remain;
+    int unsigned length;
+    int unsigned take;
+    out_beat_t   beat;
+    bit          fault;
+    pos   = 0;
+    index = 0;
+    fault = 1'b0;
+    while (1) begin
+      remain = text.size() - pos;
+      if (remain == 0) begin
+        if (index != hdr_beat.hdr.msg_count) fault = 1'b1;
+        break;
+      end
+      if (remain < 2) begin
+        fault = 1'b1;
+        break;
+      end
+      length = {text[pos], text[pos+1]};
+      if (length == 0 || length > remain - 2 || index >= hdr_beat.hdr.msg_count) begin
+        fault = 1'b1;
+        break;
+      end
+      pos += 2;
+      while (length != 0) begin
+        take = (length > 16) ? 16 : length;
+        beat.data = '0;
+        beat.keep = '0;
+        for (int j = 0; j < take; j++) begin
+          beat.data[8*j+:8] = text[pos+j];
+          beat.keep[j] = 1'b1;
+        end
+        length -= take;
+        pos += take;
+        beat.last = (length == 0);
+        beat.user.kind = KIND_DATA;
+        beat.user.line = hdr_beat.hdr.line;
+        beat.user.channel = hdr_beat.hdr.channel;
+        beat.user.seq = hdr_beat.hdr.seq;
+        beat.user.msg_index = MsgCntW'(index);
+        beat.user.time_stamp = hdr_beat.hdr.time_stamp;
+        expected[hdr_beat.hdr.channel].push_back(beat);
+      end
+      index++;
+      messages++;
+    end
+    if (fault) begin
+      exp_errors[line_index]++;
+      framing++;
+    end
+  endtask
+
+  // Send the current text as one packet on a source.
+  task automatic send_packet(int unsigned source, src_beat_t hdr_beat, bit rec_last);
+    src_beat_t   beat;
+    int unsigned beats;
+    beats = (text.size() == 0) ? 1 : (text.size() + 15) / 16;
+    hdr_beat.hdr.text_bytes = LenW'(text.size());
+    expect_packet(hdr_beat, int'(hdr_beat.hdr.line));
+    for (int b = 0; b < beats; b++) begin
+      beat = hdr_beat;
+      beat.data = '0;
+      for (int j = 0; j < 16; j++) begin
+        if (16 * b + j < text.size()) beat.data[BeatW-1-8*j-:8] = text[16*b+j];
+      end
+      beat.first = (b == 0);
+      beat.last = (b == beats - 1);
+      beat.rec_last = beat.last && rec_last;
+      src_q[source].push_back(beat);
+    end
+    packets++;
+    if (text.size() == 0) empty_packets++;
+  endtask
+
+  function automatic src_beat_t new_header(int unsigned channel, line_e line);
+    src_beat_t h;
+    h = '0;
+    h.hdr.kind = KIND_DATA;
+    h.hdr.line = line;
+    h.hdr.channel = ChanW'(channel);
+    h.hdr.seq = next_seq;
+    next_seq += 64'd1;
+    h.hdr.time_stamp = {$urandom, $urandom};
+    h.hdr.ticket = next_ticket[channel];
+    return h;
+  endfunction
+
+  // Random messages filling up to a random text length, with an optional fault.
+  function automatic int unsigned build_text(int unsigned max_msg);
+    int unsigned budget;
+    int unsigned count;
+    int unsigned length;
+    text.delete();
+    count  = 0;
+    budget = $urandom_range(MaxTextBytes);
+    if ($urandom_range(9) == 0) budget = 0;
+    while (text.size() + 3 <= budget) begin
+      length = $urandom_range((max_msg < budget - text.size() - 2) ? max_msg :
+                              budget - text.size() - 2, 1);
+      text.push_back(byte'(length >> 8));
+      text.push_back(byte'(length));
+      for (int i = 0; i < length; i++) text.push_back(byte'($urandom));
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Damage a packet's framing in one of the ways the wire format forbids.
+  function automatic int unsigned damage(int unsigned count);
+    int unsigned kind;
+    kind = $urandom_range(4);
+    case (kind)
+      0:
+      if (text.size() >= 2) begin  // zero length
+        text[0] = 8'h00;
+        text[1] = 8'h00;
+      end
+      1:
+      if (text.size() >= 2) begin  // length past the end
+        text[0] = byte'((text.size() - 1) >> 8);
+        text[1] = byte'(text.size() - 1);
+      end
+      2: return count + 1;  // count above the messages
+      3: if (count != 0) return count - 1;  // count below the messages
+      default: begin  // bytes left over
+        repeat ($urandom_range(3, 1)) text.push_back(byte'($urandom));
+      end
+    endcase
+    return count;
+  endfunction
+
+  // One record: a packet on a line source, or a run or marker on the drain.
+  task automatic add_record(int unsigned source, int unsigned channel, int unsigned max_msg,
+                            int unsigned fault_pct);
+    src_beat_t   h;
+    int unsigned count;
+    int unsigned run;
+    out_beat_t   beat;
+    line_e       line;
+    if (source == 2 && $urandom_range(5) == 0) begin
+      h = new_header(channel, LINE_A);
+      h.hdr.kind = ($urandom_range(1) == 0) ? KIND_LOSS : KIND_RESET;
+      h.hdr.seq_aux = {$urandom, $urandom};
+      h.first = 1'b1;
+      h.last = 1'b1;
+      h.rec_last = 1'b1;
+      src_q[2].push_back(h);
+      beat.data = {h.hdr.seq_aux, h.hdr.seq};
+      beat.keep = '1;
+      beat.last = 1'b1;
+      beat.user.kind = h.hdr.kind;
+      beat.user.line = h.hdr.line;
+      beat.user.channel = h.hdr.channel;
+      beat.user.seq = h.hdr.seq;
+      beat.user.msg_index = '0;
+      beat.user.time_stamp = h.hdr.time_stamp;
+      expected[channel].push_back(beat);
+      markers++;
+      exp_done[channel]++;
+    end else begin
+      run = (source == 2) ? $urandom_range(4, 1) : 1;
+      for (int p = 0; p < run; p++) begin
+        line = (source == 0) ? LINE_A : (source == 1) ?
+            (($urandom_range(3) == 0) ? LINE_R : LINE_B) : line_e'($urandom_range(2));
+        h = new_header(channel, line);
+        count = build_text(max_msg);
+        if ($urandom_range(99) < fault_pct) count = damage(count);
+        h.hdr.msg_count = MsgCntW'(count);
+        send_packet(source, h, p == run - 1);
+      end
+      if (source == 2) exp_done[channel]++;
+    end
+    next_ticket[channel]++;
+  endtask
+
+  // SAMPLE AND DRIVE
+  bit src_taken[Sources];
+
+  task automatic sample ();
+    out_beat_t   exp;
+    int unsigned ch;
+    for (int s = 0; s < Sources; s++) begin
+      src_taken[s] = src_valid[s] && src_ready[s];
+      if (src_taken[s]) begin
+        void'(src_q[s].pop_front());
+        last_progress = cycle;
+      end
+    end
+    if (tvalid && tready) begin
+      last_progress = cycle;
+      out_beats++;
+      ch = tuser.channel;
+      if (expected[ch].size() == 0) begin
+        $error("deliver: unexpected beat on channel %0d seq %0h", ch, tuser.seq);
+        errors++;
+      end else begin
+        exp = expected[ch].pop_front();
+        if (tdata !== exp.data || tkeep !== exp.keep || tlast !== exp.last || tuser !== exp.user) begin
+          errors++;
+          if (errors < 20) begin
+            $error("deliver: channel %0d got seq %0h idx %0d kind %0d keep %h last %0b data %h",
+                   ch, tuser.seq, tuser.msg_index, tuser.kind, tkeep, tlast, tdata);
+            $display("  expected seq %0h idx %0d kind %0d keep %h last %0b data %h", exp.user.seq,
+                     exp.user.msg_index, exp.user.kind, exp.keep, exp.last, exp.data);
+          end
+        end
+      end
+    end
+    if (err_valid) begin
+      if (err_event.inc != (LineErrors'(1) << LERR_FRAMING)) begin
+        $error("deliver: error event with counters %b", err_event.inc);
+        errors++;
+      end
+      got_errors[err_event.line]++;
+    end
+    if (done_valid) got_done[done_channel]++;
+  endtask
+
+  task automatic drive();
+    for (int s = 0; s < Sources; s++) begin
+      if (src_valid[s] && !src_taken[s]) continue;
+      src_valid[s] = (src_q[s].size() != 0) && ($urandom_range(99) < valid_pct[s]);
+      if (src_valid[s]) src_beat[s] = src_q[s][0];
+    end
+    tready = ($urandom_range(99) < ready_pct);
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    cycle++;
+    sample ();
+    #0.5;
+    drive();
+  endtask
+
+  function automatic bit all_done();
+    for (int s = 0; s < Sources; s++) if (src_q[s].size() != 0) return 1'b0;
+    for (int c = 0; c < Channels; c++) if (expected[c].size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic run_out();
+    last_progress = cycle;
+    while (!all_done() && cycle - last_progress < StallLimit) step();
+    repeat (10) step();
+    if (!all_done()) begin
+      $error("deliver: stalled with work left");
+      errors++;
+    end
+  endtask
+
+  // Cycles from a source's first beat to the first output beat, output idle.
+  task automatic measure_latency(int unsigned source, int unsigned length, output int result);
+    src_beat_t h;
+    longint start;
+    text.delete();
+    text.push_back(byte'(length >> 8));
+    text.push_back(byte'(length));
+    for (int i = 0; i < length; i++) text.push_back(byte'($urandom));
+    h = new_header(4, (source == 0) ? LINE_A : LINE_B);
+    h.hdr.msg_count = 1;
+    send_packet(source, h, 1'b1);
+    if (source == 2) exp_done[4]++;
+    next_ticket[4]++;
+    start  = -1;
+    result = -1;
+    while (result < 0) begin
+      step();
+      if (start < 0 && src_valid[source]) start = cycle;
+      if (start >= 0 && tvalid) result = int'(cycle - start);
+    end
+    run_out();
+  endtask
+
+  // PHASES
+  initial begin
+    int latency[Sources];
+    int latency_long;
+    longint start;
+    int unsigned beats_before;
+    real rate_long;
+    real rate_tiny;
+    errors = 0;
+    cycle = 0;
+    next_seq = 64'h100;
+    out_beats = 0;
+    src_valid = '0;
+    foreach (src_beat[s]) src_beat[s] = '0;
+    foreach (next_ticket[c]) next_ticket[c] = '0;
+    foreach (exp_done[c]) begin
+      exp_done[c] = 0;
+      got_done[c] = 0;
+    end
+    foreach (exp_errors[i]) begin
+      exp_errors[i] = 0;
+      got_errors[i] = 0;
+    end
+    tready = 1'b1;
+    ready_pct = 100;
+    foreach (valid_pct[s]) valid_pct[s] = 100;
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+
+    // Latency on an idle output
+    for (int s = 0; s < Sources; s++) measure_latency(s, 10, latency[s]);
+    measure_latency(0, 40, latency_long);
+    $display(
+        "MEASURE deliver source_to_output cycles vbuf_a %0d vbuf_b %0d drain %0d (10-byte message)",
+        latency[0], latency[1], latency[2]);
+    $display("MEASURE deliver source_to_output cycles %0d (40-byte message, back-to-back beats)",
+             latency_long);
+
+    // Every message length at every offset of its first body byte
+    for (int length = 1; length <= 1438; length++) begin
+      src_beat_t   h;
+      int unsigned lead;
+      lead = (length - 1) % 17;  // leading message moves the offset
+      text.delete();
+      if (lead != 0 && lead + 2 + length + 2 <= MaxTextBytes) begin
+        text.push_back(8'h00);
+        text.push_back(byte'(lead));
+        for (int i = 0; i < lead; i++) text.push_back(byte'($urandom));
+      end
+      text.push_back(byte'(length >> 8));
+      text.push_back(byte'(length));
+      for (int i = 0; i < length; i++) text.push_back(byte'($urandom));
+      h = new_header(length % Channels, LINE_A);
+      h.hdr.msg_count = (text.size() == length + 2) ? 1 : 2;
+      send_packet(length % Sources, h, 1'b1);
+      if (length % Sources == 2) exp_done[length%Channels]++;
+      next_ticket[length%Channels]++;
+      if (length % 64 == 0) run_out();
+    end
+    run_out();
+
+    // Short messages at every offset, behind a leading message of 0 to 16 bytes
+    for (int length = 1; length <= 40; length++) begin
+      for (int lead = 0; lead <= 16; lead++) begin
+        src_beat_t h;
+        text.delete();
+        if (lead != 0) begin
+          text.push_back(8'h00);
+          text.push_back(byte'(lead));
+          for (int i = 0; i < lead; i++) text.push_back(byte'($urandom));
+        end
+        for (int m = 0; m < 3; m++) begin
+          text.push_back(byte'(length >> 8));
+          text.push_back(byte'(length));
+          for (int i = 0; i < length; i++) text.push_back(byte'($urandom));
+        end
+        h = new_header(lead % 8, LINE_B);
+        h.hdr.msg_count = (lead != 0) ? 4 : 3;
+        send_packet(lead % Sources, h, 1'b1);
+        if (lead % Sources == 2) exp_done[lead%8]++;
+        next_ticket[lead%8]++;
+      end
+      run_out();
+    end
+
+    // Mixed records over the three sources, tickets in decision order
+    ready_pct = 70;
+    valid_pct[0] = 80;
+    valid_pct[1] = 70;
+    valid_pct[2] = 90;
+    for (int i = 0; i < 3000; i++) begin
+      add_record($urandom_range(2), $urandom_range(5), ($urandom_range(3) == 0) ? 1438 : 40, 8);
+      if (i % 100 == 99) run_out();
+    end
+    run_out();
+
+    // Throughput, long messages, no backpressure
+    ready_pct = 100;
+    foreach (valid_pct[s]) valid_pct[s] = 100;
+    for (int i = 0; i < 300; i++)
+    add_record($urandom_range(2), $urandom_range(Channels - 1), 1438, 0);
+    beats_before = out_beats;
+    start = cycle;
+    run_out();
+    rate_long = real'(out_beats - beats_before) / real'(cycle - start - 10);
+
+    // Throughput, tiny messages
+    for (int i = 0; i < 300; i++) add_record($urandom_range(2), $urandom_range(Channels - 1), 3, 0);
+    beats_before = out_beats;
+    start = cycle;
+    run_out();
+    rate_tiny = real'(out_beats - beats_before) / real'(cycle - start - 10);
+    $display("MEASURE deliver output_beats_per_cycle %0.3f (long messages) %0.3f (1 to 3 bytes)",
+             rate_long, rate_tiny);
+
+    // Heavy backpressure with one channel spread over all sources
+    ready_pct = 20;
+    for (int i = 0; i < 600; i++) add_record($urandom_range(2), 7, 100, 10);
+    run_out();
+
+    // FINAL CHECKS
+    for (int i = 0; i < 4; i++) begin
+      if (got_errors[i] != exp_errors[i]) begin
+        $error("deliver: line %0d framing errors %0d expected %0d", i, got_errors[i],
+               exp_errors[i]);
+        errors++;
+      end
+    end
+    for (int c = 0; c < Channels; c++) begin
+      if (got_done[c] != exp_done[c]) begin
+        $error("deliver: channel %0d drain records done %0d expected %0d", c, got_done[c],
+               exp_done[c]);
+        errors++;
+      end
+    end
+    if (latency[0] > 3 || latency[1] > 3 || latency[2] > 3) begin
+      $error("deliver: source to output latency over 3 cycles");
+      errors++;
+    end
+    if (rate_long < 0.9) begin
+      $error("deliver: long-message throughput %0.3f beats per cycle", rate_long);
+      errors++;
+    end
+    if (errors == 0 && framing > 100 && markers > 100 && empty_packets > 100) begin
+      $display(
+          "PASS tb_deliver packets %0d messages %0d markers %0d framing %0d empty %0d beats %0d",
+          packets, messages, markers, framing, empty_packets, out_beats);
+    end else begin
+      $error("deliver: errors %0d framing %0d markers %0d empty %0d", errors, framing, markers,
+             empty_packets);
+    end
+    $finish;
+  end
+
+endmodule
