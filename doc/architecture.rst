@@ -1,0 +1,682 @@
+Balsam-FH microarchitecture
+===========================
+
+Balsam-FH takes the A and B copies of an encrypted multicast feed from two
+line MACs, decrypts and authenticates every packet, picks the first verified
+copy of each sequence, fills gaps from the peer line or from a retransmission
+server, and hands the order-book logic one message stream that is in order per
+channel. The block runs on one 333 MHz clock with a 128-bit datapath and one
+active-low asynchronous reset (``rst_ni``). There is no clock crossing inside
+the block.
+
+::
+
+   line A MAC --> rx_parse A --> aes_ctr A / ghash A --> verdict_buf A --+--> deliver --> host
+   line B MAC --+                                                         |      ^
+   reply MAC ---+--> rx_parse B --> aes_ctr B / ghash B --> verdict_buf B +--> reorder
+                        ^                                  | verdicts  ^ dispositions
+                    key_store <-- csr (AXI4-Lite)      seq_arb <--> gap_mgr <--> retx_if --> request MAC
+
+We keep bytes and decisions apart. Packet bytes travel only along the line
+path, through the verdict buffers, and then into ``bfh_deliver`` or
+``bfh_reorder``. Sequencing decisions travel as small records through
+``bfh_seq_arb``, which is the only writer of sequencing state. Every other unit
+acts on the handles, indices and counts that it is given, so no unit searches a
+list or a RAM.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Unit
+     - Count
+     - Job
+   * - ``bfh_rx_parse``
+     - 2
+     - Framing, VLAN, IPv4 checksum, flow lookup, header extraction, ciphertext
+       realignment, tag split, runt and truncation detection. Line B also
+       merges replies between packets.
+   * - ``bfh_key_store``
+     - 1
+     - Two key slots per channel, background load with key expansion and H to
+       H^4, one snapshot read per packet, grace window, retire command.
+   * - ``bfh_aes_ctr``
+     - 2
+     - 14-stage AES keystream with an on-the-fly key schedule, one block per
+       cycle.
+   * - ``bfh_ghash``
+     - 2
+     - Four-lane aggregated GHASH, length block, tag compare, verdicts in
+       packet order.
+   * - ``bfh_verdict_buf``
+     - 2
+     - 4 KiB plaintext hold per line until verdict and disposition, then
+       deliver, store or drop.
+   * - ``bfh_seq_arb``
+     - 1
+     - Per-channel sequencing, the single event pipeline that changes
+       sequencing state, tickets and cell reservation.
+   * - ``bfh_gap_mgr``
+     - 1
+     - 64 gap entries with generations, range lookup, timers, request and loss
+       decisions, eviction when full.
+   * - ``bfh_retx_if``
+     - 1
+     - 16 request slots, pacing, request frames, reply matching.
+   * - ``bfh_reorder``
+     - 1
+     - 2048 cells of 64 bytes, per-channel chains, allocator, written flags,
+       drain.
+   * - ``bfh_deliver``
+     - 1
+     - Three sources with their own message splitters, ticket check per
+       channel, output tagging.
+   * - ``bfh_csr``
+     - 1
+     - AXI4-Lite registers, flow table, counters, interrupts, key staging.
+
+``bfh_top_enc`` and ``bfh_top_clear`` wrap one shared core that takes the
+configuration struct ``bfh_cfg_t``. The clear build leaves out the key store,
+the AES and GHASH units and their registers.
+
+Records
+-------
+
+All records are defined in ``rtl/bfh_pkg.sv`` and are passed as type
+parameters. A handshake is valid/ready where the receiver can stall, and valid
+only where the receiver always accepts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 12 38
+
+   * - Record
+     - From, to
+     - Handshake
+     - Notes
+   * - ``key_req_t``
+     - rx_parse to key_store
+     - valid
+     - Sent when the clear header is complete (beat 3).
+   * - ``key_rsp_t``
+     - key_store to aes_ctr, ghash
+     - fixed latency
+     - Exactly ``KeyLatency`` (2) cycles after the request. ``hit`` low is a
+       key miss, and the packet runs through and fails.
+   * - ``line_blk_t``, ``pkt_desc_t``
+     - rx_parse to aes_ctr, ghash, verdict_buf
+     - valid
+     - One START (AAD and descriptor), one TEXT per ciphertext block, one TAG.
+       At most one record per cycle.
+   * - ``arb_verdict_t``
+     - verdict_buf to seq_arb
+     - valid/ready
+     - One per packet in line order. A failed packet has ``pass`` low.
+   * - ``disp_t``
+     - seq_arb to verdict_buf
+     - valid
+     - DROP, DELIVER with a ticket, or STORE with a packet handle. In order per
+       line.
+   * - ``src_beat_t``
+     - verdict_buf, reorder drain to deliver
+     - valid/ready
+     - Carries ``item_hdr_t`` on every beat. ``rec_last`` ends the ticketed
+       record.
+   * - ``store_beat_t``
+     - verdict_buf to reorder writer
+     - valid/ready
+     - ``empty`` marks a zero-length packet, which still completes its cell.
+   * - ``list_op_t``
+     - seq_arb to reorder
+     - valid
+     - APPEND, INSERT, DETACH, FLUSH and MARKER through one ordered pipeline.
+   * - ``gap_lookup_t``, ``gap_hit_t``
+     - seq_arb to gap_mgr
+     - query
+     - All 64 entries compared at once on channel and 16-bit window offset.
+   * - ``gap_op_t``
+     - seq_arb to gap_mgr
+     - valid
+     - OPEN, LO, HI, SPLIT, CLOSE, LOST, FLUSH.
+   * - ``gap_evt_t``
+     - gap_mgr to seq_arb
+     - valid/ready
+     - LOST or EVICT with index, channel and generation.
+   * - ``retx_req_t``, ``retx_cancel_t``
+     - gap_mgr to retx_if
+     - valid/ready, valid
+     - A request names its entry by index and generation.
+   * - ``reply_seen_t``
+     - seq_arb to retx_if
+     - valid
+     - A verified reply, for slot accounting.
+   * - ``chan_cnt_evt_t``, ``line_err_evt_t``
+     - units to csr
+     - valid
+     - Counter events, never dropped.
+   * - ``msg_user_t``
+     - deliver to output
+     - AXI4-Stream ``tuser``
+     - Kind, line, channel, sequence, message index, arrival time.
+
+Line path
+---------
+
+Each line moves one 128-bit beat per cycle, 42.7 Gb/s against 25 Gb/s of
+traffic. AES and GHASH never stall. The verdict buffer grants the parser beat
+credits (one per TEXT block) and packet credits (one per START), and the parser
+sends a record only with the matching credit in hand. Backpressure therefore
+reaches the MAC through the parser's ``tready`` alone, and a stream of
+heartbeats cannot overflow the descriptor FIFO.
+
+A packet that the parser has announced must deliver exactly the blocks and tag
+that its descriptor promised, or AES, GHASH and the verdict buffer fall out of
+step for every later packet. On an early end or a MAC error the parser holds
+``tready`` low, pads with filler blocks and a dummy tag and marks the TAG
+``bad``. A packet whose text would exceed 1440 bytes, or whose UDP length
+disagrees with the IPv4 total length, is refused before its descriptor goes
+out.
+
+Counter block k is issued in the cycle that ciphertext block k is accepted, so
+keystream meets ciphertext exactly one AES depth later through a fixed delay
+FIFO, whatever the MAC pacing. J0 is issued at the header. GHASH runs four lane
+accumulators on one multiplier of at most three stages, multiplies the last four
+blocks by H^4 down to H^1 and folds the lanes. The tag compare is one 128-bit
+equality at a fixed latency.
+
+Line B takes replies from the reply MAC between its own packets, line B first.
+A reply is recognised by the block's unicast address and port and is tagged
+line R.
+
+Sequencing core
+---------------
+
+``bfh_seq_arb`` takes at most one event per cycle. The sources in priority
+order are verdict A, verdict B, ``bfh_gap_mgr`` events, reorder exhaustion
+requests and host flushes. Per-channel state sits in flops: synchronised flag,
+next expected sequence, highest accepted sequence, chain head and tail handles,
+held cells, pending drain records, next ticket and the hold-off state. A
+verified packet is classified by d = s - next (signed, modulo 2^64) against the
+window W (at most 2^15) and the stale distance Wb.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Action
+   * - Channel not synchronised (line A or B)
+     - Accept, deliver, next = s + 1.
+   * - d = 0, no drain pending
+     - Deliver directly, advance next. If the fill closes the lowest gap,
+       release the run up to the next gap.
+   * - d = 0, drain pending
+     - Store at the chain head and detach it at once as a run, together with
+       whatever the closed gap uncovers.
+   * - 0 < d and s at or below the highest accepted
+     - Gap lookup. A fill of a WAIT_PEER or REQUESTED entry is stored at the
+       entry's insertion point. A hit on a LOST entry, or no hit, is dropped.
+   * - Highest accepted < s < next + W
+     - Store at the tail, opening a gap first when s skips sequences.
+   * - -Wb <= d < 0
+     - Stale, dropped.
+   * - Otherwise, line A or B, outside any hold-off
+     - Session reset: open gaps become LOST, the jump becomes a LOST range, the
+       held data drains in order with its markers, and a session-reset marker
+       precedes the new packet.
+   * - Otherwise
+     - Dropped.
+
+A line R packet may only fill an open gap. It never stores at the tail, opens a
+gap or resets a session. After a session reset the channel keeps the old window
+for the hold-off time (default the peer wait), and a line packet inside it is
+dropped as stale, so the lagging line cannot reset the session a second time.
+
+Space is reserved when the decision is made. A store takes its packet handle
+from the reorder's prefetched free handle and is accepted only while the
+reservation count covers its cells. A zero-message packet takes exactly one
+cell. A store that cannot get its cells is dropped like a lost copy, so a store
+never waits for space.
+
+Two events of one channel in consecutive cycles must see each other's updates.
+The models assume forwarding, which is what the architecture states. A bubble
+implementation is equivalent as long as it never lets a second event of the
+same channel decide on stale state.
+
+``bfh_gap_mgr`` keeps 64 entries in flops: channel, lo, hi, state (WAIT_PEER,
+REQUESTED or LOST), generation, deadline, retry count, request slot, insertion
+point and neighbour links. A fill at either end shrinks an entry, a fill inside
+splits it, and a last fill closes it. An entry waits the peer time, then asks
+``bfh_retx_if`` for a request, retries at doubling intervals and becomes LOST at
+the retry limit. The generation is bumped at every allocation and travels with
+every event and request, and ``bfh_seq_arb`` discards an event whose channel,
+generation or state no longer matches. A LOST entry stays until it is the
+channel's lowest, and the release then emits its loss marker and frees it.
+When a new gap finds the table full, the lowest entry of the channel holding the
+most entries is evicted (declared LOST and released at once).
+
+``bfh_retx_if`` owns 16 request slots, the pacing interval and the frame
+template. A slot frees when its range is fully answered, when its entry leaves
+REQUESTED, or when its reply timeout expires. A retry asks for whatever is
+still open.
+
+Reorder buffer
+--------------
+
+The cell data sits in one single-port RAM of 2048 x 512 bits. Each line writer
+gathers four beats into a cell, and the drain reads a whole cell, so each of the
+three clients needs at most one access in four cycles. Each client owns one slot
+in four, and the drain may take a slot that a writer leaves unused. The first
+read of a newly released run may take a writer's slot, because each writer
+stages two cells.
+
+A link RAM chains the cells of each channel in sequence order, and a packet is
+a run of cells named by its first cell (its handle). A written flag per cell is
+cleared at allocation and set when the write lands, including the write that
+completes an empty heartbeat cell. The drain waits on a cell that is not yet
+written, because a run can be released in the cycle after its last store was
+decided.
+
+Cells come from a bump pointer until it reaches the end and from a free list
+after that, so there is no initialisation sweep after reset. A detached run goes
+to the drain queue and is read out in order, and its cells are freed as they
+are read. Loss and session-reset markers travel in the drain queue between runs.
+A flush detaches the whole chain as a discard run, which frees each cell once it
+is written and outputs nothing. When the free cells fall below the low-water
+mark, the reorder asks ``bfh_seq_arb`` to declare the lowest gap of the channel
+holding the most cells LOST.
+
+Deliver and ordering
+--------------------
+
+``bfh_deliver`` has three sources: verdict buffer A, verdict buffer B and the
+reorder drain. Each source splits packets into messages, and every message
+starts on a beat boundary and ends with ``tlast``. A zero-message packet
+produces no beat. The arbiter switches sources only at message boundaries.
+
+Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
+direct packet, a released run or a marker) a ticket from the channel's counter
+in decision order, and the arbiter starts a record only when its ticket is the
+channel's next. A run keeps its ticket until its last beat. When a record from
+the drain ends, deliver reports ``drain_done`` so that ``bfh_seq_arb`` can
+decrement the channel's pending count.
+
+Flow control
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Rule
+   * - MAC to parser
+     - ``tready`` only. The line B MAC FIFO absorbs the wait while a reply
+       runs.
+   * - Parser to AES, GHASH, verdict buffer
+     - Beat credit per TEXT record, packet credit per START, returned by the
+       verdict buffer as it frees space.
+   * - Verdict buffer to seq_arb
+     - valid/ready, one event per cycle over all sources.
+   * - seq_arb to verdict buffer, reorder, gap_mgr
+     - valid only, always accepted in order.
+   * - Verdict buffer and drain to deliver
+     - valid/ready per source, output ``tready`` from the host.
+   * - gap_mgr to retx_if to request MAC
+     - valid/ready, paced.
+
+Deadlock freedom
+----------------
+
+Decisions are made in order per line, and each verdict buffer releases its
+packets in the same order. Tickets follow decision order and every source is a
+FIFO in decision order, so the oldest undelivered ticket of every channel is at
+the head of some source. A run is released only after the stores that fill it
+were decided, and those stores leave their verdict buffers without help from
+``bfh_deliver``, because each already holds its space and a drop costs nothing.
+A drain record that waits on an unwritten cell therefore waits only on a store
+that is ahead of any blocked delivery in its verdict buffer. The pipeline model
+checks this argument at its size.
+
+Key rotation
+------------
+
+Each channel has two slots, and the header's epoch selects the valid slot whose
+epoch matches. A packet with no such slot fails and is counted as a key miss.
+The host loads the next epoch into an empty slot and commits it, and the loader
+fills the slot in the background. The slot committed last is the newer one.
+When the first packet verifies on the newer slot, the grace timer of the other
+slot starts, and at expiry that slot is emptied. Late replies under the old
+epoch therefore decrypt during the grace window. A commit into a slot that is
+not empty is refused, and so is a commit of the epoch that the other slot holds.
+A retire command empties a slot, so that a wrong key can be replaced.
+
+Reset
+-----
+
+``rst_ni`` clears all control state. While it is asserted every ``tready``,
+``awready``, ``wready`` and ``arready`` is low, and every port accepts a
+transfer in the first cycle after reset. No RAM content is trusted after reset,
+because all valid state sits in flops. Channels start disabled and synchronise
+on the first verified line packet after the host enables them.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Memory
+     - Unit
+     - Size
+     - Ports
+   * - Plaintext hold
+     - verdict_buf (x2)
+     - 256 x 128
+     - 1R1W
+   * - Key slots
+     - key_store (one copy per line)
+     - 64 x about 830
+     - single port
+   * - Cell data
+     - reorder
+     - 2048 x 512
+     - single port
+   * - Cell links, written flags, descriptors
+     - reorder
+     - 2048 entries
+     - chosen by the reorder design
+   * - Gap table, channel state, flow table
+     - gap_mgr, seq_arb, csr
+     - 64, 32 and 64 entries
+     - flops
+
+A line's key read never waits, because the loader writes both copies only in
+cycles when neither line reads, and a line reads at most once every five
+cycles. Every RAM is reached through ``bfh_ram_sp`` or ``bfh_ram_1r1w``.
+
+Budgets
+-------
+
+Latency is counted in cycles after the last input beat, for a 128-byte frame
+in order with an idle output. The target is at most 24 cycles as a maximum over
+the throughput run, where a packet can also wait for one message of another
+channel. The idle path must therefore stay at 21 or below, and messages in the
+throughput mix at two beats or fewer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Point reached
+     - Cycle
+   * - GHASH folded (last block at 2, length block at 3, three multiplier
+       stages, fold)
+     - 8
+   * - E_K(J0) ready (AES depth, header ends in beat 3)
+     - 13
+   * - Verdict (XOR with E_K(J0), compare)
+     - 15
+   * - Event in seq_arb and decision made
+     - 17
+   * - First output beat (command, source select, realign, output register)
+     - 21
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Budget
+     - Figure
+   * - Peer fill
+     - The copy that fills a channel's lowest gap has its first output beat
+       within 8 cycles of its verdict. For a zero-message fill the limit applies
+       to the first released packet or marker, counted from the later of the
+       verdict and the write of that packet's first cell. The drain issues its
+       RAM read in the cycle of the release decision, taking a writer's slot
+       if needed, to leave a cycle for a same-cycle line A event.
+   * - Retransmission
+     - The request's first beat reaches the request MAC within 32 cycles of
+       the wait timer expiring, given a free slot, the pacing interval elapsed
+       and the MAC ready. Sixteen slots over a 40 us round trip carry 0.4 M
+       requests a second against 4.2 Mpps of replies at 5 Gb/s, so that load
+       needs ranges of at least 11 sequences on average or a shorter server
+       delay. The throughput test's loss model states which.
+   * - Throughput
+     - Both lines at 25 Gb/s of back-to-back 128-byte frames (21.1 Mpps, 8
+       beats each) with replies at 5 Gb/s on line B, which then runs at 70 %.
+       The output has 15.8 beats per unique packet, so no-drop holds for at
+       most 15 output beats per 128-byte packet. AES and GHASH always need
+       fewer blocks than the frame has beats.
+   * - Storage
+     - 40 us of 128-byte frames at 25 Gb/s is 845 packets of one cell each.
+       While such a backlog drains, the busy channel's new packets also pass
+       through the reorder, and the buffer peaks near 1000 of its 2048 cells.
+   * - Timing
+     - At the slow corner a 32-bit add takes 1.1 ns, so about 2.5 ns of logic
+       fits a stage. One AES round, one GF multiplier stage, one 64-bit compare
+       or one 64-entry compare with its priority encoder fits a stage. Wider
+       work is pipelined.
+
+Protocol models
+---------------
+
+We checked the sequencing protocol with two Murphi models before its RTL was
+written. They sit in ``model/`` and run with ``make model``, which generates the
+verifier with rumur, compiles it with ``-O2 -mcx16`` and fails on any error,
+uncovered scenario or cut-short run. CI does not run them.
+
+``bfh_protocol.m`` models the messages between the units. Two lines carry two
+channels with loss, authentication failure, duplication and any skew, and line
+B is silent on channel 1. seq_arb, gap_mgr, retx_if, the server and the key
+slots of one channel act one message at a time, in any interleaving. The
+server answers any subset of a request in any order, repeats, stays silent or
+answers after the range was declared lost.
+``bfh_pipeline.m`` models seq_arb, gap_mgr, the reorder and deliver cycle by
+cycle, with the verdict buffers, the cell chains, written flags, the single
+drain queue and the per-channel tickets.
+
+Both models check that every channel's output is in order with no repeat and
+no skipped sequence (a flush is the only allowed skip), that every gap entry and
+cell has one owner, and that the system cannot stop short of delivering or
+declaring lost every sequence that was seen. The protocol model checks this as
+a liveness property and a stuck-state check. The pipeline model has a clock
+that always ticks, so it checks that every state where only idle steps remain
+is the finished state. That is sufficient there because every other step
+consumes an input, a decision, a write, an event or an output.
+
+Runs
+~~~~
+
+The figures below are from one run of ``make model THREADS=4`` on a shared
+8-core machine that carried a load average near 30 from other jobs. The three
+runs took 11 minutes of wall time and 9 minutes 40 seconds of CPU time in all,
+so the times in the table are long for their state counts. The protocol run
+went past five minutes of wall time under that load, and we did not cut it
+further. If it does so on a quiet machine, the retry limit is the next thing to
+reduce.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 14 12 14
+
+   * - Run
+     - Size
+     - States
+     - Time
+     - Result
+   * - protocol
+     - channel 0 with sequences 0 to 3 on both lines, channel 1 with 0 to 1
+       on line A only, 2 gap entries, 2 generations, 1 request slot, 1 retry,
+       1 server request, 1 reply in flight, no key rotation
+     - 1,621,366
+     - 396 s
+     - no error
+   * - protocol_keys
+     - as protocol, with channel 0 at sequences 0 to 1 and rotating from epoch
+       0 to epoch 1 at sequence 1, up to three host key commands
+     - 633,232
+     - 72 s
+     - no error
+   * - pipeline
+     - channel 0 with sequences 0 to 3 on both lines, channel 1 with 0 to 1
+       on line A only and a heartbeat at 1, 2 gap entries, 2 generations, 3
+       cells, 2 decided packets per verdict buffer, 2 drain records, one host
+       flush of channel 1
+     - 1,053,738
+     - 122 s
+     - no error
+
+Every scenario that the models must reach was reached: table-full eviction,
+a split, a LOST event whose entry was freed or reused before it was taken,
+a late reply under the previous epoch within the grace window, a d = 0 fill at
+the chain head during a drain (second review case S1), a held heartbeat
+completed by its writer (S3), a drain waiting on an unwritten cell, the single
+drain queue holding up another channel (S5), a discard run waiting on a decided
+store, and both lines presenting in one cycle.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The protocol model leaves out:
+
+- session reset, the hold-off, the window and stale distance (sequences never
+  jump),
+- synchronisation on the first packet (channels start synchronised at 0),
+- reorder exhaustion and cell counts (held packets are unbounded there),
+- timer values and pacing (every timer may fire at any time, which covers any
+  setting),
+- the key loader's timing and a key read that precedes its verdict (the key is
+  looked up when the copy arrives, and the snapshot rule makes the two equal),
+- key rotation together with the longer channel, which is why key rotation runs
+  at the shorter size.
+
+The pipeline model leaves out:
+
+- retransmission and retries (a gap waits, then may become LOST at any cycle),
+- packets of more than one cell, beats, messages and the RAM slot schedule
+  (a write lands after any number of cycles, and the drain reads a whole
+  packet when it is written and its ticket is next),
+- table-full eviction and reorder exhaustion (a store without a free cell or
+  entry is dropped like a lost copy),
+- authentication failures (a failed copy is a lost copy, as in the protocol
+  model),
+- modular ticket compare (tickets are kept relative to the channel's next, and
+  the model asserts that no channel ever has more than five outstanding),
+- session reset, synchronisation and key epochs, as in the protocol model.
+
+Decisions
+~~~~~~~~~
+
+Writing the models forced these decisions, and the RTL and the specification
+follow them:
+
+- gap_mgr sets an entry LOST itself when the retry limit is reached and then
+  posts the event. A copy that hits a LOST entry, before or after the event is
+  taken, is dropped. LOST is final.
+- A LOST event for an entry that is not the channel's lowest changes nothing.
+  When a release makes a LOST entry the lowest, gap_mgr posts its event again,
+  and seq_arb emits the marker and releases what follows. A release therefore
+  passes one LOST entry per event.
+- An expiry in the cycle in which seq_arb closes the entry is ignored.
+- A split gives the upper part the state and retry count of the original and no
+  request slot. The slot stays with the lower part, whose index and generation
+  it names, and the upper part asks for a slot at its next retry.
+- A retry that finds no free slot still counts toward the retry limit, so every
+  entry reaches LOST in bounded time.
+- A copy that needs a new entry while the table is full waits at the head of
+  its line. gap_mgr then posts EVICT for the lowest entry of the channel holding
+  the most entries, and a tie may go either way. The evicted entry can be the
+  one that the waiting copy would split, in which case the copy turns stale.
+- A store that cannot get a cell is dropped like a lost copy.
+- A d = 0 copy while the channel has a drain pending is inserted at the chain
+  head and detached at once, with the run that the closed gap uncovers. The
+  channel's lowest gap never has an insertion point, and a release that makes a
+  gap the lowest clears its insertion point.
+- An event waits while the drain queue lacks room for the records it can
+  release (one for a line event, two for a LOST event), and line B waits
+  behind a waiting line A event.
+- A discard run takes no ticket and does not count as a pending drain, because
+  deliver never sees it.
+- A flush skips the output from the channel's next expected sequence to its
+  highest accepted, with no marker. The specification must state this as the
+  visible result of a flush.
+- The slot committed last is the newer one. The first packet that verifies on
+  it, on any line including R, starts the grace timer of the other slot, and a
+  packet on the older slot starts nothing.
+- A key commit is refused when the slot is not empty, and also when the other
+  slot holds the same epoch (loading or valid).
+- seq_arb updates channel state in the cycle of its decision, so an event in
+  the next cycle sees it. This is the forwarding case of the architecture. A
+  bubble design must give the same result and has to be checked against this
+  model once the choice is made.
+
+Counterexamples and tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The final models pass. The counterexamples below came from separate runs, each
+with one rule of the design removed, which are not part of ``make model``. Each
+becomes a test, and none of these tests exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 30 24
+
+   * - Rule removed (run)
+     - Counterexample, turned into a stimulus
+     - Expected outcome
+     - Planned test
+   * - Drain waits on the written flag (pipeline)
+     - Line A loses s and delivers s + 1, which is stored above a new gap.
+       Line B's copy of s reaches seq_arb in the next cycle, and line A's
+       writer is held off.
+     - s, then s + 1 with its own bytes. The drain waits for the write.
+     - reorder unit test, top-level skew test (R3)
+   * - Discard run waits on the written flag (pipeline)
+     - A channel stores s above a gap, and the host flushes the channel
+       before the store's write lands. Another channel then stores.
+     - The flushed cell returns to the free list only after its write, and
+       the other channel's data is intact. Nothing of the flushed chain is
+       output.
+     - top-level flush test (R4)
+   * - d = 0 copy at the chain head (pipeline)
+     - Gaps at 0 and 2 with 1 and 3 held. Gap 0 is declared lost, and its
+       marker and the run {1} wait under output backpressure. Then 2 arrives.
+     - LOSS 0, 1, 2, 3 in that order, each once.
+     - top-level drain-fill test (S1)
+   * - Writer completes a heartbeat cell (pipeline)
+     - A channel carried by one line loses 0, holds heartbeat 1 above the gap,
+       and is then flushed (or its gap is declared lost).
+     - The heartbeat cell is written with no data and freed. No beat for 1,
+       and the free cell count returns to full.
+     - top-level held-heartbeat test (S3)
+   * - LOST entry posts again when it becomes lowest (pipeline)
+     - Gaps at 0 and 2 with 1 and 3 held. Gap 2 reaches its retry limit while
+       gap 0 still waits, and its event is taken and changes nothing. Gap 0 is
+       then declared lost (or filled by the peer).
+     - LOSS 0 (or 0), 1, LOSS 2, 3, with no stall. The model without the
+       second event stopped after 1.
+     - seq_arb and gap_mgr unit test, cascade of LOST entries
+   * - Commit refused when the other slot holds the epoch (protocol_keys)
+     - Slot 0 holds epoch 0. The host commits epoch 0 into the empty slot 1.
+     - The commit is refused with an error status, slot 1 stays empty, and
+       packets under epoch 0 still verify with slot 0's key.
+     - key_store unit test
+
+One more case came from the first draft of the pipeline model, whose gap timer
+read an entry that seq_arb had closed in the same cycle. The matching test puts
+a peer-wait expiry in the cycle in which the peer copy closes the entry, and
+expects no request frame, no LOST event and a normal delivery.
+
+With the generation compare removed from the protocol model's event
+handling, the run reached exactly the same 1,621,366 states before its time
+limit cut the liveness phase short, so that run is neither a pass nor a
+counterexample. At this size the channel and state checks already discard every
+stale event, because gap_mgr sets an entry LOST before it posts the event and
+posts only into an empty event register. We keep the generation, because an
+event path deeper than one entry needs it, and the request slots name their
+entry by it.
