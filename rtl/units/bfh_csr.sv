@@ -330,6 +330,7 @@ module bfh_csr #(
   logic              key_commit;
   logic              key_retire;
   logic              key_refuse;
+  logic              key_same_epoch;
   logic              key_busy;
   logic      [255:0] key_staged;
 
@@ -337,8 +338,13 @@ module bfh_csr #(
   assign key_cmd_write = (write_name == REG_KEY_CMD) && w_strb_q[0];
   assign key_commit = key_cmd_write && (w_data_q[7:0] == 8'(KEY_CMD_COMMIT));
   assign key_retire = key_cmd_write && (w_data_q[7:0] == 8'(KEY_CMD_RETIRE));
-  assign key_refuse    = key_cmd_write && !key_retire &&
-      (!key_commit || key_busy || key_slots_i[key_ctrl_q.channel][key_ctrl_q.slot].valid);
+  // A commit is also refused when the other slot already holds the epoch,
+  // because a header epoch must select exactly one slot.
+  assign key_same_epoch = key_slots_i[key_ctrl_q.channel][!key_ctrl_q.slot].valid &&
+      (key_slots_i[key_ctrl_q.channel][!key_ctrl_q.slot].epoch == key_ctrl_q.epoch);
+  assign key_refuse = key_cmd_write && !key_retire &&
+      (!key_commit || key_busy || key_slots_i[key_ctrl_q.channel][key_ctrl_q.slot].valid ||
+       key_same_epoch);
 
   always_comb begin
     for (int k = 0; k < KeyWords; k++) begin

@@ -84,7 +84,9 @@ module bfh_key_store #(
   assign is_commit = cmd_valid_i && (cmd_i.cmd == KEY_CMD_COMMIT);
   assign is_retire = cmd_valid_i && (cmd_i.cmd == KEY_CMD_RETIRE);
   assign commit_refused = is_commit
-      && ((load_state != LOAD_IDLE) || slot_valid[cmd_i.channel][cmd_i.slot]);
+      && ((load_state != LOAD_IDLE) || slot_valid[cmd_i.channel][cmd_i.slot]
+          || (slot_valid[cmd_i.channel][!cmd_i.slot]
+              && (slot_epoch[cmd_i.channel][!cmd_i.slot] == cmd_i.epoch)));
   assign commit_accept = is_commit && !commit_refused;
 
   // A retire of the slot being loaded stops the load, so the slot stays

@@ -178,7 +178,8 @@ module tb_key_store;
       // Commands of this cycle
       retire_last = 0;
       if (cmd_valid && cmd.cmd == KEY_CMD_COMMIT) begin
-        expect_refused = pending || model_valid[cmd.channel][cmd.slot];
+        expect_refused = pending || model_valid[cmd.channel][cmd.slot]
+            || (model_valid[cmd.channel][!cmd.slot] && model_epoch[cmd.channel][!cmd.slot] == cmd.epoch);
         check_refused  = 1;
         if (expect_refused) begin
           refusals++;
@@ -316,6 +317,13 @@ module tb_key_store;
     command(KEY_CMD_COMMIT, 10, 0, 4, 3);
     wait_idle();
 
+    // Refused: the other slot already holds the epoch
+    command(KEY_CMD_RETIRE, 5, 0, 0, 0);
+    repeat (3) @(posedge clk);
+    command(KEY_CMD_COMMIT, 5, 0, 8, 2);
+    wait_idle();
+    check_table();
+
     // Retire, then the slot takes a new key
     command(KEY_CMD_RETIRE, 5, 0, 0, 0);
     repeat (20) @(posedge clk);
@@ -356,7 +364,7 @@ module tb_key_store;
     repeat (400) @(posedge clk);
     check_table();
 
-    if (misses == 0 || hits_during_load == 0 || refusals < 2) begin
+    if (misses == 0 || hits_during_load == 0 || refusals < 3) begin
       $error("coverage: %0d misses, %0d hits during loads, %0d refusals", misses, hits_during_load,
              refusals);
       errors++;
