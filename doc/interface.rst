@@ -380,6 +380,9 @@ marker for its range is delivered, followed by the held packets above it, and
 ``next`` moves past them. Each declared range counts once in ``LOST`` and sets the
 channel's bit in ``LOST_STATUS``.
 
+A fill inside a gap splits it. Both parts keep the gap's state, deadline and retry
+count, and the part above the fill asks for its own range at its next request.
+
 The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
 ``P + I * (2^L - 1)`` time units from its opening to its loss declaration, plus at most
 64 cycles. A gap also ends early when the table or the reorder buffer runs out, as
@@ -408,7 +411,8 @@ Flush
 ~~~~~
 
 Writing a channel number to ``CHAN_FLUSH`` discards everything the channel holds,
-frees its gaps without loss markers and makes the channel unsynchronised. Packets of
+frees its gaps and makes the channel unsynchronised. No marker covers the skipped
+sequences. Packets of
 the channel already decided for direct delivery before the flush are still
 delivered. The next verified line A or B packet synchronises the channel again.
 
@@ -492,7 +496,9 @@ consistent key.
 
 To load a key, the host writes ``KEY_WORD0`` to ``KEY_WORD7``, ``KEY_SALT`` and
 ``KEY_CTRL`` and then writes 1 (commit) to ``KEY_CMD``. The commit is refused with
-SLVERR when the target slot is valid or a load is in progress. An accepted commit
+SLVERR when the target slot is valid, when the channel's other slot is valid with the
+same epoch, or when a load is in progress. Any other ``KEY_CMD`` value is refused the
+same way. An accepted commit
 loads the slot in the background, and the slot becomes valid when ``KEY_STATUS.busy``
 clears (within 200 cycles). Writing 2 (retire) to ``KEY_CMD`` invalidates the slot
 that ``KEY_CTRL`` names at once. Packets that already read the key finish with it.
@@ -749,7 +755,8 @@ command answer SLVERR. Reads of write-only registers return 0. Time values are i
      - 48-bit counter k of channel c, low word then high word (bits 15:0)
 
 Reads of the low word of a 48-bit counter latch its upper 16 bits, which the next
-read of the high word returns. All counters wrap and are cleared only by reset. In
+read of the high word of the same counter returns. A high-word read that does not
+follow a low-word read of the same counter returns the current upper bits. All counters wrap and are cleared only by reset. In
 the clear build the key registers are unmapped.
 
 .. list-table:: Counter indices
