@@ -10,6 +10,8 @@ UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 -include dv/unit/*/test.mk
 -include dv/top/test.mk
 -include formal/formal.mk
+-include dv/coverage.mk
+-include dv/mutants/mutants.mk
 -include tools/synth.mk
 
 .PHONY: all lint test elab model unit top clean
