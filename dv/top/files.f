@@ -1,0 +1,5 @@
+-f rtl/bfh_top_enc.f
+dv/top/tb_top_pkg.sv
+dv/top/tb_mac.sv
+dv/top/tb_server.sv
+dv/top/tb_top.sv

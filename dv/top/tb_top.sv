@@ -1,0 +1,809 @@
+// Top-level testbench of the encrypted build, driven by a generated scenario.
+module tb_top;
+  import tb_top_pkg::*;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam int KeyLoadCycles = 200;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [63:0] time_now;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic         rx_a_tvalid, rx_a_tready, rx_a_tlast, rx_a_tuser;
+  logic [127:0] rx_a_tdata;
+  logic [15:0]  rx_a_tkeep;
+  logic         rx_b_tvalid, rx_b_tready, rx_b_tlast, rx_b_tuser;
+  logic [127:0] rx_b_tdata;
+  logic [15:0]  rx_b_tkeep;
+  logic         rx_r_tvalid, rx_r_tready, rx_r_tlast, rx_r_tuser;
+  logic [127:0] rx_r_tdata;
+  logic [15:0]  rx_r_tkeep;
+  logic         tx_r_tvalid, tx_r_tready, tx_r_tlast;
+  logic [127:0] tx_r_tdata;
+  logic [15:0]  tx_r_tkeep;
+  logic         msg_tvalid, msg_tready, msg_tlast;
+  logic [127:0] msg_tdata;
+  logic [15:0]  msg_tkeep;
+  logic [152:0] msg_tuser;
+  logic [15:0]  awaddr, araddr;
+  logic         awvalid, awready, wvalid, wready, bvalid, bready;
+  logic         arvalid, arready, rvalid, rready;
+  logic [31:0]  wdata, rdata;
+  logic [3:0]   wstrb;
+  logic [1:0]   bresp, rresp;
+  logic         irq;
+
+  bfh_top_enc dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .time_i(time_now),
+      .rx_a_tvalid_i(rx_a_tvalid),
+      .rx_a_tready_o(rx_a_tready),
+      .rx_a_tdata_i(rx_a_tdata),
+      .rx_a_tkeep_i(rx_a_tkeep),
+      .rx_a_tlast_i(rx_a_tlast),
+      .rx_a_tuser_i(rx_a_tuser),
+      .rx_b_tvalid_i(rx_b_tvalid),
+      .rx_b_tready_o(rx_b_tready),
+      .rx_b_tdata_i(rx_b_tdata),
+      .rx_b_tkeep_i(rx_b_tkeep),
+      .rx_b_tlast_i(rx_b_tlast),
+      .rx_b_tuser_i(rx_b_tuser),
+      .rx_r_tvalid_i(rx_r_tvalid),
+      .rx_r_tready_o(rx_r_tready),
+      .rx_r_tdata_i(rx_r_tdata),
+      .rx_r_tkeep_i(rx_r_tkeep),
+      .rx_r_tlast_i(rx_r_tlast),
+      .rx_r_tuser_i(rx_r_tuser),
+      .tx_r_tvalid_o(tx_r_tvalid),
+      .tx_r_tready_i(tx_r_tready),
+      .tx_r_tdata_o(tx_r_tdata),
+      .tx_r_tkeep_o(tx_r_tkeep),
+      .tx_r_tlast_o(tx_r_tlast),
+      .msg_tvalid_o(msg_tvalid),
+      .msg_tready_i(msg_tready),
+      .msg_tdata_o(msg_tdata),
+      .msg_tkeep_o(msg_tkeep),
+      .msg_tlast_o(msg_tlast),
+      .msg_tuser_o(msg_tuser),
+      .s_axil_awaddr_i(awaddr),
+      .s_axil_awvalid_i(awvalid),
+      .s_axil_awready_o(awready),
+      .s_axil_wdata_i(wdata),
+      .s_axil_wstrb_i(wstrb),
+      .s_axil_wvalid_i(wvalid),
+      .s_axil_wready_o(wready),
+      .s_axil_bresp_o(bresp),
+      .s_axil_bvalid_o(bvalid),
+      .s_axil_bready_i(bready),
+      .s_axil_araddr_i(araddr),
+      .s_axil_arvalid_i(arvalid),
+      .s_axil_arready_o(arready),
+      .s_axil_rdata_o(rdata),
+      .s_axil_rresp_o(rresp),
+      .s_axil_rvalid_o(rvalid),
+      .s_axil_rready_i(rready),
+      .irq_o(irq)
+  );
+
+  // OUTSIDE DEVICES
+  tb_mac #(.Line(LineA)) mac_a (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .time_i(time_now),
+      .tvalid_o(rx_a_tvalid),
+      .tready_i(rx_a_tready),
+      .tdata_o(rx_a_tdata),
+      .tkeep_o(rx_a_tkeep),
+      .tlast_o(rx_a_tlast),
+      .tuser_o(rx_a_tuser)
+  );
+
+  tb_mac #(.Line(LineB)) mac_b (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .time_i(time_now),
+      .tvalid_o(rx_b_tvalid),
+      .tready_i(rx_b_tready),
+      .tdata_o(rx_b_tdata),
+      .tkeep_o(rx_b_tkeep),
+      .tlast_o(rx_b_tlast),
+      .tuser_o(rx_b_tuser)
+  );
+
+  tb_mac #(.Line(LineR)) mac_r (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .time_i(time_now),
+      .tvalid_o(rx_r_tvalid),
+      .tready_i(rx_r_tready),
+      .tdata_o(rx_r_tdata),
+      .tkeep_o(rx_r_tkeep),
+      .tlast_o(rx_r_tlast),
+      .tuser_o(rx_r_tuser)
+  );
+
+  tb_server server (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .time_i(time_now),
+      .tvalid_i(tx_r_tvalid),
+      .tready_o(tx_r_tready),
+      .tdata_i(tx_r_tdata),
+      .tkeep_i(tx_r_tkeep),
+      .tlast_i(tx_r_tlast)
+  );
+
+  // CLOCK COUNT, TIME INPUT AND HOST SINK
+  string test_name;
+  string outdir;
+  longint unsigned time_start;
+  longint unsigned stall_until;
+  longint unsigned last_output;
+  int sink_ready_pct;
+  bit started;
+  bit trace;
+
+  initial begin
+    trace = $test$plusargs("trace");
+    cycle = 0;
+    go = 0;
+    go_cycle = 0;
+    time_start = 0;
+    stall_until = 0;
+    last_output = 0;
+    started = 0;
+    sink_ready_pct = 100;
+    time_now = '0;
+    msg_tready = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (started) begin
+      model.now = time_now;
+      if (rst_n && msg_tvalid && msg_tready) begin
+        if (trace)
+          $display("TRACE %0d out kind %0d line %0d ch %0d seq %0d msg %0d last %b keep %h",
+                   time_now, msg_tuser[152:151], msg_tuser[150:149], msg_tuser[148:144],
+                   msg_tuser[143:80], msg_tuser[79:64], msg_tlast, msg_tkeep);
+        model.on_beat(msg_tdata, msg_tkeep, msg_tlast, msg_tuser, time_now);
+        last_output = cycle;
+      end
+    end
+    cycle <= cycle + 1;
+    time_now <= time_start + cycle + 1;
+    msg_tready <= cycle >= stall_until && $urandom_range(99) < sink_ready_pct;
+  end
+
+  // PORT RULES
+  logic         prev_msg_stall, prev_tx_stall;
+  logic [297:0] prev_msg;
+  logic [144:0] prev_tx;
+  int           reset_cycles;
+  initial begin
+    prev_msg_stall = 1'b0;
+    prev_tx_stall = 1'b0;
+    reset_cycles = 0;
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      if (prev_msg_stall && (!msg_tvalid ||
+          {msg_tdata, msg_tkeep, msg_tlast, msg_tuser} !== prev_msg))
+        model.error("message port changed while stalled");
+      if (prev_tx_stall && (!tx_r_tvalid || {tx_r_tdata, tx_r_tkeep, tx_r_tlast} !== prev_tx))
+        model.error("request port changed while stalled");
+      if (msg_tvalid && $isunknown({msg_tdata & {{8{msg_tkeep[15]}}, {8{msg_tkeep[14]}},
+                                    {8{msg_tkeep[13]}}, {8{msg_tkeep[12]}}, {8{msg_tkeep[11]}},
+                                    {8{msg_tkeep[10]}}, {8{msg_tkeep[9]}}, {8{msg_tkeep[8]}},
+                                    {8{msg_tkeep[7]}}, {8{msg_tkeep[6]}}, {8{msg_tkeep[5]}},
+                                    {8{msg_tkeep[4]}}, {8{msg_tkeep[3]}}, {8{msg_tkeep[2]}},
+                                    {8{msg_tkeep[1]}}, {8{msg_tkeep[0]}}},
+                                    msg_tkeep, msg_tlast, msg_tuser}))
+        model.error("message port carries unknown bits");
+    end
+    prev_msg_stall <= rst_n && msg_tvalid && !msg_tready;
+    prev_msg <= {msg_tdata, msg_tkeep, msg_tlast, msg_tuser};
+    prev_tx_stall <= rst_n && tx_r_tvalid && !tx_r_tready;
+    prev_tx <= {tx_r_tdata, tx_r_tkeep, tx_r_tlast};
+
+    // Nothing is accepted or offered while the block is in reset.
+    if (!rst_n) reset_cycles <= reset_cycles + 1;
+    else reset_cycles <= 0;
+    if (started && !rst_n && reset_cycles > 0) begin
+      if (rx_a_tready !== 1'b0 || rx_b_tready !== 1'b0 || rx_r_tready !== 1'b0 ||
+          awready !== 1'b0 || wready !== 1'b0 || arready !== 1'b0)
+        model.error("a ready is high during reset");
+      if (msg_tvalid !== 1'b0 || tx_r_tvalid !== 1'b0 || bvalid !== 1'b0 || rvalid !== 1'b0)
+        model.error("an output is valid during reset");
+    end
+  end
+
+  // AXI4-LITE HOST
+  initial begin
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    awaddr = '0;
+    araddr = '0;
+    wdata = '0;
+    wstrb = '0;
+  end
+
+  // The host drives the bus at the falling edge and samples it half a cycle
+  // later, ahead of the rising edge, so every simulator sees the same values.
+  // With short_first the bus was driven a quarter cycle ago, at reset release.
+  task automatic finish_write(output logic [1:0] resp, input bit short_first = 0);
+    bit aw_now, w_now, b_now;
+    int waited = 0;
+    while ((awvalid || wvalid) && waited < 1000) begin
+      if (short_first) #0.25;
+      else #0.5;
+      short_first = 0;
+      aw_now = awvalid && awready;
+      w_now = wvalid && wready;
+      @(negedge clk);
+      waited++;
+      if (aw_now) awvalid = 1'b0;
+      if (w_now) wvalid = 1'b0;
+    end
+    do begin
+      #0.5;
+      b_now = bvalid;
+      resp = bresp;
+      @(negedge clk);
+      waited++;
+    end while (!b_now && waited < 1000);
+    bready = 1'b0;
+    if (waited >= 1000) begin
+      model.error($sformatf("AXI4-Lite write of %h timed out", awaddr));
+      resp = 2'b11;
+    end
+  endtask
+
+  task automatic finish_read(output logic [31:0] data, output logic [1:0] resp,
+                             input bit short_first = 0);
+    bit ar_now, r_now;
+    int waited = 0;
+    while (arvalid && waited < 1000) begin
+      if (short_first) #0.25;
+      else #0.5;
+      short_first = 0;
+      ar_now = arready;
+      @(negedge clk);
+      waited++;
+      if (ar_now) arvalid = 1'b0;
+    end
+    do begin
+      #0.5;
+      r_now = rvalid;
+      data = rdata;
+      resp = rresp;
+      @(negedge clk);
+      waited++;
+    end while (!r_now && waited < 1000);
+    rready = 1'b0;
+    if (trace)
+      $display("TRACE %0d read %h = %h resp %0d after %0d cycles", cycle, araddr, data, resp,
+               waited);
+    if (waited >= 1000) begin
+      model.error($sformatf("AXI4-Lite read of %h timed out", araddr));
+      resp = 2'b11;
+    end
+  endtask
+
+  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb, output logic [1:0] resp);
+    @(negedge clk);
+    awaddr = addr;
+    awvalid = 1'b1;
+    wdata = data;
+    wstrb = strb;
+    wvalid = 1'b1;
+    bready = 1'b1;
+    finish_write(resp);
+  endtask
+
+  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
+    @(negedge clk);
+    araddr = addr;
+    arvalid = 1'b1;
+    rready = 1'b1;
+    finish_read(data, resp);
+  endtask
+
+  task automatic write_reg(logic [15:0] addr, logic [31:0] data, logic [1:0] want = RespOkay);
+    logic [1:0] resp;
+    axi_write(addr, data, 4'hF, resp);
+    if (resp !== want)
+      model.error($sformatf("write %h = %h answered %0d, expected %0d", addr, data, resp, want));
+  endtask
+
+  task automatic read_reg(logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(addr, data, resp);
+    if (resp !== RespOkay) model.error($sformatf("read %h answered %0d", addr, resp));
+  endtask
+
+  task automatic read_counter(logic [15:0] addr, int width, output longint unsigned value);
+    logic [31:0] low, high;
+    read_reg(addr, low);
+    value = low;
+    if (width > 32) begin
+      read_reg(addr + 16'd4, high);
+      if (high[31:16] !== '0) model.error($sformatf("counter %h high word %h", addr, high));
+      value = {high[15:0], low};
+    end
+  endtask
+
+  // KEYS
+  int          key_ch[$];
+  int          key_slot[$];
+  int          key_epoch[$];
+  int          key_aes256[$];
+  logic [31:0] key_salt[$];
+  logic [255:0] key_value[$];
+
+  task automatic load_keys(string path);
+    int fd;
+    string tag;
+    int ch, slot, epoch, aes256;
+    logic [31:0] salt;
+    logic [255:0] value;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      model.error($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fscanf(fd, "%s", tag) == 1 && tag == "K") begin
+      if ($fscanf(fd, "%d %d %d %d %h %h", ch, slot, epoch, aes256, salt, value) != 6) begin
+        model.error("keys: bad line");
+        break;
+      end
+      key_ch.push_back(ch);
+      key_slot.push_back(slot);
+      key_epoch.push_back(epoch);
+      key_aes256.push_back(aes256);
+      key_salt.push_back(salt);
+      key_value.push_back(value);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic key_write(int idx);
+    for (int w = 0; w < 8; w++) write_reg(16'h0100 + 16'(4 * w), key_value[idx][255-32*w-:32]);
+    write_reg(16'h0120, key_salt[idx]);
+    write_reg(16'h0124, 32'(key_ch[idx]) | (32'(key_slot[idx]) << 8) |
+                        (32'(key_epoch[idx]) << 16) | (32'(key_aes256[idx]) << 24));
+  endtask
+
+  // The refused bit is checked only when the last command was the commit.
+  task automatic key_wait(bit after_commit = 1);
+    logic [31:0] status;
+    longint unsigned start = cycle;
+    do begin
+      read_reg(16'h012C, status);
+    end while (status[0] && cycle - start < 4 * KeyLoadCycles);
+    if (cycle - start > KeyLoadCycles + 8)
+      model.error($sformatf("key load busy for %0d cycles", cycle - start));
+    if (status[0] !== 1'b0 || (after_commit && status[1] !== 1'b0))
+      model.error($sformatf("KEY_STATUS %h after a commit", status));
+  endtask
+
+  task automatic key_check(int idx);
+    logic [31:0] slots;
+    logic [15:0] half;
+    read_reg(16'h0140 + 16'(4 * key_ch[idx]), slots);
+    half = key_slot[idx] ? slots[31:16] : slots[15:0];
+    if (half[0] !== 1'b1 || half[15:8] !== 8'(key_epoch[idx]))
+      model.error($sformatf("KEY_SLOT%0d = %h after loading slot %0d epoch %0d", key_ch[idx],
+                            slots, key_slot[idx], key_epoch[idx]));
+  endtask
+
+  // BLOCK RESET, with a transfer on every port in the first cycle after it
+  task automatic block_reset(int hold);
+    logic [1:0] resp;
+    logic [31:0] data;
+    @(posedge clk);
+    #0.25 rst_n = 1'b0;
+    model.dut_reset();
+    server.inject_any();
+    repeat (hold < 32 ? 32 : hold) @(posedge clk);
+    @(negedge clk);
+    if (!rx_a_tvalid || !rx_b_tvalid || !rx_r_tvalid)
+      $display("NOTE reset: a receive port has no frame waiting (%b%b%b)", rx_a_tvalid,
+               rx_b_tvalid, rx_r_tvalid);
+    rst_n = 1'b1;
+    awaddr = 16'h0010;
+    awvalid = 1'b1;
+    wdata = 32'h3;
+    wstrb = 4'hF;
+    wvalid = 1'b1;
+    bready = 1'b1;
+    araddr = 16'h0000;
+    arvalid = 1'b1;
+    rready = 1'b1;
+    #0.25;
+    if (awready !== 1'b1 || wready !== 1'b1 || arready !== 1'b1)
+      model.error("AXI4-Lite not ready in the first cycle after reset");
+    if (rx_a_tready !== 1'b1 || rx_b_tready !== 1'b1 || rx_r_tready !== 1'b1)
+      model.error("a receive port not ready in the first cycle after reset");
+    fork
+      begin
+        finish_write(resp, 1);
+        if (resp !== RespOkay) model.error("first write after reset refused");
+      end
+      begin
+        finish_read(data, resp, 1);
+        if (data !== 32'h42464801 || resp !== RespOkay)
+          model.error($sformatf("first read after reset returned %h resp %0d", data, resp));
+      end
+    join
+  endtask
+
+  // SCENARIO
+  string host_cmds[$];
+  longint unsigned host_at[$];
+  logic [15:0] cnt_addr[$];
+  string cnt_op[$];
+  longint unsigned cnt_value[$];
+  int cnt_width[$];
+
+  function automatic bit load_scenario(string path);
+    int fd;
+    string line;
+    string word;
+    string name;
+    longint value;
+    int ch, mode, param;
+    int at;
+    string rest;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      model.error($sformatf("cannot open %s", path));
+      return 0;
+    end
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      if (word == "test") begin
+        void'($sscanf(line, "%s %s", word, test_name));
+      end else if (word == "set") begin
+        if ($sscanf(line, "%s %s %d", word, name, value) != 3) model.error({"bad line: ", line});
+        model.knob[name] = value;
+      end else if (word == "server") begin
+        if ($sscanf(line, "%s %d %d %d", word, ch, mode, param) != 4)
+          model.error({"bad line: ", line});
+        server_mode[ch] = mode;
+        server_param[ch] = param;
+      end else if (word == "cnt") begin
+        logic [15:0] a;
+        string op;
+        longint unsigned v;
+        int w;
+        if ($sscanf(line, "%s %h %s %d %d", word, a, op, v, w) != 5)
+          model.error({"bad line: ", line});
+        cnt_addr.push_back(a);
+        cnt_op.push_back(op);
+        cnt_value.push_back(v);
+        cnt_width.push_back(w);
+      end else if (word == "at") begin
+        if ($sscanf(line, "%s %d", word, at) != 2) model.error({"bad line: ", line});
+        rest = line.substr(3, line.len() - 1);
+        while (rest.len() > 0 && rest[0] != " ") rest = rest.substr(1, rest.len() - 1);
+        host_at.push_back(at);
+        host_cmds.push_back(rest);
+      end else begin
+        model.error({"unknown scenario line: ", line});
+      end
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  task automatic run_command(string text, output bit finished);
+    string cmd;
+    logic [31:0] a, d, m, got;
+    logic [3:0] strb;
+    logic [1:0] resp;
+    int idx, ch, slot, n;
+    longint unsigned seq;
+    finished = 0;
+    void'($sscanf(text, "%s", cmd));
+    case (cmd)
+      "W": begin
+        void'($sscanf(text, "%s %h %h", cmd, a, d));
+        write_reg(a[15:0], d);
+      end
+      "WS": begin
+        void'($sscanf(text, "%s %h %h %h", cmd, a, d, strb));
+        axi_write(a[15:0], d, strb, resp);
+        if (resp !== RespOkay) model.error($sformatf("strobed write %h answered %0d", a, resp));
+      end
+      "WE": begin
+        void'($sscanf(text, "%s %h %h", cmd, a, d));
+        write_reg(a[15:0], d, RespSlverr);
+      end
+      "R": begin
+        void'($sscanf(text, "%s %h %h %h", cmd, a, d, m));
+        read_reg(a[15:0], got);
+        if ((got & m) !== (d & m))
+          model.error($sformatf("read %h = %h, expected %h under mask %h", a, got, d, m));
+      end
+      "RE": begin
+        void'($sscanf(text, "%s %h", cmd, a));
+        axi_read(a[15:0], got, resp);
+        if (resp !== RespSlverr) model.error($sformatf("read %h answered %0d, expected SLVERR",
+                                                       a, resp));
+      end
+      "KEY", "KEYNOWAIT": begin
+        void'($sscanf(text, "%s %d", cmd, idx));
+        key_write(idx);
+        write_reg(16'h0128, 32'h1);
+        if (cmd == "KEY") begin
+          key_wait();
+          key_check(idx);
+        end
+      end
+      "KEYWAIT": key_wait(0);
+      "KEYREF": begin
+        void'($sscanf(text, "%s %d", cmd, idx));
+        key_write(idx);
+        write_reg(16'h0128, 32'h1, RespSlverr);
+        read_reg(16'h012C, got);
+        if (got[1] !== 1'b1) model.error("KEY_STATUS does not show the refused commit");
+      end
+      "CMDREF": write_reg(16'h0128, 32'h1, RespSlverr);
+      "KEYCTRL": begin
+        void'($sscanf(text, "%s %d %d", cmd, ch, slot));
+        write_reg(16'h0124, 32'(ch) | (32'(slot) << 8));
+      end
+      "RETIRE": write_reg(16'h0128, 32'h2);
+      "FLUSH": begin
+        void'($sscanf(text, "%s %d", cmd, ch));
+        write_reg(16'h0018, 32'(ch));
+        model.now = time_now;
+        model.flush(ch);
+      end
+      "STALL": begin
+        void'($sscanf(text, "%s %d", cmd, n));
+        stall_until = cycle + n;
+      end
+      "NODELIVER": begin
+        void'($sscanf(text, "%s %d %d", cmd, ch, seq));
+        begin
+          tb_info inf = model.get(ch, seq);
+          inf.nodeliver = 1;
+        end
+      end
+      "LIVE": model.live = 1;
+      "GO": begin
+        go_cycle = cycle;
+        go = 1;
+        model.live = 1;
+      end
+      "CHECKIRQ": begin
+        void'($sscanf(text, "%s %d", cmd, n));
+        @(negedge clk);
+        #0.5;
+        if (irq !== 1'(n)) model.error($sformatf("irq_o is %b, expected %0d", irq, n));
+      end
+      "RESET": begin
+        void'($sscanf(text, "%s %d", cmd, n));
+        block_reset(n);
+      end
+      "INJECT": begin
+        void'($sscanf(text, "%s %d %d", cmd, ch, seq));
+        server.inject(ch, seq);
+      end
+      "END": finished = 1;
+      default: model.error({"unknown host command: ", text});
+    endcase
+  endtask
+
+  // FINAL COUNTERS
+  task automatic check_counter(logic [15:0] addr, int width, longint unsigned low,
+                               longint unsigned high, string what);
+    longint unsigned v;
+    read_counter(addr, width, v);
+    if (v < low || v > high)
+      model.error($sformatf("%s = %0d, expected %0d to %0d", what, v, low, high));
+  endtask
+
+  task automatic final_counters();
+    longint unsigned win[3];
+    longint unsigned v;
+    longint unsigned dup;
+    logic [31:0] lost_status, irq_status;
+    int lost_mask = 0;
+    bit exact = model.k("exact_counters", 1) != 0 && !model.unlive_seen;
+    for (int c = 0; c < 32; c++) begin
+      logic [15:0] base = 16'h1000 + 16'(c * 16'h80);
+      for (int l = 0; l < 3; l++) read_counter(base + 16'(8 * l), 48, win[l]);
+      read_counter(base + 16'(8 * 4), 48, dup);
+      if (model.loss_markers[c] != 0) lost_mask |= 1 << c;
+      if (!exact) continue;
+      for (int l = 0; l < 3; l++)
+        if (win[l] < model.visible_line[c][l])
+          model.error($sformatf("ch %0d: WIN line %0d = %0d below %0d deliveries", c, l, win[l],
+                                model.visible_line[c][l]));
+      if (!model.flushed_ever[c]) begin
+        if (win[0] + win[1] + win[2] != model.delivered_total[c])
+          model.error($sformatf("ch %0d: WIN_A+WIN_B+WIN_R = %0d, delivered %0d", c,
+                                win[0] + win[1] + win[2], model.delivered_total[c]));
+        check_counter(base + 16'(8 * 8), 48, model.loss_markers[c], model.loss_markers[c],
+                      $sformatf("ch %0d LOST", c));
+      end
+      if (win[0] + win[1] + win[2] + dup < model.n_good[c] ||
+          win[0] + win[1] + win[2] + dup > model.n_good[c] + model.n_maybe[c])
+        model.error($sformatf("ch %0d: wins %0d + DUPLICATE %0d, verified copies %0d (+%0d)", c,
+                              win[0] + win[1] + win[2], dup, model.n_good[c], model.n_maybe[c]));
+      check_counter(base + 16'(8 * 3), 48, model.n_authfail[c], model.n_authfail[c] +
+                    model.n_maybe[c], $sformatf("ch %0d AUTH_FAIL", c));
+      check_counter(base + 16'(8 * 7), 48, win[2], win[2], $sformatf("ch %0d FILL_RETX", c));
+    end
+    if (exact) begin
+      for (int l = 0; l < 3; l++) begin
+        for (int k = 0; k <= 9; k++)
+          check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * k), 32, model.lerr_count[l][k],
+                        model.lerr_count[l][k] + model.lerr_maybe[l][k],
+                        $sformatf("line %0d error counter %0d", l, k));
+        check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * LerrFraming), 32, 0, 0,
+                      $sformatf("line %0d FRAMING", l));
+        check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * LerrReset), 32,
+                      model.reset_markers_by_line[l], model.reset_markers_by_line[l],
+                      $sformatf("line %0d RESET", l));
+      end
+      check_counter(16'h0A00, 48, model.requests, model.requests, "REQ_SENT");
+      read_counter(16'h0A08, 48, v);
+      read_counter(16'h0A18, 48, dup);
+      if (v + dup < model.good_replies || v + dup > model.good_replies + model.maybe_replies)
+        model.error($sformatf("REPLY_MATCHED %0d + REPLY_UNMATCHED %0d, verified replies %0d",
+                              v, dup, model.good_replies));
+      read_reg(16'h001C, lost_status);
+      if (lost_status !== 32'(lost_mask))
+        model.error($sformatf("LOST_STATUS %h, channels with loss markers %h", lost_status,
+                              lost_mask));
+      read_reg(16'h000C, irq_status);
+      if (irq_status[0] !== (lost_status != 0))
+        model.error($sformatf("IRQ_STATUS %h with LOST_STATUS %h", irq_status, lost_status));
+    end
+    begin
+      logic [31:0] status, enable;
+      read_reg(16'h0010, enable);
+      read_reg(16'h000C, status);
+      #0.5;
+      if (irq !== ((status & enable & 32'h3) != 0))
+        model.error($sformatf("irq_o %b with IRQ_STATUS %h and IRQ_ENABLE %h", irq, status,
+                              enable));
+    end
+    foreach (cnt_addr[i]) begin
+      read_counter(cnt_addr[i], cnt_width[i], v);
+      if ((cnt_op[i] == "eq" && v != cnt_value[i]) || (cnt_op[i] == "ge" && v < cnt_value[i]) ||
+          (cnt_op[i] == "le" && v > cnt_value[i]))
+        model.error($sformatf("counter %h = %0d, expected %s %0d", cnt_addr[i], v, cnt_op[i],
+                              cnt_value[i]));
+    end
+  endtask
+
+  // FIGURES
+  task automatic report();
+    longint unsigned busy = model.k("end_cycle");
+    $display("MEASURE %s mac_fifo_high_water A %0d B %0d R %0d bytes of %0d", test_name,
+             mac_a.high_water, mac_b.high_water, mac_r.high_water, FifoBytes);
+    $display("MEASURE %s mac_fifo_overflow A %0d B %0d R %0d frames", test_name, mac_a.overflows,
+             mac_b.overflows, mac_r.overflows);
+    if (model.k("expect_no_overflow", 1) != 0 &&
+        mac_a.overflows + mac_b.overflows + mac_r.overflows != 0)
+      model.error("a MAC FIFO overflowed");
+    if (model.k("measure") == 0) return;
+
+    // TARGETS
+    $display("MEASURE %s input_rate A %0.2f B %0.2f R %0.2f Gb/s on the wire over %0d cycles",
+             test_name, mac_a.wire_rate(busy), mac_b.wire_rate(busy), mac_r.wire_rate(busy),
+             busy);
+    if (model.k("burst_len") != 0)
+      $display("MEASURE %s loss_model both-line bursts of %0d sequences every %0d, server delay %0d cycles",
+               test_name, model.k("burst_len"), model.k("burst_every"), model.k("server_delay"));
+    if (model.lat_n == 0) begin
+      model.error("no in-order packet to measure");
+      return;
+    end
+    $display("MEASURE %s latency min %0d max %0d cycles over %0d in-order packets, target 24",
+             test_name, model.lat_min, model.lat_max, model.lat_n);
+    $display("NOTE worst latency %s", model.lat_worst);
+    if (model.k("latency_target") != 0 && model.lat_max > 24)
+      model.error($sformatf("latency target missed: %0d cycles", model.lat_max));
+    if (model.fill_n != 0)
+      $display("MEASURE %s peer_fill_raw min %0d max %0d cycles over %0d fills (last input beat to first released beat)",
+               test_name, model.fill_min, model.fill_max, model.fill_n);
+    if (model.zfill_n != 0)
+      $display("MEASURE %s peer_fill_zero_message_raw min %0d max %0d cycles over %0d fills",
+               test_name, model.zfill_min, model.zfill_max, model.zfill_n);
+    if (model.fill_n != 0 || model.zfill_n != 0) begin
+      $display("MEASURE %s peer_fill %0d cycles at least, target 8 (raw less the fastest in-order latency of the same frame length)",
+               test_name, model.fill_excess);
+      $display("NOTE worst fill %s", model.fill_worst);
+      if (model.fill_excess > 8)
+        model.error($sformatf("peer fill target missed: %0d cycles", model.fill_excess));
+    end
+    if (model.retx_n != 0) begin
+      $display("MEASURE %s retx_request max %0d cycles at most, min %0d, over %0d first requests, target 32 (from the gap-opening copy's last input beat plus PEER_WAIT, so its verdict latency is included)",
+               test_name, model.retx_max, model.retx_min, model.retx_n);
+      if (model.retx_max - model.lat_min > 32)
+        model.error($sformatf("retransmission target missed: %0d cycles after the fastest verdict",
+                              model.retx_max - model.lat_min));
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    bit finished;
+    longint unsigned limit;
+    model = new();
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    test_name = "unnamed";
+    void'(load_scenario({outdir, "/scenario.txt"}));
+    void'(model.load_expect({outdir, "/expect.txt"}));
+    void'(load_frames({outdir, "/frames_a.txt"}, LineA));
+    void'(load_frames({outdir, "/frames_b.txt"}, LineB));
+    void'(load_frames({outdir, "/replies.txt"}, LineR));
+    load_keys({outdir, "/keys.txt"});
+    // The models' own initial blocks have run by now.
+    #0.1;
+    time_start = model.k("time_start");
+    sink_ready_pct = model.k("sink_ready_pct", 100);
+    mac_a.rate = model.k("mac_rate_a", 75);
+    mac_b.rate = model.k("mac_rate_b", 75);
+    mac_r.rate = model.k("mac_rate_r", 75);
+    mac_a.idle_pct = model.k("mac_idle_pct");
+    mac_b.idle_pct = model.k("mac_idle_pct");
+    mac_r.idle_pct = 0;
+    server.ready_pct = model.k("tx_ready_pct", 100);
+    server.delay = model.k("server_delay");
+    limit = model.k("max_cycles", 200000);
+    time_now = time_start;
+    started = 1;
+
+    // reset from a random state
+    #0.15 rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    fork
+      begin
+        foreach (host_cmds[i]) begin
+          if (go) while (cycle - go_cycle < host_at[i]) @(posedge clk);
+          run_command(host_cmds[i], finished);
+          if (finished) break;
+        end
+        while (cycle - go_cycle < model.k("end_cycle")) @(posedge clk);
+        while (!(mac_a.idle() && mac_b.idle() && mac_r.idle() && server.idle() &&
+                 cycle - last_output > model.k("drain_idle", 3000)))
+          @(posedge clk);
+      end
+      begin
+        while (cycle < limit) @(posedge clk);
+        model.error($sformatf("test did not finish within %0d cycles", limit));
+      end
+    join_any
+    disable fork;
+    model.now = time_now;
+    model.close_stream();
+    if (cycle < limit) final_counters();
+    model.final_checks();
+    report();
+    if (model.errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s with %0d errors", test_name, model.errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,959 @@
+package tb_top_pkg;
+
+  // FRAME CLASSES AND WIRE CONSTANTS
+  localparam int ClsGood = 0;
+  localparam int ClsAuthFail = 1;
+  localparam int ClsMaybe = 2;
+
+  localparam int LineA = 0;
+  localparam int LineB = 1;
+  localparam int LineR = 2;
+
+  localparam int KindData = 0;
+  localparam int KindLoss = 1;
+  localparam int KindReset = 2;
+
+  localparam int LineErrors = 14;
+  localparam int LerrFraming = 10;
+  localparam int LerrReset = 13;
+  localparam int FifoBytes = 2048;
+  localparam int VerdictMargin = 64;   // cycles allowed for a copy's verdict
+  localparam int MaxPrint = 40;
+
+  typedef bit [71:0] key_t;
+
+  function automatic key_t make_key(int ch, longint unsigned seq);
+    return {ch[7:0], seq};
+  endfunction
+
+  function automatic longint signed sdiff(longint unsigned a, longint unsigned b);
+    return longint'(a - b);
+  endfunction
+
+  // ONE COPY OF A PACKET ON A PORT
+  class tb_frame;
+    int unsigned id;
+    int ch;
+    longint unsigned seq;
+    int session;
+    int cls;
+    int lerr;
+    longint unsigned not_before;
+    int nbytes;
+    bit tuser;
+    int pad_budget;
+    logic [127:0] beats[$];
+    int line;
+    longint unsigned t_first;
+    longint unsigned t_last;
+    bit live;
+    bit late;
+
+    function tb_frame clone();
+      tb_frame f = new();
+      f.id = id;
+      f.ch = ch;
+      f.seq = seq;
+      f.session = session;
+      f.cls = cls;
+      f.lerr = lerr;
+      f.not_before = not_before;
+      f.nbytes = nbytes;
+      f.tuser = tuser;
+      f.pad_budget = pad_budget;
+      f.beats = beats;
+      f.line = line;
+      return f;
+    endfunction
+
+    function int beat_bytes(int i);
+      if (i < beats.size() - 1) return 16;
+      return nbytes - 16 * (beats.size() - 1);
+    endfunction
+  endclass
+
+  // EXPECTED PLAINTEXT OF ONE PACKET
+  class tb_expect;
+    int session;
+    int nmsg;
+    int len[$];
+    int first_beat[$];
+    logic [127:0] beats[$];
+  endclass
+
+  // WHAT THE MODEL KNOWS OF ONE (CHANNEL, SEQUENCE)
+  class tb_info;
+    tb_expect exp;
+    tb_frame copies[$];
+    bit delivered;
+    bit lost;
+    bit loss_exempt;
+    bit nodeliver;
+    bit invisible;
+    longint unsigned out_time;
+  endclass
+
+  // ONE RECORD ON THE MESSAGE PORT, IN OUTPUT ORDER PER CHANNEL
+  class tb_record;
+    int kind;
+    longint unsigned seq;
+    longint unsigned last;
+    int line;
+    bit visible;
+    longint unsigned out_time;
+    longint unsigned ready;
+    int frame_bytes;
+  endclass
+
+  class tb_request;
+    int ch;
+    longint unsigned first;
+    int count;
+    longint unsigned t;
+  endclass
+
+  // REFERENCE MODEL AND SCOREBOARD
+  class tb_model;
+    longint knob[string];
+    tb_info info[key_t];
+    int errors;
+    bit quiet;    // self-test: faults are planted, so they are only listed
+    bit live;
+    longint unsigned now;
+
+    bit synced[32];
+    bit flushed[32];
+    bit flushed_ever[32];
+    longint unsigned next_seq[32];
+    longint unsigned s0[32];
+    int session[32];
+    bit rec_open[32];
+    longint unsigned rec_seq[32];
+    int rec_idx[32];
+    int rec_nmsg[32];
+    int rec_line[32];
+    longint unsigned rec_time[32];
+    bit reset_pending[32];
+    tb_record recs[32][$];
+
+    // counts since the last block reset
+    int delivered_total[32];
+    int visible_line[32][3];
+    int loss_markers[32];
+    int reset_markers_by_line[3];
+    int n_good[32];
+    int n_maybe[32];
+    int n_authfail[32];
+    int lerr_count[3][LineErrors];
+    int lerr_maybe[3][LineErrors];
+    int good_replies;
+    int maybe_replies;
+    bit unlive_seen;
+    int requests;
+    longint unsigned last_request;
+    bit any_request;
+    tb_request reqs[$];
+
+    // message assembly
+    logic [127:0] msg_beats[$];
+    logic [15:0] msg_keep[$];
+    logic [152:0] msg_user;
+    longint unsigned msg_time;
+
+    // measurements
+    longint lat_min;
+    longint lat_max;
+    int lat_n;
+    longint fill_min;
+    longint fill_max;
+    int fill_n;
+    longint zfill_min;
+    longint zfill_max;
+    int zfill_n;
+    longint retx_min;
+    longint retx_max;
+    int retx_n;
+    string lat_worst;
+    string fill_worst;
+    longint lat_by_beats[int];     // fastest in-order latency per frame length in beats
+    longint fill_excess;           // fill figure less the in-order latency of its length
+
+    function new();
+      errors = 0;
+      quiet = 0;
+      live = 0;
+      lat_n = 0;
+      fill_n = 0;
+      zfill_n = 0;
+      retx_n = 0;
+      clear_state();
+    endfunction
+
+    function void clear_state();
+      for (int c = 0; c < 32; c++) begin
+        synced[c] = 0;
+        flushed[c] = 0;
+        rec_open[c] = 0;
+        reset_pending[c] = 0;
+        delivered_total[c] = 0;
+        loss_markers[c] = 0;
+        n_good[c] = 0;
+        n_maybe[c] = 0;
+        n_authfail[c] = 0;
+        for (int l = 0; l < 3; l++) visible_line[c][l] = 0;
+        recs[c].delete();
+      end
+      for (int l = 0; l < 3; l++) begin
+        reset_markers_by_line[l] = 0;
+        for (int k = 0; k < LineErrors; k++) begin
+          lerr_count[l][k] = 0;
+          lerr_maybe[l][k] = 0;
+        end
+      end
+      good_replies = 0;
+      maybe_replies = 0;
+      requests = 0;
+      any_request = 0;
+      reqs.delete();
+      msg_beats.delete();
+      msg_keep.delete();
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (quiet) $display("expected error: %s", text);
+      else if (errors <= MaxPrint) $error("model: %s", text);
+      else if (errors == MaxPrint + 1) $error("model: further errors not printed");
+    endfunction
+
+    function longint k(string name, longint fallback = 0);
+      if (knob.exists(name)) return knob[name];
+      return fallback;
+    endfunction
+
+    function tb_info get(int ch, longint unsigned seq);
+      key_t key = make_key(ch, seq);
+      if (!info.exists(key)) info[key] = new();
+      return info[key];
+    endfunction
+
+    function tb_info find(int ch, longint unsigned seq);
+      key_t key = make_key(ch, seq);
+      if (!info.exists(key)) return null;
+      return info[key];
+    endfunction
+
+    // INPUT FILES
+    function bit load_expect(string path);
+      int fd;
+      int n;
+      string tag;
+      int ch;
+      longint unsigned seq;
+      int sess;
+      int nmsg;
+      int len;
+      logic [127:0] beat;
+      tb_info inf;
+      tb_expect e;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        error($sformatf("cannot open %s", path));
+        return 0;
+      end
+      forever begin
+        n = $fscanf(fd, "%s", tag);
+        if (n != 1) begin
+          error($sformatf("%s: unexpected end", path));
+          break;
+        end
+        if (tag == "E") break;
+        if (tag != "P" || $fscanf(fd, "%d %h %d %d", ch, seq, sess, nmsg) != 4) begin
+          error($sformatf("%s: bad record %s", path, tag));
+          break;
+        end
+        e = new();
+        e.session = sess;
+        e.nmsg = nmsg;
+        for (int m = 0; m < nmsg; m++) begin
+          if ($fscanf(fd, "%s %d", tag, len) != 2 || tag != "M") begin
+            error($sformatf("%s: bad message line", path));
+            break;
+          end
+          e.len.push_back(len);
+          e.first_beat.push_back(e.beats.size());
+          for (int b = 0; b < (len + 15) / 16; b++) begin
+            if ($fscanf(fd, "%h", beat) != 1) error($sformatf("%s: bad beat", path));
+            e.beats.push_back(beat);
+          end
+        end
+        inf = get(ch, seq);
+        inf.exp = e;
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    // COPIES SEEN AT THE INPUT PORTS
+    function void copy_accepted(tb_frame f);
+      tb_info inf;
+      bit is_live = f.live && live;
+      f.live = is_live;
+      if (!is_live) unlive_seen = 1;
+      if (f.ch < 32) begin
+        inf = get(f.ch, f.seq);
+        inf.copies.push_back(f);
+      end
+      if (!is_live) return;
+      if (f.ch < 32) begin
+        if (f.cls == ClsGood) n_good[f.ch]++;
+        if (f.cls == ClsMaybe) n_maybe[f.ch]++;
+        if (f.cls == ClsAuthFail) n_authfail[f.ch]++;
+      end
+      if (f.line == LineR && f.cls == ClsGood) good_replies++;
+      if (f.line == LineR && f.cls == ClsMaybe) maybe_replies++;
+      if (f.lerr >= 0 && f.lerr < LineErrors) begin
+        if (f.cls == ClsMaybe) lerr_maybe[f.line][f.lerr]++;
+        else lerr_count[f.line][f.lerr]++;
+      end
+    endfunction
+
+    // BLOCK RESET: the new life starts from nothing
+    function void dut_reset();
+      tb_info inf;
+      foreach (info[key]) begin
+        inf = info[key];
+        inf.delivered = 0;
+        inf.lost = 0;
+        inf.invisible = 0;
+        foreach (inf.copies[i]) inf.copies[i].live = 0;
+      end
+      for (int c = 0; c < 32; c++) flushed_ever[c] = 0;
+      clear_state();
+      live = 0;
+    endfunction
+
+    function void flush(int ch);
+      tb_info inf;
+      longint unsigned margin = 200;
+      // Held packets accepted well before the flush must never appear. A copy
+      // close to the flush may resynchronise the channel, so it is released.
+      foreach (info[key]) begin
+        if (key[71:64] != ch) continue;
+        inf = info[key];
+        if (!inf.nodeliver) continue;
+        foreach (inf.copies[i]) begin
+          if (inf.copies[i].t_last + margin > now) inf.nodeliver = 0;
+        end
+      end
+      flushed[ch] = 1;
+      flushed_ever[ch] = 1;
+      rec_open[ch] = 0;
+    endfunction
+
+    // OUTPUT BEATS
+    function void on_beat(logic [127:0] data, logic [15:0] keep, logic last,
+                          logic [152:0] user, longint unsigned t);
+      if (msg_beats.size() == 0) begin
+        msg_user = user;
+        msg_time = t;
+      end else if (user !== msg_user) begin
+        error($sformatf("msg_tuser changed inside a message: %h then %h", msg_user, user));
+      end
+      msg_beats.push_back(data);
+      msg_keep.push_back(keep);
+      if (msg_beats.size() > 100) begin
+        error("message longer than 100 beats without tlast");
+        msg_beats.delete();
+        msg_keep.delete();
+      end
+      if (last) begin
+        on_message();
+        msg_beats.delete();
+        msg_keep.delete();
+      end
+    endfunction
+
+    function void on_message();
+      int kind = msg_user[152:151];
+      int line = msg_user[150:149];
+      int ch = msg_user[148:144];
+      longint unsigned seq = msg_user[143:80];
+      int idx = msg_user[79:64];
+      longint unsigned ts = msg_user[63:0];
+      if (line > 2) error($sformatf("ch %0d seq %0d: line field %0d", ch, seq, line));
+      case (kind)
+        KindData: on_data(ch, seq, idx, line, ts);
+        KindLoss, KindReset: on_marker(kind, ch, seq, idx, line, ts);
+        default: error($sformatf("ch %0d: record kind %0d", ch, kind));
+      endcase
+    endfunction
+
+    // Heartbeats produce no beat, so a run of them is skipped here once each
+    // is known to have had a copy that could pass.
+    function void skip_invisible(int ch, longint unsigned upto);
+      tb_info inf;
+      tb_record r;
+      int steps = 0;
+      while (next_seq[ch] != upto && steps < 100000) begin
+        inf = find(ch, next_seq[ch]);
+        if (inf == null || inf.exp == null || inf.exp.nmsg != 0 || inf.delivered ||
+            inf.lost || !has_copy(inf, 1)) break;
+        inf.delivered = 1;
+        inf.invisible = 1;
+        inf.out_time = now;
+        delivered_total[ch]++;
+        r = new();
+        r.kind = KindData;
+        r.seq = next_seq[ch];
+        r.visible = 0;
+        r.ready = earliest_good(inf);
+        r.out_time = r.ready;
+        r.frame_bytes = inf.copies.size() != 0 ? inf.copies[0].nbytes : 0;
+        r.line = -1;
+        recs[ch].push_back(r);
+        next_seq[ch]++;
+        steps++;
+      end
+    endfunction
+
+    // A heartbeat that arrived ahead of the first visible packet synchronised
+    // the channel without a beat, so it is counted as delivered.
+    function void sync_heartbeats(int ch, longint unsigned seq, tb_info first);
+      tb_info inf;
+      longint unsigned first_arrival = earliest_good(first);
+      longint unsigned s = seq - 1;
+      for (int steps = 0; steps < 1000; steps++) begin
+        inf = find(ch, s);
+        if (inf == null || inf.exp == null || inf.exp.nmsg != 0 || inf.delivered ||
+            earliest_good(inf) >= first_arrival)
+          break;
+        inf.delivered = 1;
+        inf.invisible = 1;
+        inf.out_time = now;
+        delivered_total[ch]++;
+        s0[ch] = s;
+        s--;
+      end
+    endfunction
+
+    function bit has_copy(tb_info inf, bit maybe_too);
+      foreach (inf.copies[i]) begin
+        if (inf.copies[i].cls == ClsGood) return 1;
+        if (maybe_too && inf.copies[i].cls == ClsMaybe) return 1;
+      end
+      return 0;
+    endfunction
+
+    function longint unsigned earliest_good(tb_info inf);
+      longint unsigned best = '1;
+      foreach (inf.copies[i]) begin
+        if ((inf.copies[i].cls == ClsGood || inf.copies[i].cls == ClsMaybe) &&
+            inf.copies[i].t_last < best)
+          best = inf.copies[i].t_last;
+      end
+      return best;
+    endfunction
+
+    function void on_data(int ch, longint unsigned seq, int idx, int line,
+                          longint unsigned ts);
+      tb_info inf;
+      tb_frame win;
+      tb_record r;
+      if (rec_open[ch]) begin
+        if (seq != rec_seq[ch] || idx != rec_idx[ch]) begin
+          error($sformatf("ch %0d: message seq %0d index %0d inside record seq %0d at index %0d",
+                          ch, seq, idx, rec_seq[ch], rec_idx[ch]));
+          rec_open[ch] = 0;
+          return;
+        end
+        if (line != rec_line[ch] || ts != rec_time[ch])
+          error($sformatf("ch %0d seq %0d: line or arrival time changed within the packet",
+                          ch, seq));
+        inf = find(ch, seq);
+        check_message(ch, seq, inf.exp, idx);
+        rec_idx[ch]++;
+        if (rec_idx[ch] == rec_nmsg[ch]) rec_open[ch] = 0;
+        return;
+      end
+
+      // NEW PACKET: order, origin and winner
+      if (idx != 0) error($sformatf("ch %0d seq %0d: packet starts at message index %0d",
+                                    ch, seq, idx));
+      inf = find(ch, seq);
+      if (inf == null || inf.exp == null) begin
+        error($sformatf("ch %0d seq %0d: delivered but never published", ch, seq));
+        return;
+      end
+      if (inf.delivered) error($sformatf("ch %0d seq %0d: delivered twice", ch, seq));
+      if (inf.lost) error($sformatf("ch %0d seq %0d: delivered after its loss marker", ch, seq));
+      if (inf.nodeliver) error($sformatf("ch %0d seq %0d: held packet delivered after a flush",
+                                         ch, seq));
+      if (!synced[ch] || flushed[ch]) begin
+        if (synced[ch] && sdiff(seq, next_seq[ch]) < 0)
+          error($sformatf("ch %0d seq %0d: below %0d after a flush", ch, seq, next_seq[ch]));
+        synced[ch] = 1;
+        flushed[ch] = 0;
+        next_seq[ch] = seq;
+        s0[ch] = seq;
+        session[ch] = inf.exp.session;
+        sync_heartbeats(ch, seq, inf);
+      end else begin
+        skip_invisible(ch, seq);
+        if (reset_pending[ch] && seq != next_seq[ch])
+          error($sformatf("ch %0d: reset marker to %0d followed by seq %0d", ch,
+                          next_seq[ch], seq));
+        if (seq != next_seq[ch]) begin
+          error($sformatf("ch %0d: seq %0d delivered where %0d was next (%s)", ch, seq,
+                          next_seq[ch], sdiff(seq, next_seq[ch]) < 0 ? "out of order" :
+                          "gap without loss marker"));
+          if (sdiff(seq, next_seq[ch]) < 0) return;
+        end
+      end
+      if (reset_pending[ch]) begin
+        reset_pending[ch] = 0;
+        session[ch] = inf.exp.session;
+        s0[ch] = seq;
+        if (line <= 2) reset_markers_by_line[line]++;
+      end
+      win = null;
+      foreach (inf.copies[i]) begin
+        if (inf.copies[i].line == line && inf.copies[i].t_first == ts) win = inf.copies[i];
+      end
+      if (win == null) begin
+        error($sformatf("ch %0d seq %0d: no copy on line %0d accepted at time %0d", ch, seq,
+                        line, ts));
+      end else if (win.cls != ClsGood && win.cls != ClsMaybe) begin
+        error($sformatf("ch %0d seq %0d: delivered from line %0d copy that fails (class %0d)",
+                        ch, seq, line, win.cls));
+      end else if (k("winner_tol", 12) >= 0) begin
+        foreach (inf.copies[i]) begin
+          if (inf.copies[i].cls == ClsGood && inf.copies[i].live &&
+              inf.copies[i].line != LineR && inf.copies[i] != win &&
+              inf.copies[i].t_last + k("winner_tol", 12) < win.t_last)
+            error($sformatf("ch %0d seq %0d: line %0d won, line %0d copy was %0d cycles earlier",
+                            ch, seq, line, inf.copies[i].line,
+                            win.t_last - inf.copies[i].t_last));
+        end
+      end
+      if (inf.exp.nmsg == 0) begin
+        error($sformatf("ch %0d seq %0d: heartbeat produced a message", ch, seq));
+        return;
+      end
+      inf.delivered = 1;
+      inf.out_time = now;
+      delivered_total[ch]++;
+      if (line <= 2) visible_line[ch][line]++;
+      next_seq[ch] = seq + 1;
+      r = new();
+      r.kind = KindData;
+      r.seq = seq;
+      r.line = line;
+      r.visible = 1;
+      r.out_time = msg_time;
+      r.ready = (win != null) ? win.t_last : now;
+      r.frame_bytes = (win != null) ? win.nbytes : 0;
+      recs[ch].push_back(r);
+      rec_open[ch] = inf.exp.nmsg > 1;
+      rec_seq[ch] = seq;
+      rec_idx[ch] = 1;
+      rec_nmsg[ch] = inf.exp.nmsg;
+      rec_line[ch] = line;
+      rec_time[ch] = ts;
+      check_message(ch, seq, inf.exp, 0);
+    endfunction
+
+    function void check_message(int ch, longint unsigned seq, tb_expect e, int idx);
+      int len;
+      int nbeats;
+      int rem;
+      logic [15:0] want_keep;
+      logic [127:0] want;
+      logic [127:0] mask;
+      if (idx >= e.nmsg) begin
+        error($sformatf("ch %0d seq %0d: message index %0d of %0d", ch, seq, idx, e.nmsg));
+        return;
+      end
+      len = e.len[idx];
+      nbeats = (len + 15) / 16;
+      if (msg_beats.size() != nbeats) begin
+        error($sformatf("ch %0d seq %0d msg %0d: %0d beats, expected %0d for %0d bytes", ch, seq,
+                        idx, msg_beats.size(), nbeats, len));
+        return;
+      end
+      for (int b = 0; b < nbeats; b++) begin
+        rem = (b == nbeats - 1) ? len - 16 * b : 16;
+        want_keep = (rem == 16) ? 16'hFFFF : ((16'h1 << rem) - 16'h1);
+        mask = '0;
+        for (int i = 0; i < rem; i++) mask[8*i+:8] = 8'hFF;
+        want = e.beats[e.first_beat[idx] + b];
+        if (msg_keep[b] !== want_keep)
+          error($sformatf("ch %0d seq %0d msg %0d beat %0d: tkeep %h expected %h", ch, seq, idx,
+                          b, msg_keep[b], want_keep));
+        if ((msg_beats[b] & mask) !== (want & mask))
+          error($sformatf("ch %0d seq %0d msg %0d beat %0d: data %h expected %h", ch, seq, idx,
+                          b, msg_beats[b] & mask, want & mask));
+      end
+    endfunction
+
+    function void on_marker(int kind, int ch, longint unsigned seq, int idx, int line,
+                            longint unsigned ts);
+      longint unsigned lo = msg_beats[0][63:0];
+      longint unsigned hi = msg_beats[0][127:64];
+      string name = (kind == KindLoss) ? "loss" : "reset";
+      tb_info inf;
+      tb_record r;
+      if (msg_beats.size() != 1 || msg_keep[0] !== 16'hFFFF)
+        error($sformatf("ch %0d: %s marker of %0d beats, keep %h", ch, name, msg_beats.size(),
+                        msg_keep[0]));
+      if (seq != lo || idx != 0 || line != 0 || ts != 0)
+        error($sformatf("ch %0d: %s marker sideband seq %0d idx %0d line %0d time %0d", ch, name,
+                        seq, idx, line, ts));
+      if (rec_open[ch]) begin
+        error($sformatf("ch %0d: %s marker inside packet %0d", ch, name, rec_seq[ch]));
+        rec_open[ch] = 0;
+      end
+      if (!synced[ch]) begin
+        error($sformatf("ch %0d: %s marker on an unsynchronised channel", ch, name));
+        return;
+      end
+      if (reset_pending[ch]) error($sformatf("ch %0d: %s marker right after a reset marker", ch,
+                                             name));
+      r = new();
+      r.kind = kind;
+      r.out_time = msg_time;
+      r.ready = msg_time;
+      r.visible = 1;
+      r.seq = lo;
+      r.last = hi;
+      if (kind == KindLoss) begin
+        skip_invisible(ch, lo);
+        if (lo != next_seq[ch] && !flushed[ch])
+          error($sformatf("ch %0d: loss marker [%0d,%0d] where %0d was next", ch, lo, hi,
+                          next_seq[ch]));
+        if (sdiff(hi, lo) < 0 || sdiff(hi, lo) > 1000000) begin
+          error($sformatf("ch %0d: loss marker [%0d,%0d] malformed", ch, lo, hi));
+          return;
+        end
+        for (longint unsigned s = lo; s != hi + 1; s++) begin
+          inf = get(ch, s);
+          if (inf.delivered) error($sformatf("ch %0d seq %0d: in a loss marker after delivery",
+                                             ch, s));
+          if (inf.lost) error($sformatf("ch %0d seq %0d: in two loss markers", ch, s));
+          if (inf.nodeliver) error($sformatf("ch %0d seq %0d: loss marker for a flushed gap",
+                                             ch, s));
+          inf.lost = 1;
+          inf.loss_exempt = 0;
+          inf.out_time = now;
+        end
+        loss_markers[ch]++;
+        flushed[ch] = 0;
+        next_seq[ch] = hi + 1;
+      end else begin
+        longint signed d = sdiff(lo, hi);
+        skip_invisible(ch, hi);
+        if (hi != next_seq[ch])
+          error($sformatf("ch %0d: reset marker old next %0d, model next %0d", ch, hi,
+                          next_seq[ch]));
+        if ((d >= 0 && d < k("window")) || (d < 0 && d >= -k("stale_dist")))
+          error($sformatf("ch %0d: reset to %0d from next %0d lies inside the window", ch, lo,
+                          hi));
+        // gaps declared lost by the reset itself
+        for (int i = recs[ch].size() - 1; i >= 0; i--) begin
+          if (recs[ch][i].kind != KindLoss) break;
+          for (longint unsigned s = recs[ch][i].seq; s != recs[ch][i].last + 1; s++) begin
+            inf = get(ch, s);
+            inf.loss_exempt = 1;
+          end
+        end
+        reset_pending[ch] = 1;
+        next_seq[ch] = lo;
+      end
+      recs[ch].push_back(r);
+    endfunction
+
+    // REQUEST FRAMES (after their bytes were checked)
+    function void on_request(int ch, longint unsigned first, int count, longint unsigned t);
+      tb_info inf;
+      tb_request q = new();
+      q.ch = ch;
+      q.first = first;
+      q.count = count;
+      q.t = t;
+      if (any_request && t - last_request < k("req_pacing"))
+        error($sformatf("request %0d time units after the previous one, pacing %0d",
+                        t - last_request, k("req_pacing")));
+      any_request = 1;
+      last_request = t;
+      requests++;
+      for (int i = 0; i < count && i < 100000; i++) begin
+        inf = find(ch, first + i);
+        if (inf == null || inf.exp == null) begin
+          error($sformatf("request ch %0d [%0d,+%0d]: seq %0d was never published", ch, first,
+                          count, first + i));
+          break;
+        end
+        if (inf.delivered && inf.out_time + VerdictMargin < t)
+          error($sformatf("request ch %0d [%0d,+%0d]: seq %0d was delivered before", ch, first,
+                          count, first + i));
+      end
+      request_delay(q);
+      reqs.push_back(q);
+    endfunction
+
+    // The gap above a request's range opened no earlier than the first good
+    // copy above it, so the wait timer expired no earlier than that plus PEER_WAIT.
+    function longint unsigned gap_open_bound(int ch, longint unsigned last);
+      tb_info inf;
+      longint unsigned best = '1;
+      for (int i = 1; i <= 400; i++) begin
+        inf = find(ch, last + i);
+        if (inf == null) continue;
+        foreach (inf.copies[j]) begin
+          if ((inf.copies[j].cls == ClsGood || inf.copies[j].cls == ClsMaybe) &&
+              inf.copies[j].live && inf.copies[j].line != LineR && inf.copies[j].t_last < best)
+            best = inf.copies[j].t_last;
+        end
+      end
+      return best;
+    endfunction
+
+    function void request_delay(tb_request q);
+      longint unsigned opened = gap_open_bound(q.ch, q.first + q.count - 1);
+      longint delay;
+      foreach (reqs[i]) begin
+        if (reqs[i].ch == q.ch && sdiff(reqs[i].first + reqs[i].count, q.first) > 0 &&
+            sdiff(q.first + q.count, reqs[i].first) > 0)
+          return;    // a retry, not the first request of its gap
+      end
+      if (opened == '1) begin
+        error($sformatf("request ch %0d [%0d,+%0d]: no copy above the range", q.ch, q.first,
+                        q.count));
+        return;
+      end
+      delay = longint'(q.t - opened);
+      if (k("req_delay_max", -1) >= 0 && q.t >= k("req_delay_from") &&
+          delay > k("req_delay_max"))
+        error($sformatf("request ch %0d [%0d,+%0d] left %0d cycles after the gap opened", q.ch,
+                        q.first, q.count, delay));
+      delay -= k("peer_wait");
+      if (retx_n == 0 || delay < retx_min) retx_min = delay;
+      if (retx_n == 0 || delay > retx_max) retx_max = delay;
+      retx_n++;
+    endfunction
+
+    // END OF TEST
+    // Trailing heartbeats are taken before the counters are read.
+    function void close_stream();
+      for (int c = 0; c < 32; c++) begin
+        if (rec_open[c]) error($sformatf("ch %0d: packet %0d ended after message %0d of %0d", c,
+                                         rec_seq[c], rec_idx[c], rec_nmsg[c]));
+        if (reset_pending[c]) error($sformatf("ch %0d: reset marker without its packet", c));
+        if (synced[c]) skip_invisible(c, next_seq[c] - 1);
+        rec_open[c] = 0;
+      end
+      if (msg_beats.size() != 0) error("message port stopped inside a message");
+      msg_beats.delete();
+    endfunction
+
+    function void final_checks();
+      tb_info inf;
+      key_t key;
+      longint unsigned sufmin;
+      int cur_ch;
+      longint bound_low;
+
+      // every good copy of the current session delivered or declared lost
+      foreach (info[key]) begin
+        int c = key[71:64];
+        longint unsigned s = key[63:0];
+        inf = info[key];
+        if (inf.delivered || inf.lost || inf.exp == null) continue;
+        foreach (inf.copies[i]) begin
+          if (inf.copies[i].cls != ClsGood || !inf.copies[i].live ||
+              inf.copies[i].line == LineR)
+            continue;
+          if (!synced[c]) begin
+            error($sformatf("ch %0d: good copy of seq %0d on line %0d, channel never delivered",
+                            c, s, inf.copies[i].line));
+            break;
+          end
+          if (inf.exp.session == session[c] && sdiff(s, s0[c]) >= 0) begin
+            error($sformatf("ch %0d seq %0d: good copy on line %0d neither delivered nor lost",
+                            c, s, inf.copies[i].line));
+            break;
+          end
+        end
+      end
+
+      // losses: no good copy may have arrived in time to fill the gap
+      bound_low = k("loss_bound_low", k("peer_wait") + k("retry_interval") *
+                    ((longint'(1) << k("retry_limit")) - 1));
+      if (k("loss_check", 1) != 0 && info.last(key)) begin
+        cur_ch = -1;
+        do begin
+          int c = key[71:64];
+          if (c != cur_ch) begin
+            cur_ch = c;
+            sufmin = '1;
+          end
+          inf = info[key];
+          if (inf.lost && !inf.loss_exempt && sufmin != '1) begin
+            foreach (inf.copies[i]) begin
+              if (inf.copies[i].cls == ClsGood && inf.copies[i].live && !inf.copies[i].late &&
+                  inf.copies[i].t_last + VerdictMargin < sufmin + bound_low)
+                error($sformatf("ch %0d seq %0d: declared lost, yet line %0d had a good copy %0d cycles after the gap could open",
+                                c, key[63:0], inf.copies[i].line,
+                                longint'(inf.copies[i].t_last - sufmin)));
+            end
+          end
+          foreach (inf.copies[i]) begin
+            if ((inf.copies[i].cls == ClsGood || inf.copies[i].cls == ClsMaybe) &&
+                inf.copies[i].live && inf.copies[i].line != LineR &&
+                inf.copies[i].t_last < sufmin)
+              sufmin = inf.copies[i].t_last;
+          end
+        end while (info.prev(key));
+      end
+      measure();
+      summary();
+    endfunction
+
+    function void summary();
+      int delivered = 0;
+      int markers = 0;
+      int resets = 0;
+      int held_back = 0;
+      foreach (delivered_total[c]) delivered += delivered_total[c];
+      foreach (loss_markers[c]) markers += loss_markers[c];
+      foreach (reset_markers_by_line[l]) resets += reset_markers_by_line[l];
+      foreach (info[key]) if (info[key].nodeliver) held_back++;
+      $display("NOTE delivered %0d packets, %0d loss markers, %0d reset markers, %0d requests, %0d flushed sequences kept out",
+               delivered, markers, resets, requests, held_back);
+    endfunction
+
+    // LATENCY AND FILL FIGURES FROM THE RECORD LOG
+    function void measure();
+      longint unsigned ready_max;
+      int beats;
+      tb_record fills[$];
+      bit any;
+      tb_record r;
+      longint unsigned release_time;
+      longint v;
+      for (int c = 0; c < 32; c++) begin
+        any = 0;
+        for (int i = 0; i < recs[c].size(); i++) begin
+          r = recs[c][i];
+          if (r.kind == KindData && (!any || r.ready > ready_max)) begin
+            bit fill = (i + 1 < recs[c].size()) && recs[c][i+1].ready < r.ready &&
+                       recs[c][i+1].kind == KindData && i > 0 &&
+                       recs[c][i-1].out_time <= r.ready;
+            if (any && fill) begin
+              release_time = '0;
+              for (int j = i; j < recs[c].size(); j++) begin
+                if (recs[c][j].visible) begin
+                  release_time = recs[c][j].out_time;
+                  break;
+                end
+              end
+              if (release_time != '0 && r.line != LineR) begin
+                v = longint'(release_time - r.ready);
+                begin
+                  tb_record f = new();
+                  f.frame_bytes = r.frame_bytes;
+                  f.ready = r.ready;
+                  f.out_time = release_time;
+                  fills.push_back(f);
+                end
+                if (fill_n + zfill_n == 0 || v > (fill_max > zfill_max ? fill_max : zfill_max))
+                  fill_worst = $sformatf("ch %0d seq %0d line %0d (%0d messages): last beat %0d, released %0d",
+                                         c, r.seq, r.line, r.visible, r.ready, release_time);
+                if (r.visible) begin
+                  if (fill_n == 0 || v < fill_min) fill_min = v;
+                  if (fill_n == 0 || v > fill_max) fill_max = v;
+                  fill_n++;
+                end else begin
+                  if (zfill_n == 0 || v < zfill_min) zfill_min = v;
+                  if (zfill_n == 0 || v > zfill_max) zfill_max = v;
+                  zfill_n++;
+                end
+              end
+            end else if (any && r.visible && r.line != LineR &&
+                         recs[c][i-1].out_time <= r.ready) begin
+              v = longint'(r.out_time - r.ready);
+              beats = (r.frame_bytes + 15) / 16;
+              if (!lat_by_beats.exists(beats) || v < lat_by_beats[beats]) lat_by_beats[beats] = v;
+              if (lat_n == 0 || v > lat_max)
+                lat_worst = $sformatf("ch %0d seq %0d line %0d frame %0d bytes: last beat %0d, first beat %0d",
+                                      c, r.seq, r.line, r.frame_bytes, r.ready, r.out_time);
+              if (lat_n == 0 || v < lat_min) lat_min = v;
+              if (lat_n == 0 || v > lat_max) lat_max = v;
+              lat_n++;
+            end
+          end
+          if (!any || r.ready > ready_max) ready_max = r.ready;
+          any = 1;
+        end
+      end
+
+      // Each fill is set against the fastest in-order packet of its own frame
+      // length, which bounds that length's verdict latency from above.
+      fill_excess = 0;
+      foreach (fills[i]) begin
+        beats = (fills[i].frame_bytes + 15) / 16;
+        v = longint'(fills[i].out_time - fills[i].ready);
+        if (lat_by_beats.exists(beats)) v -= lat_by_beats[beats];
+        else v -= lat_min;
+        if (i == 0 || v > fill_excess) fill_excess = v;
+      end
+    endfunction
+  endclass
+
+  // SHARED BETWEEN THE TESTBENCH MODULES
+  tb_model model;
+  tb_frame mac_queue[3][$];
+  tb_frame replies[key_t];
+  int server_mode[32];
+  int server_param[32];
+  longint unsigned cycle;
+  longint unsigned go_cycle;
+  bit go;
+
+  // Frames of a line go to its MAC queue; the reply database goes to replies.
+  function automatic bit load_frames(string path, int line);
+    int fd;
+    string tag;
+    tb_frame f;
+    logic [127:0] beat;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      model.error($sformatf("cannot open %s", path));
+      return 0;
+    end
+    forever begin
+      if ($fscanf(fd, "%s", tag) != 1) begin
+        model.error($sformatf("%s: unexpected end", path));
+        break;
+      end
+      if (tag == "E") break;
+      f = new();
+      f.line = line;
+      if (tag != "F" || $fscanf(fd, "%d %d %h %d %d %d %d %d %d %d", f.id, f.ch, f.seq,
+                                 f.session, f.cls, f.lerr, f.not_before, f.nbytes, f.tuser,
+                                 f.pad_budget) != 10) begin
+        model.error($sformatf("%s: bad frame line", path));
+        break;
+      end
+      for (int b = 0; b < (f.nbytes + 15) / 16; b++) begin
+        if ($fscanf(fd, "%h", beat) != 1) model.error($sformatf("%s: bad beat", path));
+        f.beats.push_back(beat);
+      end
+      if (line == LineR) replies[make_key(f.ch, f.seq)] = f;
+      else mac_queue[line].push_back(f);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+endpackage
