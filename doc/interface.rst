@@ -265,13 +265,13 @@ sequencing logic. Replies are counted on line R.
    * - check
      - outcome
      - counter
-   * - frame ends before the clear header is complete
-     - dropped
-     - ``RUNT``
    * - MAC error flagged on the last beat of a frame that ends before its clear header
        is complete
      - dropped
      - ``MAC_ERROR``
+   * - frame ends before the clear header is complete, without a MAC error
+     - dropped
+     - ``RUNT``
    * - EtherType, IPv4 version, IHL, protocol, fragment, or total length disagreeing
        with the UDP length
      - dropped
@@ -415,6 +415,9 @@ frees its gaps and makes the channel unsynchronised. No marker covers the skippe
 sequences. Packets of
 the channel already decided for direct delivery before the flush are still
 delivered. The next verified line A or B packet synchronises the channel again.
+A flush ends the exactly-once guarantee of the session before it, so a late copy of
+a sequence delivered before the flush can synchronise the channel and be delivered
+again.
 
 Resources
 ~~~~~~~~~
@@ -444,7 +447,8 @@ Each record of a channel leaves as one or more messages on the message port.
 
 * A data packet leaves as its messages in order. Each message starts on a new beat,
   carries only its body bytes (the length prefix is removed) with ``tkeep`` set for
-  them, and ends with ``tlast``. A packet without messages produces no beat.
+  them, and ends with ``tlast``. Every beat but the last of a message is full, and
+  the last one holds its bytes at the bottom. A packet without messages produces no beat.
 * A loss marker or a reset marker is one beat with ``tkeep`` all ones and ``tlast``.
   ``tdata[63:0]`` holds the first lost sequence (loss) or the new sequence (reset),
   and ``tdata[127:64]`` the last lost sequence (loss) or the old ``next`` (reset).
@@ -540,6 +544,7 @@ Registers
 ---------
 
 Registers are 32 bits, little-endian on the AXI4-Lite bus. Writes honour ``wstrb``.
+Bits not named in a register read as zero and ignore writes.
 An access to an unmapped address, a write to a read-only register and a refused
 command answer SLVERR. Reads of write-only registers return 0. Time values are in
 ``time_i`` units, and the gap timers compare the low 32 bits of ``time_i``.
@@ -851,6 +856,11 @@ Targets
 -------
 
 The figures below are the customer's targets. The top-level tests measure them.
+A packet counts as in order for the latency target when every lower sequence of its
+channel arrived before it and the channel's previous record has started to leave.
+The verdict is not visible at the ports, so the peer-fill figure is measured as the
+fill's last input beat to its first released beat, less the latency of an in-order
+packet of the same frame length over the same span.
 
 .. list-table::
    :header-rows: 1
