@@ -33,6 +33,8 @@ module bfh_deliver #(
 
   localparam int unsigned Sources = 3;
   localparam int unsigned SourceDrain = 2;
+  localparam int unsigned DrainWaitMax = 2;  // line messages a waiting drain lets pass
+  localparam int unsigned DrainWaitW = $clog2(DrainWaitMax + 1);
   localparam int unsigned Channels = Cfg.Channels;
 
   typedef struct packed {
@@ -45,7 +47,7 @@ module bfh_deliver #(
   // SOURCES
   logic      [        Sources-1:0]              src_valid;
   logic      [        Sources-1:0]              src_ready;
-  src_beat_t                                    src_beat                    [Sources];
+  src_beat_t                                    src_beat                               [Sources];
 
   // SPLITTER ITEMS
   logic      [        Sources-1:0]              item_valid;
@@ -54,7 +56,7 @@ module bfh_deliver #(
   logic      [        Sources-1:0][  BeatW-1:0] item_data;
   logic      [        Sources-1:0][  KeepW-1:0] item_keep;
   logic      [        Sources-1:0]              item_last;
-  user_t                                        item_user                   [Sources];
+  user_t                                        item_user                              [Sources];
   logic      [        Sources-1:0][TicketW-1:0] item_ticket;
   logic      [        Sources-1:0]              item_rec_end;
   logic      [        Sources-1:0]              item_error;
@@ -68,7 +70,9 @@ module bfh_deliver #(
   logic                                         granted;
   logic                                         locked;  // inside a message
   logic      [$clog2(Sources)-1:0]              owner;
-  logic      [$clog2(Sources)-1:0]              last_grant;
+  logic                                         last_line;  // line source granted last
+  logic      [     DrainWaitW-1:0]              drain_wait;
+  logic                                         drain_first;
   logic                                         out_ready;
   logic                                         out_push;
   axis_t                                        out_in;
@@ -123,29 +127,25 @@ module bfh_deliver #(
   end
 
   // SOURCE SELECT
-  // Round robin among eligible sources, switching only between messages.
+  // The two lines share their turns round robin and go ahead of the drain,
+  // switching only between messages. A drain that has let DrainWaitMax line
+  // messages pass goes next. A live packet then no longer waits behind a
+  // released backlog that shares the output with it message by message, and
+  // a newly released run still waits for at most two messages.
+  assign drain_first = (drain_wait == DrainWaitW'(DrainWaitMax));
+
   always_comb begin
     grant = '0;
     if (locked) begin
       grant[owner] = can_go[owner];
+    end else if (drain_first && can_go[SourceDrain]) begin
+      grant[SourceDrain] = 1'b1;
+    end else if (can_go[0] && (!can_go[1] || last_line)) begin
+      grant[0] = 1'b1;
+    end else if (can_go[1]) begin
+      grant[1] = 1'b1;
     end else begin
-      unique case (last_grant)
-        2'd0: begin
-          if (can_go[1]) grant[1] = 1'b1;
-          else if (can_go[2]) grant[2] = 1'b1;
-          else if (can_go[0]) grant[0] = 1'b1;
-        end
-        2'd1: begin
-          if (can_go[2]) grant[2] = 1'b1;
-          else if (can_go[0]) grant[0] = 1'b1;
-          else if (can_go[1]) grant[1] = 1'b1;
-        end
-        default: begin
-          if (can_go[0]) grant[0] = 1'b1;
-          else if (can_go[1]) grant[1] = 1'b1;
-          else if (can_go[2]) grant[2] = 1'b1;
-        end
-      endcase
+      grant[SourceDrain] = can_go[SourceDrain];
     end
   end
 
@@ -173,11 +173,19 @@ module bfh_deliver #(
     if (!rst_ni) begin
       locked      <= 1'b0;
       owner       <= '0;
-      last_grant  <= '0;
+      last_line   <= 1'b0;
+      drain_wait  <= '0;
       next_ticket <= '0;
     end else if (granted) begin
-      last_grant <= grant_index;
-      owner      <= grant_index;
+      owner <= grant_index;
+      if (grant[SourceDrain]) begin
+        drain_wait <= '0;
+      end else begin
+        last_line <= grant[1];
+        if (!locked && can_go[SourceDrain] && !drain_first) begin
+          drain_wait <= drain_wait + 1'b1;
+        end
+      end
       if (item_beat[grant_index]) begin
         locked <= !item_last[grant_index];
       end

@@ -40,10 +40,10 @@ module bfh_deliver_split #(
   // WINDOW
   logic    [        1:0]            win_valid;
   logic    [        1:0][BeatW-1:0] win_data;
-  hdr_t                             win_hdr                                  [          2];
+  hdr_t                             win_hdr                                     [          2];
   logic    [        1:0]            win_last;
   logic    [        1:0]            win_rec_last;
-  logic    [        7:0]            win_bytes                                [WindowBytes];
+  logic    [        7:0]            win_bytes                                   [WindowBytes];
 
   // PACKET STATE
   logic                             started;
@@ -70,6 +70,8 @@ module bfh_deliver_split #(
   logic    [   PosW-1:0]            used;  // window bytes consumed
   logic    [     PosW:0]            reach;
   logic    [   LenW-1:0]            body_total;
+  logic    [     LenW:0]            msg_end;  // window byte after the message
+  logic                             msg_held;  // message ends inside the window
   logic    [   LenW-1:0]            next_body;
   logic    [   LenW-1:0]            next_remain;
   logic    [MsgCntW-1:0]            next_index;
@@ -96,12 +98,19 @@ module bfh_deliver_split #(
     end
   end
 
-  assign length = {win_bytes[now_cursor], win_bytes[now_cursor+1'b1]};
+  assign length   = {win_bytes[now_cursor], win_bytes[now_cursor+1'b1]};
 
   // ACTION SELECT
   // A message's length and its first body bytes go out in one cycle. Only a
   // length that ends in the next beat with a long body takes a cycle alone,
   // because its first beat would need three input beats.
+  // A message that runs past the window starts only once the source offers
+  // its next beat. The output stays locked to a message until its end, and
+  // plaintext can still be arriving after the verdict, so a message started
+  // early would hold the output idle for every other source.
+  assign msg_end  = (LenW + 1)'(now_cursor) + (LenW + 1)'(2) + (LenW + 1)'(length);
+  assign msg_held = msg_end <= (win_valid[1] ? (LenW + 1)'(2 * KeepW) : (LenW + 1)'(KeepW));
+
   always_comb begin
     action     = ACT_NONE;
     start      = now_cursor + PosW'(2);
@@ -135,7 +144,7 @@ module bfh_deliver_split #(
         action = ACT_FAULT;
       end else if (reach > (PosW + 1)'(2 * KeepW)) begin
         action = ACT_LENGTH;
-      end else if (reach <= (PosW + 1)'(KeepW) || win_valid[1]) begin
+      end else if ((reach <= (PosW + 1)'(KeepW) || win_valid[1]) && (msg_held || in_valid_i)) begin
         action = ACT_EMIT;
       end
     end

@@ -1,9 +1,9 @@
 // GHASH over four interleaved lanes, tag check and verdicts in packet order.
 module bfh_ghash #(
-    parameter bfh_pkg::bfh_cfg_t Cfg = bfh_pkg::BfhCfgEnc,
-    parameter type blk_t = bfh_pkg::line_blk_t,
-    parameter type desc_t = bfh_pkg::pkt_desc_t,
-    parameter type key_rsp_t = bfh_pkg::key_rsp_t
+    parameter bfh_pkg::bfh_cfg_t Cfg       = bfh_pkg::BfhCfgEnc,
+    parameter type               blk_t     = bfh_pkg::line_blk_t,
+    parameter type               desc_t    = bfh_pkg::pkt_desc_t,
+    parameter type               key_rsp_t = bfh_pkg::key_rsp_t
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -13,6 +13,7 @@ module bfh_ghash #(
     input  key_rsp_t                      key_i,            // with START
     input  logic                          ekj0_valid_i,
     input  logic     [bfh_pkg::BeatW-1:0] ekj0_i,
+    output logic                          verdict_soon_o,   // a verdict follows next cycle
     output logic                          verdict_valid_o,
     output logic                          verdict_pass_o,
     output logic                          verdict_miss_o    // key miss, with the verdict
@@ -88,8 +89,12 @@ module bfh_ghash #(
   logic result_valid;
   logic [$clog2(ResultDepth+1)-1:0] result_count;
   logic [BeatW-1:0] mask_head;
+  logic [BeatW-1:0] mask_queue_head;
   logic mask_ready;
   logic mask_valid;
+  logic mask_queued;
+  logic mask_bypass;
+  logic mask_push;
   logic [$clog2(MaskDepth+1)-1:0] mask_count;
   logic decide;
   logic unused_fields;
@@ -243,6 +248,13 @@ module bfh_ghash #(
       .count_o    (result_count)
   );
 
+  // E_K(J0) leaves the AES pipeline from a register, so a result that is
+  // already waiting takes it in the same cycle and it never enters the queue.
+  assign mask_bypass = !mask_queued && ekj0_valid_i;
+  assign mask_valid  = mask_queued || ekj0_valid_i;
+  assign mask_head   = mask_queued ? mask_queue_head : ekj0_i;
+  assign mask_push   = ekj0_valid_i && !(mask_bypass && result_valid);
+
   bfh_fifo #(
       .T    (logic [BeatW-1:0]),
       .Depth(MaskDepth)
@@ -250,16 +262,17 @@ module bfh_ghash #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ekj0_valid_i),
+      .in_valid_i (mask_push),
       .in_ready_o (mask_ready),
       .in_data_i  (ekj0_i),
-      .out_valid_o(mask_valid),
+      .out_valid_o(mask_queued),
       .out_ready_i(decide),
-      .out_data_o (mask_head),
+      .out_data_o (mask_queue_head),
       .count_o    (mask_count)
   );
 
   assign decide = result_valid && mask_valid;
+  assign verdict_soon_o = decide;
 
   // VERDICT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -318,8 +331,11 @@ module bfh_ghash #(
   else $error("bfh_ghash: queued tags differ from length blocks in flight");
   assert property (@(posedge clk_i) disable iff (!rst_ni) close |-> tag_valid && result_ready)
   else $error("bfh_ghash: result without its tag, or result queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ekj0_valid_i |-> mask_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_push |-> mask_ready)
   else $error("bfh_ghash: E_K(J0) queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ekj0_valid_i && result_valid && !mask_queued |=> verdict_valid_o)
+  else $error("bfh_ghash: waiting result missed the E_K(J0) bypass");
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_valid_o |-> open_packets != 0)
   else $error("bfh_ghash: verdict without a packet");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

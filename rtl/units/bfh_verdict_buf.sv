@@ -7,6 +7,8 @@ module bfh_verdict_buf #(
     parameter  type               disp_t       = bfh_pkg::disp_t,
     parameter  type               src_beat_t   = bfh_pkg::src_beat_t,
     parameter  type               store_beat_t = bfh_pkg::store_beat_t,
+    // a verdict announced a cycle ahead is reported at once
+    parameter  bit                EarlyReport  = 1'b0,
     localparam int unsigned       CreditW      = $clog2(Cfg.HoldBeats + 1)
 ) (
     input logic clk_i,
@@ -25,6 +27,7 @@ module bfh_verdict_buf #(
     input logic [bfh_pkg::BeatW-1:0] pt_data_i,
 
     // Verdicts from GHASH, in packet order
+    input logic verdict_soon_i,   // a verdict follows next cycle
     input logic verdict_valid_i,
     input logic verdict_pass_i,
 
@@ -36,6 +39,8 @@ module bfh_verdict_buf #(
     output logic     arb_valid_o,
     input  logic     arb_ready_i,
     output verdict_t arb_o,
+    output logic     arb_early_o,     // report ahead of its verdict, pass follows
+    output logic     arb_late_pass_o, // pass of the verdict arriving this cycle
 
     // Disposition from seq_arb
     input logic  disp_valid_i,
@@ -72,6 +77,15 @@ module bfh_verdict_buf #(
     logic [LenW-1:0]    text_bytes;
     logic [TimeW-1:0]   time_stamp;
   } held_t;
+
+  // Descriptor fields of a verdict report
+  typedef struct packed {
+    line_e              line;
+    logic [ChanW-1:0]   channel;
+    logic [SeqW-1:0]    seq;
+    logic [MsgCntW-1:0] msg_count;
+    logic [LenW-1:0]    text_bytes;
+  } report_t;
 
   function automatic logic [BlkCntW-1:0] blocks_of(input logic [LenW-1:0] text_bytes);
     return BlkCntW'((32'(text_bytes) + 15) >> 4);
@@ -184,8 +198,10 @@ module bfh_verdict_buf #(
   held_t                held_out;
   logic                 report_issue;
   logic                 head_issue;
+  logic                 head_want;
   logic  [PktAddrW-1:0] desc_raddr;
   logic  [ PktPtrW-1:0] head_read_ptr;
+  logic  [ PktPtrW-1:0] report_read_ptr;
 
   always_comb begin
     held_in.line       = desc_i.line;
@@ -196,7 +212,7 @@ module bfh_verdict_buf #(
     held_in.time_stamp = desc_i.time_stamp;
   end
 
-  assign desc_raddr = report_issue ? report_ptr_q[PktAddrW-1:0] : head_read_ptr[PktAddrW-1:0];
+  assign desc_raddr = report_issue ? report_read_ptr[PktAddrW-1:0] : head_read_ptr[PktAddrW-1:0];
 
   bfh_ram_1r1w #(
       .Words(Cfg.HoldPackets),
@@ -213,63 +229,107 @@ module bfh_verdict_buf #(
   );
 
   // VERDICT REPORT
-  // A report is shown straight from the RAM output in its first cycle and
-  // from a holding register after that, so the port is free again at once.
-  logic     report_fresh_q;
-  logic     report_held_q;
-  logic     report_pass_q;
-  logic     report_miss_q;
-  verdict_t report_q;
-  verdict_t report_now;
-  logic     report_waiting;
-  logic     report_free;
+  // The descriptor of the next packet to report is read as soon as it is
+  // written, so the report goes out in the cycle its verdict arrives. After
+  // a handshake the following descriptor is read at once and shown straight
+  // from the RAM output, then from the holding register.
+  // When GHASH announces the verdict one cycle ahead, the report goes out in
+  // that cycle marked early, and seq_arb takes the pass bit one cycle after
+  // the handshake. An early report that waits becomes an ordinary one.
+  logic                  report_fresh_q;  // RAM output holds the report descriptor
+  logic                  report_loaded_q;  // holding register holds it
+  report_t               report_desc_q;
+  report_t               report_desc;
+  report_t               report_read;
+  logic                  report_done;
+  logic                  report_want;
+  logic                  desc_shared;
+  logic                  report_known;
+  logic                  report_verdict;
+  logic                  report_early;
+  logic                  report_pass;
+  logic                  report_ahead_q;  // early report taken, its verdict arrives now
+  logic    [PktPtrW-1:0] report_next;
 
   always_comb begin
-    report_now            = '0;
-    report_now.line       = held_out.line;
-    report_now.pass       = report_pass_q;
-    report_now.key_miss   = report_miss_q;
-    report_now.channel    = held_out.channel;
-    report_now.seq        = held_out.seq;
-    report_now.msg_count  = held_out.msg_count;
-    report_now.text_bytes = held_out.text_bytes;
+    report_read.line       = held_out.line;
+    report_read.channel    = held_out.channel;
+    report_read.seq        = held_out.seq;
+    report_read.msg_count  = held_out.msg_count;
+    report_read.text_bytes = held_out.text_bytes;
   end
 
-  assign arb_valid_o    = report_fresh_q || report_held_q;
-  assign arb_o          = report_held_q ? report_q : report_now;
-  assign report_free    = !arb_valid_o || arb_ready_i;
-  assign report_waiting = (report_ptr_q != verdict_ptr_q) || verdict_in;
-  assign report_issue   = report_waiting && report_free;
+  assign report_desc = report_fresh_q ? report_read : report_desc_q;
+  assign report_known = report_fresh_q || report_loaded_q;
+  assign report_verdict = !report_ahead_q && ((report_ptr_q != verdict_ptr_q) || verdict_in);
+  assign report_early = EarlyReport && verdict_soon_i && !report_verdict;
+  assign report_done = arb_valid_o && arb_ready_i;
+  assign report_next = report_ptr_q + 1'b1;
+  assign report_read_ptr = report_done ? report_next : report_ptr_q;
+  assign report_want = (report_done || !report_known) && (report_read_ptr != start_ptr_q);
+
+  // The head read goes first while the report still waits for its verdict,
+  // and one read serves both when they want the same descriptor.
+  assign desc_shared = report_want && head_want && (report_read_ptr == head_read_ptr);
+  assign report_issue = report_want && (report_verdict || !head_want || desc_shared);
+
+  // A verdict that arrives this cycle bypasses its flag
+  assign report_pass = report_early || ((report_ptr_q == verdict_ptr_q) ? pass_in :
+      pass_q[report_ptr_q[PktAddrW-1:0]]);
+
+  always_comb begin
+    arb_o            = '0;
+    arb_o.line       = report_desc.line;
+    arb_o.pass       = report_pass;
+    arb_o.key_miss   = !hit_q[report_ptr_q[PktAddrW-1:0]];
+    arb_o.channel    = report_desc.channel;
+    arb_o.seq        = report_desc.seq;
+    arb_o.msg_count  = report_desc.msg_count;
+    arb_o.text_bytes = report_desc.text_bytes;
+  end
+
+  assign arb_valid_o = report_known && (report_verdict || report_early);
+  assign arb_early_o = report_known && report_early;
+  assign arb_late_pass_o = pass_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_ptr_q   <= '0;
-      report_fresh_q <= 1'b0;
-      report_held_q  <= 1'b0;
+      report_ptr_q    <= '0;
+      report_fresh_q  <= 1'b0;
+      report_loaded_q <= 1'b0;
+      report_ahead_q  <= 1'b0;
     end else begin
       report_fresh_q <= report_issue;
-      report_held_q  <= arb_valid_o && !arb_ready_i;
-      if (report_issue) report_ptr_q <= report_ptr_q + 1'b1;
+      report_ahead_q <= report_done && arb_early_o;
+      if (report_done) begin
+        report_ptr_q    <= report_next;
+        report_loaded_q <= 1'b0;
+      end else if (report_fresh_q) begin
+        report_loaded_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (report_issue) begin
-      // A verdict that arrives this cycle bypasses its flag
-      report_pass_q <= (report_ptr_q == verdict_ptr_q) ? pass_in :
-          pass_q[report_ptr_q[PktAddrW-1:0]];
-      report_miss_q <= !hit_q[report_ptr_q[PktAddrW-1:0]];
-    end
-    if (report_fresh_q && !arb_ready_i) report_q <= report_now;
+    if (report_fresh_q && !report_done) report_desc_q <= report_read;
   end
 
   // DISPOSITIONS
+  // A disposition that finds the queue empty acts in its arrival cycle. It
+  // is queued as well unless the head packet leaves in that same cycle.
   logic disp_valid;
   disp_t disp;
+  logic disp_queued;
+  disp_t disp_head;
+  logic disp_push;
   logic disp_in_ready;
   logic disp_pop;
   logic [PktPtrW-1:0] undecided_q;  // reported packets without a disposition
   logic [PktPtrW-1:0] disp_count;
+
+  assign disp_valid = disp_queued || disp_valid_i;
+  assign disp = disp_queued ? disp_head : disp_i;
+  assign disp_push = disp_valid_i && (disp_queued || !disp_pop);
 
   bfh_fifo #(
       .T    (disp_t),
@@ -278,12 +338,12 @@ module bfh_verdict_buf #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (disp_valid_i),
+      .in_valid_i (disp_push),
       .in_ready_o (disp_in_ready),
       .in_data_i  (disp_i),
-      .out_valid_o(disp_valid),
+      .out_valid_o(disp_queued),
       .out_ready_i(disp_pop),
-      .out_data_o (disp),
+      .out_data_o (disp_head),
       .count_o    (disp_count)
   );
 
@@ -313,9 +373,10 @@ module bfh_verdict_buf #(
   assign head_ptr_after = head_ptr_q + PktPtrW'(head_done);
   assign read_to_head = (read_ptr_q == head_ptr_after);
   assign head_read_ptr = head_loaded_q ? next_ptr : head_ptr_q;
-  assign head_issue     = !reading_q && !report_issue &&
+  assign head_want = !reading_q &&
       (head_loaded_q ? (!next_loaded_q && (next_ptr != start_ptr_q)) :
                        (head_ptr_q != start_ptr_q));
+  assign head_issue = head_want && (!report_issue || desc_shared);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,11 +415,19 @@ module bfh_verdict_buf #(
   // Beats of the head packet are fetched as soon as they are written, also
   // before the disposition, into a small queue in front of the outputs. The
   // next packet's first beat is fetched in the cycle the head leaves.
+  // A head beat that arrives when every earlier one is already queued
+  // bypasses the RAM, because the plaintext of a short packet arrives after
+  // its verdict. With the queue empty it goes straight to the outputs, and it
+  // is queued unless it leaves at once.
   logic [  BlkCntW-1:0] fetch_cnt_q;
   logic                 fetch_pending_q;
   logic                 fetch_head;
+  logic                 fetch_through;
+  logic                 through_direct;  // written beat is the head's next to leave
+  logic                 through_push;
   logic                 fetch_next;
   logic [ BeatPtrW-1:0] next_beat;
+  logic [ BeatPtrW-1:0] next_written;
   logic                 beat_valid;
   logic [    BeatW-1:0] beat_out;
   logic [FetchCntW-1:0] beat_count;
@@ -368,8 +437,16 @@ module bfh_verdict_buf #(
   assign fetch_head  = head_loaded_q && !head_done && (fetch_cnt_q != head_blocks_q) &&
       (BeatPtrW'(fetch_cnt_q) < written) &&
       (32'(beat_count) + 32'(fetch_pending_q) < FetchDepth);
+  // The head can leave in the cycle its last beat is written, so the next
+  // packet's first beat counts as written only when the write pointer is past it.
+  assign next_written = write_ptr_q - next_beat;
   assign fetch_next  = head_done && next_loaded_q && (next_blocks_q != '0) &&
-      (write_ptr_q != next_beat);
+      (next_written != '0) && !next_written[BeatPtrW-1];
+  assign fetch_through = beat_in && head_loaded_q && !fetch_pending_q &&
+      (fetch_cnt_q != head_blocks_q) && (BeatPtrW'(fetch_cnt_q) == written) &&
+      (32'(beat_count) < FetchDepth);
+  assign through_direct = fetch_through && !beat_valid;
+  assign through_push = fetch_through && !(through_direct && beat_pop);
   assign fetch_issue = fetch_head || fetch_next;
   assign fetch_addr  = fetch_next ? next_beat[BeatAddrW-1:0] :
       head_beat_q[BeatAddrW-1:0] + BeatAddrW'(fetch_cnt_q);
@@ -381,7 +458,7 @@ module bfh_verdict_buf #(
     end else begin
       fetch_pending_q <= fetch_issue;
       if (head_done) fetch_cnt_q <= BlkCntW'(fetch_next);
-      else if (fetch_head) fetch_cnt_q <= fetch_cnt_q + 1'b1;
+      else if (fetch_head || fetch_through) fetch_cnt_q <= fetch_cnt_q + 1'b1;
     end
   end
 
@@ -392,9 +469,9 @@ module bfh_verdict_buf #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (head_done),
-      .in_valid_i (fetch_pending_q),
+      .in_valid_i (fetch_pending_q || through_push),
       .in_ready_o (beat_space),
-      .in_data_i  (fetch_data),
+      .in_data_i  (fetch_pending_q ? fetch_data : beat_data),
       .out_valid_o(beat_valid),
       .out_ready_i(beat_pop),
       .out_data_o (beat_out),
@@ -405,6 +482,7 @@ module bfh_verdict_buf #(
   logic                    head_ready;
   logic                    empty_pkt;
   logic                    out_avail;
+  logic      [  BeatW-1:0] out_beat;
   logic                    out_last;
   logic                    out_take;
   logic      [BlkCntW-1:0] out_cnt_q;
@@ -416,7 +494,8 @@ module bfh_verdict_buf #(
   // it returns are never ahead of the writes.
   assign drop_go    = head_ready && (disp.action == DISP_DROP) &&
       (written >= BeatPtrW'(head_blocks_q));
-  assign out_avail = head_ready && (empty_pkt || beat_valid);
+  assign out_avail = head_ready && (empty_pkt || beat_valid || through_direct);
+  assign out_beat = beat_valid ? beat_out : beat_data;
   assign out_last = empty_pkt || (out_cnt_q == head_blocks_q - 1'b1);
 
   always_comb begin
@@ -434,7 +513,7 @@ module bfh_verdict_buf #(
   always_comb begin
     src_o          = '0;
     src_o.hdr      = hdr;
-    src_o.data     = empty_pkt ? '0 : beat_out;
+    src_o.data     = empty_pkt ? '0 : out_beat;
     src_o.first    = (out_cnt_q == '0);
     src_o.last     = out_last;
     src_o.rec_last = out_last;
@@ -445,7 +524,7 @@ module bfh_verdict_buf #(
     store_o.handle  = disp.handle;
     store_o.channel = head_q.channel;
     store_o.hdr     = hdr;
-    store_o.data    = empty_pkt ? '0 : beat_out;
+    store_o.data    = empty_pkt ? '0 : out_beat;
     store_o.first   = (out_cnt_q == '0);
     store_o.last    = out_last;
     store_o.empty   = empty_pkt;
@@ -512,13 +591,19 @@ module bfh_verdict_buf #(
   else $error("bfh_verdict_buf: verdict without a packet");
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_i |-> undecided_q != '0)
   else $error("bfh_verdict_buf: disposition without a reported verdict");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_i |-> disp_in_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_push |-> disp_in_ready)
   else $error("bfh_verdict_buf: disposition queue full");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   arb_valid_o && !arb_ready_i |=> arb_valid_o && $stable(
+                   arb_valid_o && !arb_ready_i && !arb_early_o |=> arb_valid_o && $stable(
       arb_o
   ))
   else $error("bfh_verdict_buf: verdict report changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arb_early_o && !arb_ready_i |=> arb_valid_o && !arb_early_o && verdict_in &&
+                   $stable(
+      {arb_o.line, arb_o.channel, arb_o.seq}
+  ))
+  else $error("bfh_verdict_buf: early report without its verdict");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    src_valid_o && !src_ready_i |=> src_valid_o && $stable(
       src_o
@@ -536,6 +621,10 @@ module bfh_verdict_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fetch_pending_q |-> beat_count < FetchCntW'(FetchDepth))
   else $error("bfh_verdict_buf: fetch queue overrun");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_through && fetch_head))
+  else $error("bfh_verdict_buf: beat written through and fetched in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) through_direct |-> beat_count == '0)
+  else $error("bfh_verdict_buf: beat passed ahead of queued beats");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    reading_q |-> read_to_head || (read_ptr_q == head_ptr_after + 1'b1))
   else $error("bfh_verdict_buf: descriptor read outside the head window");
@@ -543,6 +632,9 @@ module bfh_verdict_buf #(
   else $error("bfh_verdict_buf: next descriptor without a head");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(drop_go && out_take))
   else $error("bfh_verdict_buf: drop and send in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   report_ahead_q |-> verdict_in && (verdict_ptr_q + 1'b1 == report_ptr_q))
+  else $error("bfh_verdict_buf: early report without its verdict in the next cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_done |-> report_ptr_q != head_ptr_q)
   else $error("bfh_verdict_buf: packet left before its verdict was read");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
