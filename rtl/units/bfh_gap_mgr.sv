@@ -61,8 +61,8 @@ module bfh_gap_mgr #(
   localparam int unsigned RetryBits = 4;
   localparam logic [DeadlineW-1:0] StepMax = {1'b0, {(DeadlineW - 1) {1'b1}}};
   localparam int unsigned CountMax = 65535;
-  // Cycles from an accepted eviction until its entry shows as free
-  localparam logic [2:0] EvictGap = 3'd4;
+  // Cycles from an accepted eviction until its entry is offered as free
+  localparam logic [2:0] EvictGap = 3'd5;
 
   typedef struct packed {
     gap_state_e           state;
@@ -74,6 +74,7 @@ module bfh_gap_mgr #(
     logic [DeadlineW-1:0] step;        // next retry interval
     logic [RetryBits-1:0] retries;     // retry deadlines passed
     logic                 expired;     // retry limit reached, loss reported
+    logic                 wait_add;    // peer wait not yet in the deadline
     logic [CellBits-1:0]  ins;
     logic                 first;       // lowest entry of its channel
     logic                 prev_valid;
@@ -122,12 +123,64 @@ module bfh_gap_mgr #(
     return step << 1;
   endfunction
 
-  function automatic logic [15:0] request_count(input logic [SeqBits-1:0] lo,
-                                                input logic [SeqBits-1:0] hi);
-    logic [SeqBits+16:0] span;
-    span = (SeqBits + 17)'(hi - lo) + 1'b1;
-    if (span > (SeqBits + 17)'(CountMax)) return 16'(CountMax);
+  // A gap lies inside the window, so its span is exact on the offset bits.
+  function automatic logic [15:0] request_count(input logic [OffBits-1:0] lo,
+                                                input logic [OffBits-1:0] hi);
+    logic [OffBits-1:0] diff;
+    logic [  OffBits:0] span;
+    diff = hi - lo;
+    span = (OffBits + 1)'(diff) + 1'b1;
+    if (32'(span) > CountMax) return 16'(CountMax);
     return 16'(span);
+  endfunction
+
+  // Sequence steps by one use a log-depth prefix of the carry, because
+  // synthesis ripples a plain add of one through all the bits.
+  function automatic logic [SeqBits-1:0] below_all(input logic [SeqBits-1:0] bits);
+    logic [SeqBits-1:0] run;
+    run = bits;
+    for (int span = 1; span < SeqBits; span = span * 2) begin
+      for (int i = SeqBits - 1; i >= span; i--) begin
+        run[i] = run[i] & run[i-span];
+      end
+    end
+    return {run[SeqBits-2:0], 1'b1};
+  endfunction
+
+  function automatic logic [SeqBits-1:0] seq_inc(input logic [SeqBits-1:0] seq);
+    return seq ^ below_all(seq);
+  endfunction
+
+  function automatic logic [SeqBits-1:0] seq_dec(input logic [SeqBits-1:0] seq);
+    return seq ^ below_all(~seq);
+  endfunction
+
+  // A gap is narrower than 2^OffBits, so when a step of one end carries out
+  // of the offset bits, the upper bits become those of the other end. This
+  // keeps the wide carry off the path from the op to the entry.
+  localparam logic [SeqBits-1:0] UpperMask = ~SeqBits'((65'd1 << OffBits) - 1);
+
+  function automatic logic [SeqBits-1:0] lo_step(input logic [SeqBits-1:0] lo,
+                                                 input logic [SeqBits-1:0] hi);
+    logic [OffBits-1:0] low;
+    low = lo[OffBits-1:0] + 1'b1;
+    return (((&lo[OffBits-1:0]) ? hi : lo) & UpperMask) | SeqBits'(low);
+  endfunction
+
+  function automatic logic [SeqBits-1:0] hi_step(input logic [SeqBits-1:0] lo,
+                                                 input logic [SeqBits-1:0] hi);
+    logic [OffBits-1:0] low;
+    low = hi[OffBits-1:0] - 1'b1;
+    return (((hi[OffBits-1:0] == '0) ? lo : hi) & UpperMask) | SeqBits'(low);
+  endfunction
+
+  function automatic logic [IdxBits-1:0] highest(input logic [Entries-1:0] vec);
+    logic [IdxBits-1:0] index;
+    index = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (vec[i]) index = IdxBits'(i);
+    end
+    return index;
   endfunction
 
   // LOOKUP
@@ -152,8 +205,21 @@ module bfh_gap_mgr #(
     end
   end
 
+  // The ranges of a channel never overlap, so at most one entry matches and
+  // its fields are gathered by the match bits, in parallel with the encoder.
+  logic [$bits(entry_t)-1:0] match_entry;
+
+  always_comb begin
+    match_entry = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (lookup_match[i]) begin
+        match_entry = match_entry | entry_q[i];
+      end
+    end
+  end
+
   assign hit_index  = lookup_by_index_i ? lookup_index_i : lowest(lookup_match);
-  assign hit_entry  = entry_q[hit_index];
+  assign hit_entry  = lookup_by_index_i ? entry_q[lookup_index_i] : entry_t'(match_entry);
   assign read_entry = entry_q[read_index_i];
 
   always_comb begin
@@ -182,9 +248,16 @@ module bfh_gap_mgr #(
   assign hit_next_index_o = hit_entry.next;
 
   // FREE ENTRY
-  // The entry named by an allocation in flight is not offered again.
+  // Two free entries are picked a cycle ahead, the lowest and the highest.
+  // seq_arb allocates the entry it was offered in the cycle before, so when
+  // the operation in flight takes the low pick the high one is offered.
   logic               op_alloc;
   logic [Entries-1:0] free_vec;
+  logic               free_low_valid_q;
+  logic [IdxBits-1:0] free_low_q;
+  logic               free_high_valid_q;  // a second free entry
+  logic [IdxBits-1:0] free_high_q;
+  logic               free_low_taken;
 
   assign op_alloc = op_valid_i && (op_i.op == GAP_OP_OPEN || op_i.op == GAP_OP_SPLIT);
 
@@ -195,8 +268,23 @@ module bfh_gap_mgr #(
     end
   end
 
-  assign free_valid_o = |free_vec;
-  assign free_index_o = lowest(free_vec);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_low_valid_q  <= 1'b0;
+      free_low_q        <= '0;
+      free_high_valid_q <= 1'b0;
+      free_high_q       <= '0;
+    end else begin
+      free_low_valid_q  <= |free_vec;
+      free_low_q        <= lowest(free_vec);
+      free_high_valid_q <= lowest(free_vec) != highest(free_vec);
+      free_high_q       <= highest(free_vec);
+    end
+  end
+
+  assign free_low_taken = op_alloc && op_i.index == free_low_q;
+  assign free_valid_o   = free_low_taken ? free_high_valid_q : free_low_valid_q;
+  assign free_index_o   = free_low_taken ? free_high_q : free_low_q;
 
   // TIMERS
   logic [Entries-1:0] kill_vec;
@@ -204,21 +292,23 @@ module bfh_gap_mgr #(
   logic [Entries-1:0] lose_vec;
   logic [Entries-1:0] step_vec;
 
-  // An entry whose deadline moves this cycle is not due in the next one, as
-  // its compare still sees the old deadline.
+  // An entry whose deadline moves this cycle, by a step or by the peer wait,
+  // is not due in the next one, as its compare still sees the old deadline.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q <= '0;
     end else begin
       for (int i = 0; i < Entries; i++) begin
         due_q[i] <= is_open(entry_q[i].state) && !entry_q[i].expired &&
-            reached(now, entry_q[i].deadline) && !step_vec[i];
+            reached(now, entry_q[i].deadline) && !step_vec[i] && !entry_q[i].wait_add;
       end
     end
   end
 
-  // A fill or release of an entry in this cycle wins over its timer.
-
+  // A fill or release of an entry in this cycle wins over its timer. The
+  // timer step is applied regardless and the operation then overrides it,
+  // which keeps the operation off the deadline adders. A close, loss or
+  // flush clears every pending flag that the step sets.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       kill_vec[i] = op_valid_i && ((((op_i.op == GAP_OP_CLOSE) || (op_i.op == GAP_OP_LOST)) &&
@@ -226,10 +316,8 @@ module bfh_gap_mgr #(
           (op_i.channel == entry_q[i].channel)));
       final_vec[i] = ((entry_q[i].state == GAP_WAIT_PEER) && (regs_i.retry_limit == '0)) ||
           ((entry_q[i].state == GAP_REQUESTED) && (entry_q[i].retries >= regs_i.retry_limit));
-      lose_vec[i] = due_q[i] && is_open(entry_q[i].state) && !entry_q[i].expired && final_vec[i] &&
-          !kill_vec[i];
-      step_vec[i] = due_q[i] && is_open(entry_q[i].state) && !entry_q[i].expired && !final_vec[i] &&
-          !kill_vec[i];
+      lose_vec[i] = due_q[i] && is_open(entry_q[i].state) && !entry_q[i].expired && final_vec[i];
+      step_vec[i] = due_q[i] && is_open(entry_q[i].state) && !entry_q[i].expired && !final_vec[i];
     end
   end
 
@@ -308,7 +396,7 @@ module bfh_gap_mgr #(
       req_q.gen     <= svc_entry.gen;
       req_q.channel <= svc_entry.channel;
       req_q.lo      <= svc_entry.lo;
-      req_q.count   <= request_count(svc_entry.lo, svc_entry.hi);
+      req_q.count   <= request_count(svc_entry.lo[OffBits-1:0], svc_entry.hi[OffBits-1:0]);
     end else if (req_ready_i) begin
       req_valid_q <= 1'b0;
     end
@@ -446,9 +534,10 @@ module bfh_gap_mgr #(
   // ENTRY UPDATE
   // The timer service is applied first and an operation from seq_arb on top,
   // so a close or loss in the same cycle always wins.
-  logic [Entries-1:0] last_vec;
-  logic [IdxBits-1:0] last_index;
-  logic               peer_stale;
+  logic [  Entries-1:0] last_vec;
+  logic [  IdxBits-1:0] last_index;
+  logic                 peer_stale;
+  logic [DeadlineW-1:0] wait_deadline_q;  // time plus peer wait, a cycle old
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -459,6 +548,14 @@ module bfh_gap_mgr #(
 
   assign last_index = lowest(last_vec);
   assign peer_stale = line_stale_i[(op_i.line==LINE_B)?0 : 1][op_i.channel];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_deadline_q <= '0;
+    end else begin
+      wait_deadline_q <= now + regs_i.peer_wait;
+    end
+  end
 
   always_comb begin
     logic [IdxBits-1:0] target;
@@ -473,7 +570,14 @@ module bfh_gap_mgr #(
     // timers
     // Retry deadlines follow the previous deadline, not the time of the
     // request, so a request held up by retx_if does not delay the loss.
+    // A new entry takes the time as its deadline, and the peer wait is
+    // added one cycle later from a register unless the peer is stale. The
+    // adder then starts from registers and not from the op and time inputs.
     for (int i = 0; i < Entries; i++) begin
+      if (entry_q[i].wait_add) begin
+        entry_d[i].deadline = wait_deadline_q;
+        entry_d[i].wait_add = 1'b0;
+      end
       if (lose_vec[i]) begin
         entry_d[i].expired = 1'b1;
         loss_pend_d[i]     = 1'b1;
@@ -507,10 +611,11 @@ module bfh_gap_mgr #(
               lo: op_i.lo,
               hi: op_i.hi,
               gen: entry_q[target].gen + 1'b1,
-              deadline: peer_stale ? now : now + regs_i.peer_wait,
+              deadline: now,
               step: regs_i.retry_interval,
               retries: '0,
               expired: 1'b0,
+              wait_add: !peer_stale,
               ins: op_i.handle,
               first: op_i.cell_none,
               prev_valid: !op_i.cell_none,
@@ -526,17 +631,17 @@ module bfh_gap_mgr #(
           end
         end
         GAP_OP_LO: begin
-          entry_d[target].lo  = entry_q[target].lo + 1'b1;
+          entry_d[target].lo  = lo_step(entry_q[target].lo, entry_q[target].hi);
           entry_d[target].ins = op_i.handle;
         end
         GAP_OP_HI: begin
-          entry_d[target].hi = entry_q[target].hi - 1'b1;
+          entry_d[target].hi = hi_step(entry_q[target].lo, entry_q[target].hi);
         end
         // The upper part keeps the parent's timers, so the split does not
         // extend the time until the range is declared lost.
         GAP_OP_SPLIT: begin
           entry_d[target]            = entry_d[parent];
-          entry_d[target].lo         = op_i.seq + 1'b1;
+          entry_d[target].lo         = seq_inc(op_i.seq);
           entry_d[target].hi         = entry_q[parent].hi;
           entry_d[target].gen        = entry_q[target].gen + 1'b1;
           entry_d[target].ins        = op_i.handle;
@@ -547,7 +652,7 @@ module bfh_gap_mgr #(
           entry_d[target].next       = entry_q[parent].next;
           loss_pend_d[target]        = entry_d[parent].expired;
           req_pend_d[target]         = req_pend_d[parent];
-          entry_d[parent].hi         = op_i.seq - 1'b1;
+          entry_d[parent].hi         = seq_dec(op_i.seq);
           entry_d[parent].next_valid = 1'b1;
           entry_d[parent].next       = target;
           if (entry_q[parent].next_valid) begin
@@ -555,7 +660,7 @@ module bfh_gap_mgr #(
           end
         end
         GAP_OP_CLOSE: begin
-          if (entry_d[target].state == GAP_REQUESTED) begin
+          if (entry_q[target].state == GAP_REQUESTED) begin
             cancel_pend_d[target] = 1'b1;
           end
           entry_d[target].state = GAP_FREE;
@@ -572,7 +677,7 @@ module bfh_gap_mgr #(
           end
         end
         GAP_OP_LOST: begin
-          if (entry_d[target].state == GAP_REQUESTED) begin
+          if (entry_q[target].state == GAP_REQUESTED) begin
             cancel_pend_d[target] = 1'b1;
           end
           entry_d[target].state   = GAP_LOST;
@@ -583,7 +688,7 @@ module bfh_gap_mgr #(
         GAP_OP_FLUSH: begin
           for (int i = 0; i < Entries; i++) begin
             if (entry_q[i].state != GAP_FREE && entry_q[i].channel == op_i.channel) begin
-              if (entry_d[i].state == GAP_REQUESTED) begin
+              if (entry_q[i].state == GAP_REQUESTED) begin
                 cancel_pend_d[i] = 1'b1;
               end
               entry_d[i].state = GAP_FREE;
@@ -686,6 +791,22 @@ module bfh_gap_mgr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    free_valid_o |-> entry_q[free_index_o].state == GAP_FREE)
   else $error("bfh_gap_mgr: offered entry in use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lookup_i.valid && !lookup_by_index_i |-> $onehot0(
+      lookup_match
+  ))
+  else $error("bfh_gap_mgr: lookup matches two entries");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_alloc && free_valid_o |-> free_index_o != op_i.index)
+  else $error("bfh_gap_mgr: entry in flight offered again");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   svc_request |-> (SeqBits'(svc_entry.hi - svc_entry.lo) >> OffBits) == '0)
+  else $error("bfh_gap_mgr: requested range wider than the window");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_valid_i && (op_i.op == GAP_OP_LO || op_i.op == GAP_OP_HI) |->
+                   entry_q[op_i.index].lo != entry_q[op_i.index].hi &&
+                   (SeqBits'(entry_q[op_i.index].hi - entry_q[op_i.index].lo) >> OffBits) == '0)
+  else $error("bfh_gap_mgr: end of a one-sequence gap moved, or gap wider than the window");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
       evt_o

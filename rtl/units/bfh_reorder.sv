@@ -27,7 +27,8 @@ module bfh_reorder #(
     input  logic                              drain_ready_i,
     output src_beat_t                         drain_beat_o,
     output logic                              exhaust_valid_o,
-    input  logic                              exhaust_ready_i
+    input  logic                              exhaust_ready_i,
+    output logic                              drain_room_o
 );
 
   import bfh_pkg::*;
@@ -37,6 +38,13 @@ module bfh_reorder #(
   localparam int unsigned ClientHandle = 2;  // allocator client of the handle
   localparam int unsigned CellDataW = CellBytes * 8;
   localparam int unsigned WaitW = $clog2(ExhaustInterval + 1);
+
+  // Free queue entries that drain_room_o stands for. While it is low, seq_arb
+  // takes no new event, but the follow-up steps of the events it has taken
+  // still release items, at most a loss marker and a run for each gap entry.
+  // The rest (ops between the room flag and the queue, and the run or reset
+  // marker that ends a chain) stays below eight.
+  localparam int unsigned DrainRoom = 2 * Cfg.GapEntries + 8;
 
   // Descriptor kept per packet handle
   typedef struct packed {
@@ -99,6 +107,12 @@ module bfh_reorder #(
   logic [CellW-1:0] read_cell;
   logic read_first;
   logic [$clog2(DrainQueueDepth+1)-1:0] drain_queue_count;
+  logic release_written;
+  logic [CellW-1:0] head_cell;
+  logic head_written;
+  logic [CellW-1:0] flag_cell;
+  logic flag_written;
+  logic drain_room;
 
   // CELL STORAGE
   slot_e slot;
@@ -186,13 +200,18 @@ module bfh_reorder #(
       .release_channel_o(release_channel),
       .release_ticket_o(release_ticket),
       .release_first_o(release_first),
+      .release_written_o(release_written),
       .release_last_o(release_last),
       .release_marker_o(release_marker),
       .release_seq_o(release_seq),
       .release_seq_aux_o(release_seq_aux),
       .link_read_i(link_read),
       .link_handle_i(link_handle),
-      .link_next_o(link_next)
+      .link_next_o(link_next),
+      .land_valid_i(land_any),
+      .land_cell_i(land_addr),
+      .head_cell_o(head_cell),
+      .head_written_i(head_written)
   );
 
   // DRAIN
@@ -209,6 +228,7 @@ module bfh_reorder #(
       .release_channel_i(release_channel),
       .release_ticket_i(release_ticket),
       .release_first_i(release_first),
+      .release_written_i(release_written),
       .release_last_i(release_last),
       .release_marker_i(release_marker),
       .release_seq_i(release_seq),
@@ -218,7 +238,8 @@ module bfh_reorder #(
       .read_grant_i(read_grant),
       .read_cell_o(read_cell),
       .read_first_o(read_first),
-      .cell_written_i(written[read_cell]),
+      .flag_cell_o(flag_cell),
+      .flag_written_i(flag_written),
       .cell_data_i(data_rdata),
       .cell_link_i(link_rdata),
       .cell_hdr_i(cell_hdr),
@@ -365,6 +386,24 @@ module bfh_reorder #(
     end
   end
 
+  // Written flags for the drain and for a new chain head, as they stand
+  // after this cycle
+  assign flag_written = (written[flag_cell] && !(clear_valid && clear_cell == flag_cell)) ||
+      (land_any && land_addr == flag_cell);
+  assign head_written = (written[head_cell] && !(clear_valid && clear_cell == head_cell)) ||
+      (land_any && land_addr == head_cell);
+
+  // DRAIN ROOM
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_room <= 1'b1;
+    end else begin
+      drain_room <= (32'(drain_queue_count) + DrainRoom) <= DrainQueueDepth;
+    end
+  end
+
+  assign drain_room_o = drain_room;
+
   // EXHAUSTION
   // A request is repeated at most once per interval while the free cells stay
   // under the low-water mark, so the sequencer has time to release data.
@@ -456,6 +495,11 @@ module bfh_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    land_any |-> shadow_used[land_addr] && !written[land_addr])
   else $error("bfh_reorder: write into a cell not held or already written");
+  for (genvar c = 0; c < Cfg.Channels; c++) begin : gen_head
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     list.chain_busy[c] |-> list.head_written[c] == written[list.chain_head[c]])
+    else $error("bfh_reorder: head written flag of channel %0d disagrees with its cell", c);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones({read_grant, land_grant}) <= 1)
   else $error("bfh_reorder: two clients in one slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

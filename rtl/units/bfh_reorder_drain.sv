@@ -12,6 +12,7 @@ module bfh_reorder_drain #(
     input  logic               [      bfh_pkg::ChanW-1:0] release_channel_i,
     input  logic               [    bfh_pkg::TicketW-1:0] release_ticket_i,
     input  logic               [      bfh_pkg::CellW-1:0] release_first_i,
+    input  logic                                          release_written_i,
     input  logic               [      bfh_pkg::CellW-1:0] release_last_i,
     input  bfh_pkg::rec_kind_e                            release_marker_i,
     input  logic               [       bfh_pkg::SeqW-1:0] release_seq_i,
@@ -21,7 +22,8 @@ module bfh_reorder_drain #(
     input  logic                                          read_grant_i,
     output logic               [      bfh_pkg::CellW-1:0] read_cell_o,
     output logic                                          read_first_o,
-    input  logic                                          cell_written_i,
+    output logic               [      bfh_pkg::CellW-1:0] flag_cell_o,
+    input  logic                                          flag_written_i,
     input  logic               [bfh_pkg::CellBytes*8-1:0] cell_data_i,
     input  logic               [      bfh_pkg::CellW-1:0] cell_link_i,
     input  hdr_t                                          cell_hdr_i,
@@ -73,9 +75,15 @@ module bfh_reorder_drain #(
   // WALK STATE
   logic                                     busy;
   item_t                                    item;
+  logic                                     item_marker;
+  logic                                     item_discard;
   logic      [                   CellW-1:0] walk_cell;  // next cell to read
   logic      [                   CellW-1:0] walk_handle;  // packet being read
   logic                                     walk_first;  // next read is a packet's first cell
+  logic                                     walk_written;  // next cell's write has landed
+  logic                                     walk_steal;  // run started straight from the list
+  logic      [                   CellW-1:0] next_cell;
+  logic      [                   CellW-1:0] link_cell;
   logic      [                BeatCntW-1:0] beats_left;  // beats of the packet after the read
   hdr_t                                     packet_hdr;
   logic                                     pending;  // read issued last cycle
@@ -85,16 +93,11 @@ module bfh_reorder_drain #(
   logic                                     start;
   logic                                     bypass;
   item_t                                    start_item;
-  logic                                     now_busy;
-  // The start path uses every field of an item except its last handle.
+  logic                                     start_marker;
+  // A marker uses every field of an item except its handles.
   /* verilator lint_off UNUSEDSIGNAL */
-  item_t                                    now_item;
+  item_t                                    marker_item;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [                   CellW-1:0] now_cell;
-  logic      [                   CellW-1:0] now_handle;
-  logic                                     now_first;
-  logic                                     now_marker;
-  logic                                     now_discard;
   logic                                     credit;
   logic                                     read;
   logic                                     marker_go;
@@ -110,6 +113,9 @@ module bfh_reorder_drain #(
   // CELL QUEUE
   logic                                     cell_push;
   cell_rec_t                                cell_push_rec;
+  logic                                     cell_direct;  // pushed cell shown at once
+  logic                                     cell_enqueue;
+  cell_rec_t                                out_cell;
   logic                                     cell_valid;
   logic                                     cell_pop;
   cell_rec_t                                cell_head;
@@ -130,7 +136,7 @@ module bfh_reorder_drain #(
   end
 
   // A release that finds the drain idle and the queue empty starts at once,
-  // so its first read goes out in the cycle it arrives.
+  // so its first read goes out in the next cycle, in any slot.
   assign bypass = release_valid_i && !busy && (queue_count == '0);
   assign queue_push = release_valid_i && !bypass;
   assign queue_pop = !busy && queue_valid;
@@ -154,24 +160,27 @@ module bfh_reorder_drain #(
   assign queue_count_o = queue_count;
 
   // READ ISSUE
-  assign now_busy = start || busy;
-  assign now_item = start ? start_item : item;
-  assign now_cell = start ? now_item.first : walk_cell;
-  assign now_handle = start ? now_item.first : walk_handle;
-  assign now_first = start || walk_first;
-  assign now_marker = (now_item.op == LIST_MARKER);
-  assign now_discard = (now_item.op == LIST_FLUSH);
+  // A run loads the walk registers when it starts and reads from the next
+  // cycle on. Every read request comes from registers, so the slot grant and
+  // the RAM address are a few gates from a register.
+  assign start_marker = (start_item.op == LIST_MARKER);
+  assign item_marker = (item.op == LIST_MARKER);
+  assign item_discard = (item.op == LIST_FLUSH);
   assign credit = (32'(cell_count) + 32'(pending)) < CellQueueDepth;
 
-  assign read_valid_o  = now_busy && !now_marker && !pending && cell_written_i &&
-      (now_discard || credit);
-  assign read_steal_o = bypass;
-  assign read_cell_o = now_cell;
-  assign read_first_o = now_first;
+  assign read_valid_o = busy && !item_marker && !pending && walk_written &&
+      (item_discard || credit);
+  assign read_steal_o = walk_steal;
+  assign read_cell_o = walk_cell;
+  assign read_first_o = walk_first;
   assign read = read_valid_o && read_grant_i;
-  assign marker_go = now_busy && now_marker && credit;
-  assign link_read_o = read && now_first;
-  assign link_handle_o = now_handle;
+  assign link_read_o = read && walk_first;
+  assign link_handle_o = walk_handle;
+
+  // A marker leaves at its start when the cell queue has room, and waits in
+  // the walk registers otherwise.
+  assign marker_go = credit && ((start && start_marker) || (busy && item_marker));
+  assign marker_item = busy ? item : start_item;
 
   // READ RESULT
   // The descriptor arrives with a packet's first cell. Every cell holds four
@@ -194,21 +203,49 @@ module bfh_reorder_drain #(
   assign result_run_end = result_packet_end && (walk_handle == item.last);
 
   // WALK UPDATE
+  // The written flag follows the next cell, so a read never waits on a
+  // lookup of the flags in its own cycle. A run straight from the list
+  // brings the flag of its first cell along, and the lookup is steered by
+  // registers alone.
+  assign link_cell = result_packet_end ? link_next_i : cell_link_i;
+
+  always_comb begin
+    next_cell = walk_cell;
+    if (start) begin
+      next_cell = start_item.first;
+    end else if (pending) begin
+      next_cell = link_cell;
+    end
+  end
+
+  always_comb begin
+    flag_cell_o = walk_cell;
+    if (queue_pop) begin
+      flag_cell_o = queue_item.first;
+    end else if (pending) begin
+      flag_cell_o = link_cell;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy    <= 1'b0;
+      busy         <= 1'b0;
       walk_first   <= 1'b0;
-      pending <= 1'b0;
+      walk_written <= 1'b0;
+      walk_steal   <= 1'b0;
+      pending      <= 1'b0;
     end else begin
-      pending <= read;
-      if (start) begin
-        busy <= 1'b1;
+      pending      <= read;
+      walk_written <= bypass ? release_written_i : flag_written_i;
+      walk_steal   <= bypass && !start_marker;
+      if (start && !(start_marker && credit)) begin
+        busy       <= 1'b1;
         walk_first <= 1'b1;
       end
       if (read) begin
         walk_first <= 1'b0;
       end
-      if (marker_go) begin
+      if (busy && marker_go) begin
         busy <= 1'b0;
       end
       if (pending) begin
@@ -222,22 +259,19 @@ module bfh_reorder_drain #(
   end
 
   always_ff @(posedge clk_i) begin
+    walk_cell <= next_cell;
     if (start) begin
-      item <= start_item;
-      walk_cell <= start_item.first;
+      item        <= start_item;
       walk_handle <= start_item.first;
     end
     if (read) begin
-      pending_cell  <= now_cell;
-      pending_first <= now_first;
+      pending_cell  <= walk_cell;
+      pending_first <= walk_first;
     end
     if (pending) begin
       packet_hdr <= result_hdr;
       beats_left <= result_left;
-      if (!result_packet_end) begin
-        walk_cell <= cell_link_i;
-      end else begin
-        walk_cell   <= link_next_i;
+      if (result_packet_end) begin
         walk_handle <= link_next_i;
       end
     end
@@ -273,15 +307,21 @@ module bfh_reorder_drain #(
       cell_push_rec.rec_last    = 1'b1;
       cell_push_rec.blank       = 1'b1;
       cell_push_rec.hdr         = '0;
-      cell_push_rec.hdr.kind    = now_item.marker;
-      cell_push_rec.hdr.channel = now_item.channel;
-      cell_push_rec.hdr.seq     = now_item.seq;
-      cell_push_rec.hdr.seq_aux = now_item.seq_aux;
-      cell_push_rec.hdr.ticket  = now_item.ticket;
+      cell_push_rec.hdr.kind    = marker_item.marker;
+      cell_push_rec.hdr.channel = marker_item.channel;
+      cell_push_rec.hdr.seq     = marker_item.seq;
+      cell_push_rec.hdr.seq_aux = marker_item.seq_aux;
+      cell_push_rec.hdr.ticket  = marker_item.ticket;
     end
   end
 
   assign cell_push = marker_go || (pending && item.op == LIST_DETACH);
+
+  // A cell that finds the queue empty is shown in the cycle it is read, which
+  // takes a cycle off the first beat of a released run. It is queued as well
+  // unless its only beat leaves at once.
+  assign cell_direct = cell_push && !cell_valid;
+  assign cell_enqueue = cell_push && !(cell_direct && out_ready_i && (cell_push_rec.final_lane == '0));
 
   bfh_fifo #(
       .T(cell_rec_t),
@@ -290,7 +330,7 @@ module bfh_reorder_drain #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
-      .in_valid_i(cell_push),
+      .in_valid_i(cell_enqueue),
       .in_ready_o(cell_room),
       .in_data_i(cell_push_rec),
       .out_valid_o(cell_valid),
@@ -300,7 +340,8 @@ module bfh_reorder_drain #(
   );
 
   // BEAT OUTPUT
-  assign cell_pop = out_valid_o && out_ready_i && (lane == cell_head.final_lane);
+  assign out_cell = cell_valid ? cell_head : cell_push_rec;
+  assign cell_pop = out_valid_o && out_ready_i && (lane == out_cell.final_lane);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,14 +353,14 @@ module bfh_reorder_drain #(
 
   always_comb begin
     out_beat_o          = '0;
-    out_beat_o.hdr      = cell_head.hdr;
-    out_beat_o.data     = cell_head.blank ? '0 : cell_head.data[lane];
-    out_beat_o.first    = cell_head.first && (lane == '0);
-    out_beat_o.last     = cell_head.last && (lane == cell_head.final_lane);
-    out_beat_o.rec_last = cell_head.rec_last && (lane == cell_head.final_lane);
+    out_beat_o.hdr      = out_cell.hdr;
+    out_beat_o.data     = out_cell.blank ? '0 : out_cell.data[lane];
+    out_beat_o.first    = out_cell.first && (lane == '0);
+    out_beat_o.last     = out_cell.last && (lane == out_cell.final_lane);
+    out_beat_o.rec_last = out_cell.rec_last && (lane == out_cell.final_lane);
   end
 
-  assign out_valid_o = cell_valid;
+  assign out_valid_o = cell_valid || cell_direct;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -327,6 +368,8 @@ module bfh_reorder_drain #(
   else $error("bfh_reorder_drain: unknown handshake");
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_grant_i |-> read_valid_o)
   else $error("bfh_reorder_drain: read granted without a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_direct |-> lane == '0)
+  else $error("bfh_reorder_drain: cell shown at once in the middle of another");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cell_push |-> cell_room)
   else $error("bfh_reorder_drain: cell queue overrun");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(marker_go && pending))
@@ -340,6 +383,10 @@ module bfh_reorder_drain #(
   else $error("bfh_reorder_drain: cell index past the buffer");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending |-> busy)
   else $error("bfh_reorder_drain: read result without a run");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !busy)
+  else $error("bfh_reorder_drain: run started during another");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_steal_o |-> busy && walk_first)
+  else $error("bfh_reorder_drain: slot taken for a read other than a run's first");
 `endif
 
 endmodule

@@ -12,13 +12,18 @@ module bfh_reorder_list #(
     output logic               [  bfh_pkg::ChanW-1:0] release_channel_o,
     output logic               [bfh_pkg::TicketW-1:0] release_ticket_o,
     output logic               [  bfh_pkg::CellW-1:0] release_first_o,
+    output logic                                      release_written_o,
     output logic               [  bfh_pkg::CellW-1:0] release_last_o,
     output bfh_pkg::rec_kind_e                        release_marker_o,
     output logic               [   bfh_pkg::SeqW-1:0] release_seq_o,
     output logic               [   bfh_pkg::SeqW-1:0] release_seq_aux_o,
     input  logic                                      link_read_i,
     input  logic               [  bfh_pkg::CellW-1:0] link_handle_i,
-    output logic               [  bfh_pkg::CellW-1:0] link_next_o
+    output logic               [  bfh_pkg::CellW-1:0] link_next_o,
+    input  logic                                      land_valid_i,
+    input  logic               [  bfh_pkg::CellW-1:0] land_cell_i,
+    output logic               [  bfh_pkg::CellW-1:0] head_cell_o,
+    input  logic                                      head_written_i
 );
 
   import bfh_pkg::*;
@@ -26,52 +31,136 @@ module bfh_reorder_list #(
   localparam int unsigned Cells = Cfg.Cells;
   localparam int unsigned Channels = Cfg.Channels;
 
+  // Fields of an op that stage 2 uses
+  typedef struct packed {
+    list_op_e         op;
+    logic [ChanW-1:0] channel;
+    logic [CellW-1:0] handle;
+    logic [CellW-1:0] after;
+    logic             at_head;
+    logic [CellW-1:0] last;
+  } stage_op_t;
+
   // CHANNEL CHAINS
-  logic     [Channels-1:0]            chain_busy;
-  logic     [Channels-1:0][CellW-1:0] chain_head;
-  logic     [Channels-1:0][CellW-1:0] chain_tail;
+  logic      [Channels-1:0]            chain_busy;
+  logic      [Channels-1:0][CellW-1:0] chain_head;
+  logic      [Channels-1:0][CellW-1:0] chain_tail;
 
   // PACKET LINKS
   // The links sit in two banks so that an insert can write both of its
   // links in one cycle. The bank select per packet says which bank holds the
   // newer link. Each bank has a second copy that only the drain reads.
-  logic     [   Cells-1:0]            bank_select;
-  logic                               write0;  // predecessor link, bank 0
-  logic     [   CellW-1:0]            write0_addr;
-  logic     [   CellW-1:0]            write0_data;
-  logic                               write1;  // new packet's link, bank 1
-  logic     [   CellW-1:0]            write1_addr;
-  logic     [   CellW-1:0]            write1_data;
-  logic     [   CellW-1:0]            read_addr;
-  logic     [   CellW-1:0]            bank0_rdata;
-  logic     [   CellW-1:0]            bank1_rdata;
-  logic     [   CellW-1:0]            drain0_rdata;
-  logic     [   CellW-1:0]            drain1_rdata;
-  logic                               drain_select;
+  logic      [   Cells-1:0]            bank_select;
+  logic                                write0;  // predecessor link, bank 0
+  logic      [   CellW-1:0]            write0_addr;
+  logic      [   CellW-1:0]            write0_data;
+  logic                                write1;  // new packet's link, bank 1
+  logic      [   CellW-1:0]            write1_addr;
+  logic      [   CellW-1:0]            write1_data;
+  logic      [   CellW-1:0]            read_addr;
+  logic      [   CellW-1:0]            bank0_rdata;
+  logic      [   CellW-1:0]            bank1_rdata;
+  logic      [   CellW-1:0]            drain0_rdata;
+  logic      [   CellW-1:0]            drain1_rdata;
+  logic                                drain_select;
 
   // STAGE 2
-  logic                               stage_valid;
-  list_op_t                           stage_op;
-  logic     [   CellW-1:0]            stage_addr;
-  logic                               last0;  // last cycle's writes, for forwarding
-  logic     [   CellW-1:0]            last0_addr;
-  logic     [   CellW-1:0]            last0_data;
-  logic                               last1;
-  logic     [   CellW-1:0]            last1_addr;
-  logic     [   CellW-1:0]            last1_data;
-  logic     [   CellW-1:0]            next_link;
-  logic                               busy;
-  logic     [   CellW-1:0]            head;
-  logic     [   CellW-1:0]            tail;
-  logic                               set_busy;
-  logic                               clear_busy;
-  logic                               set_head;
-  logic     [   CellW-1:0]            new_head;
-  logic                               set_tail;
-  logic     [   CellW-1:0]            new_tail;
+  logic                                stage_valid;
+  stage_op_t                           stage_op;
+  logic      [   CellW-1:0]            stage_addr;
+  logic                                last0;  // last cycle's writes, for forwarding
+  logic      [   CellW-1:0]            last0_addr;
+  logic      [   CellW-1:0]            last0_data;
+  logic                                last1;
+  logic      [   CellW-1:0]            last1_addr;
+  logic      [   CellW-1:0]            last1_data;
+  logic      [   CellW-1:0]            next_link;
+  logic                                busy;
+  logic      [   CellW-1:0]            head;
+  logic      [   CellW-1:0]            tail;
+  logic                                set_busy;
+  logic                                clear_busy;
+  logic                                set_head;
+  logic      [   CellW-1:0]            new_head;
+  logic                                set_tail;
+  logic      [   CellW-1:0]            new_tail;
 
   // STAGE 1
   assign read_addr = (op_i.op == LIST_INSERT) ? op_i.after : op_i.last;
+
+  // RELEASE
+  // Runs, flushes and markers leave for the drain from stage 1, so the first
+  // read of a run can go out a cycle after its decision. The chain as stage 2
+  // leaves it is forwarded when both stages work on one channel.
+  logic             fwd_same;
+  logic             fwd_busy;
+  logic [CellW-1:0] fwd_head;
+  logic [CellW-1:0] fwd_tail;
+
+  assign fwd_same = stage_valid && (stage_op.channel == op_i.channel);
+
+  always_comb begin
+    fwd_busy = chain_busy[op_i.channel];
+    fwd_head = chain_head[op_i.channel];
+    fwd_tail = chain_tail[op_i.channel];
+    if (fwd_same) begin
+      if (set_busy) fwd_busy = 1'b1;
+      if (clear_busy) fwd_busy = 1'b0;
+      if (set_head) fwd_head = new_head;
+      if (set_tail) fwd_tail = new_tail;
+    end
+  end
+
+  always_comb begin
+    release_valid_o = 1'b0;
+    release_first_o = fwd_head;
+    release_last_o  = op_i.last;
+    if (op_valid_i) begin
+      unique case (op_i.op)
+        LIST_DETACH: release_valid_o = 1'b1;
+        LIST_FLUSH: begin
+          release_valid_o = fwd_busy;
+          release_last_o  = fwd_tail;
+        end
+        LIST_MARKER: release_valid_o = 1'b1;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // HEAD WRITTEN FLAGS
+  // Each chain keeps the written flag of its head cell, so a run that starts
+  // straight from stage 1 needs no lookup of the cell flags. A new head takes
+  // its flag from the lookup outside, and a landing write sets the flag of
+  // the head it hits. A head that stage 2 sets in this cycle is passed on as
+  // not written: a new packet's cell cannot have landed yet, and after a
+  // partial detach the drain is busy with that run, so no run starts on the
+  // new head straight from stage 1.
+  logic [Channels-1:0] head_written;
+  logic [Channels-1:0] head_seen;  // with this cycle's landing
+  logic [Channels-1:0] head_written_next;
+
+  assign head_cell_o = new_head;
+
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      head_seen[c] = head_written[c] || (land_valid_i && land_cell_i == chain_head[c]);
+    end
+    head_written_next = head_seen;
+    if (set_head) begin
+      head_written_next[stage_op.channel] = head_written_i;
+    end
+  end
+
+  assign release_written_o = head_seen[op_i.channel] && !(fwd_same && set_head);
+
+  assign release_op_o      = op_i.op;
+  assign release_channel_o = op_i.channel;
+  assign release_ticket_o  = op_i.ticket;
+  assign release_marker_o  = op_i.marker;
+  assign release_seq_o     = op_i.seq;
+  assign release_seq_aux_o = op_i.seq_aux;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,7 +172,14 @@ module bfh_reorder_list #(
 
   always_ff @(posedge clk_i) begin
     if (op_valid_i) begin
-      stage_op   <= op_i;
+      stage_op <= '{
+          op: op_i.op,
+          channel: op_i.channel,
+          handle: op_i.handle,
+          after: op_i.after,
+          at_head: op_i.at_head,
+          last: op_i.last
+      };
       stage_addr <= read_addr;
     end
   end
@@ -180,21 +276,18 @@ module bfh_reorder_list #(
 
   // STAGE 2 UPDATE
   always_comb begin
-    write0          = 1'b0;
-    write0_addr     = tail;
-    write0_data     = stage_op.handle;
-    write1          = 1'b0;
-    write1_addr     = stage_op.handle;
-    write1_data     = next_link;
-    set_busy        = 1'b0;
-    clear_busy      = 1'b0;
-    set_head        = 1'b0;
-    new_head        = stage_op.handle;
-    set_tail        = 1'b0;
-    new_tail        = stage_op.handle;
-    release_valid_o = 1'b0;
-    release_first_o = head;
-    release_last_o  = stage_op.last;
+    write0      = 1'b0;
+    write0_addr = tail;
+    write0_data = stage_op.handle;
+    write1      = 1'b0;
+    write1_addr = stage_op.handle;
+    write1_data = next_link;
+    set_busy    = 1'b0;
+    clear_busy  = 1'b0;
+    set_head    = 1'b0;
+    new_head    = stage_op.handle;
+    set_tail    = 1'b0;
+    new_tail    = stage_op.handle;
     if (stage_valid) begin
       unique case (stage_op.op)
         LIST_APPEND: begin
@@ -218,18 +311,12 @@ module bfh_reorder_list #(
           end
         end
         LIST_DETACH: begin
-          release_valid_o = 1'b1;
-          clear_busy      = (stage_op.last == tail);
-          set_head        = (stage_op.last != tail);
-          new_head        = next_link;
+          clear_busy = (stage_op.last == tail);
+          set_head   = (stage_op.last != tail);
+          new_head   = next_link;
         end
         LIST_FLUSH: begin
-          release_valid_o = busy;
-          release_last_o  = tail;
-          clear_busy      = 1'b1;
-        end
-        LIST_MARKER: begin
-          release_valid_o = 1'b1;
+          clear_busy = 1'b1;
         end
         default: begin
         end
@@ -237,24 +324,19 @@ module bfh_reorder_list #(
     end
   end
 
-  assign release_op_o      = stage_op.op;
-  assign release_channel_o = stage_op.channel;
-  assign release_ticket_o  = stage_op.ticket;
-  assign release_marker_o  = stage_op.marker;
-  assign release_seq_o     = stage_op.seq;
-  assign release_seq_aux_o = stage_op.seq_aux;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chain_busy <= '0;
-      chain_head <= '0;
-      chain_tail <= '0;
-      last0      <= 1'b0;
-      last1      <= 1'b0;
-      last0_addr <= '0;
-      last0_data <= '0;
-      last1_addr <= '0;
-      last1_data <= '0;
+      chain_busy   <= '0;
+      chain_head   <= '0;
+      chain_tail   <= '0;
+      head_written <= '0;
+      last0        <= 1'b0;
+      last1        <= 1'b0;
+      last0_addr   <= '0;
+      last0_data   <= '0;
+      last1_addr   <= '0;
+      last1_data   <= '0;
     end else begin
       if (set_busy) begin
         chain_busy[stage_op.channel] <= 1'b1;
@@ -268,12 +350,13 @@ module bfh_reorder_list #(
       if (set_tail) begin
         chain_tail[stage_op.channel] <= new_tail;
       end
-      last0      <= write0;
-      last0_addr <= write0_addr;
-      last0_data <= write0_data;
-      last1      <= write1;
-      last1_addr <= write1_addr;
-      last1_data <= write1_data;
+      head_written <= head_written_next;
+      last0        <= write0;
+      last0_addr   <= write0_addr;
+      last0_data   <= write0_data;
+      last1        <= write1;
+      last1_addr   <= write1_addr;
+      last1_data   <= write1_data;
     end
   end
 
@@ -284,6 +367,9 @@ module bfh_reorder_list #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    stage_valid && stage_op.op == LIST_DETACH |-> busy)
   else $error("bfh_reorder_list: detach from an empty chain");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_valid_i && op_i.op == LIST_DETACH |-> fwd_busy)
+  else $error("bfh_reorder_list: run released from an empty chain");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    stage_valid && stage_op.op == LIST_INSERT && !stage_op.at_head |-> busy)
   else $error("bfh_reorder_list: insert after a packet of an empty chain");
