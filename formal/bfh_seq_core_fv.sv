@@ -1,7 +1,9 @@
 // Sequencing core of the formal build: seq_arb and gap_mgr on the small records.
 module bfh_seq_core_fv
   import bfh_small_pkg::*;
-(
+#(
+    parameter bit EarlyReport = 1'b1
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic         [bfh_pkg::TimeW-1:0] time_i,
@@ -9,9 +11,13 @@ module bfh_seq_core_fv
     input  logic                              verdict_a_valid_i,
     output logic                              verdict_a_ready_o,
     input  arb_verdict_t                      verdict_a_i,
+    input  logic                              verdict_a_early_i,
+    input  logic                              verdict_a_late_pass_i,
     input  logic                              verdict_b_valid_i,
     output logic                              verdict_b_ready_o,
     input  arb_verdict_t                      verdict_b_i,
+    input  logic                              verdict_b_early_i,
+    input  logic                              verdict_b_late_pass_i,
     input  logic                              exhaust_valid_i,
     output logic                              exhaust_ready_o,
     input  logic                              flush_valid_i,
@@ -81,7 +87,8 @@ module bfh_seq_core_fv
       .gap_evt_t (gap_evt_t),
       .cnt_evt_t (chan_cnt_evt_t),
       .lerr_evt_t(line_err_evt_t),
-      .regs_t    (bfh_regs_t)
+      .regs_t     (bfh_regs_t),
+      .EarlyReport(EarlyReport)
   ) u_seq (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -90,13 +97,18 @@ module bfh_seq_core_fv
       .verdict_a_valid_i    (verdict_a_valid_i),
       .verdict_a_ready_o    (verdict_a_ready_o),
       .verdict_a_i          (verdict_a_i),
+      .verdict_a_early_i    (verdict_a_early_i),
+      .verdict_a_late_pass_i(verdict_a_late_pass_i),
       .verdict_b_valid_i    (verdict_b_valid_i),
       .verdict_b_ready_o    (verdict_b_ready_o),
       .verdict_b_i          (verdict_b_i),
+      .verdict_b_early_i    (verdict_b_early_i),
+      .verdict_b_late_pass_i(verdict_b_late_pass_i),
       .gap_evt_valid_i      (evt_valid),
       .gap_evt_ready_o      (evt_ready),
       .gap_evt_i            (evt),
       .exhaust_valid_i      (exhaust_valid_i),
+      .drain_room_i         (1'b1),
       .exhaust_ready_o      (exhaust_ready_o),
       .flush_valid_i        (flush_valid_i),
       .flush_ready_o        (flush_ready_o),

@@ -2,62 +2,62 @@
 module bfh_core #(
     parameter bfh_pkg::bfh_cfg_t Cfg = bfh_pkg::BfhCfgEnc
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic              [bfh_pkg::TimeW-1:0] time_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic               [bfh_pkg::TimeW-1:0] time_i,
     // line A receive
-    input  logic                                 rx_a_tvalid_i,
-    output logic                                 rx_a_tready_o,
-    input  logic              [bfh_pkg::BeatW-1:0] rx_a_tdata_i,
-    input  logic              [bfh_pkg::KeepW-1:0] rx_a_tkeep_i,
-    input  logic                                 rx_a_tlast_i,
-    input  logic                                 rx_a_tuser_i,
+    input  logic                                    rx_a_tvalid_i,
+    output logic                                    rx_a_tready_o,
+    input  logic               [bfh_pkg::BeatW-1:0] rx_a_tdata_i,
+    input  logic               [bfh_pkg::KeepW-1:0] rx_a_tkeep_i,
+    input  logic                                    rx_a_tlast_i,
+    input  logic                                    rx_a_tuser_i,
     // line B receive
-    input  logic                                 rx_b_tvalid_i,
-    output logic                                 rx_b_tready_o,
-    input  logic              [bfh_pkg::BeatW-1:0] rx_b_tdata_i,
-    input  logic              [bfh_pkg::KeepW-1:0] rx_b_tkeep_i,
-    input  logic                                 rx_b_tlast_i,
-    input  logic                                 rx_b_tuser_i,
+    input  logic                                    rx_b_tvalid_i,
+    output logic                                    rx_b_tready_o,
+    input  logic               [bfh_pkg::BeatW-1:0] rx_b_tdata_i,
+    input  logic               [bfh_pkg::KeepW-1:0] rx_b_tkeep_i,
+    input  logic                                    rx_b_tlast_i,
+    input  logic                                    rx_b_tuser_i,
     // reply receive
-    input  logic                                 rx_r_tvalid_i,
-    output logic                                 rx_r_tready_o,
-    input  logic              [bfh_pkg::BeatW-1:0] rx_r_tdata_i,
-    input  logic              [bfh_pkg::KeepW-1:0] rx_r_tkeep_i,
-    input  logic                                 rx_r_tlast_i,
-    input  logic                                 rx_r_tuser_i,
+    input  logic                                    rx_r_tvalid_i,
+    output logic                                    rx_r_tready_o,
+    input  logic               [bfh_pkg::BeatW-1:0] rx_r_tdata_i,
+    input  logic               [bfh_pkg::KeepW-1:0] rx_r_tkeep_i,
+    input  logic                                    rx_r_tlast_i,
+    input  logic                                    rx_r_tuser_i,
     // request transmit
-    output logic                                 tx_r_tvalid_o,
-    input  logic                                 tx_r_tready_i,
-    output logic              [bfh_pkg::BeatW-1:0] tx_r_tdata_o,
-    output logic              [bfh_pkg::KeepW-1:0] tx_r_tkeep_o,
-    output logic                                 tx_r_tlast_o,
+    output logic                                    tx_r_tvalid_o,
+    input  logic                                    tx_r_tready_i,
+    output logic               [bfh_pkg::BeatW-1:0] tx_r_tdata_o,
+    output logic               [bfh_pkg::KeepW-1:0] tx_r_tkeep_o,
+    output logic                                    tx_r_tlast_o,
     // message output
-    output logic                                 msg_tvalid_o,
-    input  logic                                 msg_tready_i,
-    output logic              [bfh_pkg::BeatW-1:0] msg_tdata_o,
-    output logic              [bfh_pkg::KeepW-1:0] msg_tkeep_o,
-    output logic                                 msg_tlast_o,
-    output bfh_pkg::msg_user_t                   msg_tuser_o,
+    output logic                                    msg_tvalid_o,
+    input  logic                                    msg_tready_i,
+    output logic               [bfh_pkg::BeatW-1:0] msg_tdata_o,
+    output logic               [bfh_pkg::KeepW-1:0] msg_tkeep_o,
+    output logic                                    msg_tlast_o,
+    output bfh_pkg::msg_user_t                      msg_tuser_o,
     // register access
-    input  logic              [              15:0] s_axil_awaddr_i,
-    input  logic                                 s_axil_awvalid_i,
-    output logic                                 s_axil_awready_o,
-    input  logic              [              31:0] s_axil_wdata_i,
-    input  logic              [               3:0] s_axil_wstrb_i,
-    input  logic                                 s_axil_wvalid_i,
-    output logic                                 s_axil_wready_o,
-    output logic              [               1:0] s_axil_bresp_o,
-    output logic                                 s_axil_bvalid_o,
-    input  logic                                 s_axil_bready_i,
-    input  logic              [              15:0] s_axil_araddr_i,
-    input  logic                                 s_axil_arvalid_i,
-    output logic                                 s_axil_arready_o,
-    output logic              [              31:0] s_axil_rdata_o,
-    output logic              [               1:0] s_axil_rresp_o,
-    output logic                                 s_axil_rvalid_o,
-    input  logic                                 s_axil_rready_i,
-    output logic                                 irq_o
+    input  logic               [              15:0] s_axil_awaddr_i,
+    input  logic                                    s_axil_awvalid_i,
+    output logic                                    s_axil_awready_o,
+    input  logic               [              31:0] s_axil_wdata_i,
+    input  logic               [               3:0] s_axil_wstrb_i,
+    input  logic                                    s_axil_wvalid_i,
+    output logic                                    s_axil_wready_o,
+    output logic               [               1:0] s_axil_bresp_o,
+    output logic                                    s_axil_bvalid_o,
+    input  logic                                    s_axil_bready_i,
+    input  logic               [              15:0] s_axil_araddr_i,
+    input  logic                                    s_axil_arvalid_i,
+    output logic                                    s_axil_arready_o,
+    output logic               [              31:0] s_axil_rdata_o,
+    output logic               [               1:0] s_axil_rresp_o,
+    output logic                                    s_axil_rvalid_o,
+    input  logic                                    s_axil_rready_i,
+    output logic                                    irq_o
 );
 
   import bfh_pkg::*;
@@ -68,112 +68,116 @@ module bfh_core #(
   localparam int unsigned LineErrPorts = 4;
 
   // REGISTERS
-  bfh_regs_t                                    regs;
-  flow_entry_t                                  flows         [Cfg.FlowEntries];
-  logic                                         flush_valid;
-  logic                                         flush_ready;
-  logic        [ChanBits-1:0]                   flush_channel;
+  bfh_regs_t                                          regs;
+  flow_entry_t                                        flows               [Cfg.FlowEntries];
+  logic                                               flush_valid;
+  logic                                               flush_ready;
+  logic          [    ChanBits-1:0]                   flush_channel;
   // Key signals have no reader in the clear build.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         key_cmd_valid;
-  key_cmd_t                                     key_cmd;
+  logic                                               key_cmd_valid;
+  key_cmd_t                                           key_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
-  key_status_t                                  key_status;
-  key_slot_t   [Cfg.Channels-1:0][1:0]          key_slots;
+  key_status_t                                        key_status;
+  key_slot_t     [Cfg.Channels-1:0][             1:0] key_slots;
 
   // LINE PATHS
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [Lines-1:0]                      key_req_valid;
-  key_req_t    [Lines-1:0]                      key_req;
-  logic        [Lines-1:0]                      key_rsp_valid;
-  key_rsp_t    [Lines-1:0]                      key_rsp;
+  logic          [       Lines-1:0]                   key_req_valid;
+  key_req_t      [       Lines-1:0]                   key_req;
+  logic          [       Lines-1:0]                   key_rsp_valid;
+  key_rsp_t      [       Lines-1:0]                   key_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [Lines-1:0]                      blk_valid;
-  line_blk_t   [Lines-1:0]                      blk;
-  pkt_desc_t   [Lines-1:0]                      desc;
-  logic        [Lines-1:0][CreditW-1:0]         credit_beats;
-  logic        [Lines-1:0]                      credit_pkt;
-  logic        [Lines-1:0]                      plain_valid;
-  logic        [Lines-1:0][BeatW-1:0]           plain;
-  logic        [Lines-1:0]                      verdict_valid;
-  logic        [Lines-1:0]                      verdict_pass;
-  logic        [Lines-1:0]                      key_hit;
-  logic        [Lines-1:0]                      arb_valid;
-  logic        [Lines-1:0]                      arb_ready;
-  arb_verdict_t [Lines-1:0]                     arb;
-  logic        [Lines-1:0]                      disp_valid;
-  disp_t       [Lines-1:0]                      disp;
-  logic        [Lines-1:0]                      src_valid;
-  logic        [Lines-1:0]                      src_ready;
-  src_beat_t   [Lines-1:0]                      src;
-  logic        [Lines-1:0]                      store_valid;
-  logic        [Lines-1:0]                      store_ready;
-  store_beat_t [Lines-1:0]                      store;
+  logic          [       Lines-1:0]                   blk_valid;
+  line_blk_t     [       Lines-1:0]                   blk;
+  pkt_desc_t     [       Lines-1:0]                   desc;
+  logic          [       Lines-1:0][     CreditW-1:0] credit_beats;
+  logic          [       Lines-1:0]                   credit_pkt;
+  logic          [       Lines-1:0]                   plain_valid;
+  logic          [       Lines-1:0][       BeatW-1:0] plain;
+  logic          [       Lines-1:0]                   verdict_soon;
+  logic          [       Lines-1:0]                   verdict_valid;
+  logic          [       Lines-1:0]                   verdict_pass;
+  logic          [       Lines-1:0]                   key_hit;
+  logic          [       Lines-1:0]                   arb_valid;
+  logic          [       Lines-1:0]                   arb_ready;
+  arb_verdict_t  [       Lines-1:0]                   arb;
+  logic          [       Lines-1:0]                   arb_early;
+  logic          [       Lines-1:0]                   arb_late_pass;
+  logic          [       Lines-1:0]                   disp_valid;
+  disp_t         [       Lines-1:0]                   disp;
+  logic          [       Lines-1:0]                   src_valid;
+  logic          [       Lines-1:0]                   src_ready;
+  src_beat_t     [       Lines-1:0]                   src;
+  logic          [       Lines-1:0]                   store_valid;
+  logic          [       Lines-1:0]                   store_ready;
+  store_beat_t   [       Lines-1:0]                   store;
 
   // SEQUENCING CORE
-  logic                                         gap_evt_valid;
-  logic                                         gap_evt_ready;
-  gap_evt_t                                     gap_evt;
-  logic                                         exhaust_valid;
-  logic                                         exhaust_ready;
-  logic                                         drain_done_valid;
-  logic        [ChanBits-1:0]                   drain_done_channel;
-  logic                                         alloc_valid;
-  logic        [CellW-1:0]                      alloc_handle;
-  logic                                         alloc_pop;
-  logic        [1:0]                            cells_freed;
-  logic                                         gap_free_valid;
-  logic        [GapIdxW-1:0]                    gap_free_index;
-  logic                                         gap_evict_req;
-  gap_lookup_t                                  gap_lookup;
-  logic                                         gap_lookup_by_index;
-  logic        [GapIdxW-1:0]                    gap_lookup_index;
-  gap_hit_t                                     gap_hit;
-  logic        [GenW-1:0]                       gap_hit_gen;
-  logic        [ChanBits-1:0]                   gap_hit_channel;
-  logic                                         gap_hit_next_valid;
-  logic        [GapIdxW-1:0]                    gap_hit_next_index;
-  logic        [GapIdxW-1:0]                    gap_read_index;
-  gap_hit_t                                     gap_read;
-  logic                                         gap_op_valid;
-  gap_op_t                                      gap_op;
-  logic        [GapIdxW-1:0]                    gap_op_link;
-  logic                                         list_valid;
-  list_op_t                                     list_op;
-  logic                                         reorder_full;
-  logic                                         gap_full;
-  logic                                         gap_lost_valid;
-  logic        [ChanBits-1:0]                   gap_lost_channel;
-  logic                                         stale_set_valid;
-  line_e                                        stale_set_line;
-  logic        [ChanBits-1:0]                   stale_set_channel;
-  logic        [1:0][Cfg.Channels-1:0]          line_stale;
-  logic                                         drain_valid;
-  logic                                         drain_ready;
-  src_beat_t                                    drain_beat;
+  logic                                               gap_evt_valid;
+  logic                                               gap_evt_ready;
+  gap_evt_t                                           gap_evt;
+  logic                                               exhaust_valid;
+  logic                                               exhaust_ready;
+  logic                                               drain_room;
+  logic                                               drain_done_valid;
+  logic          [    ChanBits-1:0]                   drain_done_channel;
+  logic                                               alloc_valid;
+  logic          [       CellW-1:0]                   alloc_handle;
+  logic                                               alloc_pop;
+  logic          [             1:0]                   cells_freed;
+  logic                                               gap_free_valid;
+  logic          [     GapIdxW-1:0]                   gap_free_index;
+  logic                                               gap_evict_req;
+  gap_lookup_t                                        gap_lookup;
+  logic                                               gap_lookup_by_index;
+  logic          [     GapIdxW-1:0]                   gap_lookup_index;
+  gap_hit_t                                           gap_hit;
+  logic          [        GenW-1:0]                   gap_hit_gen;
+  logic          [    ChanBits-1:0]                   gap_hit_channel;
+  logic                                               gap_hit_next_valid;
+  logic          [     GapIdxW-1:0]                   gap_hit_next_index;
+  logic          [     GapIdxW-1:0]                   gap_read_index;
+  gap_hit_t                                           gap_read;
+  logic                                               gap_op_valid;
+  gap_op_t                                            gap_op;
+  logic          [     GapIdxW-1:0]                   gap_op_link;
+  logic                                               list_valid;
+  list_op_t                                           list_op;
+  logic                                               reorder_full;
+  logic                                               gap_full;
+  logic                                               gap_lost_valid;
+  logic          [    ChanBits-1:0]                   gap_lost_channel;
+  logic                                               stale_set_valid;
+  line_e                                              stale_set_line;
+  logic          [    ChanBits-1:0]                   stale_set_channel;
+  logic          [             1:0][Cfg.Channels-1:0] line_stale;
+  logic                                               drain_valid;
+  logic                                               drain_ready;
+  src_beat_t                                          drain_beat;
 
   // RETRANSMISSION
-  logic                                         retx_req_valid;
-  logic                                         retx_req_ready;
-  retx_req_t                                    retx_req;
-  logic                                         retx_cancel_valid;
-  retx_cancel_t                                 retx_cancel;
-  logic                                         reply_seen_valid;
-  reply_seen_t                                  reply_seen;
-  logic        [GlobCounters-1:0]               retx_glob_inc;
-  logic        [GlobCounters-1:0]               core_glob_inc;
+  logic                                               retx_req_valid;
+  logic                                               retx_req_ready;
+  retx_req_t                                          retx_req;
+  logic                                               retx_cancel_valid;
+  retx_cancel_t                                       retx_cancel;
+  logic                                               reply_seen_valid;
+  reply_seen_t                                        reply_seen;
+  logic          [GlobCounters-1:0]                   retx_glob_inc;
+  logic          [GlobCounters-1:0]                   core_glob_inc;
 
   // COUNTER EVENTS
-  logic                                         cnt_valid;
-  chan_cnt_evt_t                                cnt;
-  logic        [LineErrPorts-1:0]               lerr_valid;
-  line_err_evt_t [LineErrPorts-1:0]             lerr;
+  logic                                               cnt_valid;
+  chan_cnt_evt_t                                      cnt;
+  logic          [LineErrPorts-1:0]                   lerr_valid;
+  line_err_evt_t [LineErrPorts-1:0]                   lerr;
 
   // PARSERS
   // Line A has no reply input, and the key store answers at a fixed latency,
   // so these outputs are left unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         parse_a_reply_ready;
+  logic                                               parse_a_reply_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bfh_rx_parse #(
@@ -296,6 +300,7 @@ module bfh_core #(
           .key_i          (key_rsp[line]),
           .ekj0_valid_i   (ekj0_valid[line]),
           .ekj0_i         (ekj0[line]),
+          .verdict_soon_o (verdict_soon[line]),
           .verdict_valid_o(verdict_valid[line]),
           .verdict_pass_o (verdict_pass[line]),
           .verdict_miss_o (verdict_miss[line])
@@ -309,6 +314,7 @@ module bfh_core #(
     assign key_rsp       = '0;
     assign key_status    = '0;
     assign key_slots     = '0;
+    assign verdict_soon  = '0;
 
     for (genvar line = 0; line < Lines; line++) begin : g_line
       assign plain_valid[line]   = blk_valid[line] && (blk[line].kind == BLK_TEXT);
@@ -322,7 +328,8 @@ module bfh_core #(
   // VERDICT BUFFERS
   for (genvar line = 0; line < Lines; line++) begin : g_vbuf
     bfh_verdict_buf #(
-        .Cfg(Cfg)
+        .Cfg        (Cfg),
+        .EarlyReport(Cfg.Encrypted != 0)
     ) u_vbuf (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -332,6 +339,7 @@ module bfh_core #(
         .key_hit_i      (key_hit[line]),
         .pt_valid_i     (plain_valid[line]),
         .pt_data_i      (plain[line]),
+        .verdict_soon_i (verdict_soon[line]),
         .verdict_valid_i(verdict_valid[line]),
         .verdict_pass_i (verdict_pass[line]),
         .credit_beats_o (credit_beats[line]),
@@ -339,6 +347,8 @@ module bfh_core #(
         .arb_valid_o    (arb_valid[line]),
         .arb_ready_i    (arb_ready[line]),
         .arb_o          (arb[line]),
+        .arb_early_o    (arb_early[line]),
+        .arb_late_pass_o(arb_late_pass[line]),
         .disp_valid_i   (disp_valid[line]),
         .disp_i         (disp[line]),
         .src_valid_o    (src_valid[line]),
@@ -352,7 +362,8 @@ module bfh_core #(
 
   // SEQUENCING
   bfh_seq_arb #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .EarlyReport(Cfg.Encrypted != 0)
   ) u_seq (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -361,13 +372,18 @@ module bfh_core #(
       .verdict_a_valid_i    (arb_valid[0]),
       .verdict_a_ready_o    (arb_ready[0]),
       .verdict_a_i          (arb[0]),
+      .verdict_a_early_i    (arb_early[0]),
+      .verdict_a_late_pass_i(arb_late_pass[0]),
       .verdict_b_valid_i    (arb_valid[1]),
       .verdict_b_ready_o    (arb_ready[1]),
       .verdict_b_i          (arb[1]),
+      .verdict_b_early_i    (arb_early[1]),
+      .verdict_b_late_pass_i(arb_late_pass[1]),
       .gap_evt_valid_i      (gap_evt_valid),
       .gap_evt_ready_o      (gap_evt_ready),
       .gap_evt_i            (gap_evt),
       .exhaust_valid_i      (exhaust_valid),
+      .drain_room_i         (drain_room),
       .exhaust_ready_o      (exhaust_ready),
       .flush_valid_i        (flush_valid),
       .flush_ready_o        (flush_ready),
@@ -471,7 +487,8 @@ module bfh_core #(
       .drain_ready_i  (drain_ready),
       .drain_beat_o   (drain_beat),
       .exhaust_valid_o(exhaust_valid),
-      .exhaust_ready_i(exhaust_ready)
+      .exhaust_ready_i(exhaust_ready),
+      .drain_room_o   (drain_room)
   );
 
   // DELIVERY
@@ -502,10 +519,30 @@ module bfh_core #(
   );
 
   // RETRANSMISSION
-  // Every verified reply is offered to the request slots as it is classified.
-  assign reply_seen_valid   = arb_valid[1] && arb_ready[1] && arb[1].pass && (arb[1].line == LINE_R);
-  assign reply_seen.channel = arb[1].channel;
-  assign reply_seen.seq     = arb[1].seq;
+  // Every verified reply is offered to the request slots one cycle after it
+  // is taken for classification, when the pass bit of an early report is in.
+  logic        reply_taken_q;
+  logic        reply_early_q;
+  logic        reply_pass_q;
+  reply_seen_t reply_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reply_taken_q <= 1'b0;
+    end else begin
+      reply_taken_q <= arb_valid[1] && arb_ready[1] && (arb[1].line == LINE_R);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    reply_early_q   <= arb_early[1];
+    reply_pass_q    <= arb[1].pass;
+    reply_q.channel <= arb[1].channel;
+    reply_q.seq     <= arb[1].seq;
+  end
+
+  assign reply_seen_valid = reply_taken_q && (reply_early_q ? arb_late_pass[1] : reply_pass_q);
+  assign reply_seen       = reply_q;
 
   always_comb begin
     core_glob_inc                    = '0;

@@ -1,16 +1,18 @@
 // Per-channel sequencing pipeline, the only writer of sequencing state.
 module bfh_seq_arb #(
-    parameter bfh_pkg::bfh_cfg_t Cfg        = bfh_pkg::BfhCfgEnc,
-    parameter type               verdict_t  = bfh_pkg::arb_verdict_t,
-    parameter type               disp_t     = bfh_pkg::disp_t,
-    parameter type               list_op_t  = bfh_pkg::list_op_t,
-    parameter type               lookup_t   = bfh_pkg::gap_lookup_t,
-    parameter type               hit_t      = bfh_pkg::gap_hit_t,
-    parameter type               gap_op_t   = bfh_pkg::gap_op_t,
-    parameter type               gap_evt_t  = bfh_pkg::gap_evt_t,
-    parameter type               cnt_evt_t  = bfh_pkg::chan_cnt_evt_t,
-    parameter type               lerr_evt_t = bfh_pkg::line_err_evt_t,
-    parameter type               regs_t     = bfh_pkg::bfh_regs_t
+    parameter bfh_pkg::bfh_cfg_t Cfg         = bfh_pkg::BfhCfgEnc,
+    parameter type               verdict_t   = bfh_pkg::arb_verdict_t,
+    parameter type               disp_t      = bfh_pkg::disp_t,
+    parameter type               list_op_t   = bfh_pkg::list_op_t,
+    parameter type               lookup_t    = bfh_pkg::gap_lookup_t,
+    parameter type               hit_t       = bfh_pkg::gap_hit_t,
+    parameter type               gap_op_t    = bfh_pkg::gap_op_t,
+    parameter type               gap_evt_t   = bfh_pkg::gap_evt_t,
+    parameter type               cnt_evt_t   = bfh_pkg::chan_cnt_evt_t,
+    parameter type               lerr_evt_t  = bfh_pkg::line_err_evt_t,
+    parameter type               regs_t      = bfh_pkg::bfh_regs_t,
+    // verdict reports may come a cycle ahead of their pass bit
+    parameter bit                EarlyReport = 1'b0
 ) (
     input  logic                                                          clk_i,
     input  logic                                                          rst_ni,
@@ -23,14 +25,19 @@ module bfh_seq_arb #(
     input  logic                                                          verdict_a_valid_i,
     output logic                                                          verdict_a_ready_o,
     input  verdict_t                                                      verdict_a_i,
+    input  logic                                                          verdict_a_early_i,
+    input  logic                                                          verdict_a_late_pass_i,
     input  logic                                                          verdict_b_valid_i,
     output logic                                                          verdict_b_ready_o,
     input  verdict_t                                                      verdict_b_i,
+    input  logic                                                          verdict_b_early_i,
+    input  logic                                                          verdict_b_late_pass_i,
     // other events
     input  logic                                                          gap_evt_valid_i,
     output logic                                                          gap_evt_ready_o,
     input  gap_evt_t                                                      gap_evt_i,
     input  logic                                                          exhaust_valid_i,
+    input  logic                                                          drain_room_i,
     output logic                                                          exhaust_ready_o,
     input  logic                                                          flush_valid_i,
     output logic                                                          flush_ready_o,
@@ -132,6 +139,7 @@ module bfh_seq_arb #(
     logic                   valid;
     event_e                 kind;
     logic                   line_b;
+    logic                   early;           // verdict pass bit arrives in the decision cycle
     verdict_t               verdict;
     gap_evt_t               evt;
     follow_t                follow;
@@ -151,17 +159,17 @@ module bfh_seq_arb #(
     logic [IdxBits-1:0]     hit_next;
   } stage_t;
 
-  chan_state_t                   chan_q       [      Channels];
-  logic        [  DrainBits-1:0] drain_q      [      Channels];
-  logic        [CellCntBits-1:0] seg_q        [Cfg.GapEntries];
-  logic        [CellCntBits-1:0] resv_q;
-  stage_t                        s1_q;
-  logic                          s2_valid_q;
-  logic        [   ChanBits-1:0] s2_channel_q;
-  follow_t                       follow_q;
-  park_t                         park_a_q;
-  park_t                         park_b_q;
-  logic        [  DeadlineW-1:0] now;
+  chan_state_t chan_q[Channels];
+  logic [DrainBits-1:0] drain_q[Channels];
+  logic [CellCntBits-1:0] seg_q[Cfg.GapEntries];
+  logic [CellCntBits-1:0] resv_q;
+  stage_t s1_q;
+  logic s2_gap_q;  // gap operation of the last decision in flight
+  logic [ChanBits-1:0] s2_channel_q;
+  follow_t follow_q;
+  park_t park_a_q;
+  park_t park_b_q;
+  logic [DeadlineW-1:0] now;
 
   assign now = time_i[DeadlineW-1:0];
 
@@ -180,8 +188,16 @@ module bfh_seq_arb #(
   endfunction
 
   // SELECT
+  // Gap events, flushes and exhaustion requests rank below the verdicts, so
+  // they take precedence once one of them has waited LowAgeLimit cycles,
+  // otherwise back-to-back verdicts could hold a loss declaration off for ever.
+  localparam int unsigned LowAgeLimit = 16;
+  localparam int unsigned LowAgeBits = $clog2(LowAgeLimit + 1);
+
   // Follow-ups go first and never wait, and every other source waits while
   // its channel is in the decision stage or its gap operation is in flight.
+  // Channel state is written at the end of the decision cycle, so only a
+  // gap operation, which lands a cycle later, holds the channel past it.
   logic                   park_now;
   logic                   exhaust_ok;
   logic [   ChanBits-1:0] exhaust_channel;
@@ -189,6 +205,15 @@ module bfh_seq_arb #(
   logic [            7:0] req;
   src_e                   grant;
   logic                   granted;
+  logic                   low_urgent;
+  logic [ LowAgeBits-1:0] low_age_q;
+
+  // Early reports, ignored unless the build uses them
+  logic                   early_a;
+  logic                   early_b;
+
+  assign early_a = EarlyReport && verdict_a_early_i;
+  assign early_b = EarlyReport && verdict_b_early_i;
 
   function automatic logic busy(input logic s1_valid, input logic [ChanBits-1:0] s1_channel,
                                 input logic s2_valid, input logic [ChanBits-1:0] s2_channel,
@@ -200,22 +225,44 @@ module bfh_seq_arb #(
     req = '0;
     req[SRC_FOLLOW] = follow_q.valid;
     req[SRC_PARK_A] = park_a_q.valid && gap_free_valid_i &&
-        !busy(s1_q.valid, s1_q.channel, s2_valid_q, s2_channel_q, park_a_q.verdict.channel);
+        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, park_a_q.verdict.channel);
     req[SRC_PARK_B] = park_b_q.valid && gap_free_valid_i &&
-        !busy(s1_q.valid, s1_q.channel, s2_valid_q, s2_channel_q, park_b_q.verdict.channel);
+        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, park_b_q.verdict.channel);
     req[SRC_A] = verdict_a_valid_i && !park_a_q.valid && !(park_now && !s1_q.line_b) &&
-        !busy(s1_q.valid, s1_q.channel, s2_valid_q, s2_channel_q, verdict_a_i.channel);
+        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, verdict_a_i.channel);
     req[SRC_B] = verdict_b_valid_i && !park_b_q.valid && !(park_now && s1_q.line_b) &&
-        !busy(s1_q.valid, s1_q.channel, s2_valid_q, s2_channel_q, verdict_b_i.channel);
+        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, verdict_b_i.channel);
     req[SRC_GAP] = gap_evt_valid_i &&
-        !busy(s1_q.valid, s1_q.channel, s2_valid_q, s2_channel_q, gap_evt_i.channel);
+        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, gap_evt_i.channel);
     req[SRC_FLUSH] = flush_valid_i &&
-        !busy(s1_q.valid, s1_q.channel, s2_valid_q, s2_channel_q, flush_channel_i);
+        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, flush_channel_i);
     req[SRC_EXHAUST] = exhaust_valid_i && exhaust_ok &&
-        !busy(s1_q.valid, s1_q.channel, s2_valid_q, s2_channel_q, exhaust_channel);
+        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, exhaust_channel);
+
+    // A full drain queue admits only the follow-ups of events already taken
+    if (!drain_room_i) req[SRC_EXHAUST:SRC_PARK_A] = '0;
+
     grant = SRC_FOLLOW;
     for (int i = 7; i >= 0; i--) begin
       if (req[i]) grant = src_e'(i);
+    end
+    if (low_urgent && !req[SRC_FOLLOW]) begin
+      for (int i = int'(SRC_EXHAUST); i >= int'(SRC_GAP); i--) begin
+        if (req[i]) grant = src_e'(i);
+      end
+    end
+  end
+
+  assign low_urgent = (low_age_q == LowAgeBits'(LowAgeLimit));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_age_q <= '0;
+    end else if (!(gap_evt_valid_i || flush_valid_i || exhaust_valid_i) ||
+                 (granted && grant >= SRC_GAP)) begin
+      low_age_q <= '0;
+    end else if (!low_urgent) begin
+      low_age_q <= low_age_q + 1'b1;
     end
   end
 
@@ -281,6 +328,7 @@ module bfh_seq_arb #(
         (grant == SRC_A) ? verdict_a_i : verdict_b_i;
     s1_d.valid = granted;
     s1_d.line_b = (grant == SRC_PARK_B) || (grant == SRC_B);
+    s1_d.early = ((grant == SRC_A) && early_a) || ((grant == SRC_B) && early_b);
     s1_d.verdict = sel_verdict;
     s1_d.evt = gap_evt_i;
     s1_d.follow = (grant == SRC_FOLLOW) ? follow_q : '0;
@@ -369,6 +417,23 @@ module bfh_seq_arb #(
   end
 
   // DECIDE
+  logic                           late_pass;
+  logic                           failed_early;
+  logic                           park_now_raw;
+  logic                           state_we_raw;
+  logic                           disp_valid_d_raw;
+  disp_t                          disp_d_raw;
+  logic                           list_valid_d_raw;
+  logic                           gap_valid_d_raw;
+  logic        [ChanCounters-1:0] cnt_d_raw;
+  logic        [  LineErrors-1:0] lerr_d_raw;
+  logic                           lost_d_raw;
+  logic                           full_d_raw;
+  follow_t                        follow_d_raw;
+  logic                           store_raw;
+  logic                           drain_inc_raw;
+  logic                           seg_we_raw;
+  logic                           seen_valid_raw;
   chan_state_t                    state_d;
   logic                           state_we;
   logic                           disp_valid_d;
@@ -405,9 +470,9 @@ module bfh_seq_arb #(
       .gap_op_t (gap_op_t)
   ) u_decide (
       .stage_i       (s1_q),
-      .read_i        (gap_read_i),
       .now_i         (now),
       .holdoff_i     (regs_i.holdoff),
+      .read_i        (gap_read_i),
       .resv_i        (resv_q),
       .alloc_valid_i (alloc_valid_i),
       .alloc_handle_i(alloc_handle_i),
@@ -416,28 +481,61 @@ module bfh_seq_arb #(
       .drain_i       (drain_q[s1_q.channel]),
       .seg_hit_i     (seg_q[s1_q.hit.index]),
       .seg_next_i    (seg_q[s1_q.hit_next]),
-      .park_o        (park_now),
+      .park_o        (park_now_raw),
       .state_o       (state_d),
-      .state_we_o    (state_we),
-      .disp_valid_o  (disp_valid_d),
-      .disp_o        (disp_d),
-      .list_valid_o  (list_valid_d),
+      .state_we_o    (state_we_raw),
+      .disp_valid_o  (disp_valid_d_raw),
+      .disp_o        (disp_d_raw),
+      .list_valid_o  (list_valid_d_raw),
       .list_o        (list_d),
-      .gap_valid_o   (gap_valid_d),
+      .gap_valid_o   (gap_valid_d_raw),
       .gap_o         (gap_d),
       .link_o        (link_d),
-      .cnt_o         (cnt_d),
-      .lerr_o        (lerr_d),
-      .lost_o        (lost_d),
-      .full_o        (full_d),
-      .follow_o      (follow_d),
-      .store_o       (store),
-      .drain_inc_o   (drain_inc),
-      .seg_we_o      (seg_we),
+      .cnt_o         (cnt_d_raw),
+      .lerr_o        (lerr_d_raw),
+      .lost_o        (lost_d_raw),
+      .full_o        (full_d_raw),
+      .follow_o      (follow_d_raw),
+      .store_o       (store_raw),
+      .drain_inc_o   (drain_inc_raw),
+      .seg_we_o      (seg_we_raw),
       .seg_index_o   (seg_index),
       .seg_value_o   (seg_value),
-      .seen_valid_o  (seen_valid)
+      .seen_valid_o  (seen_valid_raw)
   );
+
+  // An early verdict was classified as if it passed. When its pass bit
+  // says otherwise, the decision becomes that of a failed verdict here at
+  // the outputs, which keeps the late bit off the decision logic's inputs.
+  assign late_pass = s1_q.line_b ? verdict_b_late_pass_i : verdict_a_late_pass_i;
+  assign failed_early = s1_q.early && !late_pass;
+
+  always_comb begin
+    park_now     = park_now_raw && !failed_early;
+    state_we     = state_we_raw && !failed_early;
+    disp_valid_d = disp_valid_d_raw || failed_early;
+    disp_d       = disp_d_raw;
+    list_valid_d = list_valid_d_raw && !failed_early;
+    gap_valid_d  = gap_valid_d_raw && !failed_early;
+    cnt_d        = cnt_d_raw;
+    lerr_d       = lerr_d_raw;
+    lost_d       = lost_d_raw && !failed_early;
+    full_d       = full_d_raw && !failed_early;
+    follow_d     = follow_d_raw;
+    store        = store_raw && !failed_early;
+    drain_inc    = drain_inc_raw && !failed_early;
+    seg_we       = seg_we_raw && !failed_early;
+    seen_valid   = seen_valid_raw && !failed_early;
+    if (failed_early) begin
+      disp_d                = '0;
+      disp_d.action         = DISP_DROP;
+      cnt_d                 = '0;
+      cnt_d[CNT_AUTH_FAIL]  = 1'b1;
+      lerr_d                = '0;
+      lerr_d[LERR_KEY_MISS] = s1_q.verdict.key_miss;
+      follow_d              = '0;
+    end
+  end
 
   assign alloc_pop_o = store;
 
@@ -445,14 +543,14 @@ module bfh_seq_arb #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q         <= '0;
-      s2_valid_q   <= 1'b0;
+      s2_gap_q     <= 1'b0;
       s2_channel_q <= '0;
       follow_q     <= '0;
       park_a_q     <= '0;
       park_b_q     <= '0;
     end else begin
       s1_q         <= s1_d;
-      s2_valid_q   <= s1_q.valid;
+      s2_gap_q     <= s1_q.valid && gap_valid_d;
       s2_channel_q <= s1_q.channel;
       follow_q     <= follow_d;
       if (granted && grant == SRC_PARK_A) begin
@@ -649,13 +747,15 @@ module bfh_seq_arb #(
                    (drain_inc && s1_q.channel == drain_done_channel_i))
   else $error("bfh_seq_arb: drain done without a pending record");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   verdict_a_valid_i && !verdict_a_ready_o |=> verdict_a_valid_i &&
+                   verdict_a_valid_i && !verdict_a_ready_o && !early_a |=>
+                   verdict_a_valid_i &&
                    $stable(
       verdict_a_i
   ))
   else $error("bfh_seq_arb: verdict A changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   verdict_b_valid_i && !verdict_b_ready_o |=> verdict_b_valid_i &&
+                   verdict_b_valid_i && !verdict_b_ready_o && !early_b |=>
+                   verdict_b_valid_i &&
                    $stable(
       verdict_b_i
   ))

@@ -89,6 +89,7 @@ module tb_seq_arb;
       .gap_evt_ready_o      (gevt_ready),
       .gap_evt_i            (gevt),
       .exhaust_valid_i      (exh_valid),
+      .drain_room_i         (1'b1),
       .exhaust_ready_o      (exh_ready),
       .flush_valid_i        (flush_valid),
       .flush_ready_o        (flush_ready),
