@@ -1,0 +1,2 @@
+-f dv/top/files.f
+dv/lat/bfh_lat_probe.sv
