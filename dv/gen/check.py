@@ -79,6 +79,8 @@ def parse(data):
     assert int.from_bytes(ip[2:4], 'big') == udp_len + 20, 'total length'
     payload = data[off + 30:off + 22 + udp_len]
     assert len(payload) == udp_len - 8, 'frame ends early'
+    if payload[0] == feed.HDR_VERSION_CLEAR:
+        return payload[:16], payload[16:], b''
     return payload[:16], payload[16:-16], payload[-16:]
 
 
@@ -100,6 +102,9 @@ def check_folder(folder):
             if fr['cls'] != feed.GOOD:
                 candidates = candidates[:1]
             good = None
+            if hdr[0] == feed.HDR_VERSION_CLEAR:
+                candidates = []
+                good = text
             for key, salt in candidates:
                 try:
                     good = AESGCM(key).decrypt(salt + hdr[8:16], text + tag, hdr)

@@ -7,6 +7,7 @@ from scapy.packet import Raw
 
 # WIRE CONSTANTS
 HDR_VERSION = 0x01
+HDR_VERSION_CLEAR = 0x02
 MAX_TEXT = 1440
 MAX_MSG = 1438
 TAG = 16
@@ -158,6 +159,14 @@ def seal(pkt, keyinfo, count=None, version=HDR_VERSION, plaintext=None):
     return hdr + AESGCM(keyinfo.key).encrypt(nonce, text, hdr)
 
 
+def seal_clear(pkt, count=None):
+    """UDP payload of the clear build: the header and the plaintext, no tag."""
+    hdr = clear_header(pkt.ch, pkt.epoch,
+                       len(pkt.msgs) if count is None else count,
+                       pkt.seq, HDR_VERSION_CLEAR)
+    return hdr + pkt.plaintext()
+
+
 def build_frame(payload, dst_ip, dport, vlan=None, df=True, pad=0,
                 dst_mac=None, src_ip=PUB_IP, sport=5000):
     eth = Ether(dst=dst_mac or mcast_mac(dst_ip), src=PUB_MAC)
@@ -223,12 +232,13 @@ class Frame:
     fid: int = 0
 
 
-def missing_blocks(text_len, vlan, got_bytes):
+def missing_blocks(text_len, vlan, got_bytes, tag=TAG):
     """GCM blocks (text and tag) not complete in a frame cut to got_bytes."""
     start = 58 + (4 if vlan else 0)
     have = max(0, got_bytes - start)
     blocks = [min(16 * j + 16, text_len) for j in range(-(-text_len // 16))]
-    blocks.append(text_len + TAG)
+    if tag:
+        blocks.append(text_len + tag)
     return sum(1 for end in blocks if have < end)
 
 

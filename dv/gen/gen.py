@@ -349,6 +349,7 @@ def t_heartbeat(sc):
     sc.go()
     sc.server_mode(10, FULL)
     sc.knob('server_delay', 150)
+    sc.knob('tx_ready_pct', 60)
     c = chans[10]
     t = 100.0
     period = 50
@@ -609,6 +610,317 @@ def t_keys(sc):
     sc.knob('end_cycle', int(t))
 
 
+def both_lines(sc, pkt, t, lag=30):
+    sc.emit('a', pkt, int(t))
+    sc.emit('b', pkt, int(t + lag))
+
+
+def background(sc, chan, start, end, period=90, text=(20, 120)):
+    """In-order packets of one channel on both lines, to share the output."""
+    t = start
+    while t < end:
+        both_lines(sc, chan.packet(feed.random_msgs(sc.rng, sc.rng.randint(*text))), t)
+        t += period
+
+
+def t_drain_fill(sc):
+    chans, keys = make_channels(sc, [4, 9])
+    timers = {'PEER_WAIT': 30000, 'RETRY_INTERVAL': 30000, 'RETRY_LIMIT': 1}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    c = chans[4]
+    t = 100.0
+    missing = (0, 3, 6, 7, 8)
+    # Each round leaves gaps at next, next + 3 and next + 6 to next + 8 with
+    # packets held above them, then fills them from line B while a drain of
+    # the channel is pending: behind a stalled output, or behind two long
+    # packets. The fill of next + 7 splits the top gap.
+    rounds = (('stall', (0, 3, 7, 6, 8)), ('long', (0, 3, 7, 6, 8)),
+              ('stall', (0, 7, 3, 8, 6)))
+    for how, order in rounds:
+        for _ in range(4):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 120))), t)
+            t += 60
+        pkts = []
+        for rel in range(15):
+            text = 1400 if how == 'long' and rel in (1, 2) else sc.rng.randint(20, 200)
+            pkts.append(c.packet(feed.random_msgs(sc.rng, text)))
+        for rel, pkt in enumerate(pkts):
+            if rel not in missing:
+                sc.emit('a', pkt, int(t))
+                t += line_cycles(frame_len(len(pkt.payload) - 32), 25) + 10
+        fill_at = t + 200
+        spacing = 25 if how == 'long' else 120
+        if how == 'stall':
+            sc.at(int(fill_at) - 30, 'STALL', 5 * spacing + 300)
+        for k, rel in enumerate(order):
+            sc.emit('b', pkts[rel], int(fill_at + k * spacing))
+        t = fill_at + 5 * spacing + 800
+    background(sc, chans[9], 100, t - 200)
+    sc.chan_counter(4, 'LOST', 'eq', 0)
+    sc.chan_counter(4, 'GAP_OPEN', 'eq', 3 * len(rounds))
+    sc.chan_counter(4, 'FILL_PEER', 'eq', len(missing) * len(rounds))
+    sc.chan_counter(4, 'WIN_B', 'eq', len(missing) * len(rounds))
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
+def t_udp_length(sc):
+    chans, keys = make_channels(sc, [12, 13])
+    sc.vlan['b'] = 0x0123
+    sc.configure(list(chans), keys, {'PEER_WAIT': 3000, 'RETRY_LIMIT': 1})
+    sc.at(0, 'WRSAME', '%x' % REG['GRACE'], '%x' % 5555, '%x' % feed.REG_RESET['GRACE'])
+    sc.read(0, 'GRACE', 5555)
+    sc.go()
+    corrupt = {('a', 10): 'udp_length', ('a', 20): 'udp_ip_length', ('b', 30): 'udp_length',
+               ('a', 40): 'udp_length', ('b', 50): 'udp_ip_length', ('a', 60): 'udp_ip_length',
+               ('b', 70): 'udp_length', ('a', 80): 'udp_length'}
+    other = {'a': 'b', 'b': 'a'}
+    # After a corrupted frame the other line drops the next three packets,
+    # so the line that saw the corruption must deliver them itself.
+    lose = set()
+    for (line, i) in corrupt:
+        lose.update((other[line], i + k) for k in (1, 2, 3))
+    t = 100.0
+    for i in range(110):
+        ch = 12 + i % 2
+        if i == 41:
+            msgs = [bytes(sc.rng.getrandbits(8) for _ in range(feed.MAX_MSG))]
+        elif i == 43:
+            msgs = [bytes([sc.rng.getrandbits(8)])]
+        else:
+            msgs = feed.random_msgs(sc.rng, sc.rng.randint(10, 300))
+        pkt = chans[ch].packet(msgs)
+        for line, offset in (('a', 0), ('b', 40)):
+            how = corrupt.get((line, i))
+            if (line, i) in lose:
+                how = 'lose'
+            sc.emit(line, pkt, int(t + offset), how)
+        t += line_cycles(frame_len(len(pkt.payload) - 32, True), 25) / 0.5
+    for ch in chans:
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
+def t_heartbeat_gap(sc):
+    chans, keys = make_channels(sc, [10, 11])
+    sc.vlan['a'] = 0x2005
+    timers = {'PEER_WAIT': 2500, 'RETRY_INTERVAL': 2000, 'RETRY_LIMIT': 2,
+              'REQ_PACING': 20}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    sc.server_mode(10, FULL)
+    sc.knob('server_delay', 150)
+    c = chans[10]
+    t = 100.0
+    # next = 5, with 5, 7 and 9 missing, 6 and 10 held and heartbeat 8 held
+    # between the gaps. The fills come from line B in each order, and in the
+    # last round from the server.
+    orders = ((9, 7, 5), (5, 9, 7), (7, 5, 9), (9, 5, 7), (5, 7, 9), None)
+    for order in orders:
+        pkts = [c.packet([] if rel == 8 else
+                         feed.random_msgs(sc.rng, sc.rng.randint(10, 100)))
+                for rel in range(12)]
+        for rel in range(5):
+            both_lines(sc, pkts[rel], t)
+            t += 50
+        for rel in (6, 8, 10, 11):
+            sc.emit('a', pkts[rel], int(t))
+            t += 50
+        if order is None:
+            t += 2500 + 3000
+        else:
+            for rel in order:
+                t += 150
+                sc.emit('b', pkts[rel], int(t))
+            # the held packets' own line B copies, now duplicates
+            for rel in (6, 8, 10, 11):
+                t += 40
+                sc.emit('b', pkts[rel], int(t))
+            t += 600
+    background(sc, chans[11], 100, t - 200, period=110)
+    sc.chan_counter(10, 'LOST', 'eq', 0)
+    sc.chan_counter(10, 'FILL_PEER', 'eq', 3 * (len(orders) - 1))
+    sc.chan_counter(10, 'FILL_RETX', 'eq', 3)
+    sc.knob('drain_idle', 4000)
+    sc.knob('end_cycle', int(t))
+
+
+def t_heartbeat_flood(sc):
+    flood = [1, 2, 3, 5, 6, 7]
+    chans, keys = make_channels(sc, [0] + flood)
+    timers = {'PEER_WAIT': 600, 'RETRY_INTERVAL': 2500, 'RETRY_LIMIT': 3,
+              'REQ_PACING': 20}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, FULL)
+    sc.knob('server_delay', 200)
+    sc.knob('expect_no_overflow', 0)
+    sc.knob('expect_rx_stall_a', 1)
+    data = chans[0]
+    t = 100.0
+    for ch in chans:
+        both_lines(sc, chans[ch].packet(feed.random_msgs(sc.rng, 40)), t, lag=15)
+        t += 30
+    # The output stops while line A and line B carry heartbeats of six
+    # channels back to back, with a data packet of channel 0 every sixth slot.
+    stall_at, stall_len = 500, 4000
+    sc.at(stall_at, 'STALL', stall_len)
+    slot = 0
+    beats = 0
+    while t < stall_at + stall_len - 600:
+        if slot % 6 == 0:
+            pkt = data.packet(feed.random_msgs(sc.rng, 200, 64))
+        else:
+            pkt = chans[flood[beats % len(flood)]].packet([])
+            beats += 1
+        both_lines(sc, pkt, t, lag=15)
+        t += line_cycles(frame_len(len(pkt.payload) - 32), 25)
+        slot += 1
+    t = stall_at + stall_len + 200
+    for i in range(60):
+        ch = ([0] + flood)[i % (len(flood) + 1)]
+        both_lines(sc, chans[ch].packet(feed.random_msgs(sc.rng, sc.rng.choice((0, 40, 80)))), t,
+                   lag=15)
+        t += 40
+    for ch in chans:
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.knob('drain_idle', 6000)
+    sc.knob('end_cycle', int(t))
+
+
+def t_drain_queue(sc):
+    chans, keys = make_channels(sc, [2, 3])
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 1}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    sc.server_mode(2, SILENT)
+    sc.server_mode(3, SILENT)
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    sc.knob('measure_ch', 3)
+    sc.knob('run_gap_target', 1)
+    x, y = chans[2], chans[3]
+
+    def cell_packet(chan):
+        return chan.packet(feed.random_msgs(sc.rng, 40, 64, 2))
+
+    t = 100.0
+    for _ in range(20):
+        both_lines(sc, cell_packet(x), t)
+        both_lines(sc, cell_packet(y), t + 30)
+        t += 80
+    # Channel 2 loses one sequence on both lines and holds 400 one-cell
+    # packets above it until the reply arrives.
+    gap_x = cell_packet(x)
+    for _ in range(400):
+        both_lines(sc, cell_packet(x), t, lag=20)
+        t += line_cycles(frame_len(40), 25)
+    # Channel 3 holds three packets above its own gap, which line B fills
+    # right after the reply has released channel 2's backlog.
+    gap_y = cell_packet(y)
+    for _ in range(3):
+        sc.emit('a', cell_packet(y), int(t))
+        t += 60
+    inject_at = int(t) + 200
+    sc.at(inject_at, 'INJECT', 2, gap_x.seq)
+    sc.emit('b', gap_y, inject_at + 60)
+    t = inject_at + 120
+    for i in range(60):
+        both_lines(sc, cell_packet(y), t)
+        if i % 4 == 0:
+            both_lines(sc, cell_packet(x), t + 40)
+        t += 80
+    sc.chan_counter(2, 'LOST', 'eq', 0)
+    sc.chan_counter(3, 'LOST', 'eq', 0)
+    sc.chan_counter(2, 'FILL_RETX', 'eq', 1)
+    sc.chan_counter(3, 'FILL_PEER', 'eq', 1)
+    sc.knob('end_cycle', int(t))
+
+
+def t_gap_table(sc):
+    chans, keys = make_channels(sc, [20, 21, 22, 23])
+    timers = {'PEER_WAIT': 8000, 'RETRY_INTERVAL': 3000, 'RETRY_LIMIT': 1,
+              'REQ_PACING': 20}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, SILENT)
+    order = sorted(chans)
+    t = 100.0
+    for ch in order:
+        both_lines(sc, chans[ch].packet(feed.random_msgs(sc.rng, 20)), t, lag=10)
+        t += 30
+    # Every other sequence is lost on both lines, which opens 20 single
+    # sequence gaps on each of four channels, 16 more than the table holds.
+    for i in range(41):
+        for ch in order:
+            pkt = chans[ch].packet(feed.random_msgs(sc.rng, 20))
+            if i % 2 == 0:
+                both_lines(sc, pkt, t, lag=10)
+                t += line_cycles(frame_len(20), 25)
+    sc.global_counter('GAP_FULL', 'eq', 16)
+    sc.global_counter('SLOTS_FULL', 'ge', 1)
+    # A gap that waits for a slot past its last interval is declared lost
+    # without a request, so at most one request per gap left in the table.
+    sc.global_counter('REQ_SENT', 'ge', 16)
+    sc.global_counter('REQ_SENT', 'le', 64)
+    for ch in order:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 20)
+        sc.chan_counter(ch, 'LOST', 'eq', 20)
+    sc.knob('drain_idle', 8000)
+    sc.knob('end_cycle', int(t) + 8000 + 4 * 3000)
+
+
+def t_clear(sc):
+    sc.clear = True
+    chans = {ch: Channel(sc, ch, sc.rng.randint(1, 1 << 40), {0: None}, 0)
+             for ch in (0, 7, 30)}
+    sc.vlan['b'] = 0x0345
+    timers = {'PEER_WAIT': 800, 'RETRY_INTERVAL': 1500, 'RETRY_LIMIT': 2,
+              'REQ_PACING': 30}
+    sc.configure(list(chans), [], timers)
+    # the clear build has no key registers
+    for name in ('KEY_CTRL', 'KEY_STATUS'):
+        sc.at(0, 'RE', '%x' % REG[name])
+    sc.at(0, 'RE', '%x' % feed.key_slot_reg(7))
+    sc.at(0, 'WE', '%x' % REG['KEY_CMD'], '1')
+    sc.at(0, 'WE', '%x' % feed.key_word(0), '0')
+    sc.at(0, 'WE', '%x' % REG['KEY_CTRL'], '7')
+    sc.read(0, 'ID', 0x42464801)
+    sc.at(0, 'WRSAME', '%x' % REG['GRACE'], '%x' % 777, '%x' % feed.REG_RESET['GRACE'])
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, FULL)
+    sc.knob('server_delay', 200)
+    sc.knob('sink_ready_pct', 85)
+    special = {17: 'trunc', 45: 'macerr', 80: 'version', 121: 'trunc', 150: 'checksum'}
+    both = {30, 31, 95, 140}
+    lost_a = set()
+
+    def impair(line, pkt, i):
+        if i in both:
+            return 'lose'
+        if line == 'a':
+            if i in special:
+                return special[i]
+            if sc.rng.random() < 0.06:
+                lost_a.add(i)
+                return 'lose'
+        if line == 'b' and i not in lost_a and i not in special and sc.rng.random() < 0.06:
+            return 'lose'
+        return None
+
+    t, _ = stream(sc, chans, 200, 50, load=0.5, skew=60, impair=impair)
+    for ch in chans:
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'ge', 1)
+    sc.knob('drain_idle', 5000)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
     'basic': t_basic,
     'loss_peer': t_loss_peer,
@@ -625,6 +937,13 @@ TESTS = {
     'tiny': t_tiny,
     'reset': t_reset,
     'keys': t_keys,
+    'drain_fill': t_drain_fill,
+    'udp_length': t_udp_length,
+    'heartbeat_gap': t_heartbeat_gap,
+    'heartbeat_flood': t_heartbeat_flood,
+    'drain_queue': t_drain_queue,
+    'gap_table': t_gap_table,
+    'clear': t_clear,
 }
 
 

@@ -18,7 +18,10 @@ class Channel:
 
     def packet(self, msgs):
         pkt = Packet(self.ch, self.seq, self.epoch, msgs, self.session)
-        pkt.payload = feed.seal(pkt, self.keys[self.epoch])
+        if self.sc.clear:
+            pkt.payload = feed.seal_clear(pkt)
+        else:
+            pkt.payload = feed.seal(pkt, self.keys[self.epoch])
         self.sc.expect[(self.ch, pkt.seq)] = pkt
         self.sc.replies[(self.ch, pkt.seq)] = self.sc.reply_frame(pkt)
         self.seq = (self.seq + 1) % (1 << 64)
@@ -45,6 +48,7 @@ class Scenario:
         self.next_id = 1
         self.regs = dict(feed.REG_RESET)
         self.vlan = {'a': None, 'b': None}
+        self.clear = False
         self.knob('winner_tol', 12)
         self.knob('loss_check', 1)
         self.knob('sink_ready_pct', 100)
@@ -169,7 +173,8 @@ class Scenario:
             vlan = self.vlan[line]
         payload = bytearray(pkt.payload)
         fr = Frame(b'', pkt.ch, pkt.seq, pkt.session, GOOD, -1, int(t))
-        text_len = len(payload) - 32
+        tag = 0 if self.clear else feed.TAG
+        text_len = len(payload) - 16 - tag
         if impair == 'tag':
             payload[-1 - self.rng.randrange(16)] ^= 1 << self.rng.randrange(8)
             fr.cls = AUTH_FAIL
@@ -188,7 +193,7 @@ class Scenario:
         hdr_end = 58 + (4 if vlan is not None else 0)
         if impair == 'trunc':
             cut = self.rng.randrange(hdr_end, len(data) - pad)
-            fr.pad_budget = feed.missing_blocks(text_len, vlan is not None, cut)
+            fr.pad_budget = feed.missing_blocks(text_len, vlan is not None, cut, tag)
             data = data[:cut]
             fr.cls, fr.lerr = AUTH_FAIL, LERR['TRUNCATED']
         elif impair == 'runt':
@@ -316,10 +321,28 @@ def _mut_channel(data, vlan):
 
 
 def _mut_version(data, vlan):
+    # the version of the other build
     off = _ip_off(vlan) + 28
     data = bytearray(data)
-    data[off] = 0x02
+    data[off] ^= 0x03
     return bytes(data), LERR['VERSION']
+
+
+def _mut_udp_length(data, vlan):
+    # bit 15 of the UDP length, so it no longer agrees with the total length
+    off = _ip_off(vlan) + 24
+    data = bytearray(data)
+    data[off] ^= 0x80
+    return bytes(data), LERR['IP_FORMAT']
+
+
+def _mut_udp_ip_length(data, vlan):
+    # bit 15 of both lengths, which still agree but announce too long a text
+    off = _ip_off(vlan)
+    data = bytearray(data)
+    data[off + 2] ^= 0x80
+    data[off + 24] ^= 0x80
+    return feed.fix_ip_checksum(bytes(data), vlan), LERR['TOO_LONG']
 
 
 RX_MUTATIONS = {
@@ -331,4 +354,6 @@ RX_MUTATIONS = {
     'no_flow': _mut_no_flow,
     'channel': _mut_channel,
     'version': _mut_version,
+    'udp_length': _mut_udp_length,
+    'udp_ip_length': _mut_udp_ip_length,
 }

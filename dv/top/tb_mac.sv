@@ -27,6 +27,7 @@ module tb_mac #(
   int overflows;
   int frames_in;
   int frames_out;
+  int stall_cycles;
   longint unsigned bytes_out;
 
   tb_frame wire_frame;
@@ -53,6 +54,7 @@ module tb_mac #(
     overflows = 0;
     frames_in = 0;
     frames_out = 0;
+    stall_cycles = 0;
     bytes_out = 0;
     wire_frame = null;
     credit = 0;
@@ -111,6 +113,7 @@ module tb_mac #(
   // AXI4-STREAM SIDE
   always @(posedge clk_i) begin
     fifo_beat_t head;
+    if (rst_ni && tvalid_o && !tready_i) stall_cycles++;
     if (rst_ni && tvalid_o && tready_i) begin
       head = fifo.pop_front();
       fifo_bytes -= 16;

@@ -38,7 +38,13 @@ module tb_top;
   logic [1:0]   bresp, rresp;
   logic         irq;
 
+`ifdef BFH_CLEAR
+  localparam bit Clear = 1'b1;
+  bfh_top_clear dut (
+`else
+  localparam bit Clear = 1'b0;
   bfh_top_enc dut (
+`endif
       .clk_i(clk),
       .rst_ni(rst_n),
       .time_i(time_now),
@@ -89,6 +95,52 @@ module tb_top;
       .s_axil_rvalid_o(rvalid),
       .s_axil_rready_i(rready),
       .irq_o(irq)
+  );
+
+  tb_cover #(.Clear(Clear)) cover_points (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .rx_a_tvalid_i(rx_a_tvalid),
+      .rx_a_tready_i(rx_a_tready),
+      .rx_a_tdata_i(rx_a_tdata),
+      .rx_a_tlast_i(rx_a_tlast),
+      .rx_a_tuser_i(rx_a_tuser),
+      .rx_b_tvalid_i(rx_b_tvalid),
+      .rx_b_tready_i(rx_b_tready),
+      .rx_b_tdata_i(rx_b_tdata),
+      .rx_b_tlast_i(rx_b_tlast),
+      .rx_r_tvalid_i(rx_r_tvalid),
+      .rx_r_tready_i(rx_r_tready),
+      .rx_r_tdata_i(rx_r_tdata),
+      .rx_r_tlast_i(rx_r_tlast),
+      .tx_r_tvalid_i(tx_r_tvalid),
+      .tx_r_tready_i(tx_r_tready),
+      .tx_r_tdata_i(tx_r_tdata),
+      .tx_r_tlast_i(tx_r_tlast),
+      .msg_tvalid_i(msg_tvalid),
+      .msg_tready_i(msg_tready),
+      .msg_tdata_i(msg_tdata),
+      .msg_tkeep_i(msg_tkeep),
+      .msg_tlast_i(msg_tlast),
+      .msg_tuser_i(msg_tuser),
+      .awaddr_i(awaddr),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .wdata_i(wdata),
+      .wstrb_i(wstrb),
+      .wvalid_i(wvalid),
+      .wready_i(wready),
+      .bresp_i(bresp),
+      .bvalid_i(bvalid),
+      .bready_i(bready),
+      .araddr_i(araddr),
+      .arvalid_i(arvalid),
+      .arready_i(arready),
+      .rdata_i(rdata),
+      .rresp_i(rresp),
+      .rvalid_i(rvalid),
+      .rready_i(rready),
+      .irq_i(irq)
   );
 
   // OUTSIDE DEVICES
@@ -344,6 +396,38 @@ module tb_top;
     end
   endtask
 
+  // A write and a read of one register offered together. When both are taken
+  // in the same cycle the read must return the value from before the write.
+  task automatic write_read_same(logic [15:0] addr, logic [31:0] data,
+                                 logic [31:0] old_value);
+    logic [1:0] wresp, rresp_seen;
+    logic [31:0] got;
+    bit together;
+    @(negedge clk);
+    awaddr = addr;
+    awvalid = 1'b1;
+    wdata = data;
+    wstrb = 4'hF;
+    wvalid = 1'b1;
+    bready = 1'b1;
+    araddr = addr;
+    arvalid = 1'b1;
+    rready = 1'b1;
+    #0.5;
+    together = awready && wready && arready;
+    fork
+      finish_write(wresp, 1);
+      finish_read(got, rresp_seen, 1);
+    join
+    if (wresp !== RespOkay || rresp_seen !== RespOkay)
+      model.error($sformatf("write and read of %h answered %0d and %0d", addr, wresp,
+                            rresp_seen));
+    if (together && got !== old_value)
+      model.error($sformatf("read of %h in the cycle of its write returned %h, expected %h",
+                            addr, got, old_value));
+    if (!together) $display("NOTE write and read of %h were not taken in one cycle", addr);
+  endtask
+
   // KEYS
   int          key_ch[$];
   int          key_slot[$];
@@ -537,6 +621,10 @@ module tb_top;
         if ((got & m) !== (d & m))
           model.error($sformatf("read %h = %h, expected %h under mask %h", a, got, d, m));
       end
+      "WRSAME": begin
+        void'($sscanf(text, "%s %h %h %h", cmd, a, d, m));
+        write_read_same(a[15:0], d, m);
+      end
       "RE": begin
         void'($sscanf(text, "%s %h", cmd, a));
         axi_read(a[15:0], got, resp);
@@ -703,6 +791,11 @@ module tb_top;
     if (model.k("expect_no_overflow", 1) != 0 &&
         mac_a.overflows + mac_b.overflows + mac_r.overflows != 0)
       model.error("a MAC FIFO overflowed");
+    if (model.k("expect_rx_stall_a") != 0) begin
+      $display("MEASURE %s rx_stall A %0d B %0d R %0d cycles with tvalid and tready low",
+               test_name, mac_a.stall_cycles, mac_b.stall_cycles, mac_r.stall_cycles);
+      if (mac_a.stall_cycles == 0) model.error("line A never saw tready low under backpressure");
+    end
     if (model.k("measure") == 0) return;
 
     // TARGETS
@@ -733,6 +826,16 @@ module tb_top;
       $display("NOTE worst fill %s", model.fill_worst);
       if (model.fill_excess > 8)
         model.error($sformatf("peer fill target missed: %0d cycles", model.fill_excess));
+    end
+    if (model.k("run_gap_target") != 0 && model.run_n != 0) begin
+      $display("MEASURE %s peer_fill_run_gap max %0d cycles over %0d released packets, budget 8 (idle cycles before a held packet, beyond the beats of the record ahead of it)",
+               test_name, model.run_gap_max, model.run_n);
+      $display("MEASURE %s after_fill_delay max %0d cycles (last input beat to first beat, packets arriving after the fill)",
+               test_name, model.after_fill_max);
+      $display("NOTE worst run gap %s", model.run_worst);
+      if (model.run_gap_max > 8)
+        model.error($sformatf("held packets released %0d cycles late behind another channel's drain",
+                              model.run_gap_max));
     end
     if (model.retx_n != 0) begin
       $display("MEASURE %s retx_request max %0d cycles at most, min %0d, over %0d first requests, target 32 (from the gap-opening copy's last input beat plus PEER_WAIT, so its verdict latency is included)",

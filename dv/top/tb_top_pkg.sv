@@ -20,6 +20,14 @@ package tb_top_pkg;
   localparam int VerdictMargin = 64;   // cycles allowed for a copy's verdict
   localparam int MaxPrint = 40;
 
+  // MODEL EVENTS, counted for the cover points
+  localparam int EvHeartbeat = 0;       // heartbeat passed without a beat
+  localparam int EvFillRelease = 1;     // delivered while the next sequence was held
+  localparam int EvHeldAfterLoss = 2;   // data record right behind a loss marker
+  localparam int EvFlushResync = 3;     // channel synchronised again after a flush
+  localparam int ModelEvents = 4;
+  int unsigned model_events[ModelEvents];
+
   typedef bit [71:0] key_t;
 
   function automatic key_t make_key(int ch, longint unsigned seq);
@@ -103,6 +111,7 @@ package tb_top_pkg;
     longint unsigned out_time;
     longint unsigned ready;
     int frame_bytes;
+    int beats;
   endclass
 
   class tb_request;
@@ -177,6 +186,10 @@ package tb_top_pkg;
     string fill_worst;
     longint lat_by_beats[int];     // fastest in-order latency per frame length in beats
     longint fill_excess;           // fill figure less the in-order latency of its length
+    longint run_gap_max;           // idle cycles between records of a released run
+    int run_n;
+    string run_worst;
+    longint after_fill_max;        // arrival to first beat, packets arriving after a fill
 
     function new();
       errors = 0;
@@ -185,6 +198,9 @@ package tb_top_pkg;
       lat_n = 0;
       fill_n = 0;
       zfill_n = 0;
+      run_n = 0;
+      run_gap_max = 0;
+      after_fill_max = 0;
       retx_n = 0;
       clear_state();
     endfunction
@@ -401,6 +417,7 @@ package tb_top_pkg;
             inf.lost || !has_copy(inf, 1)) break;
         inf.delivered = 1;
         inf.invisible = 1;
+        model_events[EvHeartbeat]++;
         inf.out_time = now;
         delivered_total[ch]++;
         r = new();
@@ -430,11 +447,24 @@ package tb_top_pkg;
           break;
         inf.delivered = 1;
         inf.invisible = 1;
+        model_events[EvHeartbeat]++;
         inf.out_time = now;
         delivered_total[ch]++;
         s0[ch] = s;
         s--;
       end
+    endfunction
+
+    // A copy of the next sequence that could pass arrived ahead of this one.
+    function bit held_above(int ch, longint unsigned seq, longint unsigned t_last);
+      tb_info above = find(ch, seq + 1);
+      if (above == null) return 0;
+      foreach (above.copies[i]) begin
+        if ((above.copies[i].cls == ClsGood || above.copies[i].cls == ClsMaybe) &&
+            above.copies[i].live && above.copies[i].t_last < t_last)
+          return 1;
+      end
+      return 0;
     endfunction
 
     function bit has_copy(tb_info inf, bit maybe_too);
@@ -490,6 +520,7 @@ package tb_top_pkg;
       if (inf.nodeliver) error($sformatf("ch %0d seq %0d: held packet delivered after a flush",
                                          ch, seq));
       if (!synced[ch] || flushed[ch]) begin
+        if (flushed[ch]) model_events[EvFlushResync]++;
         if (synced[ch] && sdiff(seq, next_seq[ch]) < 0)
           error($sformatf("ch %0d seq %0d: below %0d after a flush", ch, seq, next_seq[ch]));
         synced[ch] = 1;
@@ -540,6 +571,9 @@ package tb_top_pkg;
         error($sformatf("ch %0d seq %0d: heartbeat produced a message", ch, seq));
         return;
       end
+      if (recs[ch].size() != 0 && recs[ch][$].kind == KindLoss)
+        model_events[EvHeldAfterLoss]++;
+      if (win != null && held_above(ch, seq, win.t_last)) model_events[EvFillRelease]++;
       inf.delivered = 1;
       inf.out_time = now;
       delivered_total[ch]++;
@@ -553,6 +587,7 @@ package tb_top_pkg;
       r.out_time = msg_time;
       r.ready = (win != null) ? win.t_last : now;
       r.frame_bytes = (win != null) ? win.nbytes : 0;
+      r.beats = inf.exp.beats.size();
       recs[ch].push_back(r);
       rec_open[ch] = inf.exp.nmsg > 1;
       rec_seq[ch] = seq;
@@ -832,6 +867,34 @@ package tb_top_pkg;
                delivered, markers, resets, requests, held_back);
     endfunction
 
+    // The packets a fill releases follow it out. Between two of them only the
+    // earlier one's beats and other channels' messages may pass, so each idle
+    // stretch beyond the earlier record's beats is charged to the release.
+    function void run_release(int c, int i);
+      tb_record r = recs[c][i];
+      tb_record prev = r;
+      longint gap;
+      for (int j = i + 1; j < recs[c].size(); j++) begin
+        if (recs[c][j].kind != KindData) break;
+        if (recs[c][j].ready < r.ready) begin
+          if (!recs[c][j].visible) continue;
+          if (prev.visible) begin
+            gap = longint'(recs[c][j].out_time - prev.out_time) - prev.beats;
+            if (run_n == 0 || gap > run_gap_max) begin
+              run_gap_max = gap;
+              run_worst = $sformatf("ch %0d seq %0d waited %0d cycles after seq %0d began at %0d",
+                                    c, recs[c][j].seq, gap, prev.seq, prev.out_time);
+            end
+            run_n++;
+          end
+          prev = recs[c][j];
+        end else if (recs[c][j].visible) begin
+          gap = longint'(recs[c][j].out_time - recs[c][j].ready);
+          if (gap > after_fill_max) after_fill_max = gap;
+        end
+      end
+    endfunction
+
     // LATENCY AND FILL FIGURES FROM THE RECORD LOG
     function void measure();
       longint unsigned ready_max;
@@ -843,6 +906,7 @@ package tb_top_pkg;
       longint v;
       for (int c = 0; c < 32; c++) begin
         any = 0;
+        if (k("measure_ch", -1) >= 0 && c != k("measure_ch", -1)) continue;
         for (int i = 0; i < recs[c].size(); i++) begin
           r = recs[c][i];
           if (r.kind == KindData && (!any || r.ready > ready_max)) begin
@@ -858,6 +922,7 @@ package tb_top_pkg;
                 end
               end
               if (release_time != '0 && r.line != LineR) begin
+                run_release(c, i);
                 v = longint'(release_time - r.ready);
                 begin
                   tb_record f = new();

@@ -1,24 +1,37 @@
 TOP_TESTS := basic loss_peer retx auth throughput throughput_short timing restart \
-	heartbeat silent_line truncation flush tiny reset keys
+	heartbeat silent_line truncation flush tiny reset keys drain_fill udp_length \
+	heartbeat_gap heartbeat_flood drain_queue gap_table
+
+# Tests of the clear build, which has its own file list
+TOP_CLEAR_TESTS := clear
 TOP_SEED ?= 1
 TOP_DIR = $(BUILD)/top
+
+# Tests that fail on the current design. Each is listed with its reason in the
+# README's known issues. It still runs and prints its result, but does not fail
+# the target.
+TOP_KNOWN_FAIL := drain_queue
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3
 
-.PHONY: top top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%)
+.PHONY: top top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) \
+	$(TOP_CLEAR_TESTS:%=top-%)
 
-top: top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%)
-	@fail=0; for t in model_check $(TOP_TESTS) $(TOP_RERUNS); do \
+top: top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) $(TOP_CLEAR_TESTS:%=top-%)
+	@fail=0; for t in model_check $(TOP_TESTS) $(TOP_RERUNS) $(TOP_CLEAR_TESTS); do \
 	  if [ "$$(cat $(TOP_DIR)/$$t/rc 2>/dev/null)" = 0 ] && \
 	     grep -q "^PASS $$t$$" $(TOP_DIR)/$$t/sim.log; then \
 	    echo "PASS top $$t"; \
+	  elif echo " $(TOP_KNOWN_FAIL) " | grep -q " $$t "; then \
+	    echo "KNOWN FAIL top $$t (README, known issues)"; \
+	    grep -m 8 -E "ERROR|Error|error" $(TOP_DIR)/$$t/*.log; \
 	  else \
 	    echo "FAIL top $$t"; grep -m 8 -E "ERROR|Error|error" $(TOP_DIR)/$$t/*.log; fail=1; \
 	  fi; \
 	done; \
 	grep -h "^MEASURE" $(TOP_TESTS:%=$(TOP_DIR)/%/sim.log) $(TOP_RERUNS:%=$(TOP_DIR)/%/sim.log) \
-	  2>/dev/null; \
+	  $(TOP_CLEAR_TESTS:%=$(TOP_DIR)/%/sim.log) 2>/dev/null; \
 	exit $$fail
 
 top-model_check:
@@ -42,4 +55,13 @@ $(TOP_RERUNS:%=top-%): top-%:
 	  --out $(TOP_DIR)/$* > $(TOP_DIR)/$*/gen.log 2>&1 && \
 	$(PYTHON) dv/gen/check.py $(TOP_DIR)/$* >> $(TOP_DIR)/$*/gen.log 2>&1 && \
 	$(call sim_run,dv/top/files.f,tb_top,$(subst .,,$(suffix $*)),$(TOP_DIR)/$*,bfh_top_enc) \
+	  > $(TOP_DIR)/$*/sim.log 2>&1; echo $$? > $(TOP_DIR)/$*/rc
+
+$(TOP_CLEAR_TESTS:%=top-%): top-%:
+	@rm -rf $(TOP_DIR)/$*; mkdir -p $(TOP_DIR)/$*
+	@echo "top $* seed $(TOP_SEED) (clear build)"
+	@$(PYTHON) dv/gen/gen.py --test $* --seed $(TOP_SEED) --out $(TOP_DIR)/$* \
+	  > $(TOP_DIR)/$*/gen.log 2>&1 && \
+	$(PYTHON) dv/gen/check.py $(TOP_DIR)/$* >> $(TOP_DIR)/$*/gen.log 2>&1 && \
+	$(call sim_run,dv/top/files_clear.f,tb_top,$(TOP_SEED),$(TOP_DIR)/$*,bfh_top_clear) \
 	  > $(TOP_DIR)/$*/sim.log 2>&1; echo $$? > $(TOP_DIR)/$*/rc

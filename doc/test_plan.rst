@@ -1,0 +1,372 @@
+Test plan
+=========
+
+The top-level testbench drives ``bfh_top_enc`` (and, in one test, ``bfh_top_clear``)
+through models of the two line MACs, the retransmission MAC and server, a host on
+the AXI4-Lite port and a message sink. A Python generator (``dv/gen``) builds
+every frame before the run with the ``cryptography`` package and scapy, and writes
+the expected plaintext of every packet. The transaction-level reference model in
+``dv/top/tb_top_pkg.sv`` checks each message beat, each marker and each request
+frame as it leaves the block, and reads every counter at the end of the run. Only
+the specification was used to write the model and the tests.
+
+We check these on every test:
+
+* each channel's records leave at most once and in strictly increasing sequence
+  order, and every sequence from synchronisation to ``highest`` is delivered or
+  covered by one loss marker
+* no byte of a packet that fails authentication leaves the block
+* a gap is not declared lost while a good copy of its sequence could still have
+  filled it in time
+* the payload, ``tkeep``, ``tlast`` and ``msg_tuser_o`` of every beat, and the
+  fields of every request frame
+* output ports hold still while stalled, and nothing is accepted or offered
+  during reset
+* the per-channel, per-line and global counters at the end of the run, exactly
+  where the test allows it
+
+Tests run with ``make top``. Every register of the block starts from a random
+value drawn from the seed. Cover points sit in ``dv/top/tb_cover.sv``, which is
+instantiated beside the block, and the coverage run counts them. A cover point
+named ``c_cnt_X`` is hit when the host reads a non-zero value from counter ``X``
+of any line or channel. The ``c_model_*`` points count events of the reference
+model.
+
+Specification
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 20 20
+
+   * - area
+     - rule
+     - test
+     - cover point
+   * - wire format
+     - Ethernet II, IPv4, UDP, clear header, AES-GCM text and tag, on both lines
+     - every test
+     - ``c_msg_line_a``, ``c_msg_line_b``
+   * - wire format
+     - 802.1Q tag on the line ports
+     - ``basic``, ``udp_length``, ``heartbeat_gap``
+     - ``c_rx_a_vlan``, ``c_rx_b_vlan``
+   * - wire format
+     - Ethernet padding after the UDP length is ignored
+     - ``basic``
+     -
+   * - wire format
+     - frames paced with idle cycles
+     - ``basic``
+     - ``c_rx_a_idle_in_frame``
+   * - wire format
+     - longest text (1440 bytes) and longest message (1438 bytes)
+     - ``udp_length``
+     - ``c_rx_max_text``, ``c_msg_max_length``
+   * - wire format
+     - 64-bit sequence wraps through all ones
+     - ``basic``
+     - ``c_msg_sequence_wrap``
+   * - wire format
+     - heartbeat (no messages, no text)
+     - ``heartbeat``, ``heartbeat_gap``, ``heartbeat_flood``
+     - ``c_rx_a_heartbeat``, ``c_model_heartbeat``
+   * - receive checks
+     - MAC error before the clear header ends (``MAC_ERROR``)
+     - ``truncation``
+     - ``c_rx_a_mac_error``, ``c_cnt_mac_error``
+   * - receive checks
+     - runt (``RUNT``)
+     - ``truncation``
+     - ``c_cnt_runt``
+   * - receive checks
+     - EtherType, protocol, fragment, total length and UDP length (``IP_FORMAT``)
+     - ``truncation``, ``udp_length``
+     - ``c_cnt_ip_format``
+   * - receive checks
+     - IPv4 header checksum (``CHECKSUM``)
+     - ``truncation``, ``clear``
+     - ``c_cnt_checksum``
+   * - receive checks
+     - no flow and wrong channel byte (``NO_FLOW``)
+     - ``truncation``
+     - ``c_cnt_no_flow``
+   * - receive checks
+     - disabled channel (``DISABLED``)
+     - ``truncation``
+     - ``c_cnt_disabled``
+   * - receive checks
+     - header version of the other build (``VERSION``)
+     - ``truncation``, ``clear``
+     - ``c_cnt_version``
+   * - receive checks
+     - text over 1440 bytes and UDP length below 40 (``TOO_LONG``)
+     - ``truncation``, ``udp_length``
+     - ``c_cnt_too_long``
+   * - receive checks
+     - truncated frame after its header (``TRUNCATED``), ``tready`` low within its
+       bound, later frames on the line unaffected
+     - ``truncation``, ``clear``
+     - ``c_cnt_truncated``
+   * - authentication
+     - tag, ciphertext or AAD corrupted, counted in ``AUTH_FAIL``, handled as a
+       lost copy
+     - ``auth``
+     - ``c_cnt_auth_fail``
+   * - authentication
+     - both copies of a sequence fail
+     - ``auth``
+     - ``c_msg_loss_marker``
+   * - authentication
+     - key miss (``KEY_MISS``), including a reply under a retired epoch
+     - ``keys``
+     - ``c_cnt_key_miss``
+   * - sequencing
+     - a line R verdict never synchronises a channel, late reply dropped
+       (``LATE_REPLY``)
+     - ``retx``, ``restart``
+     - ``c_cnt_late_reply``
+   * - sequencing
+     - ``d = 0`` closes the lowest gap and releases the held packets
+     - ``loss_peer``, ``drain_fill``, ``timing``
+     - ``c_model_fill_release``
+   * - sequencing
+     - fill inside an open gap, which shrinks, splits or closes
+     - ``drain_fill``, ``heartbeat_gap``
+     - ``c_cnt_fill_peer``
+   * - sequencing
+     - duplicate of a held or delivered sequence (``DUPLICATE``)
+     - ``basic``, ``heartbeat_gap``
+     - ``c_cnt_duplicate``
+   * - sequencing
+     - packet above ``highest`` opens a gap (``GAP_OPEN``)
+     - ``loss_peer``, ``drain_fill``
+     - ``c_cnt_gap_open``
+   * - sequencing
+     - stale copy (``STALE``)
+     - ``restart``
+     - ``c_cnt_stale``
+   * - sequencing
+     - winning line recorded per packet (``WIN_A``, ``WIN_B``, ``WIN_R``)
+     - every test
+     - ``c_cnt_win_a``, ``c_cnt_win_b``, ``c_cnt_win_r``, ``c_msg_line_r``
+   * - gaps
+     - peer wait, then fill from the other line
+     - ``loss_peer``, ``timing``
+     - ``c_cnt_fill_peer``
+   * - gaps
+     - requests, retries with backoff, partial and silent server, fill from a reply
+     - ``retx``, ``heartbeat``
+     - ``c_tx_request``, ``c_tx_request_range``, ``c_cnt_fill_retx``,
+       ``c_cnt_reply_partial``
+   * - gaps
+     - request frame with a VLAN tag, request port backpressure
+     - ``retx``, ``heartbeat_gap``
+     - ``c_tx_request_vlan``, ``c_tx_backpressure``
+   * - gaps
+     - loss declared, marker in place, held packets follow it (``LOST``)
+     - ``retx``, ``auth``, ``gap_table``
+     - ``c_msg_loss_marker``, ``c_model_held_after_loss``, ``c_cnt_lost``
+   * - gaps
+     - the peer line is stale and the gap does not wait
+     - ``silent_line``
+     - ``c_irq_status_stale``
+   * - session reset
+     - restart forward and to 1, reset marker, ``RESET`` counted on the line
+     - ``restart``
+     - ``c_msg_reset_marker``, ``c_cnt_reset``
+   * - session reset
+     - hold-off keeps the lagging line's old copies stale
+     - ``restart``
+     - ``c_cnt_stale``
+   * - flush
+     - held data discarded, channel synchronises again, other channel unaffected
+     - ``flush``
+     - ``c_flush``, ``c_model_flush_resync``
+   * - resources
+     - gap table full, lowest gap of the fullest channel declared lost (``GAP_FULL``)
+     - ``gap_table``
+     - ``c_cnt_gap_full``
+   * - resources
+     - every request slot busy (``SLOTS_FULL``)
+     - ``gap_table``
+     - ``c_cnt_slots_full``
+   * - resources
+     - reply matching (``REPLY_MATCHED``, ``REPLY_UNMATCHED``), request pacing
+     - ``retx``, ``drain_queue``
+     - ``c_cnt_reply_matched``, ``c_cnt_reply_unmatched``, ``c_cnt_req_sent``
+   * - message output
+     - messages split into beats, last beat partial
+     - every test
+     - ``c_msg_keep_partial``, ``c_msg_later_message``
+   * - message output
+     - one-byte messages
+     - ``tiny``, ``udp_length``
+     - ``c_msg_one_byte``
+   * - message output
+     - output backpressure, short and long
+     - ``basic``, ``flush``, ``heartbeat_flood``
+     - ``c_msg_stall``, ``c_msg_long_stall``
+   * - message output
+     - input backpressure on each receive port, replies wait for line B
+     - ``tiny``, ``heartbeat_flood``, ``retx``
+     - ``c_rx_a_backpressure``, ``c_rx_b_backpressure``, ``c_rx_r_backpressure``,
+       ``c_rx_r_waits_for_b``
+   * - keys
+     - commit, busy, ``KEY_SLOT`` readback, AES-256 keys
+     - ``keys``, ``basic``
+     - ``c_key_commit``, ``c_key_busy``, ``c_key_aes256``
+   * - keys
+     - commit refused (slot valid, same epoch, load in progress, undefined command)
+     - ``keys``
+     - ``c_key_commit_refused``
+   * - keys
+     - retire, and a wrong key replaced by retire and commit
+     - ``keys``
+     - ``c_key_retire``
+   * - registers
+     - reset values, SLVERR on unmapped, read-only and refused accesses, ``wstrb``
+     - ``basic``, ``clear``
+     - ``c_axi_write_slverr``, ``c_axi_read_slverr``, ``c_axi_write_strobe``
+   * - registers
+     - a write and a read of one register in one cycle
+     - ``udp_length``, ``clear``
+     - ``c_axi_same_register``
+   * - interrupts
+     - ``irq_o`` follows ``IRQ_STATUS & IRQ_ENABLE``, ``LOST_STATUS``, line stale
+       bits and their clearing
+     - ``silent_line``, ``retx``
+     - ``c_irq``, ``c_irq_status_lost``, ``c_irq_status_stale``
+   * - reset
+     - reset in mid-traffic, nothing valid or ready during reset
+     - ``reset``
+     - ``c_reset_in_traffic``
+   * - reset
+     - a transfer on every port in the first cycle after reset
+     - ``reset``
+     - ``c_reset_first_access``
+   * - targets
+     - throughput, latency, peer fill and retransmission figures
+     - ``throughput``, ``throughput_short``, ``timing``, ``drain_queue``
+     -
+   * - clear build
+     - version 0x02 header, no tag, no key registers, loss, peer and reply fills
+     - ``clear``
+     -
+
+Review findings
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 20 20
+
+   * - id
+     - case
+     - test
+     - cover point
+   * - R1
+     - frame two blocks short, later packets on the line still verify
+     - ``truncation``
+     - ``c_cnt_truncated``
+   * - R2
+     - long frames with sparse pacing and output backpressure
+     - ``basic``
+     - ``c_rx_a_idle_in_frame``
+   * - R3
+     - fill decided right after the store of the packet above it
+     - ``timing``, ``drain_fill``
+     - ``c_model_fill_release``
+   * - R4
+     - flush under output backpressure while a second channel stores
+     - ``flush``
+     - ``c_flush``
+   * - R5
+     - long round trip on a line-rate channel, no MAC FIFO overflow
+     - ``throughput`` (server delay of 1500 cycles)
+     -
+   * - R6
+     - restart forward and to 1 with line skew and a late old-session reply
+     - ``restart``
+     - ``c_msg_reset_marker``
+   * - R7
+     - alternating winners and mixed lengths
+     - ``basic``, ``loss_peer``
+     - ``c_msg_line_b``
+   * - R8
+     - latency minimum and maximum at full load
+     - ``throughput``
+     -
+   * - R9
+     - loss event racing a reply and reuse of the entry
+     - unit tests of the sequencing core and gap manager
+     -
+   * - R10
+     - request slots exhausted, gaps still close or are declared lost
+     - ``gap_table``
+     - ``c_cnt_slots_full``
+   * - R11
+     - tiny messages, backpressure without loss or reordering
+     - ``tiny``
+     - ``c_msg_one_byte``
+   * - R12
+     - zero-message peer fill against a same-cycle line A verdict
+     - ``timing``
+     - ``c_model_fill_release``
+   * - S1
+     - gaps at ``next`` and ``next + 3`` with packets held above, each filled while
+       a drain of the channel is pending (output stalled, or two 1400-byte packets
+       draining), and a gap split by a fill in its middle
+     - ``drain_fill``
+     - ``c_model_fill_release``
+   * - S2
+     - bit 15 of the UDP length flipped (``IP_FORMAT``), and of both lengths with a
+       valid checksum (``TOO_LONG``), on lines A and B, then packets that only the
+       same line carries
+     - ``udp_length``
+     - ``c_cnt_ip_format``, ``c_cnt_too_long``
+   * - S3
+     - heartbeat held between gaps (``next`` = 5, with 5, 7 and 9 missing), fills in
+       five orders and once from the server
+     - ``heartbeat_gap``
+     - ``c_model_heartbeat``
+   * - S4
+     - heartbeats of six channels at line rate on both lines while the output is
+       stalled for 4000 cycles, line A must see ``tready`` low
+     - ``heartbeat_flood``
+     - ``c_msg_long_stall``, ``c_rx_a_backpressure``
+   * - S5
+     - 400 held one-cell packets of one channel released by a reply, then a peer
+       fill of a second channel with three packets held above it. Besides the
+       peer-fill and latency figures, the test charges the 8-cycle peer-fill
+       budget with any idle stretch before a released packet beyond the beats of
+       the record ahead of it
+     - ``drain_queue``
+     - ``c_cnt_reply_unmatched``
+   * - S6
+     - wrong key replaced by retire and commit
+     - ``keys``
+     - ``c_key_retire``
+
+Not covered
+-----------
+
+These rules have no test yet:
+
+* plaintext that breaks the message framing and the ``FRAMING`` counter
+* reorder buffer exhaustion, ``LOW_WATER`` and ``REORDER_FULL``
+* open gaps declared lost by a session reset
+* ``REPLY_TIMEOUT`` freeing a slot, and a split gap asking for its own range
+* the upper bound on loss declaration (the model checks only that no gap is
+  declared lost early)
+* a reply whose channel is 32 or more
+* the same sequence verified on lines A and B in one cycle, a flush in the cycle
+  of a verified packet, a timer expiry in the cycle of a fill, and a counter read
+  while it increments (these were not forced, though random traffic may hit them)
+* a 40 us server delay on a line-rate channel (``throughput`` uses 1500 cycles)
+* ``GRACE`` and key rotation with a grace window, which are not built
+* request pacing under request-port backpressure (the model times a request
+  from its first accepted beat, so ``heartbeat_gap`` keeps its requests far apart)
+
+The ``clear`` test runs only under ``make top``. The coverage run builds the
+encrypted testbench alone, so the clear build's own lines are not counted.

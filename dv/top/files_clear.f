@@ -1,0 +1,8 @@
++define+BFH_CLEAR
+-f rtl/bfh_top_clear.f
+dv/top/tb_top_pkg.sv
+dv/top/tb_mac.sv
+dv/top/tb_server.sv
+dv/top/tb_cover_rx.sv
+dv/top/tb_cover.sv
+dv/top/tb_top.sv
