@@ -1,0 +1,124 @@
+# Balsam-FH
+
+Balsam-FH is a two-line encrypted market-data feed handler for the receive path of a
+network-accelerator ASIC. It takes the A and B copies of an AES-GCM encrypted
+multicast feed from two 25GbE MACs at 128 bits per cycle, decrypts and
+authenticates every packet, keeps the first verified copy of each sequence for 32
+channels with 64-bit sequence spaces, fills gaps from the peer line or a
+retransmission server, and delivers every channel's messages exactly once and in
+order. The block runs on one 333 MHz clock with one active-low asynchronous reset.
+
+```
+ line A MAC --> rx_parse A --> aes_ctr A / ghash A --> verdict_buf A --+--> deliver --> messages
+                    |                                      ^   |        |      ^
+ line B MAC --+     +-- key_store (keys, H powers)        |   +--> reorder ---+
+ reply MAC ---+--> rx_parse B --> aes_ctr B / ghash B --> verdict_buf B      ^
+                                                           | verdicts       | list ops
+ AXI4-Lite --> csr (registers, counters, irq)              v               |
+                                        retx_if <--> gap_mgr <--> seq_arb --+
+                                           |
+                                           +--> request MAC
+```
+
+Two builds ship with the same ports. `bfh_top_enc` is the encrypted build.
+`bfh_top_clear` serves the unencrypted feed and has no AES-GCM units.
+
+## Documents
+
+| document | contents |
+|---|---|
+| `doc/interface.rst` | ports, wire format, sequencing rules, registers, reset and targets |
+| `doc/architecture.rst` | units, records between them, RAMs, ordering, budgets, protocol models |
+| `doc/design_review.rst` | plan faults with their fixes and covering tests |
+| `sw/bfh_regs.h` | register header for software |
+| `tools/README.rst` | the tools behind each make target, with versions |
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | package, cores, tops and their `.f` file lists |
+| `rtl/units/` | one folder of units, one module per file |
+| `rtl/common/` | RAM, FIFO and skid buffer wrappers |
+| `rtl/gen/` | generator of the one constant table (AES S-box) |
+| `dv/unit/` | unit testbenches, each with its file list and seeds |
+| `dv/top/`, `dv/gen/` | top-level testbench, reference model and frame generator |
+| `model/` | Murphi protocol models |
+| `formal/` | formal proofs of the sequencing core |
+| `syn/` | synthesis constraints |
+| `tools/` | tool commands of the flow |
+
+## Running
+
+The test command is:
+
+```
+make lint test elab
+```
+
+It needs Python 3 with the packages pinned in `dv/requirements.txt`, Verilator,
+slang, the simulator and the synthesis tool named in `tools/README.rst`. `.ci/run`
+installs the Python packages into `build/venv` and runs the same command.
+`make model` runs the protocol models (rumur, outside CI).
+
+| target | what it does |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on both tops, waivers with reasons in `rtl/lint_waivers.vlt` |
+| `test` | every unit test on its seeds, then every top-level test |
+| `elab` | elaboration of both tops, refusing latches, loops and undriven or multiply driven nets |
+| `unit-NAME`, `top-NAME` | one test |
+| `model` | the protocol models |
+
+## Features
+
+Built and tested at the top level:
+
+- Ethernet with an optional VLAN tag, IPv4 and UDP checks, 64-entry flow lookup,
+  runt, truncation and MAC error handling with padding of announced packets
+- AES-128 and AES-256 GCM at one block per cycle per line, four-lane GHASH, key
+  store with two slots per channel, background key load, commit and retire
+- first verified copy wins, duplicate and stale drops, gaps with peer wait,
+  retransmission requests with backoff and loss declaration
+- reorder buffer of 2048 cells with per-channel chains, release runs and markers
+- message splitting with per-channel tickets across three sources
+- AXI4-Lite registers, per-channel 48-bit counters, per-line error counters,
+  gap-lost and line-stale interrupts
+
+## Measured results
+
+Figures come from the top-level tests of `make test`, seed 1, on the committed
+design. Each row names the make target that measured it.
+
+| target | requirement | measured | make target |
+|---|---|---|---|
+| throughput | both lines at 25 Gb/s of back-to-back 128-byte frames while replies arrive at 5 Gb/s, nothing dropped | 24.88 and 24.84 Gb/s on lines A and B, 4.70 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput` |
+| latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 811 in-order packets (21 with seed 3, 21 with a 100-cycle server delay) | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short` |
+| peer fill | within 8 cycles of the fill's verdict | 3 to 4 cycles by the port-side method of the specification; 4 to 5 cycles from the internal verdict, and 8 when a line A event of the same channel is decided in the same cycle | `make top-timing`, and the latency probe `make -f Makefile -f dv/lat/lat.mk lat-timing` |
+| retransmission request | within 32 cycles of the wait timer expiring | at most 24 cycles, counted from the last input beat of the gap-opening copy plus the peer wait, so the verdict latency is included | `make top-timing` |
+
+The loss model of the throughput test drops bursts of 11 sequences on both lines,
+one burst every 66 sequences, with a server delay of 1500 cycles. Messages are 2 to
+4 per packet and at most 32 bytes each, so at most two output beats each.
+
+Other measured figures:
+
+| figure | value | make target |
+|---|---|---|
+| line coverage of rtl/ under Verilator | 99.5 % (3030 of 3045 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator | 99.3 % (943 of 950 branches) | `make coverage` |
+| worst slack of `bfh_top_enc`, ASAP7 slow corner, 333 MHz | see known issues | `make synth` |
+
+## Known issues
+
+- The `drain_queue` top-level test fails. Released runs of all channels share one
+  drain queue, so a channel that closes a gap right after another channel released
+  a long backlog waits for that whole backlog (1289 cycles for 400 held one-cell
+  packets). Per-channel drain queues would fix it. The test stays in and is
+  reported as a known failure.
+- After a session reset the new packet is delivered directly behind the released
+  backlog, so its verdict buffer waits until that backlog has left.
+- The key rotation grace window is not built. Old slots are retired by the host.
+- The peer-fill figure with a same-channel line A event in the same cycle is 8
+  cycles, exactly at the target, with no margin.
+- The reorder's low-water check counts unallocated cells, which runs ahead of the
+  reservation count by the cells of decided stores not yet written.
