@@ -303,7 +303,13 @@ def main():
     # Later draws take a new random source, so they add rows and change none.
     with tempfile.TemporaryDirectory() as scratch:
         source = os.path.join(scratch, "random")
-        random_source(source, f"{SEED}/{len(rows)}")
+        # Dropped rows would bring a row count back to an earlier value, so the
+        # next free id joins the label once ids and count part.
+        first_id = max((int(row["id"]) for row in rows), default=0) + 1
+        label = f"{SEED}/{len(rows)}"
+        if first_id != len(rows) + 1:
+            label += f"/{first_id}"
+        random_source(source, label)
         shuffled = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(pool) + "\n",
                                   capture_output=True, text=True, check=True).stdout.split()
 
