@@ -492,13 +492,9 @@ consumes an input, a decision, a write, an event or an output.
 Runs
 ~~~~
 
-The figures below are from one run of ``make model THREADS=4`` on a shared
-8-core machine that carried a load average near 30 from other jobs. The three
-runs took 11 minutes of wall time and 9 minutes 40 seconds of CPU time in all,
-so the times in the table are long for their state counts. The protocol run
-went past five minutes of wall time under that load, and we did not cut it
-further. If it does so on a quiet machine, the retry limit is the next thing to
-reduce.
+The figures below are from one run of ``make model`` (four threads) on an
+8-core machine with a load average near 3. The three runs took 4 minutes 17
+seconds of wall time in all, and each stayed under five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -514,13 +510,13 @@ reduce.
        on line A only, 2 gap entries, 2 generations, 1 request slot, 1 retry,
        1 server request, 1 reply in flight, no key rotation
      - 1,621,366
-     - 396 s
+     - 131 s
      - no error
    * - protocol_keys
      - as protocol, with channel 0 at sequences 0 to 1 and rotating from epoch
        0 to epoch 1 at sequence 1, up to three host key commands
      - 633,232
-     - 72 s
+     - 43 s
      - no error
    * - pipeline
      - channel 0 with sequences 0 to 3 on both lines, channel 1 with 0 to 1
@@ -528,7 +524,7 @@ reduce.
        cells, 2 decided packets per verdict buffer, 2 drain records, one host
        flush of channel 1
      - 1,053,738
-     - 122 s
+     - 46 s
      - no error
 
 Every scenario that the models must reach was reached: table-full eviction,
