@@ -100,13 +100,29 @@ The loss model of the throughput test drops bursts of 11 sequences on both lines
 one burst every 66 sequences, with a server delay of 1500 cycles. Messages are 2 to
 4 per packet and at most 32 bytes each, so at most two output beats each.
 
-Other measured figures:
+Unit figures:
 
 | figure | value | make target |
 |---|---|---|
-| line coverage of rtl/ under Verilator | 99.5 % (3030 of 3045 lines) | `make coverage` |
-| branch coverage of rtl/ under Verilator | 99.3 % (943 of 950 branches) | `make coverage` |
-| worst slack of `bfh_top_enc`, ASAP7 slow corner, 333 MHz | see known issues | `make synth` |
+| parser input rate, back-to-back 128-byte frames | 1.000 beat per cycle on each build | `make unit-rx_parse` |
+| AES and GHASH rate | 1.000 record per cycle | `make unit-aes_ghash` |
+| last input beat to verdict, 128-byte frame | 12 to 15 cycles (budget 15) | latency probe, `make -f Makefile -f dv/lat/lat.mk lat-throughput` |
+| key load, commit to slot valid | 143 cycles (AES-128), 159 (AES-256) | `make unit-key_store` |
+| request accepted to first request beat | 2 cycles | `make unit-retx_if` |
+
+Synthesis of `bfh_top_enc` at the ASAP7 slow corner and 333 MHz, with the RAMs as
+76 macros (`make synth`, outside CI): 750,328 cells, 105,683 registers, area
+190,740 um2. The layout-aware slack estimate is +2.7 ps. The static slack before
+repair is -64.9 ps, at two endpoints inside `bfh_seq_arb` (see known issues).
+
+Verification figures:
+
+| figure | value | make target |
+|---|---|---|
+| line coverage of rtl/ under Verilator | 99.5 % (3030 of 3045 lines), from a run on an earlier tree | `make coverage` |
+| branch coverage of rtl/ under Verilator | 99.3 % (943 of 950 branches), same run | `make coverage` |
+| cover points of the test plan | 78, all hit in a Verilator run of the encrypted-build tests | `make coverage` |
+| protocol models | three runs, 3.3 million states in all, no error | `make model` |
 
 ## Known issues
 
