@@ -1,16 +1,17 @@
 [tasks]
-bounded
+progress
 
 [options]
-bounded: mode bmc
-bounded: depth 14
+progress: mode bmc
+progress: depth 14
 multiclock off
 
 [engines]
-bounded: abc bmc3
+progress: abc bmc3
 
 [script]
-# Bounded to depth 14, which holds a whole gap life for the small timers.
+# Bounded to depth 14. A gap opened right after reset runs its whole life
+# within that depth when its age limit is at most 11 cycles.
 read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_mgr.sv bfh_seq_props.sv bfh_gap_fv.sv --top bfh_gap_fv
 prep -flatten -top bfh_gap_fv
 chformal -assert -remove t:$check c:u_props.g_progress* %d

@@ -39,10 +39,13 @@ module bfh_gap_fv
   localparam int unsigned IntervalMax = 2;
   localparam int unsigned LimitMax = 2;
   localparam int unsigned TimeStepMax = 4;
-  // Cycles beyond the timer bound: each retry step and the loss wait one
-  // cycle for the due flag and one for the update. A split part starts with
-  // its due flag clear, so its loss can come a cycle after its parent's.
-  localparam int unsigned AgeSlack = 2 * LimitMax + 2 + (Cfg.GapEntries - 1);
+  // Cycles beyond the timer bound, per timer step (each retry and the loss).
+  // A step takes two cycles, one for the due flag and one for the update,
+  // and the peer wait is added a cycle after the open. A part made by a split
+  // starts with its due flag clear, so it steps a cycle after its parent.
+  // Splits of the newest part in consecutive cycles add up, each holding an
+  // entry, so one step can slip by up to Entries - 1 cycles.
+  localparam int unsigned StepSlack = 2 + (Entries - 1);
 
   // DESIGN
   gap_hit_t     hit;
@@ -107,7 +110,7 @@ module bfh_gap_fv
   logic              started_q = 1'b0;
   bfh_regs_t         regs_q;
   logic [TimeW-1:0]  time_q;
-  logic [TimeW-1:0]  time_step;
+  logic [DeadlineW-1:0] time_step;
   logic              on_entry;
   logic              alloc;
   logic              free_valid_q;
@@ -121,7 +124,8 @@ module bfh_gap_fv
     free_index_q <= free_index;
   end
 
-  assign time_step = time_i - time_q;
+  // gap_mgr reads only the low word of the time
+  assign time_step = time_i[DeadlineW-1:0] - time_q[DeadlineW-1:0];
   assign on_entry = op_i.op == GAP_OP_LO || op_i.op == GAP_OP_HI || op_i.op == GAP_OP_CLOSE ||
       op_i.op == GAP_OP_LOST;
   assign alloc = op_i.op == GAP_OP_OPEN || op_i.op == GAP_OP_SPLIT;
@@ -159,7 +163,7 @@ module bfh_gap_fv
     // the timers are small.
     if (started_q) begin
       assume (regs_i == regs_q);
-      assume (time_step != '0 && time_step <= TimeW'(TimeStepMax));
+      assume (time_step != '0 && time_step <= DeadlineW'(TimeStepMax));
     end
     assume (regs_i.peer_wait <= DeadlineW'(PeerWaitMax));
     assume (regs_i.retry_interval <= DeadlineW'(IntervalMax));
@@ -186,10 +190,11 @@ module bfh_gap_fv
     end
   end
 
-  // P + I * (2^L - 1) time units, each at least one cycle
+  // P + I * (2^L - 1) time units, each at least one cycle, and the slack of
+  // L + 1 timer steps
   assign age_limit = AgeBits'(regs_i.peer_wait) +
       AgeBits'(regs_i.retry_interval) * ((AgeBits'(1) << regs_i.retry_limit) - 1'b1) +
-      AgeBits'(AgeSlack);
+      AgeBits'(StepSlack) * (AgeBits'(regs_i.retry_limit) + 1'b1);
 
   bfh_seq_props #(
       .Cfg      (Cfg),

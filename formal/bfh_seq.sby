@@ -1,31 +1,38 @@
 [tasks]
-bounded
 generation
+bounded
 cover
+event_wait
 
 [options]
-bounded: mode bmc
-bounded: depth 8
 generation: mode prove
+bounded: mode bmc
+bounded: depth 10
 cover: mode cover
 cover: depth 14
+event_wait: mode bmc
+event_wait: depth 42
 multiclock off
 
 [engines]
 generation: abc pdr
 bounded: abc bmc3
 cover: smtbmc yices
+event_wait: smtbmc yices
 
 [script]
 # The hold-off compare, the line-stale sweep and the gap due flags are cut to
 # free values, so these runs cover any time input. The bounded run reaches
-# depth 8 within the time budget.
+# depth 10 within the time budget. Depth 11 ran past seven minutes.
 read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_decide.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
 prep -flatten -top bfh_seq_fv
 cutpoint w:u_core.u_seq.hold_live w:u_core.u_seq.hold_clear w:u_core.u_seq.u_stale.expire
 cutpoint w:u_core.u_gap.due_q
 generation: chformal -assert -remove t:$check c:u_props.generation_* %d
-bounded: chformal -assert -remove c:u_props.generation_* c:u_props.g_progress* %u
+bounded: chformal -assert -remove c:u_props.generation_* c:u_props.g_progress* c:u_props.g_event_wait* %u %u
+cover: chformal -assert -remove c:u_props.g_event_wait*
+cover: chformal -cover -remove c:u_props.cover_gap_event_starved
+event_wait: chformal -assert -remove t:$check c:u_props.g_event_wait* %d
 opt_clean
 
 [files]

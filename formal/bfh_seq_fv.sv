@@ -8,8 +8,12 @@ module bfh_seq_fv
     input bfh_regs_t                         regs_i,
     input logic                              verdict_a_valid_i,
     input arb_verdict_t                      verdict_a_i,
+    input logic                              verdict_a_early_i,
+    input logic                              verdict_a_late_pass_i,
     input logic                              verdict_b_valid_i,
     input arb_verdict_t                      verdict_b_i,
+    input logic                              verdict_b_early_i,
+    input logic                              verdict_b_late_pass_i,
     input logic                              exhaust_valid_i,
     input logic                              flush_valid_i,
     input logic         [         ChanW-1:0] flush_channel_i,
@@ -60,9 +64,13 @@ module bfh_seq_fv
       .verdict_a_valid_i   (verdict_a_valid_i),
       .verdict_a_ready_o   (verdict_a_ready),
       .verdict_a_i         (verdict_a_i),
+      .verdict_a_early_i   (verdict_a_early_i),
+      .verdict_a_late_pass_i(verdict_a_late_pass_i),
       .verdict_b_valid_i   (verdict_b_valid_i),
       .verdict_b_ready_o   (verdict_b_ready),
       .verdict_b_i         (verdict_b_i),
+      .verdict_b_early_i   (verdict_b_early_i),
+      .verdict_b_late_pass_i(verdict_b_late_pass_i),
       .exhaust_valid_i     (exhaust_valid_i),
       .exhaust_ready_o     (exhaust_ready),
       .flush_valid_i       (flush_valid_i),
@@ -91,6 +99,8 @@ module bfh_seq_fv
   logic                    started_q = 1'b0;
   logic                    hold_a_q;
   logic                    hold_b_q;
+  logic                    early_a_q;
+  logic                    early_b_q;
   arb_verdict_t            verdict_a_q;
   arb_verdict_t            verdict_b_q;
   bfh_regs_t               regs_q;
@@ -102,6 +112,8 @@ module bfh_seq_fv
     started_q   <= 1'b1;
     hold_a_q    <= rst_ni && verdict_a_valid_i && !verdict_a_ready;
     hold_b_q    <= rst_ni && verdict_b_valid_i && !verdict_b_ready;
+    early_a_q   <= verdict_a_early_i;
+    early_b_q   <= verdict_b_early_i;
     verdict_a_q <= verdict_a_i;
     verdict_b_q <= verdict_b_i;
     regs_q      <= regs_i;
@@ -136,12 +148,34 @@ module bfh_seq_fv
       assume (!rst_ni);
     end
 
-    // A verdict buffer holds its head verdict until it is taken.
+    // A verdict buffer holds its head verdict until it is taken. An early
+    // report shows a pass, and if it waits it comes back as an ordinary
+    // report of the same packet with its real pass bit.
+    if (verdict_a_early_i) begin
+      assume (verdict_a_valid_i && verdict_a_i.pass);
+    end
+    if (verdict_b_early_i) begin
+      assume (verdict_b_valid_i && verdict_b_i.pass);
+    end
     if (hold_a_q) begin
-      assume (verdict_a_valid_i && verdict_a_i == verdict_a_q);
+      assume (verdict_a_valid_i);
+      if (early_a_q) begin
+        assume (!verdict_a_early_i && {verdict_a_i.line, verdict_a_i.channel, verdict_a_i.seq,
+            verdict_a_i.msg_count, verdict_a_i.text_bytes} == {verdict_a_q.line,
+            verdict_a_q.channel, verdict_a_q.seq, verdict_a_q.msg_count, verdict_a_q.text_bytes});
+      end else begin
+        assume (verdict_a_i == verdict_a_q && verdict_a_early_i == early_a_q);
+      end
     end
     if (hold_b_q) begin
-      assume (verdict_b_valid_i && verdict_b_i == verdict_b_q);
+      assume (verdict_b_valid_i);
+      if (early_b_q) begin
+        assume (!verdict_b_early_i && {verdict_b_i.line, verdict_b_i.channel, verdict_b_i.seq,
+            verdict_b_i.msg_count, verdict_b_i.text_bytes} == {verdict_b_q.line,
+            verdict_b_q.channel, verdict_b_q.seq, verdict_b_q.msg_count, verdict_b_q.text_bytes});
+      end else begin
+        assume (verdict_b_i == verdict_b_q && verdict_b_early_i == early_b_q);
+      end
     end
 
     // Line A verdicts come from line A, and replies share line B's path.
@@ -184,8 +218,10 @@ module bfh_seq_fv
   logic [Entries-1:0][GenW-1:0]           entry_gen;
   logic [Entries-1:0]                     entry_expired;
 
+  // An early verdict whose late pass bit fails writes no state, so the
+  // write enable tells a real session reset from a cancelled one.
   assign decide_reset = u_core.u_seq.s1_q.valid && u_core.u_seq.s1_q.kind == EV_VERDICT &&
-      u_core.u_seq.s1_q.cls == CLS_RESET;
+      u_core.u_seq.s1_q.cls == CLS_RESET && u_core.u_seq.state_we;
 
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
@@ -209,7 +245,8 @@ module bfh_seq_fv
       .disp_t   (disp_t),
       .list_op_t(list_op_t),
       .gap_op_t (gap_op_t),
-      .gap_evt_t(gap_evt_t)
+      .gap_evt_t(gap_evt_t),
+      .EventWait(1'b1)
   ) u_props (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

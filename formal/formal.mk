@@ -1,12 +1,20 @@
 # FORMAL
 # Each run is an sby task. A failed, undecided or erroring proof, or an
 # unreached cover, ends sby with a non-zero status and stops the target.
+# Run with -j2, the tasks are independent.
 FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_SEQ_TASKS := generation bounded cover
-FORMAL_GAP_TASKS := bounded
+FORMAL_GAP_TASKS := progress
 
-.PHONY: formal
+# Known failures, each with its reason. They run apart from the gating
+# target and fail while the design keeps the fault.
+FORMAL_KNOWN := seq-event_wait
+FORMAL_REASON_seq-event_wait := a loss event can wait 28 cycles or more in the seq_arb arbiter, because an exhaust or flush granted while the event's channel is busy restarts the shared 16-cycle urgency count, and follow-ups outrank urgent events
+
+.PHONY: formal formal-known
 formal: $(FORMAL_SEQ_TASKS:%=formal-seq-%) $(FORMAL_GAP_TASKS:%=formal-gap-%)
+
+formal-known: $(FORMAL_KNOWN:%=formal-known-%)
 
 formal-seq-%:
 	@mkdir -p $(FORMAL_DIR)
@@ -15,3 +23,7 @@ formal-seq-%:
 formal-gap-%:
 	@mkdir -p $(FORMAL_DIR)
 	cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/gap_$* bfh_gap.sby $*
+
+formal-known-%:
+	@echo "known failure $*: $(FORMAL_REASON_$*)"
+	@$(MAKE) --no-print-directory formal-$*
