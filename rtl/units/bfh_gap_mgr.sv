@@ -294,13 +294,26 @@ module bfh_gap_mgr #(
 
   // An entry whose deadline moves this cycle, by a step or by the peer wait,
   // is not due in the next one, as its compare still sees the old deadline.
+  // The upper part of a split takes its parent's flag, so both parts step in
+  // the same cycle.
+  logic [Entries-1:0] due_next;
+  logic               split_now;
+
+  assign split_now = op_valid_i && (op_i.op == GAP_OP_SPLIT);
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      due_next[i] = is_open(entry_q[i].state) && !entry_q[i].expired &&
+          reached(now, entry_q[i].deadline) && !step_vec[i] && !entry_q[i].wait_add;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q <= '0;
     end else begin
       for (int i = 0; i < Entries; i++) begin
-        due_q[i] <= is_open(entry_q[i].state) && !entry_q[i].expired &&
-            reached(now, entry_q[i].deadline) && !step_vec[i] && !entry_q[i].wait_add;
+        due_q[i] <= (split_now && (op_i.index == IdxBits'(i))) ? due_next[op_link_i] : due_next[i];
       end
     end
   end
