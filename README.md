@@ -123,6 +123,10 @@ Verification figures:
 | branch coverage of rtl/ under Verilator | 99.3 % (943 of 950 branches), same run | `make coverage` |
 | cover points of the test plan | 78, all hit in a Verilator run of the encrypted-build tests | `make coverage` |
 | protocol models | three runs, 3.3 million states in all, no error | `make model` |
+| formal, generation check of gap events | proved, unbounded | `make formal` |
+| formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
+| formal, gap declared lost within its bound | bounded, depth 14 | `make formal` |
+| formal, gap event taken within 28 cycles | fails at step 37 (known issue) | `make formal-known` |
 
 ## Known issues
 
@@ -138,3 +142,17 @@ Verification figures:
   cycles, exactly at the target, with no margin.
 - The reorder's low-water check counts unallocated cells, which runs ahead of the
   reservation count by the cells of decided stores not yet written.
+- A gap event can wait past 28 cycles in `bfh_seq_arb` under continuous verdicts,
+  because follow-ups outrank it and a granted flush or exhaustion request resets
+  the shared age of the low-priority sources (`make formal-known`).
+- The proofs of at most once, order and the gap table are bounded at depth 10, and
+  the loss bound at depth 14. Unbounded runs did not converge.
+- The static timing of `bfh_seq_arb` inside the top misses 333 MHz before repair
+  (worst -64.9 ps at two endpoints), while the layout-aware estimate is met.
+- The model counterexample of a lost gap that becomes the lowest when a fill closes
+  the gap below it has no directed simulation test.
+- `make coverage`, `make formal` and `make mutants` are not yet part of CI. The
+  coverage figures come from a run on an earlier tree.
+- Place and route (`make pnr`) and the equivalence check of routed netlists have
+  not been built. The full top (750,000 cells) is above the 40,000-cell limit for
+  one run, so it is planned unit by unit from one configuration and SDC.
