@@ -148,9 +148,6 @@ module bfh_seq_arb #(
     logic [CellCntBits-1:0] cells;
     logic [ChanBits-1:0]    channel;
     logic [SeqBits-1:0]     seq;
-    logic [SeqBits-1:0]     seq_next;
-    logic [SeqBits-1:0]     seq_prev;
-    logic [SeqBits-1:0]     high_next;
     chan_state_t            state;
     hit_t                   hit;
     logic [GenW-1:0]        hit_gen;
@@ -170,8 +167,23 @@ module bfh_seq_arb #(
   park_t park_a_q;
   park_t park_b_q;
   logic [DeadlineW-1:0] now;
+  logic [DeadlineW-1:0] now_q;  // time of the previous cycle
+  logic [DeadlineW-1:0] hold_end_q;  // hold-off deadline of a reset decided now
 
   assign now = time_i[DeadlineW-1:0];
+
+  // Every time compare here uses the time of the previous cycle, and so
+  // does the hold-off deadline, whose sum is then ready as a register.
+  // Durations are kept because both ends of a compare move together.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+      hold_end_q <= '0;
+    end else begin
+      now_q <= now;
+      hold_end_q <= now + regs_i.holdoff;
+    end
+  end
 
   function automatic logic reached(input logic [DeadlineW-1:0] time_now,
                                    input logic [DeadlineW-1:0] deadline);
@@ -221,6 +233,26 @@ module bfh_seq_arb #(
     return (s1_valid && s1_channel == channel) || (s2_valid && s2_channel == channel);
   endfunction
 
+  function automatic src_e pick(input logic [7:0] request, input logic urgent);
+    src_e winner;
+    winner = SRC_FOLLOW;
+    for (int i = 7; i >= 0; i--) begin
+      if (request[i]) winner = src_e'(i);
+    end
+    if (urgent && !request[SRC_FOLLOW]) begin
+      for (int i = int'(SRC_EXHAUST); i >= int'(SRC_GAP); i--) begin
+        if (request[i]) winner = src_e'(i);
+      end
+    end
+    return winner;
+  endfunction
+
+  // A verdict parked in this cycle holds its line's next verdict back. The
+  // park decision comes late, so both grants are formed and it only picks one.
+  logic [7:0] req_park;
+  src_e       grant_keep;
+  src_e       grant_park;
+
   always_comb begin
     req = '0;
     req[SRC_FOLLOW] = follow_q.valid;
@@ -228,9 +260,9 @@ module bfh_seq_arb #(
         !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, park_a_q.verdict.channel);
     req[SRC_PARK_B] = park_b_q.valid && gap_free_valid_i &&
         !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, park_b_q.verdict.channel);
-    req[SRC_A] = verdict_a_valid_i && !park_a_q.valid && !(park_now && !s1_q.line_b) &&
+    req[SRC_A] = verdict_a_valid_i && !park_a_q.valid &&
         !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, verdict_a_i.channel);
-    req[SRC_B] = verdict_b_valid_i && !park_b_q.valid && !(park_now && s1_q.line_b) &&
+    req[SRC_B] = verdict_b_valid_i && !park_b_q.valid &&
         !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, verdict_b_i.channel);
     req[SRC_GAP] = gap_evt_valid_i &&
         !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, gap_evt_i.channel);
@@ -242,16 +274,16 @@ module bfh_seq_arb #(
     // A full drain queue admits only the follow-ups of events already taken
     if (!drain_room_i) req[SRC_EXHAUST:SRC_PARK_A] = '0;
 
-    grant = SRC_FOLLOW;
-    for (int i = 7; i >= 0; i--) begin
-      if (req[i]) grant = src_e'(i);
-    end
-    if (low_urgent && !req[SRC_FOLLOW]) begin
-      for (int i = int'(SRC_EXHAUST); i >= int'(SRC_GAP); i--) begin
-        if (req[i]) grant = src_e'(i);
-      end
-    end
+    req_park = req;
+    if (s1_q.line_b) req_park[SRC_B] = 1'b0;
+    else req_park[SRC_A] = 1'b0;
+
+    grant_keep = pick(req, low_urgent);
+    grant_park = pick(req_park, low_urgent);
   end
+
+  assign grant = park_now ? grant_park : grant_keep;
+  assign granted = park_now ? |req_park : |req;
 
   assign low_urgent = (low_age_q == LowAgeBits'(LowAgeLimit));
 
@@ -266,7 +298,6 @@ module bfh_seq_arb #(
     end
   end
 
-  assign granted = |req;
   assign verdict_a_ready_o = granted && (grant == SRC_A);
   assign verdict_b_ready_o = granted && (grant == SRC_B);
   assign gap_evt_ready_o = granted && (grant == SRC_GAP);
@@ -296,30 +327,114 @@ module bfh_seq_arb #(
   assign exhaust_ok = exhaust_cells != '0;
 
   // READ AND CLASSIFY
-  stage_t                    s1_d;
-  verdict_t                  sel_verdict;
-  chan_state_t               st;
-  logic        [SeqBits-1:0] diff_next;
-  logic        [SeqBits-1:0] diff_high;
-  logic        [SeqBits-1:0] diff_old;
-  logic                      hold_live;
-  logic                      in_old_window;
-  logic                      ahead_ok;
-  logic                      stale_ok;
-  logic                      after_next;
-  logic                      above_high;
+  // Each line's verdict is read and classified ahead of the grant, which
+  // then only selects. A line's parked verdict goes before its port.
+  verdict_t                      line_verdict [2];
+  chan_state_t                   line_state   [2];
+  class_e                        line_cls     [2];
+  logic                          line_opens   [2];
+  logic        [CellCntBits-1:0] line_cells   [2];
+  logic        [    SeqBits-1:0] diff_next    [2];
+  logic        [    SeqBits-1:0] diff_high    [2];
+  logic        [    SeqBits-1:0] diff_old     [2];
+  logic                          hold_live    [2];
+  logic                          in_old_window[2];
+  logic                          ahead_ok     [2];
+  logic                          stale_ok     [2];
+  logic                          after_next   [2];
+  logic                          above_high   [2];
+  logic                          use_b;
+  stage_t                        s1_d;
+  verdict_t                      sel_verdict;
 
-  // Sequence distance tests with W and Wb of up to 16 bits, for any SeqBits
+  // Sequence difference as a parallel prefix subtractor. Synthesis builds a
+  // ripple adder for a plain minus, which is too slow after the state read.
+  function automatic logic [SeqBits-1:0] seq_minus(input logic [SeqBits-1:0] minuend,
+                                                   input logic [SeqBits-1:0] subtrahend);
+    logic [SeqBits-1:0] gen;
+    logic [SeqBits-1:0] prop;
+    logic [SeqBits-1:0] half;
+    half = minuend ^ ~subtrahend;
+    gen = minuend & ~subtrahend;
+    prop = half;
+    gen[0] = gen[0] | prop[0];  // carry in of the two's complement
+    for (int span = 1; span < SeqBits; span = span * 2) begin
+      for (int i = SeqBits - 1; i >= span; i--) begin
+        gen[i]  = gen[i] | (prop[i] & gen[i-span]);
+        prop[i] = prop[i] & prop[i-span];
+      end
+    end
+    return half ^ {gen[SeqBits-2:0], 1'b1};
+  endfunction
+
+  // Sequence distance tests with W and Wb of up to 16 bits, for any SeqBits.
+  // Past 16 bits the high part of the difference is tested alone, which keeps
+  // a wide compare and a carry chain off the class decision.
+  localparam int unsigned LowBits = 16;
+
   function automatic logic below_window(input logic [SeqBits-1:0] diff, input logic [15:0] window);
+    if (SeqBits > LowBits) begin
+      return ((diff >> LowBits) == '0) && (LowBits'(diff) < window);
+    end
     return !diff[SeqBits-1] && (WideBits'(diff) < WideBits'(window));
   endfunction
 
   function automatic logic within_stale(input logic [SeqBits-1:0] diff,
                                         input logic [15:0] distance);
     logic [WideBits-1:0] sum;
+    if (SeqBits > LowBits) begin
+      return ((diff >> LowBits) == ('1 >> LowBits)) && (distance > ~LowBits'(diff));
+    end
     sum = WideBits'(diff) + WideBits'(distance);
     return diff[SeqBits-1] && (sum >= (WideBits'(1) << SeqBits));
   endfunction
+
+  assign line_verdict[0] = park_a_q.valid ? park_a_q.verdict : verdict_a_i;
+  assign line_verdict[1] = park_b_q.valid ? park_b_q.verdict : verdict_b_i;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      line_state[l] = chan_q[line_verdict[l].channel];
+      line_cells[l] = cells_of(line_verdict[l].text_bytes);
+
+      diff_next[l] = seq_minus(line_verdict[l].seq, line_state[l].next);
+      diff_high[l] = seq_minus(line_verdict[l].seq, line_state[l].highest);
+      diff_old[l] = seq_minus(line_verdict[l].seq, line_state[l].hold_next);
+      hold_live[l] = line_state[l].hold_active && !reached(now_q, line_state[l].hold_deadline);
+      in_old_window[l] = below_window(diff_old[l], regs_i.window) ||
+          within_stale(diff_old[l], regs_i.stale_dist);
+      after_next[l] = !diff_next[l][SeqBits-1] && (diff_next[l] != '0);
+      above_high[l] = !diff_high[l][SeqBits-1] && (diff_high[l] != '0);
+      ahead_ok[l] = below_window(diff_next[l], regs_i.window);
+      stale_ok[l] = within_stale(diff_next[l], regs_i.stale_dist);
+      line_opens[l] = above_high[l] && (diff_high[l] != SeqBits'(1));
+
+      if (!line_verdict[l].pass) begin
+        line_cls[l] = CLS_FAIL;
+      end else if (line_verdict[l].line != LINE_R && hold_live[l] && in_old_window[l]) begin
+        line_cls[l] = CLS_HOLDOFF;
+      end else if (!line_state[l].synced) begin
+        line_cls[l] = (line_verdict[l].line == LINE_R) ? CLS_LATE : CLS_SYNC;
+      end else if (diff_next[l] == '0) begin
+        line_cls[l] = CLS_IN_ORDER;
+      end else if (after_next[l] && !above_high[l]) begin
+        line_cls[l] = CLS_INSIDE;
+      end else if (line_verdict[l].line == LINE_R) begin
+        line_cls[l] = CLS_LATE;
+      end else if (after_next[l] && ahead_ok[l]) begin
+        line_cls[l] = CLS_AHEAD;
+      end else if (stale_ok[l]) begin
+        line_cls[l] = CLS_STALE;
+      end else if (!hold_live[l]) begin
+        line_cls[l] = CLS_RESET;
+      end else begin
+        line_cls[l] = CLS_DROP;
+      end
+    end
+  end
+
+  // Class, cells and gap opening are only read for verdict events
+  assign use_b = !((grant == SRC_PARK_A) || (grant == SRC_A));
 
   always_comb begin
     s1_d = '0;
@@ -350,52 +465,20 @@ module bfh_seq_arb #(
         s1_d.kind    = EV_EXHAUST;
         s1_d.channel = exhaust_channel;
       end
+      // Taken from the line candidates, which leaves one select after the grant
       default: begin
         s1_d.kind    = EV_VERDICT;
-        s1_d.channel = sel_verdict.channel;
-        s1_d.seq     = sel_verdict.seq;
+        s1_d.channel = use_b ? line_verdict[1].channel : line_verdict[0].channel;
+        s1_d.seq     = use_b ? line_verdict[1].seq : line_verdict[0].seq;
       end
     endcase
-    st = chan_q[s1_d.channel];
-    s1_d.state = st;
-    s1_d.seq_next = s1_d.seq + 1'b1;
-    s1_d.seq_prev = s1_d.seq - 1'b1;
-    s1_d.high_next = st.highest + 1'b1;
-    s1_d.cells = cells_of(sel_verdict.text_bytes);
-
-    diff_next = s1_d.seq - st.next;
-    diff_high = s1_d.seq - st.highest;
-    diff_old = s1_d.seq - st.hold_next;
-    hold_live = st.hold_active && !reached(now, st.hold_deadline);
-    in_old_window = below_window(diff_old, regs_i.window) ||
-        within_stale(diff_old, regs_i.stale_dist);
-    after_next = !diff_next[SeqBits-1] && (diff_next != '0);
-    above_high = !diff_high[SeqBits-1] && (diff_high != '0);
-    ahead_ok = below_window(diff_next, regs_i.window);
-    stale_ok = within_stale(diff_next, regs_i.stale_dist);
-    s1_d.opens = above_high && (diff_high != SeqBits'(1));
-
-    if (!sel_verdict.pass) begin
-      s1_d.cls = CLS_FAIL;
-    end else if (sel_verdict.line != LINE_R && hold_live && in_old_window) begin
-      s1_d.cls = CLS_HOLDOFF;
-    end else if (!st.synced) begin
-      s1_d.cls = (sel_verdict.line == LINE_R) ? CLS_LATE : CLS_SYNC;
-    end else if (diff_next == '0) begin
-      s1_d.cls = CLS_IN_ORDER;
-    end else if (after_next && !above_high) begin
-      s1_d.cls = CLS_INSIDE;
-    end else if (sel_verdict.line == LINE_R) begin
-      s1_d.cls = CLS_LATE;
-    end else if (after_next && ahead_ok) begin
-      s1_d.cls = CLS_AHEAD;
-    end else if (stale_ok) begin
-      s1_d.cls = CLS_STALE;
-    end else if (!hold_live) begin
-      s1_d.cls = CLS_RESET;
-    end else begin
-      s1_d.cls = CLS_DROP;
-    end
+    s1_d.state = chan_q[s1_d.channel];
+    // The line results are merged by gates rather than a multiplexer, which
+    // synthesis would otherwise move back in front of the shared logic.
+    s1_d.cells = ({CellCntBits{!use_b}} & line_cells[0]) | ({CellCntBits{use_b}} & line_cells[1]);
+    s1_d.cls = class_e
+        '(({$bits(class_e) {!use_b}} & line_cls[0]) | ({$bits(class_e) {use_b}} & line_cls[1]));
+    s1_d.opens = (!use_b && line_opens[0]) || (use_b && line_opens[1]);
 
     s1_d.hit = gap_hit_i;
     s1_d.hit_gen = gap_hit_gen_i;
@@ -470,8 +553,7 @@ module bfh_seq_arb #(
       .gap_op_t (gap_op_t)
   ) u_decide (
       .stage_i       (s1_q),
-      .now_i         (now),
-      .holdoff_i     (regs_i.holdoff),
+      .hold_end_i    (hold_end_q),
       .read_i        (gap_read_i),
       .resv_i        (resv_q),
       .alloc_valid_i (alloc_valid_i),
@@ -577,7 +659,7 @@ module bfh_seq_arb #(
   logic                hold_clear;
 
   assign hold_clear = chan_q[hold_sweep_q].hold_active && reached(
-      now, chan_q[hold_sweep_q].hold_deadline
+      now_q, chan_q[hold_sweep_q].hold_deadline
   ) && !(state_we && s1_q.channel == hold_sweep_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -683,7 +765,7 @@ module bfh_seq_arb #(
   ) u_stale (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .now_i         (now),
+      .now_i         (now_q),
       .timeout_i     (regs_i.stale_timeout),
       .active_i      (chan_active),
       .seen_valid_i  (seen_valid),
@@ -726,6 +808,31 @@ module bfh_seq_arb #(
       verdict_b_valid_i && verdict_b_ready_o
   ))
   else $error("bfh_seq_arb: disposition B without verdict");
+
+  // Line candidates against the plain arithmetic
+  logic [1:0] line_valid;
+  logic [WideBits-1:0] stale_sum;
+
+  assign line_valid[0] = park_a_q.valid || verdict_a_valid_i;
+  assign line_valid[1] = park_b_q.valid || verdict_b_valid_i;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      stale_sum = WideBits'(diff_next[l]) + WideBits'(regs_i.stale_dist);
+      if (rst_ni && line_valid[l]) begin
+        assert final (diff_next[l] == line_verdict[l].seq - line_state[l].next &&
+                      diff_high[l] == line_verdict[l].seq - line_state[l].highest &&
+                      diff_old[l] == line_verdict[l].seq - line_state[l].hold_next)
+        else $error("bfh_seq_arb: sequence difference wrong");
+        assert final (ahead_ok[l] == (!diff_next[l][SeqBits-1] &&
+                                      WideBits'(diff_next[l]) < WideBits'(regs_i.window)))
+        else $error("bfh_seq_arb: window test wrong");
+        assert final (stale_ok[l] == (diff_next[l][SeqBits-1] &&
+                                      stale_sum >= (WideBits'(1) << SeqBits)))
+        else $error("bfh_seq_arb: stale distance test wrong");
+      end
+    end
+  end
 
   logic [SeqBits-1:0] next_step;
   assign next_step = state_d.next - s1_q.state.next;

@@ -15,8 +15,7 @@ module bfh_seq_decide #(
     input  stage_t                                stage_i,
     input  hit_t                                  read_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [    bfh_pkg::DeadlineW-1:0] now_i,
-    input  logic     [    bfh_pkg::DeadlineW-1:0] holdoff_i,
+    input  logic     [    bfh_pkg::DeadlineW-1:0] hold_end_i,
     input  logic     [       $clog2(Cfg.Cells):0] resv_i,
     input  logic                                  alloc_valid_i,
     input  logic     [     $clog2(Cfg.Cells)-1:0] alloc_handle_i,
@@ -67,6 +66,9 @@ module bfh_seq_decide #(
   logic                    do_loss;
   logic  [CellCntBits-1:0] seg_succ;
   logic  [    SeqBits-1:0] hit_hi_next;
+  logic  [    SeqBits-1:0] seq_next;
+  logic  [    SeqBits-1:0] seq_prev;
+  logic  [    SeqBits-1:0] high_next;
   logic  [    TicketW-1:0] ticket;
   logic  [    TicketW-1:0] reset_ticket;
   line_e                   line;
@@ -80,6 +82,9 @@ module bfh_seq_decide #(
       (stage_i.hit_channel == stage_i.evt.channel);
   assign seg_succ = stage_i.hit_next_valid ? seg_next_i : stage_i.state.above;
   assign hit_hi_next = stage_i.hit.hi + 1'b1;
+  assign seq_next = stage_i.seq + 1'b1;
+  assign seq_prev = stage_i.seq - 1'b1;
+  assign high_next = stage_i.state.highest + 1'b1;
   assign ticket = stage_i.state.ticket;
   assign reset_ticket = ticket + TicketW'({stage_i.state.gaps, 1'b1});
   assign line = stage_i.verdict.line;
@@ -153,7 +158,7 @@ module bfh_seq_decide #(
               disp_o.ticket   = ticket;
               state_o.ticket  = ticket + 1'b1;
               state_o.synced  = 1'b1;
-              state_o.next    = stage_i.seq_next;
+              state_o.next    = seq_next;
               state_o.highest = stage_i.seq;
               state_o.gaps    = '0;
               state_o.held    = '0;
@@ -169,7 +174,7 @@ module bfh_seq_decide #(
                   disp_o.action   = DISP_DELIVER;
                   disp_o.ticket   = ticket;
                   state_o.ticket  = ticket + 1'b1;
-                  state_o.next    = stage_i.seq_next;
+                  state_o.next    = seq_next;
                   state_o.highest = stage_i.seq;
                   cnt_o[win_counter(line)] = 1'b1;
                 end else if (store_ok) begin
@@ -180,7 +185,7 @@ module bfh_seq_decide #(
                   list_valid_o             = 1'b1;
                   list_o.op                = LIST_INSERT;
                   list_o.at_head           = 1'b1;
-                  state_o.next             = stage_i.seq_next;
+                  state_o.next             = seq_next;
                   state_o.highest          = stage_i.seq;
                   state_o.tail             = alloc_handle_i;
                   follow_o.valid           = 1'b1;
@@ -206,7 +211,7 @@ module bfh_seq_decide #(
                   list_o.ticket  = ticket + 1'b1;
                   drain_inc_o    = 1'b1;
                   state_o.ticket = ticket + TicketW'(2);
-                  state_o.next   = stage_i.hit_next_valid ? read_i.lo : stage_i.high_next;
+                  state_o.next   = stage_i.hit_next_valid ? read_i.lo : high_next;
                   state_o.gaps   = stage_i.state.gaps - 1'b1;
                   state_o.low    = stage_i.hit_next;
                   state_o.held   = stage_i.state.held - seg_succ;
@@ -226,7 +231,7 @@ module bfh_seq_decide #(
                 end else begin
                   gap_o.op       = GAP_OP_LO;
                   state_o.ticket = ticket + 1'b1;
-                  state_o.next   = stage_i.seq_next;
+                  state_o.next   = seq_next;
                 end
               end else if (store_ok) begin
                 // Fill behind a pending drain goes to the chain head and out with the run
@@ -258,7 +263,7 @@ module bfh_seq_decide #(
                 end else begin
                   gap_o.op        = GAP_OP_LO;
                   gap_o.handle    = alloc_handle_i;
-                  state_o.next    = stage_i.seq_next;
+                  state_o.next    = seq_next;
                   follow_o.kind   = FOLLOW_RUN;
                   follow_o.handle = alloc_handle_i;
                 end
@@ -338,8 +343,8 @@ module bfh_seq_decide #(
                   gap_valid_o         = 1'b1;
                   gap_o.op            = GAP_OP_OPEN;
                   gap_o.index         = free_index_i;
-                  gap_o.lo            = stage_i.high_next;
-                  gap_o.hi            = stage_i.seq_prev;
+                  gap_o.lo            = high_next;
+                  gap_o.hi            = seq_prev;
                   gap_o.handle        = stage_i.state.tail;
                   gap_o.cell_none     = (stage_i.state.gaps == '0);
                   state_o.gaps        = stage_i.state.gaps + 1'b1;
@@ -362,8 +367,8 @@ module bfh_seq_decide #(
               // reset marker.
               disp_o.action            = DISP_DELIVER;
               state_o.hold_active      = 1'b1;
-              state_o.hold_next        = stage_i.high_next;
-              state_o.hold_deadline    = now_i + holdoff_i;
+              state_o.hold_next        = high_next;
+              state_o.hold_deadline    = hold_end_i;
               cnt_o[win_counter(line)] = 1'b1;
               lerr_o[LERR_RESET]       = 1'b1;
               if (stage_i.state.gaps == '0) begin
@@ -372,10 +377,10 @@ module bfh_seq_decide #(
                 list_o.op       = LIST_MARKER;
                 list_o.marker   = KIND_RESET;
                 list_o.seq      = stage_i.seq;
-                list_o.seq_aux  = stage_i.high_next;
+                list_o.seq_aux  = high_next;
                 drain_inc_o     = 1'b1;
                 state_o.ticket  = ticket + TicketW'(2);
-                state_o.next    = stage_i.seq_next;
+                state_o.next    = seq_next;
                 state_o.highest = stage_i.seq;
               end else begin
                 disp_o.ticket      = reset_ticket;
@@ -437,7 +442,7 @@ module bfh_seq_decide #(
               list_o.last    = stage_i.follow.gap_valid ? stage_i.hit.ins : stage_i.state.tail;
               drain_inc_o    = 1'b1;
               state_o.ticket = ticket + 1'b1;
-              state_o.next   = stage_i.follow.gap_valid ? stage_i.hit.lo : stage_i.high_next;
+              state_o.next   = stage_i.follow.gap_valid ? stage_i.hit.lo : high_next;
               if (stage_i.follow.gap_valid) begin
                 state_o.held = stage_i.state.held - seg_hit_i;
                 seg_we_o     = 1'b1;
@@ -467,7 +472,7 @@ module bfh_seq_decide #(
               list_o.seq_aux  = stage_i.state.next;
               drain_inc_o     = 1'b1;
               state_o.ticket  = ticket + TicketW'(2);
-              state_o.next    = stage_i.seq_next;
+              state_o.next    = seq_next;
               state_o.highest = stage_i.seq;
             end
             default: begin

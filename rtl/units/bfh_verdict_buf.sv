@@ -250,6 +250,16 @@ module bfh_verdict_buf #(
   logic                  report_pass;
   logic                  report_ahead_q;  // early report taken, its verdict arrives now
   logic    [PktPtrW-1:0] report_next;
+  logic    [PktPtrW-1:0] verdict_ptr_next;
+  logic                  report_apart_q;  // report pointer differs from the verdict pointer
+  logic                  report_pass_q;  // stored pass flag of the report packet
+  logic                  report_hit_q;  // stored key hit flag of the report packet
+  logic                  apart_done;
+  logic                  apart_held;
+  logic                  pass_done;
+  logic                  pass_held;
+  logic                  hit_done;
+  logic                  hit_held;
 
   always_comb begin
     report_read.line       = held_out.line;
@@ -261,7 +271,7 @@ module bfh_verdict_buf #(
 
   assign report_desc = report_fresh_q ? report_read : report_desc_q;
   assign report_known = report_fresh_q || report_loaded_q;
-  assign report_verdict = !report_ahead_q && ((report_ptr_q != verdict_ptr_q) || verdict_in);
+  assign report_verdict = !report_ahead_q && (report_apart_q || verdict_in);
   assign report_early = EarlyReport && verdict_soon_i && !report_verdict;
   assign report_done = arb_valid_o && arb_ready_i;
   assign report_next = report_ptr_q + 1'b1;
@@ -274,14 +284,29 @@ module bfh_verdict_buf #(
   assign report_issue = report_want && (report_verdict || !head_want || desc_shared);
 
   // A verdict that arrives this cycle bypasses its flag
-  assign report_pass = report_early || ((report_ptr_q == verdict_ptr_q) ? pass_in :
-      pass_q[report_ptr_q[PktAddrW-1:0]]);
+  assign report_pass = report_early || (report_apart_q ? report_pass_q : pass_in);
+
+  // Report flags for the next cycle
+  // The pointer compare and the flag reads are registered to keep them off
+  // the verdict-to-decision path. Both outcomes of the handshake are formed,
+  // so the late ready only selects.
+  assign verdict_ptr_next = verdict_in ? verdict_ptr_q + 1'b1 : verdict_ptr_q;
+  assign apart_done = report_next != verdict_ptr_next;
+  assign apart_held = report_ptr_q != verdict_ptr_next;
+  assign pass_done = (verdict_in && verdict_ptr_q == report_next) ? pass_in :
+      pass_q[report_next[PktAddrW-1:0]];
+  assign pass_held = (verdict_in && verdict_ptr_q == report_ptr_q) ? pass_in :
+      pass_q[report_ptr_q[PktAddrW-1:0]];
+  assign hit_done = (start_in && start_ptr_q == report_next) ? hit_in :
+      hit_q[report_next[PktAddrW-1:0]];
+  assign hit_held = (start_in && start_ptr_q == report_ptr_q) ? hit_in :
+      hit_q[report_ptr_q[PktAddrW-1:0]];
 
   always_comb begin
     arb_o            = '0;
     arb_o.line       = report_desc.line;
     arb_o.pass       = report_pass;
-    arb_o.key_miss   = !hit_q[report_ptr_q[PktAddrW-1:0]];
+    arb_o.key_miss   = !report_hit_q;
     arb_o.channel    = report_desc.channel;
     arb_o.seq        = report_desc.seq;
     arb_o.msg_count  = report_desc.msg_count;
@@ -298,9 +323,15 @@ module bfh_verdict_buf #(
       report_fresh_q  <= 1'b0;
       report_loaded_q <= 1'b0;
       report_ahead_q  <= 1'b0;
+      report_apart_q  <= 1'b0;
+      report_pass_q   <= 1'b0;
+      report_hit_q    <= 1'b0;
     end else begin
       report_fresh_q <= report_issue;
       report_ahead_q <= report_done && arb_early_o;
+      report_apart_q <= report_done ? apart_done : apart_held;
+      report_pass_q  <= report_done ? pass_done : pass_held;
+      report_hit_q   <= report_done ? hit_done : hit_held;
       if (report_done) begin
         report_ptr_q    <= report_next;
         report_loaded_q <= 1'b0;
@@ -640,6 +671,16 @@ module bfh_verdict_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    disp_valid_i |-> disp_i.action inside {DISP_DROP, DISP_DELIVER, DISP_STORE})
   else $error("bfh_verdict_buf: unknown disposition");
+  // Registered report flags
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   report_apart_q == (report_ptr_q != verdict_ptr_q))
+  else $error("bfh_verdict_buf: report pointer flag out of step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   report_apart_q |-> report_pass_q == pass_q[report_ptr_q[PktAddrW-1:0]])
+  else $error("bfh_verdict_buf: report pass flag out of step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   report_known |-> report_hit_q == hit_q[report_ptr_q[PktAddrW-1:0]])
+  else $error("bfh_verdict_buf: report key hit flag out of step");
 `endif
 
 endmodule
