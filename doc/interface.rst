@@ -547,7 +547,9 @@ Registers are 32 bits, little-endian on the AXI4-Lite bus. Writes honour ``wstrb
 Bits not named in a register read as zero and ignore writes.
 An access to an unmapped address, a write to a read-only register and a refused
 command answer SLVERR. Reads of write-only registers return 0. Time values are in
-``time_i`` units, and the gap timers compare the low 32 bits of ``time_i``.
+``time_i`` units, and the gap timers compare the low 32 bits of ``time_i``. Timers
+may be judged against the time of the previous cycle, so a limit can act up to one
+cycle's worth of time early.
 
 .. list-table::
    :header-rows: 1

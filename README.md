@@ -111,9 +111,9 @@ Unit figures:
 | request accepted to first request beat | 2 cycles | `make unit-retx_if` |
 
 Synthesis of `bfh_top_enc` at the ASAP7 slow corner and 333 MHz, with the RAMs as
-76 macros (`make synth`, outside CI): 750,328 cells, 105,683 registers, area
-190,740 um2. The layout-aware slack estimate is +2.7 ps. The static slack before
-repair is -64.9 ps, at two endpoints inside `bfh_seq_arb` (see known issues).
+76 macros (`make synth`, outside CI): about 750,000 cells, 105,700 registers and
+76 macros. The layout-aware slack estimate is +6.7 ps. The static slack before
+repair is -22.4 ps at one endpoint (see known issues).
 
 Verification figures:
 
@@ -147,8 +147,12 @@ Verification figures:
   the shared age of the low-priority sources (`make formal-known`).
 - The proofs of at most once, order and the gap table are bounded at depth 10, and
   the loss bound at depth 14. Unbounded runs did not converge.
-- The static timing of `bfh_seq_arb` inside the top misses 333 MHz before repair
-  (worst -64.9 ps at two endpoints), while the layout-aware estimate is met.
+- The static timing of the top misses 333 MHz before repair by 22.4 ps on one
+  path, from the delivery splitter's state through the verdict buffer's head logic
+  to its disposition FIFO count. The layout-aware estimate is met (+6.7 ps). Two
+  rounds of RTL pipelining closed the reorder, gap manager and sequencing paths
+  (from -536.9 ps, -95.1 ps and -166.3 ps standalone), and this is the best
+  figure so far.
 - The model counterexample of a lost gap that becomes the lowest when a fill closes
   the gap below it has no directed simulation test.
 - `make coverage`, `make formal` and `make mutants` are not yet part of CI. The
