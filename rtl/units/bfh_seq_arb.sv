@@ -200,11 +200,13 @@ module bfh_seq_arb #(
   endfunction
 
   // SELECT
-  // Gap events, flushes and exhaustion requests rank below the verdicts, so
-  // they take precedence once one of them has waited LowAgeLimit cycles,
-  // otherwise back-to-back verdicts could hold a loss declaration off for ever.
+  // Gap events, flushes and exhaustion requests rank below the verdicts. Each
+  // has its own age, and once one has waited LowAgeLimit cycles every verdict
+  // is held back until it is taken, so its channel leaves the pipeline and a
+  // loss declaration cannot be held off by back-to-back verdicts.
   localparam int unsigned LowAgeLimit = 16;
   localparam int unsigned LowAgeBits = $clog2(LowAgeLimit + 1);
+  localparam int unsigned LowSources = 3;
 
   // Follow-ups go first and never wait, and every other source waits while
   // its channel is in the decision stage or its gap operation is in flight.
@@ -218,7 +220,10 @@ module bfh_seq_arb #(
   src_e                   grant;
   logic                   granted;
   logic                   low_urgent;
-  logic [ LowAgeBits-1:0] low_age_q;
+  logic [ LowSources-1:0] low_wait;
+  logic [ LowSources-1:0] low_taken;
+  logic [ LowSources-1:0] low_ripe;
+  logic [ LowAgeBits-1:0] low_age_q       [LowSources];
 
   // Early reports, ignored unless the build uses them
   logic                   early_a;
@@ -233,16 +238,11 @@ module bfh_seq_arb #(
     return (s1_valid && s1_channel == channel) || (s2_valid && s2_channel == channel);
   endfunction
 
-  function automatic src_e pick(input logic [7:0] request, input logic urgent);
+  function automatic src_e pick(input logic [7:0] request);
     src_e winner;
     winner = SRC_FOLLOW;
     for (int i = 7; i >= 0; i--) begin
       if (request[i]) winner = src_e'(i);
-    end
-    if (urgent && !request[SRC_FOLLOW]) begin
-      for (int i = int'(SRC_EXHAUST); i >= int'(SRC_GAP); i--) begin
-        if (request[i]) winner = src_e'(i);
-      end
     end
     return winner;
   endfunction
@@ -273,28 +273,46 @@ module bfh_seq_arb #(
 
     // A full drain queue admits only the follow-ups of events already taken
     if (!drain_room_i) req[SRC_EXHAUST:SRC_PARK_A] = '0;
+    if (low_urgent) req[SRC_B:SRC_PARK_A] = '0;
 
     req_park = req;
     if (s1_q.line_b) req_park[SRC_B] = 1'b0;
     else req_park[SRC_A] = 1'b0;
 
-    grant_keep = pick(req, low_urgent);
-    grant_park = pick(req_park, low_urgent);
+    grant_keep = pick(req);
+    grant_park = pick(req_park);
   end
 
   assign grant = park_now ? grant_park : grant_keep;
   assign granted = park_now ? |req_park : |req;
 
-  assign low_urgent = (low_age_q == LowAgeBits'(LowAgeLimit));
+  // LOW-PRIORITY AGES
+  assign low_wait = {exhaust_valid_i && exhaust_ok, flush_valid_i, gap_evt_valid_i};
+  assign low_taken = {
+    granted && (grant == SRC_EXHAUST),
+    granted && (grant == SRC_FLUSH),
+    granted && (grant == SRC_GAP)
+  };
+
+  always_comb begin
+    for (int i = 0; i < LowSources; i++) begin
+      low_ripe[i] = low_wait[i] && (low_age_q[i] == LowAgeBits'(LowAgeLimit));
+    end
+  end
+
+  assign low_urgent = |low_ripe;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_age_q <= '0;
-    end else if (!(gap_evt_valid_i || flush_valid_i || exhaust_valid_i) ||
-                 (granted && grant >= SRC_GAP)) begin
-      low_age_q <= '0;
-    end else if (!low_urgent) begin
-      low_age_q <= low_age_q + 1'b1;
+      for (int i = 0; i < LowSources; i++) low_age_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < LowSources; i++) begin
+        if (!low_wait[i] || low_taken[i]) begin
+          low_age_q[i] <= '0;
+        end else if (low_age_q[i] != LowAgeBits'(LowAgeLimit)) begin
+          low_age_q[i] <= low_age_q[i] + 1'b1;
+        end
+      end
     end
   end
 
