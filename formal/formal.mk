@@ -9,7 +9,7 @@ FORMAL_GAP_TASKS := progress
 # Known failures, each with its reason. They run apart from the gating
 # target and fail while the design keeps the fault.
 FORMAL_KNOWN := seq-event_wait
-FORMAL_REASON_seq-event_wait := a loss event can wait 28 cycles or more in the seq_arb arbiter, because an exhaust or flush granted while the event's channel is busy restarts the shared 16-cycle urgency count, and follow-ups outrank urgent events
+FORMAL_REASON_seq-event_wait := a loss event still waits 28 cycles or more in the seq_arb arbiter: each low-priority source now ages on its own and holds verdicts back after 16 cycles, but follow-up chains of other events still go first, and the longer bound that this gives has not been proved
 
 .PHONY: formal formal-known
 formal: $(FORMAL_SEQ_TASKS:%=formal-seq-%) $(FORMAL_GAP_TASKS:%=formal-gap-%)

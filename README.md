@@ -142,9 +142,10 @@ Verification figures:
   cycles, exactly at the target, with no margin.
 - The reorder's low-water check counts unallocated cells, which runs ahead of the
   reservation count by the cells of decided stores not yet written.
-- A gap event can wait past 28 cycles in `bfh_seq_arb` under continuous verdicts,
-  because follow-ups outrank it and a granted flush or exhaustion request resets
-  the shared age of the low-priority sources (`make formal-known`).
+- A gap event can still wait 28 cycles or more in `bfh_seq_arb` (`make
+  formal-known`). Each low-priority source ages on its own and holds the verdicts
+  back after 16 cycles, but follow-up chains of events already taken go first. The
+  longer bound that this gives has not been proved.
 - The proofs of at most once, order and the gap table are bounded at depth 10, and
   the loss bound at depth 14. Unbounded runs did not converge.
 - The static timing of the top misses 333 MHz before repair by 22.4 ps on one
