@@ -263,6 +263,23 @@ module tb_deliver;
     next_ticket[channel]++;
   endtask
 
+  // WATCHDOG
+  // A fault that stalls a handshake or repeats an error every cycle ends the
+  // run here rather than at the wall-clock limit of the mutant runner.
+  localparam longint WatchdogCycles = 3_000_000;
+  localparam int unsigned ErrorLimit = 20;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles++;
+    if (watchdog_cycles > WatchdogCycles) begin
+      $fatal(1, "deliver: watchdog, still running after %0d cycles", watchdog_cycles);
+    end
+    if (errors >= ErrorLimit) begin
+      $fatal(1, "deliver: stopped after %0d errors", errors);
+    end
+  end
+
   // SAMPLE AND DRIVE
   bit src_taken[Sources];
 

@@ -9,6 +9,9 @@ module tb_reorder;
   localparam int unsigned Channels = BfhCfgEnc.Channels;
   localparam int unsigned ExhaustInterval = 256;
   localparam int unsigned TimeoutCycles = 200000;
+  localparam int unsigned ShareCells = 300;  // one-cell packets waiting for the drain
+  localparam int unsigned ShareWrites = 400;  // one-cell packets held at the writers
+  localparam int unsigned ShareStart = 8;  // detach to first read, and one slot round
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -126,6 +129,24 @@ module tb_reorder;
   int measure_result;
   longint accepted_beats[2];
   longint offered_cycles[2];
+  logic [1:0] share_owed;  // writers that lost a slot to a drain start
+
+  // WATCHDOG
+  // A fault that stalls the buffer or repeats an error every cycle ends the
+  // run here rather than at the wall-clock limit of the mutant runner.
+  localparam longint WatchdogCycles = 600_000;
+  localparam int unsigned ErrorLimit = 20;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles++;
+    if (watchdog_cycles > WatchdogCycles) begin
+      $fatal(1, "reorder: watchdog, still running after %0d cycles", watchdog_cycles);
+    end
+    if (errors >= ErrorLimit) begin
+      $fatal(1, "reorder: stopped after %0d errors", errors);
+    end
+  end
 
   // SAMPLING
   task automatic sample ();
@@ -494,10 +515,61 @@ module tb_reorder;
     result = measure_result;
   endtask
 
+  // Both writers land one-cell packets as fast as their slots allow while a
+  // run started straight from the list pipeline drains another channel. Its
+  // first read takes whatever slot it finds, a writer's included, and the
+  // writer is repaid once. The detach is placed by the slot counter, so the
+  // four calls put the first read in each of the four slots.
+  task automatic drain_share(int unsigned start_slot, output int beats, output int cycles);
+    longint start;
+    int unsigned beats_before;
+
+    // cells for the drain, landed before the writers get busy
+    for (int i = 0; i < ShareCells; i++) begin
+      step();
+      do_store(20, $urandom_range(16, 1), 0, 0, -1);
+    end
+    idle(1);
+    while (writer_q[0].size() != 0) idle(1);
+    idle(10);
+
+    // writer load, held back until the whole batch is allocated
+    writer_hold[0] = 1'b1;
+    writer_hold[1] = 1'b1;
+    for (int i = 0; i < ShareWrites; i++) begin
+      step();
+      do_store(21 + i % 2, $urandom_range(16, 1), (i % 2 == 0) ? 0 : 1, 0, -1);
+    end
+    writer_hold[0] = 1'b0;
+    writer_hold[1] = 1'b0;
+    idle(4);
+    while (32'(dut.slot) != start_slot) idle(1);
+
+    // drain run from an idle drain, measured while both writers are busy
+    step();
+    do_detach(20, chain[20].size());
+    start = cycle + 1;
+    beats_before = checked_beats;
+    do begin
+      idle(1);
+      for (int w = 0; w < 2; w++) if (dut.owed[w]) share_owed[w] = 1'b1;
+    end while (writer_q[0].size() != 0 && writer_q[1].size() != 0);
+    cycles = int'(cycle - start);
+    beats  = int'(checked_beats - beats_before);
+    if (chain[20].size() != 0 || expected.size() == 0) begin
+      $error("reorder: drain share run ended before the writers");
+      errors++;
+    end
+    settle();
+  endtask
+
   // PHASES
   initial begin
     int detach_cycles;
     int detach_hb_cycles;
+    int share_beats;
+    int share_cycles;
+    int share_min;
     int unsigned sent;
     longint start;
     errors = 0;
@@ -665,6 +737,31 @@ module tb_reorder;
       $error("reorder: writers below 0.9 beats per cycle at full load");
       errors++;
     end
+
+    // Drain share under full write load. The drain owns two slots in four and
+    // a read blocks the next cycle, so it reads at least one cell, one beat
+    // here, in every four cycles once the run has started.
+    drain_ready_pct = 100;
+    writer_valid_pct[0] = 100;
+    writer_valid_pct[1] = 100;
+    share_min = -1;
+    share_owed = '0;
+    for (int start_slot = 0; start_slot < 4; start_slot++) begin
+      drain_share(start_slot, share_beats, share_cycles);
+      if (share_beats < (share_cycles - int'(ShareStart)) / 4) begin
+        $error("reorder: drain sent %0d beats in %0d cycles of full write load", share_beats,
+               share_cycles);
+        errors++;
+      end
+      if (share_min < 0 || share_beats * 1000 / share_cycles < share_min)
+        share_min = share_beats * 1000 / share_cycles;
+    end
+    if (share_owed != '1) begin
+      $error("reorder: drain starts took slots from writers %b only", share_owed);
+      errors++;
+    end
+    $display("MEASURE reorder drain_share beats_per_cycle %0.3f (one-cell packets, writers busy)",
+             real'(share_min) / 1000.0);
 
     // FINAL CHECKS
     if (reserve != int'(Cells) || freed_cells != stored_cells) begin

@@ -163,6 +163,21 @@ module tb_retx_if;
   longint counted    [GlobCounters];
   int     errors = 0;
 
+  // WATCHDOG
+  // A fault that stalls a handshake or repeats an error every cycle ends the
+  // run here rather than at the wall-clock limit of the mutant runner.
+  localparam longint WatchdogCycles = 200_000;
+  localparam int unsigned ErrorLimit = 20;
+
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "retx_if: watchdog, still running after %0d cycles", cycle);
+    end
+    if (errors >= ErrorLimit) begin
+      $fatal(1, "retx_if: stopped after %0d errors", errors);
+    end
+  end
+
   function automatic int model_used();
     int used = 0;
     for (int i = 0; i < Indexes; i++) used += mslot[i].valid;

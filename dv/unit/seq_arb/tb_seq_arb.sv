@@ -1278,6 +1278,22 @@ module tb_seq_arb;
     if (open_gaps != 0) fail($sformatf("%0d gaps neither filled nor lost", open_gaps));
     if (entries_used != 0) fail($sformatf("%0d gap entries still in use", entries_used));
     if (held != 0) fail($sformatf("%0d packets still held", held));
+
+    // reservation and held cells back at idle
+    if (m_resv != Cells || pool.size() != Cells)
+      fail($sformatf("model reservation %0d and pool %0d, not %0d cells", m_resv, pool.size(), Cells
+           ));
+    if (dut.resv_q != ($bits(dut.resv_q))'(Cells))
+      fail($sformatf("design reserves %0d cells with all traffic drained", dut.resv_q));
+    for (int c = 0; c < Channels; c++) begin
+      if (dut.chan_q[c].held != '0 || dut.chan_q[c].above != '0)
+        fail($sformatf(
+             "ch %0d holds %0d cells, %0d above its gaps, with all traffic drained",
+             c,
+             dut.chan_q[c].held,
+             dut.chan_q[c].above
+             ));
+    end
     if (m_disp[0].size() + m_disp[1].size() != 0) fail("decisions without disposition");
     if (qa.size() + qb.size() != 0) fail("stimulus left over");
     if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
