@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Apply each row of the mutant table to its own copy of the tree and run its test."""
+"""Apply each row of the mutant table to its own copy of the tree and run its test.
+
+A row whose note reads 'equivalent: proved by dv/mutants/eqy/ROW.eqy' runs that
+eqy job instead, with the original tree as gold and the mutated copy as gate.
+"""
 import argparse
 import concurrent.futures
 import csv
@@ -11,8 +15,9 @@ import subprocess
 import sys
 import time
 
-COPIED = ["rtl", "dv", "tools", "Makefile"]
+COPIED = ["rtl", "dv", "formal", "tools", "Makefile"]
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
+EQUIVALENT = re.compile(r"^equivalent: proved by (dv/mutants/eqy/[\w.-]+\.eqy)$")
 MAX_WAIVED = 2
 LOG_LIMIT = 1 << 30
 KEPT_BYTES = 1 << 20
@@ -125,12 +130,39 @@ def run_test(tree, test, timeout):
     return "no build" if any(COMPILE_ERROR.search(text) for text in logs) else "killed"
 
 
-def run_row(row, root, out, timeout):
+def run_proof(root, tree, job, timeout):
+    """Run an eqy job in the copy, gold and gate being links to the two trees."""
+    folder = os.path.join(tree, "eqy")
+    os.makedirs(folder)
+    os.symlink(root, os.path.join(folder, "gold"))
+    os.symlink(tree, os.path.join(folder, "gate"))
+    with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as log:
+        process = subprocess.Popen(["eqy", "-f", "-d", "work", os.path.join(root, job)], cwd=folder,
+                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "time-out"
+    if process.returncode == 0 and os.path.exists(os.path.join(folder, "work", "PASS")):
+        shutil.rmtree(os.path.join(folder, "work"), ignore_errors=True)
+        return "equivalent"
+    return "not proved"
+
+
+def run_row(row, root, out, timeout, proof_timeout):
     start = time.time()
     tree = os.path.join(out, f"m{int(row['id']):03d}")
     copy_tree(root, tree)
-    result = run_test(tree, row["test"], timeout) if apply(row, tree) else "line gone"
-    if result in ("killed", "survived"):
+    proof = EQUIVALENT.match(row["note"])
+    if not apply(row, tree):
+        result = "line gone"
+    elif proof:
+        result = run_proof(root, tree, proof.group(1), proof_timeout)
+    else:
+        result = run_test(tree, row["test"], timeout)
+    if result in ("killed", "survived", "equivalent"):
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
     elif os.path.isdir(os.path.join(tree, "build")):
         trim_logs(os.path.join(tree, "build"))
@@ -150,6 +182,8 @@ def main():
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=180, help="wall-clock seconds for one test")
+    parser.add_argument("--proof-timeout", type=int, default=600,
+                        help="wall-clock seconds for one eqy job")
     parser.add_argument("--units", nargs="*", help="units whose rows run, 'core' for top tests")
     parser.add_argument("--ids", nargs="*", type=int, help="run only these rows")
     args = parser.parse_args()
@@ -164,10 +198,16 @@ def main():
     failures = []
     if len(waived) > MAX_WAIVED:
         failures.append(f"{len(waived)} rows waived, at most {MAX_WAIVED} may be")
+    for row in rows:
+        proof = EQUIVALENT.match(row["note"])
+        if row["note"].startswith("equivalent") and not proof:
+            failures.append(f"mutant {row['id']} note names no eqy job: {row['note']}")
+        elif proof and not os.path.isfile(os.path.join(root, proof.group(1))):
+            failures.append(f"mutant {row['id']} eqy job {proof.group(1)} is missing")
 
     # UNMUTATED TESTS
     # A test that fails without a mutant would count every mutant as killed.
-    tests = sorted({row["test"] for row in rows})
+    tests = sorted({row["test"] for row in rows if not EQUIVALENT.match(row["note"])})
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for test, result in pool.map(lambda t: run_baseline(t, root, out, args.timeout), tests):
             if result != "survived":
@@ -177,9 +217,12 @@ def main():
         return 1
 
     # MUTANTS
+    # Proofs take longest, so they start first.
     results = []
+    rows.sort(key=lambda row: not EQUIVALENT.match(row["note"]))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        jobs = [pool.submit(run_row, row, root, out, args.timeout) for row in rows]
+        jobs = [pool.submit(run_row, row, root, out, args.timeout, args.proof_timeout)
+                for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, result, seconds = job.result()
             print(f"mutant {row['id']} {row['test']} {result} {seconds:.0f}s", flush=True)
@@ -192,7 +235,7 @@ def main():
         status = result
         if result == "survived" and row["note"].startswith("waived:"):
             status = "waived"
-        elif result != "killed":
+        elif result not in ("killed", "equivalent"):
             failures.append(f"mutant {row['id']} {result}: {row['file']}:{row['line']}")
         print(f"{row['id']:>3}  {row['class']:7}  {row['test']:18}  {status:9}  {seconds:4.0f}s  "
               f"{row['file']}:{row['line']}")
@@ -202,7 +245,8 @@ def main():
         writer.writerows([row["id"], row["test"], result, f"{seconds:.0f}"]
                          for row, result, seconds in results)
     killed = sum(result == "killed" for _, result, _ in results)
-    print(f"\n{killed} killed of {len(results)} mutants")
+    proved = sum(result == "equivalent" for _, result, _ in results)
+    print(f"\n{killed} killed and {proved} proved equivalent of {len(results)} mutants")
     print("\n".join("FAIL " + line for line in failures))
     return 1 if failures else 0
 
