@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Apply each row of the mutant table to its own copy of the tree and run its test.
 
-A row whose note reads 'equivalent: proved by dv/mutants/eqy/ROW.eqy' runs that
+A row whose note reads 'equivalent: proof in dv/mutants/eqy/ROW.eqy' runs that
 eqy job instead, with the original tree as gold and the mutated copy as gate.
 """
 import argparse
@@ -17,7 +17,7 @@ import time
 
 COPIED = ["rtl", "dv", "formal", "tools", "Makefile"]
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
-EQUIVALENT = re.compile(r"^equivalent: proved by (dv/mutants/eqy/[\w.-]+\.eqy)$")
+EQUIVALENT = re.compile(r"^equivalent: proof in (dv/mutants/eqy/[\w.-]+\.eqy)$")
 MAX_WAIVED = 2
 LOG_LIMIT = 1 << 30
 KEPT_BYTES = 1 << 20
