@@ -602,6 +602,12 @@ module tb_reorder;
     big_packets = 1'b0;
     follow_pct = 30;
     repeat (4) @(posedge clk);
+
+    // The slot schedule leaves reset at writer A's slot with nothing owed
+    if (32'(dut.slot) != 0 || dut.owed != '0) begin
+      $error("reorder: slot %0d owed %b during reset", dut.slot, dut.owed);
+      errors++;
+    end
     #0.5 rst_n = 1'b1;
 
     // Peer-fill path on an idle buffer
