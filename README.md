@@ -128,6 +128,22 @@ Verification figures:
 | formal, gap declared lost within its bound | bounded, depth 14 | `make formal` |
 | formal, gap event taken within 28 cycles | fails at step 37 (known issue) | `make formal-known` |
 
+## Mutants
+
+`dv/mutants/table.csv` holds 30 deliberate one-line test bugs, drawn with `shuf`
+on a fixed random source across the units by `dv/mutants/draw.py`, half in control
+logic. Each row gives the file, the line, the old and new text and the test that
+should catch it. `make mutants` applies each row to a copy of the tree, never to
+`rtl/`, and runs its test. A row whose note names an equivalence job runs that eqy
+proof instead. Rows that did not build or whose line was gone after later RTL
+changes have left the table, and new draws added rows in their place.
+
+The last full run (`make mutants`, 13 minutes on two cores) gave 20 killed, 4
+proved equivalent and 2 waived (rows 13 and 32, each with its reason in the
+table). Since then a reset check of the reorder slot schedule kills row 35. Rows 26
+and 36 survive and the proof of row 27 runs past its time limit, so the target
+fails (see known issues).
+
 ## Known issues
 
 - The `drain_queue` top-level test fails. Released runs of all channels share one
@@ -156,8 +172,14 @@ Verification figures:
   figure so far.
 - The model counterexample of a lost gap that becomes the lowest when a fill closes
   the gap below it has no directed simulation test.
+- `make mutants` fails. Row 26 (reset value of `read_time_q` in `bfh_seq_stale`)
+  is equivalent from reset only and needs a proof that starts from reset. Row 36
+  (line A's parser reading line B's beat credit in `bfh_core`) survives because no
+  test fills one line's verdict buffer while the other line is idle. The eqy job
+  of row 27 runs past its 600-second limit.
 - `make coverage`, `make formal` and `make mutants` are not yet part of CI. The
-  coverage figures come from a run on an earlier tree.
+  coverage figures come from a run on an earlier tree, and the coverage target
+  fails while the known-failing `drain_queue` test drops its data.
 - Place and route (`make pnr`) and the equivalence check of routed netlists have
   not been built. The full top (750,000 cells) is above the 40,000-cell limit for
   one run, so it is planned unit by unit from one configuration and SDC.
