@@ -169,7 +169,7 @@ Specification
      - ``c_msg_loss_marker``, ``c_model_held_after_loss``, ``c_cnt_lost``
    * - gaps
      - the peer line is stale and the gap does not wait
-     - ``silent_line``
+     - ``silent_line``, ``lost_uncovered``
      - ``c_irq_status_stale``
    * - session reset
      - restart forward and to 1, reset marker, ``RESET`` counted on the line
@@ -347,6 +347,15 @@ Review findings
      - wrong key replaced by retire and commit
      - ``keys``
      - ``c_key_retire``
+   * - S7
+     - gaps G1 < G2 on one channel: G1 opens while line B is fresh and waits for it,
+       G2 opens after line B went stale for the channel (8000-cycle lag, 1500
+       ``STALE_TIMEOUT``, ``RETRY_LIMIT`` 0) and is declared lost at once.
+       ``LOST_STATUS`` and ``LOST`` are read before line B's late copy fills G1,
+       then G1, the held packets, G2's loss marker and the packets above it leave
+       in order
+     - ``lost_uncovered``
+     - ``c_msg_loss_marker``, ``c_model_held_after_loss``
 
 Not covered
 -----------

@@ -874,6 +874,62 @@ def t_gap_table(sc):
     sc.knob('end_cycle', int(t) + 8000 + 4 * 3000)
 
 
+def t_lost_uncovered(sc):
+    chans, keys = make_channels(sc, [7, 19])
+    timers = {'PEER_WAIT': 200000, 'RETRY_INTERVAL': 4000, 'RETRY_LIMIT': 0,
+              'STALE_TIMEOUT': 1500}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    c = chans[7]
+    t = 100.0
+    period = 60
+    lag = 8000
+    # Gaps G1 at i = 9 and G2 at i = 49. G1 opens while line B is fresh and
+    # waits for it; G2 opens after line B went stale for the channel, so it
+    # is declared lost at once. Line B's copy of G1 comes 8000 cycles late and
+    # fills it, which releases G2's loss marker in place.
+    g1, g2 = 9, 49
+    last_b = 0
+    for i in range(60):
+        pkt = c.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 120)))
+        if i == g1:
+            g1_at = t
+        if i == g2:
+            g2_at = t
+        sc.emit('a', pkt, int(t), 'lose' if i in (g1, g2) else None)
+        if i < 6:
+            sc.emit('b', pkt, int(t + 30))
+            last_b = t + 30
+        elif i != g2:
+            sc.emit('b', pkt, int(t + lag))
+        t += period
+    fill_at = g1_at + lag
+    # line B stale for channel 7 only, G1 still waiting
+    stale_check = int(last_b) + 1500 + 400
+    assert stale_check + 200 < g2_at
+    sc.read(stale_check, 'STALE_B', 1 << 7)
+    sc.read(stale_check, 'LOST_STATUS', 0)
+    sc.read(stale_check, feed.chan_reg(7, feed.CHAN_CNT['GAP_OPEN']), 1)
+    # G2 declared lost before the fill
+    lost_check = int(g2_at) + 1000
+    assert lost_check + 500 < fill_at
+    sc.read(lost_check, 'LOST_STATUS', 1 << 7)
+    sc.read(lost_check, feed.chan_reg(7, feed.CHAN_CNT['LOST']), 1)
+    sc.read(lost_check, feed.chan_reg(7, feed.CHAN_CNT['GAP_OPEN']), 2)
+    sc.read(lost_check, feed.chan_reg(7, feed.CHAN_CNT['FILL_PEER']), 0)
+    end = int(t) + lag
+    background(sc, chans[19], 100, end - 200, period=110)
+    sc.chan_counter(7, 'GAP_OPEN', 'eq', 2)
+    sc.chan_counter(7, 'LOST', 'eq', 1)
+    sc.chan_counter(7, 'FILL_PEER', 'eq', 1)
+    sc.chan_counter(7, 'WIN_B', 'eq', 1)
+    sc.chan_counter(19, 'LOST', 'eq', 0)
+    # line B copies of 6 to 8 arrive after their delivery
+    sc.line_counter('b', 'STALE', 'ge', 3)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', end)
+
+
 def t_clear(sc):
     sc.clear = True
     chans = {ch: Channel(sc, ch, sc.rng.randint(1, 1 << 40), {0: None}, 0)
@@ -943,6 +999,7 @@ TESTS = {
     'heartbeat_flood': t_heartbeat_flood,
     'drain_queue': t_drain_queue,
     'gap_table': t_gap_table,
+    'lost_uncovered': t_lost_uncovered,
     'clear': t_clear,
 }
 

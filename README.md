@@ -151,6 +151,13 @@ fails (see known issues).
   a long backlog waits for that whole backlog (1289 cycles for 400 held one-cell
   packets). Per-channel drain queues would fix it. The test stays in and is
   reported as a known failure.
+- The `lost_uncovered` top-level test fails. When a gap is declared lost while a
+  lower gap of its channel is still open, `LOST_STATUS` and the channel's `LOST`
+  counter change only when its loss marker is released, after the lower gap is
+  filled, and not when it is declared lost as the specification states. An
+  assertion in `bfh_seq_decide` (loss marker not at the channel's next sequence)
+  also fires at that fill. The delivered records are in order and complete. The
+  test runs as a known failure.
 - After a session reset the new packet is delivered directly behind the released
   backlog, so its verdict buffer waits until that backlog has left.
 - The key rotation grace window is not built. Old slots are retired by the host.
@@ -170,8 +177,6 @@ fails (see known issues).
   rounds of RTL pipelining closed the reorder, gap manager and sequencing paths
   (from -536.9 ps, -95.1 ps and -166.3 ps standalone), and this is the best
   figure so far.
-- The model counterexample of a lost gap that becomes the lowest when a fill closes
-  the gap below it has no directed simulation test.
 - `make mutants` fails. Row 26 (reset value of `read_time_q` in `bfh_seq_stale`)
   is equivalent from reset only and needs a proof that starts from reset. Row 36
   (line A's parser reading line B's beat credit in `bfh_core`) survives because no
