@@ -119,9 +119,9 @@ Verification figures:
 
 | figure | value | make target |
 |---|---|---|
-| line coverage of rtl/ under Verilator | 99.5 % (3030 of 3045 lines), from a run on an earlier tree | `make coverage` |
-| branch coverage of rtl/ under Verilator | 99.3 % (943 of 950 branches), same run | `make coverage` |
-| cover points of the test plan | 78, all hit in a Verilator run of the encrypted-build tests | `make coverage` |
+| line coverage of rtl/ under Verilator | 99.4 % (3213 of 3232 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator | 98.9 % (1015 of 1026 branches) | `make coverage` |
+| cover points of the test plan | 78 at the top level, all hit; 2 of the sequencing properties' covers in the seq_arb unit test not hit | `make coverage` |
 | protocol models | three runs, 3.3 million states in all, no error | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
@@ -182,9 +182,13 @@ fails (see known issues).
   (line A's parser reading line B's beat credit in `bfh_core`) survives because no
   test fills one line's verdict buffer while the other line is idle. The eqy job
   of row 27 runs past its 600-second limit.
-- `make coverage`, `make formal` and `make mutants` are not yet part of CI. The
-  coverage figures come from a run on an earlier tree, and the coverage target
-  fails while the known-failing `drain_queue` test drops its data.
+- `make coverage` fails. The two known-failing top-level tests drop their data, the
+  covers `cover_release_loss` and `cover_table_gap` of the sequencing properties
+  are not hit by the seq_arb unit test, and that test fails on seed 2 under
+  Verilator: its model counts a lost gap entry as free before the design frees it,
+  and it reports a parked verdict with 60 of 64 entries in use. The same seeds pass
+  in the simulator.
+- `make coverage`, `make formal` and `make mutants` are not yet part of CI.
 - Place and route (`make pnr`) and the equivalence check of routed netlists have
   not been built. The full top (750,000 cells) is above the 40,000-cell limit for
   one run, so it is planned unit by unit from one configuration and SDC.
