@@ -404,8 +404,10 @@ module bfh_seq_decide #(
             if (stage_i.hit.ins_none) begin
               do_loss = 1'b1;
             end else begin
-              gap_valid_o = 1'b1;
-              gap_o.op    = GAP_OP_LOST;
+              gap_valid_o     = 1'b1;
+              gap_o.op        = GAP_OP_LOST;
+              cnt_o[CNT_LOST] = 1'b1;
+              lost_o          = 1'b1;
             end
           end
         end
@@ -498,8 +500,9 @@ module bfh_seq_decide #(
         state_o.low        = stage_i.hit_next;
         gap_valid_o        = 1'b1;
         gap_o.op           = GAP_OP_CLOSE;
-        cnt_o[CNT_LOST]    = 1'b1;
-        lost_o             = 1'b1;
+        // A gap declared lost while above the lowest was counted then
+        cnt_o[CNT_LOST]    = (stage_i.hit.state != GAP_LOST);
+        lost_o             = (stage_i.hit.state != GAP_LOST);
         follow_o.valid     = 1'b1;
         follow_o.kind      = FOLLOW_DETACH;
         follow_o.gap_valid = stage_i.hit_next_valid;
