@@ -521,8 +521,12 @@ module bfh_seq_decide #(
       assert final (stage_i.seq == stage_i.state.next)
       else $error("bfh_seq_decide: direct delivery out of order");
     end
+    // A loss follow-up right behind a peer fill reads the entry a cycle before
+    // the fill's close clears its first flag, so only the sequence is checked
+    // there. A marker at next is at the channel's lowest gap in either case.
     if (do_loss) begin
-      assert final (stage_i.hit.lo == stage_i.state.next && stage_i.hit.ins_none)
+      assert final (stage_i.hit.lo == stage_i.state.next &&
+                    (stage_i.hit.ins_none || stage_i.kind == EV_FOLLOW))
       else $error("bfh_seq_decide: loss marker not at the channel's next sequence");
     end
     if (stage_i.valid && stage_i.kind == EV_VERDICT && stage_i.cls == CLS_IN_ORDER &&

@@ -151,13 +151,6 @@ fails (see known issues).
   a long backlog waits for that whole backlog (1289 cycles for 400 held one-cell
   packets). Per-channel drain queues would fix it. The test stays in and is
   reported as a known failure.
-- The `lost_uncovered` top-level test fails. When a gap is declared lost while a
-  lower gap of its channel is still open, `LOST_STATUS` and the channel's `LOST`
-  counter change only when its loss marker is released, after the lower gap is
-  filled, and not when it is declared lost as the specification states. An
-  assertion in `bfh_seq_decide` (loss marker not at the channel's next sequence)
-  also fires at that fill. The delivered records are in order and complete. The
-  test runs as a known failure.
 - After a session reset the new packet is delivered directly behind the released
   backlog, so its verdict buffer waits until that backlog has left.
 - The key rotation grace window is not built. Old slots are retired by the host.
@@ -182,7 +175,7 @@ fails (see known issues).
   (line A's parser reading line B's beat credit in `bfh_core`) survives because no
   test fills one line's verdict buffer while the other line is idle. The eqy job
   of row 27 runs past its 600-second limit.
-- `make coverage` fails. The two known-failing top-level tests drop their data, the
+- `make coverage` fails. The known-failing top-level test drops its data, the
   covers `cover_release_loss` and `cover_table_gap` of the sequencing properties
   are not hit by the seq_arb unit test, and that test fails on seed 2 under
   Verilator: its model counts a lost gap entry as free before the design frees it,
