@@ -347,7 +347,7 @@ Review findings
      - wrong key replaced by retire and commit
      - ``keys``
      - ``c_key_retire``
-   * - S7
+   * - model, lost gap
      - gaps G1 < G2 on one channel: G1 opens while line B is fresh and waits for it,
        G2 opens after line B went stale for the channel (8000-cycle lag, 1500
        ``STALE_TIMEOUT``, ``RETRY_LIMIT`` 0) and is declared lost at once.
