@@ -354,6 +354,19 @@ epoch therefore decrypt during the grace window. A commit into a slot that is
 not empty is refused, and so is a commit of the epoch that the other slot holds.
 A retire command empties a slot, so that a wrong key can be replaced.
 
+Only the older slot of a channel can be in grace, so the key store keeps one
+timer per channel: a newer-slot bit, an armed bit set by the commit, a running
+bit and a 32-bit expiry. The 32 expiries are compared with the time in parallel,
+one compare per channel, so nothing is searched.
+
+The verdict and the slot that a packet used meet inside the key store. Each
+key read pushes the channel, the slot and whether that slot was the newer one
+into a small queue per line path, and the GHASH verdicts of that path pop it in
+the same order, because every key read belongs to one START record and every
+START gets one verdict. A passing verdict on the armed newer slot starts the
+timer. The line B path carries the replies, so a reply starts the window in the
+same way. No record from the verdict buffer or seq_arb is needed.
+
 Reset
 -----
 

@@ -496,7 +496,9 @@ Keys
 Each channel has two key slots. A slot holds an AES-128 or AES-256 key, the salt, an
 epoch number and a valid bit. A packet uses the valid slot whose epoch equals its
 header's epoch, and the key is read once per packet, so a packet always uses one
-consistent key.
+consistent key. The key is read when the parser takes the input beat that completes
+the clear header, which is within 8 cycles of that beat's acceptance while the port
+is not held back, and a packet keeps that snapshot to its verdict.
 
 To load a key, the host writes ``KEY_WORD0`` to ``KEY_WORD7``, ``KEY_SALT`` and
 ``KEY_CTRL`` and then writes 1 (commit) to ``KEY_CMD``. The commit is refused with
@@ -509,9 +511,77 @@ that ``KEY_CTRL`` names at once. Packets that already read the key finish with i
 Packets that read it later are key misses. A wrong or unused key is replaced by a
 retire followed by a commit.
 
-Key rotation with a grace window is not yet built. The host rotates by committing the
-next epoch into the free slot before the publisher switches, and retiring the old
-slot afterwards.
+Rotation and the grace window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host rotates a channel by committing the next epoch into its free slot before
+the publisher switches. The slot of the last accepted commit is the channel's newer
+slot, and the other slot is the older one. Both decrypt their own epochs while the
+publisher switches over.
+
+The first packet that verifies under the newer slot after its commit starts the
+grace window of the older slot, when the older slot is valid. The packet may come
+from line A, line B or the server (line R), and it starts the window even when the
+sequencing logic then drops it as a duplicate. The window starts when that packet's
+verdict is made, which is at most 24 cycles after its last input beat is accepted.
+A packet that verifies under the older slot starts nothing, and a failed packet
+starts nothing.
+
+The window lasts ``GRACE`` time units. It ends when the low 32 bits of ``time_i``
+reach the start time plus ``GRACE`` (modulo 2^32), judged as the other timers, and
+the older slot is invalid for key reads at most 4 cycles later. The expiry
+invalidates the older slot exactly as a retire does. A packet that read its key
+before the expiry finishes with it and decrypts normally. A packet that reads its key
+later is a key miss. ``GRACE`` must be below 2^31. With ``GRACE`` set to 0 the older
+slot is invalidated within 4 cycles of the verdict that starts the window. A write to
+``GRACE`` applies to windows that start after it.
+
+While the window runs, ``KEY_SLOTc`` shows the older slot's grace bit, and
+``KEY_GRACEc`` holds the expiry time. When the window ends, by expiry or by a
+retire, the grace bit clears and ``KEY_GRACEc`` reads 0.
+
+.. list-table:: Key rotation cases
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - a packet under the older epoch during the window, from line A, line B or the
+       server
+     - decrypts normally and is sequenced like any other packet
+   * - a packet under the older epoch whose key is read after the expiry
+     - key miss. It fails authentication and counts in the channel's ``AUTH_FAIL``
+       and its line's ``KEY_MISS`` (line R for a reply). Its sequence is missing like
+       a lost copy, so the gap waits for the peer and then proceeds to
+       retransmission, retry or loss as in Gaps
+   * - a commit into the older slot while its window runs
+     - refused with SLVERR, because the slot is valid
+   * - a retire of the older slot while its window runs
+     - the slot is invalid at once and the window ends. A commit into the slot is
+       then accepted and makes it the newer slot
+   * - a retire of the newer slot while the window runs
+     - the newer slot is invalid at once and the window stops. The older slot stays
+       valid with no timer, as the channel's only key, until a commit into the
+       empty slot starts the next rotation
+   * - a second rotation before the first window ended
+     - the commit is refused, because both slots are valid. The host either waits
+       for the expiry or retires the older slot, and then commits the next epoch
+       into the freed slot
+   * - a newer epoch that never verifies (wrong key, or a publisher that has not
+       switched)
+     - the window never starts and both slots stay valid. A retire of the newer
+       slot and a commit of the right key recover, and the first packet that
+       verifies under the new commit starts the window
+   * - the first commit of a channel, or a rotation while the other slot is empty
+     - no window starts, because there is no older key
+   * - rotation from AES-128 to AES-256 and back
+     - each slot keeps its own key size, so packets of both epochs decrypt during
+       the window, each under its own key size
+   * - ``GRACE`` of 0
+     - the older slot is invalidated within 4 cycles of the starting verdict, and
+       packets that read it before then decrypt
+   * - reset during the window
+     - every slot, newer mark and window is cleared, and the host loads the keys
+       again
 
 Where requests meet
 -------------------
@@ -525,6 +595,17 @@ Where requests meet
      - line A's copy wins, line B's is a duplicate
    * - a commit or retire of a slot while packets read it
      - a packet uses the slot as it was when its key was read (at its clear header)
+   * - a grace expiry while a packet reads the older slot's key
+     - the packet that reads in the expiry cycle still gets the key, and later reads
+       are key misses
+   * - a commit into the older slot in the cycle its window expires
+     - refused, because the commit sees the slot still valid. The host retries after
+       ``KEY_SLOTc`` shows the slot empty
+   * - the first verify under the newer slot in the cycle of a retire of the older
+       slot
+     - the retire wins and no window starts
+   * - packets under the newer slot verified on both line paths in one cycle
+     - one window starts
    * - a flush while stores of that channel are in flight
      - the stores complete into discarded cells, nothing of them is delivered, and no
        other channel's data is affected
@@ -643,7 +724,7 @@ cycle's worth of time early.
      - ``GRACE``
      - RW
      - 100000
-     - key grace window (reserved until rotation is built)
+     - key grace window, below 2^31, see Keys
    * - 0x0064
      - ``HOLDOFF``
      - RW
@@ -728,8 +809,15 @@ cycle's worth of time early.
      - ``KEY_SLOTc`` (c = 0 to 31)
      - RO
      - 0
-     - bit 0 slot 0 valid, bits 15:8 slot 0 epoch, bit 16 slot 1 valid, bits 31:24
-       slot 1 epoch
+     - bit 0 slot 0 valid, bit 1 slot 0 in grace, bit 2 slot 0 newer, bits 15:8
+       slot 0 epoch, bit 16 slot 1 valid, bit 17 slot 1 in grace, bit 18 slot 1
+       newer, bits 31:24 slot 1 epoch
+   * - 0x01C0 + 4c
+     - ``KEY_GRACEc`` (c = 0 to 31)
+     - RO
+     - 0
+     - expiry of the channel's running grace window (low 32 bits of ``time_i``),
+       0 when no window runs
    * - 0x0200 + 16e
      - ``FLOW_GROUPe`` (e = 0 to 63)
      - RW

@@ -44,6 +44,7 @@
 #define BFH_KEY_CMD      0x0128u
 #define BFH_KEY_STATUS   0x012Cu
 #define BFH_KEY_SLOT(c)  (0x0140u + 4u * (uint32_t)(c)) /* c = 0 to 31 */
+#define BFH_KEY_GRACE(c) (0x01C0u + 4u * (uint32_t)(c)) /* c = 0 to 31 */
 
 /* FLOW TABLE */
 #define BFH_FLOW_GROUP(e) (0x0200u + 16u * (uint32_t)(e)) /* e = 0 to 63 */
@@ -88,9 +89,13 @@
 #define BFH_KEY_STATUS_REFUSED (1u << 1)
 
 #define BFH_KEY_SLOT0_VALID       (1u << 0)
+#define BFH_KEY_SLOT0_GRACE       (1u << 1)
+#define BFH_KEY_SLOT0_NEWER       (1u << 2)
 #define BFH_KEY_SLOT0_EPOCH_SHIFT 8
 #define BFH_KEY_SLOT0_EPOCH_MASK  (0xFFu << 8)
 #define BFH_KEY_SLOT1_VALID       (1u << 16)
+#define BFH_KEY_SLOT1_GRACE       (1u << 17)
+#define BFH_KEY_SLOT1_NEWER       (1u << 18)
 #define BFH_KEY_SLOT1_EPOCH_SHIFT 24
 #define BFH_KEY_SLOT1_EPOCH_MASK  (0xFFu << 24)
 
@@ -107,6 +112,7 @@
 #define BFH_REPLY_TIMEOUT_RESET  20000u
 #define BFH_STALE_TIMEOUT_RESET  1000000u
 #define BFH_GRACE_RESET          100000u
+#define BFH_GRACE_LIMIT          0x80000000u /* GRACE must stay below */
 #define BFH_HOLDOFF_RESET        1000u
 #define BFH_LOW_WATER_RESET      64u
 
