@@ -812,12 +812,6 @@ cycle's worth of time early.
      - bit 0 slot 0 valid, bit 1 slot 0 in grace, bit 2 slot 0 newer, bits 15:8
        slot 0 epoch, bit 16 slot 1 valid, bit 17 slot 1 in grace, bit 18 slot 1
        newer, bits 31:24 slot 1 epoch
-   * - 0x01C0 + 4c
-     - ``KEY_GRACEc`` (c = 0 to 31)
-     - RO
-     - 0
-     - expiry of the channel's running grace window (low 32 bits of ``time_i``),
-       0 when no window runs
    * - 0x0200 + 16e
      - ``FLOW_GROUPe`` (e = 0 to 63)
      - RW
@@ -833,6 +827,12 @@ cycle's worth of time early.
      - RW
      - 0
      - bits 4:0 channel, bit 31 valid
+   * - 0x0600 + 4c
+     - ``KEY_GRACEc`` (c = 0 to 31)
+     - RO
+     - 0
+     - expiry of the channel's running grace window (low 32 bits of ``time_i``),
+       0 when no window runs
    * - 0x0800 + 0x80l + 4k
      - ``LINE_ERRl_k``
      - RO

@@ -44,7 +44,7 @@
 #define BFH_KEY_CMD      0x0128u
 #define BFH_KEY_STATUS   0x012Cu
 #define BFH_KEY_SLOT(c)  (0x0140u + 4u * (uint32_t)(c)) /* c = 0 to 31 */
-#define BFH_KEY_GRACE(c) (0x01C0u + 4u * (uint32_t)(c)) /* c = 0 to 31 */
+#define BFH_KEY_GRACE(c) (0x0600u + 4u * (uint32_t)(c)) /* c = 0 to 31 */
 
 /* FLOW TABLE */
 #define BFH_FLOW_GROUP(e) (0x0200u + 16u * (uint32_t)(e)) /* e = 0 to 63 */
