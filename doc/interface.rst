@@ -580,8 +580,7 @@ retire, the grace bit clears and ``KEY_GRACEc`` reads 0.
      - the older slot is invalidated within 4 cycles of the starting verdict, and
        packets that read it before then decrypt
    * - reset during the window
-     - every slot, newer mark and window is cleared, and the host loads the keys
-       again
+     - every slot and window is cleared, and the host loads the keys again
 
 Where requests meet
 -------------------
@@ -809,9 +808,8 @@ cycle's worth of time early.
      - ``KEY_SLOTc`` (c = 0 to 31)
      - RO
      - 0
-     - bit 0 slot 0 valid, bit 1 slot 0 in grace, bit 2 slot 0 newer, bits 15:8
-       slot 0 epoch, bit 16 slot 1 valid, bit 17 slot 1 in grace, bit 18 slot 1
-       newer, bits 31:24 slot 1 epoch
+     - bit 0 slot 0 valid, bit 1 slot 0 in grace, bits 15:8 slot 0 epoch, bit 16
+       slot 1 valid, bit 17 slot 1 in grace, bits 31:24 slot 1 epoch
    * - 0x0200 + 16e
      - ``FLOW_GROUPe`` (e = 0 to 63)
      - RW

@@ -90,12 +90,10 @@
 
 #define BFH_KEY_SLOT0_VALID       (1u << 0)
 #define BFH_KEY_SLOT0_GRACE       (1u << 1)
-#define BFH_KEY_SLOT0_NEWER       (1u << 2)
 #define BFH_KEY_SLOT0_EPOCH_SHIFT 8
 #define BFH_KEY_SLOT0_EPOCH_MASK  (0xFFu << 8)
 #define BFH_KEY_SLOT1_VALID       (1u << 16)
 #define BFH_KEY_SLOT1_GRACE       (1u << 17)
-#define BFH_KEY_SLOT1_NEWER       (1u << 18)
 #define BFH_KEY_SLOT1_EPOCH_SHIFT 24
 #define BFH_KEY_SLOT1_EPOCH_MASK  (0xFFu << 24)
 
