@@ -121,7 +121,7 @@ only where the receiver always accepts.
      - DROP, DELIVER with a ticket, or STORE with a packet handle. In order per
        line.
    * - ``src_beat_t``
-     - verdict_buf, reorder drain to deliver
+     - verdict_buf, the two reorder drain lanes to deliver
      - valid/ready
      - Carries ``item_hdr_t`` on every beat. ``rec_last`` ends the ticketed
        record.
@@ -133,6 +133,17 @@ only where the receiver always accepts.
      - seq_arb to reorder
      - valid
      - APPEND, INSERT, DETACH, FLUSH and MARKER through one ordered pipeline.
+       DETACH and FLUSH carry the cells of the run, which set its drain lane.
+   * - ``drain_room``
+     - reorder to seq_arb
+     - level
+     - One flag per channel. An event waits while its channel's flag is
+       clear.
+   * - ``drain_done``
+     - deliver to seq_arb, reorder
+     - valid
+     - Channel of a drain record whose last item has left, at most one per
+       cycle.
    * - ``gap_lookup_t``, ``gap_hit_t``
      - seq_arb to gap_mgr
      - query
@@ -267,11 +278,11 @@ Reorder buffer
 --------------
 
 The cell data sits in one single-port RAM of 2048 x 512 bits. Each line writer
-gathers four beats into a cell, and the drain reads a whole cell, so each of the
-three clients needs at most one access in four cycles. Each client owns one slot
-in four, and the drain may take a slot that a writer leaves unused. The first
-read of a newly released run may take a writer's slot, because each writer
-stages two cells.
+gathers four beats into a cell, and the drain reads a whole cell, so each
+writer needs at most one access in four cycles. Writer A and writer B each own
+one slot in four, the drain owns the other two, and the drain may take a slot
+that a writer leaves unused. The first read of a newly released short item may
+take a writer's slot, because each writer stages two cells.
 
 A link RAM chains the cells of each channel in sequence order, and a packet is
 a run of cells named by its first cell (its handle). A written flag per cell is
@@ -281,28 +292,87 @@ written, because a run can be released in the cycle after its last store was
 decided.
 
 Cells come from a bump pointer until it reaches the end and from a free list
-after that, so there is no initialisation sweep after reset. A detached run goes
-to the drain queue and is read out in order, and its cells are freed as they
-are read. Loss and session-reset markers travel in the drain queue between runs.
-A flush detaches the whole chain as a discard run, which frees each cell once it
-is written and outputs nothing. When the free cells fall below the low-water
-mark, the reorder asks ``bfh_seq_arb`` to declare the lowest gap of the channel
-holding the most cells LOST.
+after that, so there is no initialisation sweep after reset. A detached run
+becomes a drain item of its channel, and its cells are freed as they are read.
+Loss and session-reset markers are drain items too. A flush detaches the whole
+chain as a discard run, which frees each cell once it is written and outputs
+nothing. When the free cells fall below the low-water mark, the reorder asks
+``bfh_seq_arb`` to declare the lowest gap of the channel holding the most cells
+LOST.
+
+Drain
+~~~~~
+
+Drain items queue per channel. The item pool holds 512 entries in a two-port
+RAM, and each channel's items form a linked list in it, in release order.
+Every channel keeps its head, tail, item count and the class of its head item
+in flops, so the drain picks a channel without reading the pool. Free entries
+come from a bump pointer and then from a free FIFO.
+
+An item is short when it is a marker, or a run or discard run of at most four
+cells (``ShortCells``), and long otherwise. ``bfh_seq_arb`` gives the cells of
+every run in its list op. Two lanes read the items out, each with its own walk
+engine, cell queue and deliver source:
+
+- The short lane takes the head items that are short, round robin over the
+  channels, and reads each item to its end. A short item released into an
+  idle short lane, for a channel with nothing queued, starts straight from the
+  list pipeline, so its first read goes out in the cycle after the release.
+- The long lane keeps one active long item per channel in flops, with its read
+  position (next packet, last packet, ticket, cells read so far). It switches
+  channels at packet boundaries. A channel that has read fewer than 16 cells
+  of its item (``FreshCells``) is fresh and goes ahead of the others, round
+  robin among the fresh ones. The other active channels share the remaining
+  turns round robin, one packet per turn, and after 16 cells read for fresh
+  channels while one of them waited, one of them goes next.
+
+A channel has records in at most one lane at a time. An item starts only when
+no record of its channel that the other lane started is still undelivered,
+which the drain counts per channel from the start of the record until
+``drain_done``. Discard runs output nothing and are not counted. Both lanes
+therefore deliver a channel's records in ticket order, and a lane never holds
+an item at its output that waits for the other lane.
+
+The lanes share the drain's two slots, the short lane first. A cell read
+returns its data, its cell link and, for a packet's first cell, its descriptor
+and packet link to the lane that issued it.
+
+The item pool is split so that one channel's backlog cannot hold up the events
+of another channel. Each channel owns four entries (``OwnItems``), 248 entries
+are shared, and 136 are kept for the follow-up steps that ``bfh_seq_arb`` takes
+without asking and for the ops between the room flags and the pool. The room
+flag of a channel is set while the channel holds fewer than four items or the
+shared part has a free entry, and ``bfh_seq_arb`` holds back only the events of
+a channel whose flag is clear.
 
 Deliver and ordering
 --------------------
 
-``bfh_deliver`` has three sources: verdict buffer A, verdict buffer B and the
-reorder drain. Each source splits packets into messages, and every message
+``bfh_deliver`` has four sources: verdict buffer A, verdict buffer B and the
+two drain lanes. Each source splits packets into messages, and every message
 starts on a beat boundary and ends with ``tlast``. A zero-message packet
 produces no beat. The arbiter switches sources only at message boundaries.
+The lines go first, and a drain lane that has let two line messages pass goes
+next. Between the lanes the short lane goes first, and the long lane goes
+after the short lane has passed two of its messages while it waited.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
 in decision order, and the arbiter starts a record only when its ticket is the
-channel's next. A run keeps its ticket until its last beat. When a record from
-the drain ends, deliver reports ``drain_done`` so that ``bfh_seq_arb`` can
-decrement the channel's pending count.
+channel's next. A run keeps its ticket until its last beat, also while the
+long lane reads other channels between its packets. When a record from either
+lane ends, deliver reports ``drain_done``, so that ``bfh_seq_arb`` decrements
+the channel's pending count and the drain releases the channel's lane.
+
+A channel with a pending drain record never gets a direct delivery. An
+in-order packet is stored and released alone, and so are the first packet of a
+new session after a session reset and the first packet after a flush while
+released records of the old session are still pending. A session-reset packet
+is appended to the chain, behind the held packets, and released as its own
+run right after the reset marker. When it cannot get its cells, it is dropped
+like a lost copy and the session is not reset, so the next packet of the new
+session resets it. The verdict buffer therefore never waits for its own
+channel's drain.
 
 Flow control
 ------------
@@ -323,8 +393,14 @@ Flow control
      - valid/ready, one event per cycle over all sources.
    * - seq_arb to verdict buffer, reorder, gap_mgr
      - valid only, always accepted in order.
-   * - Verdict buffer and drain to deliver
+   * - seq_arb events to the drain
+     - An event other than a follow-up waits while the room flag of its
+       channel is clear. Follow-ups never wait.
+   * - Verdict buffer and drain lanes to deliver
      - valid/ready per source, output ``tready`` from the host.
+   * - Drain items to a lane
+     - An item waits while its channel has an undelivered record in the other
+       lane. The long lane holds one item per channel.
    * - gap_mgr to retx_if to request MAC
      - valid/ready, paced.
 
@@ -332,14 +408,32 @@ Deadlock freedom
 ----------------
 
 Decisions are made in order per line, and each verdict buffer releases its
-packets in the same order. Tickets follow decision order and every source is a
-FIFO in decision order, so the oldest undelivered ticket of every channel is at
-the head of some source. A run is released only after the stores that fill it
-were decided, and those stores leave their verdict buffers without help from
-``bfh_deliver``, because each already holds its space and a drop costs nothing.
-A drain record that waits on an unwritten cell therefore waits only on a store
-that is ahead of any blocked delivery in its verdict buffer. The pipeline model
-checks this argument at its size.
+packets in the same order. Tickets follow decision order. A direct delivery is
+given only while its channel has no drain record pending, so a direct delivery
+waits only for older direct deliveries, of its own channel or ahead of it in
+its verdict buffer. The oldest direct delivery is therefore at the head of its
+verdict buffer with the channel's next ticket, and direct deliveries always
+make progress. Stores and drops leave their verdict buffers without help from
+``bfh_deliver``, because each store already holds its space.
+
+A drain item waits for three things, each of which makes progress:
+
+- its channel's older direct deliveries, which progress as above,
+- a cell that is not yet written, whose store was decided before the run was
+  released and is ahead of any blocked delivery in its verdict buffer,
+- before it starts, a record of its channel in the other lane, which that
+  lane finishes because a started item waits only for the first two.
+
+An item that has not started holds nothing, so within a lane the head item
+holds the items behind it only while it waits for the first two. The arbiter gives each drain lane a turn after two messages of
+the sources ahead of it. The pipeline model checks this argument at its size,
+with both lanes and the session-reset store path.
+
+This rule is the reason why the session-reset packet and a resynchronising
+packet after a flush are stored rather than delivered directly. A direct
+delivery behind its own channel's drain records could hold up a verdict
+buffer whose later packet another lane's head waits for, while the drain
+records sit behind that head.
 
 Key rotation
 ------------
@@ -449,9 +543,13 @@ throughput mix at two beats or fewer.
      - The copy that fills a channel's lowest gap has its first output beat
        within 8 cycles of its verdict. For a zero-message fill the limit applies
        to the first released packet or marker, counted from the later of the
-       verdict and the write of that packet's first cell. The drain issues its
-       RAM read in the cycle of the release decision, taking a writer's slot
-       if needed, to leave a cycle for a same-cycle line A event.
+       verdict and the write of that packet's first cell. A released run of
+       at most four cells, or a marker, goes to the short lane. When that
+       lane is idle and the channel has nothing queued, the drain issues its
+       RAM read in the cycle of the release decision, taking a writer's
+       slot if needed, to leave a cycle for a same-cycle line A event. A
+       backlog in the long lane costs at most one of its messages at the
+       arbiter.
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed
@@ -469,6 +567,10 @@ throughput mix at two beats or fewer.
      - 40 us of 128-byte frames at 25 Gb/s is 845 packets of one cell each.
        While such a backlog drains, the busy channel's new packets also pass
        through the reorder, and the buffer peaks near 1000 of its 2048 cells.
+       The backlog is one drain item. Each new in-order packet of the busy
+       channel is one more item until the backlog has left, about 3,400
+       cycles at four beats a packet, which is about 215 items against the
+       248 shared and four own entries of the item pool.
    * - Timing
      - At the slow corner a 32-bit add takes 1.1 ns, so about 2.5 ns of logic
        fits a stage. One AES round, one GF multiplier stage, one 64-bit compare

@@ -365,6 +365,50 @@ sequence order within a session. Every sequence between synchronisation and
 independent, and records of different channels may interleave at message
 boundaries in any order.
 
+Release order across channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Released records (runs of held packets, loss markers and reset markers) leave
+through a drain that keeps every channel's records in their own order and
+serves the channels independently. A long release of one channel delays only
+that channel. A record is short when it is a marker or a run of at most four
+64-byte cells, and long otherwise. The drain reads short and long records in
+two lanes, which share the message output at message boundaries.
+
+* Short records are read round robin over the channels, one whole record per
+  turn.
+* Long records are read one packet per turn. A channel whose record has read
+  fewer than 16 cells goes ahead of the channels further into their records.
+  The latter take turns round robin, and one of them gets a turn after every 16
+  cells read for the former while it waited.
+* A channel's records leave in order. A record waits for the channel's records
+  released before it, in either lane.
+* At the output the short lane goes ahead of the long lane, and the long lane
+  gets a message after two messages of the short lane. Either lane gets a
+  message after two line messages pass it.
+
+For a record released while every earlier record of its channel has left, the
+first cell read waits at most:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - first read waits for
+   * - short, short lane idle
+     - nothing, the read is issued in the cycle of the release decision
+   * - short, short lane busy
+     - the record being read and one short record of each channel ahead in the
+       round robin, each at most four cells
+   * - long
+     - the rest of the packet being read in the long lane, and one packet of
+       each channel ahead of it in the round robin of channels that have read
+       fewer than 16 cells
+
+The drain reads at most one cell per cycle over both lanes, and the output
+carries one beat per cycle, so these waits are bounded by the cells named
+above at one cell per four beats of output.
+
 Gaps
 ~~~~
 
@@ -401,6 +445,13 @@ A reset marker then follows, carrying the new sequence and the old ``next``, and
 then the new packet. The channel continues with ``next = s + 1`` and
 ``highest = s``, and counts the reset in the line's ``RESET`` counter.
 
+The new packet is held in the reorder buffer and released right after the reset
+marker, like every later packet of the channel until the released data has
+left. Its line therefore never waits for the channel's backlog. A reset packet
+that cannot get its cells is dropped and counted in ``REORDER_FULL``, and the
+session is not reset. The next packet of the new session then resets it, and
+the reset marker carries that packet's sequence.
+
 For ``HOLDOFF`` time units after a reset, a line A or B packet whose sequence lies
 in the old window, from old ``next - Wb`` to old ``next + W - 1``, is dropped as stale.
 This check comes before the classification above. It keeps the lagging line's
@@ -413,8 +464,12 @@ Flush
 Writing a channel number to ``CHAN_FLUSH`` discards everything the channel holds,
 frees its gaps and makes the channel unsynchronised. No marker covers the skipped
 sequences. Packets of
-the channel already decided for direct delivery before the flush are still
-delivered. The next verified line A or B packet synchronises the channel again.
+the channel already decided for direct delivery before the flush, and records
+released before it, are still delivered. The next verified line A or B packet
+synchronises the channel again. While records released before the flush are
+still to leave, that packet is held in the reorder buffer and released after
+them, and if it cannot get its cells it is dropped, counted in
+``REORDER_FULL``, and the channel stays unsynchronised.
 A flush ends the exactly-once guarantee of the session before it, so a late copy of
 a sequence delivered before the flush can synchronise the channel and be delivered
 again.
