@@ -212,6 +212,13 @@ Specification
      - ``tiny``, ``heartbeat_flood``, ``retx``
      - ``c_rx_a_backpressure``, ``c_rx_b_backpressure``, ``c_rx_r_backpressure``,
        ``c_rx_r_waits_for_b``
+   * - message output
+     - line A's verdict buffer filled behind a stalled output while line B is
+       idle, first by its plaintext beats and then by its packet count, so line
+       A's ``tready`` drops, nothing overflows the MAC FIFO and every packet leaves
+       intact
+     - ``verdict_fill``
+     - ``c_rx_a_backpressure``
    * - keys
      - commit, busy, ``KEY_SLOT`` readback, AES-256 keys
      - ``keys``, ``basic``

@@ -1005,6 +1005,8 @@ TESTS = {
 
 
 def main():
+    import rules_tests
+    TESTS.update(rules_tests.TESTS)
     parser = argparse.ArgumentParser()
     parser.add_argument('--test', required=True, choices=sorted(TESTS))
     parser.add_argument('--seed', type=int, default=1)
