@@ -204,6 +204,14 @@ Specification
      - ``tiny``, ``udp_length``
      - ``c_msg_one_byte``
    * - message output
+     - plaintext that breaks the message framing (a zero length, first or later, a
+       message running past the text, one or two bytes left over, a count below or
+       above the messages, a count of zero with text and a count without text),
+       delivered from line A, line B, the reorder buffer and a reply, each counted
+       in its line's ``FRAMING`` counter
+     - ``framing``
+     - ``c_cnt_framing``
+   * - message output
      - output backpressure, short and long
      - ``basic``, ``flush``, ``heartbeat_flood``
      - ``c_msg_stall``, ``c_msg_long_stall``
@@ -369,7 +377,6 @@ Not covered
 
 These rules have no test yet:
 
-* plaintext that breaks the message framing and the ``FRAMING`` counter
 * reorder buffer exhaustion, ``LOW_WATER`` and ``REORDER_FULL``
 * open gaps declared lost by a session reset
 * ``REPLY_TIMEOUT`` freeing a slot, and a split gap asking for its own range

@@ -84,6 +84,20 @@ def parse(data):
     return payload[:16], payload[16:-16], payload[-16:]
 
 
+def framing_prefix(plain, count):
+    """Messages that lie within both the text and the count, and whether the
+    framing is broken."""
+    msgs = []
+    pos = 0
+    while len(msgs) < count and pos + 2 <= len(plain):
+        n = int.from_bytes(plain[pos:pos + 2], 'big')
+        if n == 0 or n > feed.MAX_MSG or pos + 2 + n > len(plain):
+            break
+        msgs.append(plain[pos + 2:pos + 2 + n])
+        pos += 2 + n
+    return msgs, len(msgs) != count or pos != len(plain)
+
+
 def check_folder(folder):
     keys = read_keys(os.path.join(folder, 'keys.txt'))
     expect = read_expect(os.path.join(folder, 'expect.txt'))
@@ -117,8 +131,15 @@ def check_folder(folder):
                     print('frame %d (%s): good frame does not verify' % (fr['id'], name))
                     faults += 1
                     continue
-                plain = b''.join(len(m).to_bytes(2, 'big') + m for m in msgs)
-                if plain != good or int.from_bytes(hdr[4:6], 'big') != len(msgs):
+                count = int.from_bytes(hdr[4:6], 'big')
+                if fr['lerr'] == feed.LERR['FRAMING']:
+                    prefix, broken = framing_prefix(good, count)
+                    if prefix != msgs or not broken:
+                        print('frame %d (%s): broken framing differs from expect.txt' %
+                              (fr['id'], name))
+                        faults += 1
+                elif (b''.join(len(m).to_bytes(2, 'big') + m for m in msgs) != good or
+                      count != len(msgs)):
                     print('frame %d (%s): plaintext differs from expect.txt' % (fr['id'], name))
                     faults += 1
             elif good is not None and fr['lerr'] != feed.LERR['KEY_MISS']:

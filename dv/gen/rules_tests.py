@@ -1,6 +1,43 @@
 import feed
-from feed import line_cycles
-from gen import FULL, SILENT, both_lines, frame_len, make_channels
+from feed import LERR, line_cycles
+from gen import FULL, SILENT, background, both_lines, frame_len, make_channels
+
+
+def msg(sc, n):
+    return bytes(sc.rng.getrandbits(8) for _ in range(n))
+
+
+def prefixed(m, length=None):
+    return (len(m) if length is None else length).to_bytes(2, 'big') + m
+
+
+def broken_packet(sc, chan, text, count, delivered):
+    """A packet whose plaintext and message count are given as they are on the
+    wire, expected to deliver only the messages listed."""
+    pkt = chan.packet(delivered)
+    pkt.payload = feed.seal(pkt, chan.keys[chan.epoch], count=count, plaintext=text)
+    sc.replies[(chan.ch, pkt.seq)] = sc.reply_frame(pkt)
+    sc.replies[(chan.ch, pkt.seq)].lerr = LERR['FRAMING']
+    return pkt
+
+
+def framing_cases(sc):
+    """Plaintext, message count and the messages that must leave."""
+    a, b, c = msg(sc, 20), msg(sc, 45), msg(sc, 7)
+    long_a, long_b = msg(sc, 40), msg(sc, 100)
+    return [
+        ('zero length', prefixed(a) + prefixed(b'') + prefixed(b), 3, [a]),
+        ('zero length first', prefixed(b'') + prefixed(a), 2, []),
+        ('runs past the text', prefixed(a) + prefixed(b[:20], 50), 2, [a]),
+        ('runs past, long', prefixed(long_a) + prefixed(long_b)[:70], 2, [long_a]),
+        ('one byte left over', prefixed(a) + prefixed(b) + b'\x5a', 2, [a, b]),
+        ('length prefix left over', prefixed(a) + prefixed(b) + b'\x00\x05', 2, [a, b]),
+        ('count below the messages', prefixed(a) + prefixed(b) + prefixed(c), 2, [a, b]),
+        ('count above the messages', prefixed(a) + prefixed(b), 3, [a, b]),
+        ('count zero with text', prefixed(c), 0, []),
+        ('count without text', b'', 2, []),
+        ('count one, runs past', prefixed(a, 300), 1, []),
+    ]
 
 
 # VERDICT BUFFER OF ONE LINE
@@ -35,6 +72,68 @@ def t_verdict_fill(sc):
     sc.knob('end_cycle', int(t))
 
 
+# MESSAGE FRAMING
+def t_framing(sc):
+    chans, keys = make_channels(sc, [3, 4])
+    timers = {'PEER_WAIT': 600, 'RETRY_INTERVAL': 2000, 'RETRY_LIMIT': 1,
+              'REQ_PACING': 20}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    sc.server_mode(3, FULL)
+    sc.knob('server_delay', 200)
+    sc.knob('sink_ready_pct', 80)
+    c = chans[3]
+    t = 100.0
+    lag = 40
+    framing = {'a': 0, 'b': 0, 'r': 0}
+
+    def good(k=1):
+        nonlocal t
+        for _ in range(k):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(10, 90))), t, lag)
+            t += 70
+
+    # Each broken packet is carried by one line only, so its one copy is the
+    # winner and counts in that line's FRAMING counter.
+    good(4)
+    for i, (_, text, count, delivered) in enumerate(framing_cases(sc)):
+        line = 'ab'[i % 2]
+        pkt = broken_packet(sc, c, text, count, delivered)
+        fr = sc.emit(line, pkt, int(t + (lag if line == 'b' else 0)))
+        fr.lerr = LERR['FRAMING']
+        framing[line] += 1
+        t += 70
+        good(2)
+
+    # A broken packet held above a gap and released by line B's late fill
+    gap = c.packet(feed.random_msgs(sc.rng, 60))
+    sc.emit('b', gap, int(t + 400))
+    t += 70
+    text, count, delivered = framing_cases(sc)[6][1:]
+    fr = sc.emit('a', broken_packet(sc, c, text, count, delivered), int(t))
+    fr.lerr = LERR['FRAMING']
+    framing['a'] += 1
+    t += 70
+    good(3)
+    t += 500
+
+    # A broken packet that only the server delivers
+    broken_packet(sc, c, *framing_cases(sc)[2][1:])
+    framing['r'] += 1
+    t += 70
+    good(3)
+
+    background(sc, chans[4], 100, t)
+    for line, n in framing.items():
+        sc.line_counter(line, 'FRAMING', 'eq', n)
+    sc.chan_counter(3, 'LOST', 'eq', 0)
+    sc.chan_counter(3, 'FILL_PEER', 'eq', 1)
+    sc.chan_counter(3, 'FILL_RETX', 'eq', 1)
+    sc.knob('drain_idle', 4000)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
+    'framing': t_framing,
     'verdict_fill': t_verdict_fill,
 }

@@ -229,6 +229,8 @@ module tb_cover #(
       read_nonzero && line_error(read_addr, 8));
   c_cnt_key_miss: cover property (@(posedge clk_i) disable iff (!rst_ni)
       read_nonzero && line_error(read_addr, 9));
+  c_cnt_framing: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      read_nonzero && line_error(read_addr, 10));
   c_cnt_stale: cover property (@(posedge clk_i) disable iff (!rst_ni)
       read_nonzero && line_error(read_addr, 11));
   c_cnt_late_reply: cover property (@(posedge clk_i) disable iff (!rst_ni)

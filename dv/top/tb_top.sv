@@ -739,12 +739,10 @@ module tb_top;
     end
     if (exact) begin
       for (int l = 0; l < 3; l++) begin
-        for (int k = 0; k <= 9; k++)
+        for (int k = 0; k <= LerrFraming; k++)
           check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * k), 32, model.lerr_count[l][k],
                         model.lerr_count[l][k] + model.lerr_maybe[l][k],
                         $sformatf("line %0d error counter %0d", l, k));
-        check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * LerrFraming), 32, 0, 0,
-                      $sformatf("line %0d FRAMING", l));
         check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * LerrReset), 32,
                       model.reset_markers_by_line[l], model.reset_markers_by_line[l],
                       $sformatf("line %0d RESET", l));
