@@ -133,7 +133,84 @@ def t_framing(sc):
     sc.knob('end_cycle', int(t))
 
 
+# REORDER BUFFER EXHAUSTION
+def cells_packet(sc, chan, text=1400):
+    """A packet of text // 64 cells or so, in two-beat messages."""
+    return chan.packet(feed.random_msgs(sc.rng, text, 32, -(-text // 34)))
+
+
+def t_reorder_low_water(sc):
+    chans, keys = make_channels(sc, [5, 6, 7])
+    timers = {'PEER_WAIT': 100000, 'RETRY_INTERVAL': 100000, 'RETRY_LIMIT': 1,
+              'LOW_WATER': 200}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    sc.knob('measure_ch', 7)
+    x, w, y = chans[5], chans[6], chans[7]
+    period = 200
+    t = 100.0
+    for c in (x, w, y):
+        both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+        t += 60
+
+    # W holds 220 cells above its gap. X holds 880 cells above gap G1 and then
+    # fills the buffer above gap G2 until fewer than LOW_WATER cells are free
+    # (22 cells a packet: 220 + 880 + 35 * 22 = 1870 of 2048). X holds the most
+    # cells, so G1 is declared lost and its 40 packets leave behind the marker,
+    # while G2 and W's gap stay open until line B fills them late.
+    # The held packets come on line A and Y's packets on line B only, so Y's
+    # latency shows the shared reorder and output path rather than line A's
+    # verdict order behind a long packet.
+    start = t
+    gap_w = w.packet(feed.random_msgs(sc.rng, 40))
+    for _ in range(10):
+        sc.emit('a', cells_packet(sc, w), int(t))
+        t += period
+    x.packet(feed.random_msgs(sc.rng, 40))
+    for _ in range(40):
+        sc.emit('a', cells_packet(sc, x), int(t))
+        t += period
+    gap2 = x.packet(feed.random_msgs(sc.rng, 40))
+    for _ in range(35):
+        sc.emit('a', cells_packet(sc, x), int(t))
+        t += period
+    full_at = t
+    u = start
+    while u < full_at + 4000:
+        sc.emit('b', y.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 100))), int(u))
+        u += 110
+
+    check = int(full_at) + 4000
+    sc.read(check, feed.chan_reg(5, feed.CHAN_CNT['LOST']), 1)
+    sc.read(check, feed.chan_reg(5, feed.CHAN_CNT['GAP_OPEN']), 2)
+    sc.read(check, feed.chan_reg(6, feed.CHAN_CNT['LOST']), 0)
+    sc.read(check, feed.global_reg(feed.GLOBAL_CNT['REORDER_FULL']), 0)
+    sc.read(check, 'LOST_STATUS', 1 << 5)
+    t = check + 200
+    sc.emit('b', gap2, int(t))
+    sc.emit('b', gap_w, int(t + 100))
+    t += 3000
+    for _ in range(20):
+        for c in (x, w, y):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 100))), t)
+            t += 70
+    sc.chan_counter(5, 'GAP_OPEN', 'eq', 2)
+    sc.chan_counter(5, 'LOST', 'eq', 1)
+    sc.chan_counter(5, 'FILL_PEER', 'eq', 1)
+    sc.chan_counter(6, 'GAP_OPEN', 'eq', 1)
+    sc.chan_counter(6, 'LOST', 'eq', 0)
+    sc.chan_counter(6, 'FILL_PEER', 'eq', 1)
+    sc.chan_counter(7, 'GAP_OPEN', 'eq', 0)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
+    'reorder_low_water': t_reorder_low_water,
     'framing': t_framing,
     'verdict_fill': t_verdict_fill,
 }
