@@ -188,6 +188,21 @@ Specification
      - ``gap_table``
      - ``c_cnt_gap_full``
    * - resources
+     - free reorder cells below ``LOW_WATER``: of two channels holding gaps, the
+       one holding more cells loses its lowest gap at once, its held packets
+       follow the marker, its second gap and the other channel's gap stay open
+       until line B fills them, ``REORDER_FULL`` stays 0, and a third channel's
+       in-order packets keep the 24-cycle latency target during the drain
+     - ``reorder_low_water``
+     - ``c_cnt_lost``, ``c_model_held_after_loss``
+   * - resources
+     - every reorder cell taken (``LOW_WATER`` 0): packets that find too few cells
+       are dropped and counted in ``REORDER_FULL``, their sequences are missing as
+       if lost on the line, raising ``LOW_WATER`` then declares the gap lost, and
+       another channel keeps its latency target
+     - ``reorder_full``
+     - ``c_cnt_reorder_full``
+   * - resources
      - every request slot busy (``SLOTS_FULL``)
      - ``gap_table``
      - ``c_cnt_slots_full``
@@ -377,7 +392,6 @@ Not covered
 
 These rules have no test yet:
 
-* reorder buffer exhaustion, ``LOW_WATER`` and ``REORDER_FULL``
 * open gaps declared lost by a session reset
 * ``REPLY_TIMEOUT`` freeing a slot, and a split gap asking for its own range
 * the upper bound on loss declaration (the model checks only that no gap is

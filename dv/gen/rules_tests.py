@@ -1,5 +1,5 @@
 import feed
-from feed import LERR, line_cycles
+from feed import LERR, MAYBE, line_cycles
 from gen import FULL, SILENT, background, both_lines, frame_len, make_channels
 
 
@@ -209,7 +209,73 @@ def t_reorder_low_water(sc):
     sc.knob('end_cycle', int(t))
 
 
+def t_reorder_full(sc):
+    chans, keys = make_channels(sc, [5, 7])
+    timers = {'PEER_WAIT': 100000, 'RETRY_INTERVAL': 100000, 'RETRY_LIMIT': 1,
+              'LOW_WATER': 0}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    sc.knob('measure_ch', 7)
+    x, y = chans[5], chans[7]
+    period = 200
+    t = 100.0
+    for c in (x, y):
+        both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+        t += 60
+
+    # With LOW_WATER at 0 no gap gives way, so X's packets above its gap take
+    # all 2048 cells (93 of 22 cells, then one of 2) and the packets that find
+    # too few cells are dropped. The model may take or ignore their line A
+    # copies. LOW_WATER is then raised, which declares X's gap lost, and line B
+    # sends the dropped sequences again.
+    start = t
+    x.packet(feed.random_msgs(sc.rng, 40))
+    for _ in range(93):
+        sc.emit('a', cells_packet(sc, x), int(t))
+        t += period
+    dropped = []
+    for text, drop in ((1400, True), (100, False), (40, True), (0, True)):
+        pkt = cells_packet(sc, x, text) if text else x.packet([])
+        sc.emit('a', pkt, int(t), cls=MAYBE if drop else None)
+        if drop:
+            dropped.append(pkt)
+        t += period
+    raise_at = int(t) + 500
+    u = start
+    while u < raise_at + 4000:
+        sc.emit('b', y.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 100))), int(u))
+        u += 110
+    sc.read(raise_at, feed.global_reg(feed.GLOBAL_CNT['REORDER_FULL']), len(dropped))
+    sc.read(raise_at, feed.chan_reg(5, feed.CHAN_CNT['LOST']), 0)
+    sc.write(raise_at, 'LOW_WATER', 100)
+    check = raise_at + 4000
+    sc.read(check, feed.chan_reg(5, feed.CHAN_CNT['LOST']), 1)
+    t = check + 200
+    for pkt in dropped:
+        sc.emit('b', pkt, int(t))
+        t += 100
+    t += 2000
+    for _ in range(20):
+        for c in (x, y):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 100))), t)
+            t += 70
+    sc.chan_counter(5, 'LOST', 'eq', 1)
+    # A dropped copy leaves its sequence as if it had never arrived: the
+    # 2-cell packet opens a gap for the first dropped sequence, which line B
+    # fills, and the last two lie above highest and are delivered in order.
+    sc.chan_counter(5, 'GAP_OPEN', 'eq', 2)
+    sc.chan_counter(5, 'FILL_PEER', 'eq', 1)
+    sc.chan_counter(5, 'WIN_B', 'eq', len(dropped))
+    sc.chan_counter(7, 'GAP_OPEN', 'eq', 0)
+    sc.global_counter('REORDER_FULL', 'eq', len(dropped))
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
+    'reorder_full': t_reorder_full,
     'reorder_low_water': t_reorder_low_water,
     'framing': t_framing,
     'verdict_fill': t_verdict_fill,

@@ -270,6 +270,9 @@ module tb_cover #(
   c_cnt_slots_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
       read_nonzero && global_counter(read_addr, 5));
 
+  c_cnt_reorder_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      read_nonzero && global_counter(read_addr, 6));
+
   // MESSAGE OUTPUT
   c_msg_line_a: cover property (@(posedge clk_i) disable iff (!rst_ni)
       msg_accept && msg_first && msg_kind == 2'd0 && msg_line == 2'd0);
