@@ -176,6 +176,13 @@ Specification
      - ``restart``
      - ``c_msg_reset_marker``, ``c_cnt_reset``
    * - session reset
+     - reset forward and to 1 with two gaps open and packets held around them:
+       both gaps declared lost and counted, the held packets leave between their
+       markers, then the reset marker and the new packet, and line B's late copies
+       of the lost sequences are stale during the hold-off
+     - ``reset_gaps``
+     - ``c_msg_reset_marker``, ``c_model_held_after_loss``
+   * - session reset
      - hold-off keeps the lagging line's old copies stale
      - ``restart``
      - ``c_cnt_stale``
@@ -392,7 +399,6 @@ Not covered
 
 These rules have no test yet:
 
-* open gaps declared lost by a session reset
 * ``REPLY_TIMEOUT`` freeing a slot, and a split gap asking for its own range
 * the upper bound on loss declaration (the model checks only that no gap is
   declared lost early)

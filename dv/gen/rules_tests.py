@@ -274,7 +274,54 @@ def t_reorder_full(sc):
     sc.knob('end_cycle', int(t))
 
 
+# SESSION RESET WITH GAPS OPEN
+def t_reset_gaps(sc):
+    chans, keys = make_channels(sc, [12, 13, 14], seq_of=lambda ch: 50000 + 1000 * ch)
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 1,
+              'HOLDOFF': 3000}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    t = 100.0
+    # Channel 12 restarts forward and channel 13 back to 1, each with two gaps
+    # open and packets held around them. The reset declares both gaps lost,
+    # releases the held packets behind their markers, and then sends the reset
+    # marker and the new packet. Line B's copies of the old session that come
+    # during the hold-off are stale.
+    late_b = []
+    for ch, new_seq in ((12, 900000), (13, 1)):
+        c = chans[ch]
+        for _ in range(4):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 90))), t)
+            t += 60
+        for rel in range(7):
+            pkt = c.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 90)))
+            if rel in (0, 3, 4):
+                late_b.append(pkt)
+            else:
+                both_lines(sc, pkt, t)
+            t += 60
+        c.restart(new_seq)
+        t += 200
+        for _ in range(6):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 90))), t)
+            t += 60
+        t += 300
+    for k, pkt in enumerate(late_b):
+        sc.emit('b', pkt, int(t + 40 * k))
+    t += 600
+    background(sc, chans[14], 100, t)
+    for ch in (12, 13):
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 2)
+        sc.chan_counter(ch, 'LOST', 'eq', 2)
+    sc.line_counter('a', 'RESET', 'eq', 2)
+    sc.line_counter('b', 'RESET', 'eq', 0)
+    sc.line_counter('b', 'STALE', 'ge', len(late_b))
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
+    'reset_gaps': t_reset_gaps,
     'reorder_full': t_reorder_full,
     'reorder_low_water': t_reorder_low_water,
     'framing': t_framing,

@@ -693,12 +693,22 @@ package tb_top_pkg;
         if ((d >= 0 && d < k("window")) || (d < 0 && d >= -k("stale_dist")))
           error($sformatf("ch %0d: reset to %0d from next %0d lies inside the window", ch, lo,
                           hi));
-        // gaps declared lost by the reset itself
-        for (int i = recs[ch].size() - 1; i >= 0; i--) begin
-          if (recs[ch][i].kind != KindLoss) break;
-          for (longint unsigned s = recs[ch][i].seq; s != recs[ch][i].last + 1; s++) begin
-            inf = get(ch, s);
-            inf.loss_exempt = 1;
+        // Gaps declared lost by the reset itself: the markers right before it,
+        // and every marker that left after the new session's packet arrived,
+        // since the reset releases held packets between its markers.
+        begin
+          tb_info first = find(ch, lo);
+          longint unsigned arrived = (first != null) ? earliest_good(first) : '1;
+          bit tail = 1;
+          for (int i = recs[ch].size() - 1; i >= 0; i--) begin
+            if (recs[ch][i].kind == KindReset) break;
+            if (recs[ch][i].kind != KindLoss) tail = 0;
+            if (!tail && recs[ch][i].out_time < arrived) break;
+            if (recs[ch][i].kind != KindLoss) continue;
+            for (longint unsigned s = recs[ch][i].seq; s != recs[ch][i].last + 1; s++) begin
+              inf = get(ch, s);
+              inf.loss_exempt = 1;
+            end
           end
         end
         reset_pending[ch] = 1;
