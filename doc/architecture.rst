@@ -137,8 +137,8 @@ only where the receiver always accepts.
    * - ``drain_room``
      - reorder to seq_arb
      - level
-     - One flag per channel. An event waits while its channel's flag is
-       clear.
+     - Set while at least ``MarkerReserve`` marker entries are free. Events
+       other than follow-ups wait while it is clear.
    * - ``drain_done``
      - deliver to seq_arb, reorder
      - valid
@@ -220,7 +220,8 @@ window W (at most 2^15) and the stale distance Wb.
    * - Condition
      - Action
    * - Channel not synchronised (line A or B)
-     - Accept, deliver, next = s + 1.
+     - Accept, deliver, next = s + 1. While drain records released before a
+       flush are pending, store at the chain head and release it alone.
    * - d = 0, no drain pending
      - Deliver directly, advance next. If the fill closes the lowest gap,
        release the run up to the next gap.
@@ -237,7 +238,9 @@ window W (at most 2^15) and the stale distance Wb.
    * - Otherwise, line A or B, outside any hold-off
      - Session reset: open gaps become LOST, the jump becomes a LOST range, the
        held data drains in order with its markers, and a session-reset marker
-       precedes the new packet.
+       precedes the new packet. The new packet is appended to the chain and
+       released alone after the marker. Without cells it is dropped, and the
+       session is not reset.
    * - Otherwise
      - Dropped.
 
@@ -303,28 +306,28 @@ LOST.
 Drain
 ~~~~~
 
-Drain items queue per channel. The item pool holds 512 entries in a two-port
-RAM, and each channel's items form a linked list in it, in release order.
-Every channel keeps its head, tail, item count and the class of its head item
-in flops, so the drain picks a channel without reading the pool. Free entries
-come from a bump pointer and then from a free FIFO.
+Drain items queue per channel, and every channel keeps its head, tail and the
+class of its head item in flops, so the drain picks a channel without reading
+a RAM. A run or discard run is recorded at its first cell's handle in the item
+RAM (2048 entries), since no two live runs share a first cell. Markers take an
+entry of the marker pool (256 entries, from a bump pointer and then a free
+FIFO). Each item holds a link to the next item of its channel. A backlog of
+runs therefore never runs out of items, however many runs it holds.
 
 An item is short when it is a marker, or a run or discard run of at most four
 cells (``ShortCells``), and long otherwise. ``bfh_seq_arb`` gives the cells of
-every run in its list op. Two lanes read the items out, each with its own walk
-engine, cell queue and deliver source:
+every run in its list op, from the cells it keeps per gap entry for the
+segment above the gap, above the highest gap, or of the single packet. Two
+lanes read the items out, each with its own walk engine, cell queue and
+deliver source:
 
-- The short lane takes the head items that are short, round robin over the
-  channels, and reads each item to its end. A short item released into an
-  idle short lane, for a channel with nothing queued, starts straight from the
-  list pipeline, so its first read goes out in the cycle after the release.
+- The short lane takes head items that are short, round robin over the
+  channels, and reads each item to its end.
 - The long lane keeps one active long item per channel in flops, with its read
-  position (next packet, last packet, ticket, cells read so far). It switches
-  channels at packet boundaries. A channel that has read fewer than 16 cells
-  of its item (``FreshCells``) is fresh and goes ahead of the others, round
-  robin among the fresh ones. The other active channels share the remaining
-  turns round robin, one packet per turn, and after 16 cells read for fresh
-  channels while one of them waited, one of them goes next.
+  position (next packet, last packet, ticket). It switches channels at packet
+  boundaries. A channel whose item has not yet read its first packet is fresh.
+  When fresh channels and others wait, the lane alternates between the two
+  groups, round robin within each, one packet per turn.
 
 A channel has records in at most one lane at a time. An item starts only when
 no record of its channel that the other lane started is still undelivered,
@@ -333,17 +336,18 @@ which the drain counts per channel from the start of the record until
 therefore deliver a channel's records in ticket order, and a lane never holds
 an item at its output that waits for the other lane.
 
-The lanes share the drain's two slots, the short lane first. A cell read
-returns its data, its cell link and, for a packet's first cell, its descriptor
-and packet link to the lane that issued it.
+A released item whose channel has nothing queued and no undelivered record in
+either lane starts straight from the list pipeline. It takes the short lane
+when it is short and that lane is idle, and otherwise the long lane when that
+lane is idle. Its first read goes out in the cycle of the release decision, in
+any slot. The lanes share the drain's two slots, the short lane first. A cell
+read returns its data, its cell link and, for a packet's first cell, its
+descriptor and packet link to the lane that issued it.
 
-The item pool is split so that one channel's backlog cannot hold up the events
-of another channel. Each channel owns four entries (``OwnItems``), 248 entries
-are shared, and 136 are kept for the follow-up steps that ``bfh_seq_arb`` takes
-without asking and for the ops between the room flags and the pool. The room
-flag of a channel is set while the channel holds fewer than four items or the
-shared part has a free entry, and ``bfh_seq_arb`` holds back only the events of
-a channel whose flag is clear.
+Only markers need room. ``bfh_seq_arb`` takes no new event while fewer than 80
+marker entries are free (``MarkerReserve``), and the follow-up steps of the
+events already taken release at most one loss marker per gap entry, one reset
+marker each, and the ops between the room flag and the pool.
 
 Deliver and ordering
 --------------------
@@ -352,9 +356,11 @@ Deliver and ordering
 two drain lanes. Each source splits packets into messages, and every message
 starts on a beat boundary and ends with ``tlast``. A zero-message packet
 produces no beat. The arbiter switches sources only at message boundaries.
-The lines go first, and a drain lane that has let two line messages pass goes
-next. Between the lanes the short lane goes first, and the long lane goes
-after the short lane has passed two of its messages while it waited.
+The lines go first. After the drain has let two line messages pass, it gets
+the next turn. A drain turn goes to the short lane, unless the long lane has
+let two short-lane messages pass. A line message therefore waits for at most
+one drain message. The end of a record that has no beat takes a turn like a
+message, so ``drain_done`` carries at most one record per cycle.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -394,8 +400,8 @@ Flow control
    * - seq_arb to verdict buffer, reorder, gap_mgr
      - valid only, always accepted in order.
    * - seq_arb events to the drain
-     - An event other than a follow-up waits while the room flag of its
-       channel is clear. Follow-ups never wait.
+     - An event other than a follow-up waits while the marker room flag is
+       clear. Follow-ups never wait. Runs need no room.
    * - Verdict buffer and drain lanes to deliver
      - valid/ready per source, output ``tready`` from the host.
    * - Drain items to a lane
@@ -497,6 +503,14 @@ RAMs
      - reorder
      - 2048 entries
      - chosen by the reorder design
+   * - Run items and their item links
+     - reorder drain
+     - 2048 x 25 and 2048 x 13
+     - 1R1W each
+   * - Marker pool and its item links
+     - reorder drain
+     - 256 x 142 and 256 x 13
+     - 1R1W each
    * - Gap table, channel state, flow table
      - gap_mgr, seq_arb, csr
      - 64, 32 and 64 entries
@@ -543,13 +557,13 @@ throughput mix at two beats or fewer.
      - The copy that fills a channel's lowest gap has its first output beat
        within 8 cycles of its verdict. For a zero-message fill the limit applies
        to the first released packet or marker, counted from the later of the
-       verdict and the write of that packet's first cell. A released run of
-       at most four cells, or a marker, goes to the short lane. When that
-       lane is idle and the channel has nothing queued, the drain issues its
-       RAM read in the cycle of the release decision, taking a writer's
-       slot if needed, to leave a cycle for a same-cycle line A event. A
-       backlog in the long lane costs at most one of its messages at the
-       arbiter.
+       verdict and the write of that packet's first cell. This holds when the
+       channel had no drain record pending, a lane for the released item was
+       idle, and no other record's message was at the output. The drain then
+       issues its RAM read in the cycle of the release decision, taking a
+       writer's slot if needed, to leave a cycle for a same-cycle line A
+       event. Another record's message at the output adds its beats, as for
+       the latency target.
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed
@@ -568,9 +582,11 @@ throughput mix at two beats or fewer.
        While such a backlog drains, the busy channel's new packets also pass
        through the reorder, and the buffer peaks near 1000 of its 2048 cells.
        The backlog is one drain item. Each new in-order packet of the busy
-       channel is one more item until the backlog has left, about 3,400
-       cycles at four beats a packet, which is about 215 items against the
-       248 shared and four own entries of the item pool.
+       channel is stored and released alone until the backlog has left, which
+       takes 845 x B / 15.8 packet times for B output beats a packet. At the
+       no-drop limit of 15 beats that is about 800 more one-cell packets, and
+       the buffer peaks near 1,650 cells. The items of these runs sit at their
+       handles and take no marker entry.
    * - Timing
      - At the slow corner a 32-bit add takes 1.1 ns, so about 2.5 ns of logic
        fits a stage. One AES round, one GF multiplier stage, one 64-bit compare

@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work started, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the sequencing and line
-path added S1 to S6. The architecture carries every fix listed here.
+path added S1 to S6, and a review of the per-channel drain added D1 to D14.
+The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
 in ``model/`` have run, and their results are in the architecture, section
@@ -151,9 +152,11 @@ Protocol models.
        after another channel released a long backlog waits behind the whole
        backlog, and its later in-order packets wait too.
      - medium
-     - Not yet built: per-channel drain queues that switch at message
-       boundaries. The pipeline model finds no deadlock with one queue.
-     - top-level ``drain_queue``, which fails and is listed in the README known issues
+     - Per-channel drain queues, read by a short lane (whole records) and a
+       long lane (one packet per turn), each with its own deliver source. A
+       channel's records are in one lane at a time.
+     - planned: pipeline model, reorder unit test (channels draining at once,
+       a release during a long run), top-level ``drain_queue``
    * - S6
      - The host commits a wrong key. The slot stays valid, every packet of
        that epoch fails, and a commit into a valid slot is refused, so the key
@@ -162,3 +165,106 @@ Protocol models.
      - Retire command (``KEY_CMD_RETIRE``) empties a slot so that it can be
        committed again.
      - protocol model key run, key_store unit test, top-level ``keys``
+   * - D1
+     - A 40 us backlog of a line-rate channel ends thousands of cycles after
+       its release. Every in-order packet of that channel behind it is one
+       more drain item, and a 512-entry item pool runs out at the no-drop
+       limit of 15 beats a packet. The channel's verdicts then stall both
+       lines.
+     - high
+     - A run is recorded at its first cell's handle, so runs never run out
+       of items. Only markers take pool entries.
+     - planned: reorder unit test (hundreds of runs of one channel behind a
+       long run)
+   * - D2
+     - The reserve of a shared item pool covers one follow-up chain. A
+       second session reset with many gaps, while output backpressure holds
+       the first chain's items, overflows the pool.
+     - high
+     - Markers alone need room. The room flag is global and clears while
+       fewer than 80 marker entries are free, which covers one loss marker
+       per gap entry, the reset markers and the ops in flight.
+     - planned: reorder unit test (marker pool near its reserve)
+   * - D3
+     - The 8-cycle peer-fill figure held only for a short run with the short
+       lane idle. A long run had no path from the list pipeline, and a second
+       zero-message fill decided a cycle later waited for the first one's
+       record.
+     - high
+     - A release of a channel with nothing waiting starts at once in either
+       idle lane, long runs included. The specification states the conditions
+       of the 8-cycle figure.
+     - planned: reorder unit test (release into an idle drain, two releases
+       in consecutive cycles), top-level ``timing``
+   * - D4
+     - With a two-line-message counter per lane, an in-order line packet
+       waited for a short-lane message and then a long-lane message, 25
+       cycles against 24.
+     - high
+     - One counter for the drain as a whole. The drain's turn goes to one
+       lane by the lane rule.
+     - planned: deliver unit test, top-level ``throughput``
+   * - D5
+     - Masking each event source by its own channel's room flag blocks the
+       single gap event register, the flush and the exhaust request, so a gap
+       of another channel is not declared lost within its bound.
+     - high
+     - Runs need no room, and the marker room flag is global, as before.
+     - planned: seq_arb unit test, top-level ``gap_table``
+   * - D6
+     - The bound on a new record's first read counted cells at four beats
+       each and left out turns given to channels further into their records.
+     - medium
+     - The bound is stated in records, packets and messages, with the turns
+       of both groups and the waits of the records ahead.
+     - specification, section Release order across channels
+   * - D7
+     - A packet that follows a loss marker by one cycle counts as in order for
+       the latency target, but the marker's ``drain_done`` has not reached
+       the sequencer, so the packet is stored and misses 24 cycles.
+     - medium
+     - A packet counts as in order only when the channel's previous record
+       had left the output by its last input beat.
+     - specification, section Targets
+   * - D8
+     - A marker released while its channel's long record is still in the long
+       lane takes the fast path and blocks the short lane.
+     - low
+     - The fast path needs no undelivered record of the channel in either
+       lane.
+     - planned: reorder unit test (marker between runs)
+   * - D9
+     - The cycle of the fast-path read was stated two ways.
+     - low
+     - In the cycle of the release decision, everywhere.
+     - architecture, section Reorder buffer
+   * - D10
+     - The plan had no source for the cells of a run between two gaps.
+     - low
+     - seq_arb's cell count per gap entry for the segment above the gap, above
+       the highest gap, or of the single packet.
+     - planned: seq_arb unit test
+   * - D11
+     - The link write of a list append needs a second write port.
+     - low
+     - Item entries and item links are separate 1R1W RAMs, listed in the RAMs
+       table.
+     - architecture, section RAMs
+   * - D12
+     - Two drain records ending in one cycle, one without beats, would need
+       two ``drain_done`` in one cycle.
+     - low
+     - The end of a record without beats takes an arbiter turn.
+     - planned: deliver unit test
+   * - D13
+     - With released backlogs held for long, "the channel holding the most
+       cells" could name a channel with no gap.
+     - low
+     - The count is of cells above gaps, not yet released.
+     - specification, section Resources
+   * - D14
+     - The Sequencing core table still delivered the synchronising packet and
+       the session-reset packet directly.
+     - low
+     - Both rows updated.
+     - architecture, section Sequencing core

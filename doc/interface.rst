@@ -370,44 +370,47 @@ Release order across channels
 
 Released records (runs of held packets, loss markers and reset markers) leave
 through a drain that keeps every channel's records in their own order and
-serves the channels independently. A long release of one channel delays only
-that channel. A record is short when it is a marker or a run of at most four
-64-byte cells, and long otherwise. The drain reads short and long records in
-two lanes, which share the message output at message boundaries.
+serves the channels independently. A record is short when it is a marker or a
+run of at most four 64-byte cells, and long otherwise. The drain reads short
+and long records in two lanes, which share the message output at message
+boundaries.
 
 * Short records are read round robin over the channels, one whole record per
   turn.
-* Long records are read one packet per turn. A channel whose record has read
-  fewer than 16 cells goes ahead of the channels further into their records.
-  The latter take turns round robin, and one of them gets a turn after every 16
-  cells read for the former while it waited.
-* A channel's records leave in order. A record waits for the channel's records
-  released before it, in either lane.
-* At the output the short lane goes ahead of the long lane, and the long lane
-  gets a message after two messages of the short lane. Either lane gets a
-  message after two line messages pass it.
+* Long records are read one packet per turn. A channel whose record has not
+  yet had its first packet read is fresh. When fresh channels and others wait,
+  the turns alternate between the two groups, round robin within each.
+* A channel's records leave in order. A record starts only after the
+  channel's records in the other lane have left.
+* A record released while its channel has no record waiting in the drain
+  starts at once in a lane that is idle.
+* At the output the lines go first, and the drain gets a message after every
+  two line messages. That turn goes to the short lane, unless the long lane
+  has let two short-lane messages pass.
 
-For a record released while every earlier record of its channel has left, the
-first cell read waits at most:
+A record released while every earlier record of its channel has left starts
+reading at once when its lane is idle. Otherwise its first read waits at most
+for the following, where a packet is at most 23 cells and a four-cell record
+at most 84 messages:
 
 .. list-table::
    :header-rows: 1
 
    * - record
      - first read waits for
-   * - short, short lane idle
-     - nothing, the read is issued in the cycle of the release decision
-   * - short, short lane busy
-     - the record being read and one short record of each channel ahead in the
-       round robin, each at most four cells
+   * - short
+     - the record being read in the short lane and one short record of each
+       other channel ahead of it in the round robin
    * - long
-     - the rest of the packet being read in the long lane, and one packet of
-       each channel ahead of it in the round robin of channels that have read
-       fewer than 16 cells
+     - the rest of the packet being read in the long lane, and for each fresh
+       channel ahead of it in the round robin, one packet of that channel and
+       one packet of a channel that is not fresh
 
-The drain reads at most one cell per cycle over both lanes, and the output
-carries one beat per cycle, so these waits are bounded by the cells named
-above at one cell per four beats of output.
+Each record ahead can itself wait for a cell whose write is still in its
+verdict buffer, or for an older record of its channel that leaves directly.
+A long backlog of one channel therefore delays a new record of another channel
+by at most the packets and records named above, and the backlog itself gets
+every other long-lane turn while fresh records wait.
 
 Gaps
 ~~~~
@@ -486,8 +489,8 @@ The reorder buffer holds 2048 cells of 64 bytes. A held packet takes one cell pe
 64 bytes of text, and a heartbeat takes one cell. A packet that cannot get its cells
 is dropped and counted in ``REORDER_FULL``, and its sequence is then missing like a
 lost copy. When the free cells fall below ``LOW_WATER``, the lowest gap of the
-channel holding the most cells is declared lost, which releases that channel's held
-data.
+channel holding the most cells above its gaps (released cells not counted) is
+declared lost, which releases that channel's held data.
 
 Up to 16 requests are outstanding. A gap whose wait has ended while every request
 slot is busy waits for a slot, counted once per wait in ``SLOTS_FULL``. A slot
@@ -1000,7 +1003,8 @@ Targets
 
 The figures below are the customer's targets. The top-level tests measure them.
 A packet counts as in order for the latency target when every lower sequence of its
-channel arrived before it and the channel's previous record has started to leave.
+channel arrived before it and the channel's previous record had left the output by
+the packet's last input beat.
 The verdict is not visible at the ports, so the peer-fill figure is measured as the
 fill's last input beat to its first released beat, less the latency of an in-order
 packet of the same frame length over the same span.
@@ -1020,7 +1024,10 @@ packet of the same frame length over the same span.
        beat
      - minimum and maximum over the throughput run
    * - peer fill
-     - 8 cycles from the fill's verdict to the first released beat
+     - 8 cycles from the fill's verdict to the first released beat, for a fill of a
+       channel whose previous records had left the output, with no other record's
+       message at the output and, for a zero-message fill, no other record
+       released in the same or the previous cycle
      - from the last input beat of the fill, minus the verdict latency of a frame of
        that length
    * - retransmission
