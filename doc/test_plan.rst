@@ -214,6 +214,23 @@ Specification
      - ``gap_table``
      - ``c_cnt_slots_full``
    * - resources
+     - ``REPLY_TIMEOUT`` frees a slot: twenty gaps against sixteen slots and a
+       silent server, ``REQ_SENT`` read as 16 before the first timeout and 20
+       after it, long before any gap is declared lost
+     - ``retx_timeout``
+     - ``c_cnt_slots_full``, ``c_cnt_req_sent``
+   * - gaps
+     - a fill splits a gap after its first request, each part asks for its own
+       range at the retry, both parts are declared lost with their markers around
+       the fill, and late replies for sequences of both parts are dropped
+       (``DUPLICATE``, ``LATE_REPLY``, ``REPLY_UNMATCHED``)
+     - ``retx_split``
+     - ``c_tx_request_range``, ``c_cnt_late_reply``
+   * - receive checks
+     - a reply whose channel field is 40 (``NO_FLOW`` on line R)
+     - ``retx_split``
+     - ``c_cnt_no_flow``
+   * - resources
      - reply matching (``REPLY_MATCHED``, ``REPLY_UNMATCHED``), request pacing
      - ``retx``, ``drain_queue``
      - ``c_cnt_reply_matched``, ``c_cnt_reply_unmatched``, ``c_cnt_req_sent``
@@ -399,10 +416,8 @@ Not covered
 
 These rules have no test yet:
 
-* ``REPLY_TIMEOUT`` freeing a slot, and a split gap asking for its own range
 * the upper bound on loss declaration (the model checks only that no gap is
   declared lost early)
-* a reply whose channel is 32 or more
 * the same sequence verified on lines A and B in one cycle, a flush in the cycle
   of a verified packet, a timer expiry in the cycle of a fill, and a counter read
   while it increments (these were not forced, though random traffic may hit them)

@@ -320,7 +320,101 @@ def t_reset_gaps(sc):
     sc.knob('end_cycle', int(t))
 
 
+# REQUEST SLOTS AND SPLIT GAPS
+def t_retx_timeout(sc):
+    chans, keys = make_channels(sc, [20, 21, 22, 23])
+    timers = {'PEER_WAIT': 300, 'RETRY_INTERVAL': 30000, 'RETRY_LIMIT': 1,
+              'REQ_PACING': 20, 'REPLY_TIMEOUT': 3000}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, SILENT)
+    sc.knob('slot_reuse', 16)
+    order = sorted(chans)
+    t = 100.0
+    for ch in order:
+        both_lines(sc, chans[ch].packet(feed.random_msgs(sc.rng, 20)), t, lag=10)
+        t += 30
+    # Every other sequence is lost on both lines, which opens five gaps on each
+    # channel within 500 cycles. Sixteen take the request slots, and the other
+    # four wait until REPLY_TIMEOUT frees the slots of the first requests.
+    opened = t
+    for rel in range(11):
+        for ch in order:
+            pkt = chans[ch].packet(feed.random_msgs(sc.rng, 20))
+            if rel % 2 == 0:
+                both_lines(sc, pkt, t, lag=10)
+                t += line_cycles(frame_len(20), 25)
+    sc.read(int(opened) + 2500, feed.global_reg(feed.GLOBAL_CNT['REQ_SENT']), 16)
+    sc.read(int(opened) + 4500, feed.global_reg(feed.GLOBAL_CNT['REQ_SENT']), 20)
+    sc.global_counter('REQ_SENT', 'eq', 20)
+    sc.global_counter('SLOTS_FULL', 'eq', 4)
+    for ch in order:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 5)
+        sc.chan_counter(ch, 'LOST', 'eq', 5)
+    sc.knob('end_cycle', int(t) + 30000 + 2000)
+
+
+def reply_beyond_channels(sc, chan, ch):
+    """A reply whose clear header names channel ch, which no channel has."""
+    pkt = feed.Packet(ch, chan.seq, chan.epoch, feed.random_msgs(sc.rng, 30), 0)
+    pkt.payload = feed.seal(pkt, chan.keys[chan.epoch])
+    fr = sc.reply_frame(pkt)
+    fr.cls, fr.lerr = feed.RX_DROP, LERR['NO_FLOW']
+    sc.replies[(ch, pkt.seq)] = fr
+    return pkt.seq
+
+
+def t_retx_split(sc):
+    chans, keys = make_channels(sc, [25, 26])
+    timers = {'PEER_WAIT': 300, 'RETRY_INTERVAL': 1500, 'RETRY_LIMIT': 2,
+              'REQ_PACING': 20}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    sc.server_mode(25, SILENT)
+    c = chans[25]
+    t = 100.0
+    for _ in range(4):
+        both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+        t += 60
+    # Gap G of five sequences. Its first request asks for all five, line B then
+    # fills the middle one, and the retry asks for each part on its own. Both
+    # parts are declared lost, and late replies for one sequence of each part
+    # are dropped, as is a reply for channel 40.
+    gap = [c.packet(feed.random_msgs(sc.rng, 40)) for _ in range(5)]
+    for _ in range(3):
+        both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+        t += 60
+    opened = t - 180
+    sc.emit('b', gap[2], int(opened + 900))
+    first = gap[0].seq
+    sc.at(int(opened) + 600, 'REQSEEN', 25, first, 5)
+    sc.at(int(opened) + 2400, 'REQSEEN', 25, first, 2)
+    sc.at(int(opened) + 2400, 'REQSEEN', 25, first + 3, 2)
+    sc.read(int(opened) + 2400, feed.global_reg(feed.GLOBAL_CNT['REQ_SENT']), 3)
+    for _ in range(60):
+        both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+        t += 100
+    late = int(opened) + 300 + 1500 * 3 + 1500
+    sc.read(late - 100, feed.chan_reg(25, feed.CHAN_CNT['LOST']), 2)
+    sc.at(late, 'INJECT', 25, first + 1)
+    sc.at(late + 100, 'INJECT', 25, first + 3)
+    sc.at(late + 200, 'INJECT', 40, reply_beyond_channels(sc, c, 40))
+    background(sc, chans[26], 100, t)
+    sc.chan_counter(25, 'GAP_OPEN', 'eq', 1)
+    sc.chan_counter(25, 'LOST', 'eq', 2)
+    sc.chan_counter(25, 'FILL_PEER', 'eq', 1)
+    sc.chan_counter(25, 'WIN_R', 'eq', 0)
+    sc.line_counter('r', 'LATE_REPLY', 'eq', 2)
+    sc.global_counter('REQ_SENT', 'eq', 3)
+    sc.global_counter('REPLY_UNMATCHED', 'eq', 2)
+    sc.knob('drain_idle', 3000)
+    sc.knob('end_cycle', max(int(t), late + 1000))
+
+
 TESTS = {
+    'retx_timeout': t_retx_timeout,
+    'retx_split': t_retx_split,
     'reset_gaps': t_reset_gaps,
     'reorder_full': t_reorder_full,
     'reorder_low_water': t_reorder_low_water,

@@ -135,7 +135,8 @@ class Scenario:
         self.write(cycle, 'CHAN_ENABLE', mask)
         self.write(cycle, 'IRQ_ENABLE', irq_enable)
         for name in ('WINDOW', 'STALE_DIST', 'PEER_WAIT', 'RETRY_INTERVAL',
-                     'RETRY_LIMIT', 'REQ_PACING', 'HOLDOFF', 'STALE_TIMEOUT'):
+                     'RETRY_LIMIT', 'REQ_PACING', 'HOLDOFF', 'STALE_TIMEOUT',
+                     'REPLY_TIMEOUT'):
             self.knob(name.lower(), self.regs[name])
         self.knob('req_vlan', req_vlan)
         self.knob('local_mac_hi', local_hi)

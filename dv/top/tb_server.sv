@@ -21,6 +21,7 @@ module tb_server (
   bit keep_ended;
   longint unsigned first_time;
   int ready_pct;
+  longint unsigned stall_until;
   int delay;
   int seen[32];
   int frames;
@@ -30,6 +31,7 @@ module tb_server (
     tready_o = 1'b0;
     keep_ended = 0;
     frames = 0;
+    stall_until = 0;
     foreach (seen[c]) seen[c] = 0;
   end
 
@@ -162,7 +164,7 @@ module tb_server (
         keep_ended = 0;
       end
     end
-    tready_o <= $urandom_range(99) < ready_pct;
+    tready_o <= cycle >= stall_until && $urandom_range(99) < ready_pct;
   end
 
   // Any reply, so the reply port has a frame waiting when a reset ends

@@ -691,6 +691,18 @@ module tb_top;
         void'($sscanf(text, "%s %d %d", cmd, ch, seq));
         server.inject(ch, seq);
       end
+      "REQSEEN": begin
+        bit seen = 0;
+        void'($sscanf(text, "%s %d %d %d", cmd, ch, seq, n));
+        foreach (model.reqs[i])
+          if (model.reqs[i].ch == ch && model.reqs[i].first == seq && model.reqs[i].count == n)
+            seen = 1;
+        if (!seen) model.error($sformatf("no request for ch %0d [%0d,+%0d]", ch, seq, n));
+      end
+      "TXSTALL": begin
+        void'($sscanf(text, "%s %d", cmd, n));
+        server.stall_until = cycle + n;
+      end
       "END": finished = 1;
       default: model.error({"unknown host command: ", text});
     endcase
@@ -794,6 +806,10 @@ module tb_top;
                test_name, mac_a.stall_cycles, mac_b.stall_cycles, mac_r.stall_cycles);
       if (mac_a.stall_cycles == 0) model.error("line A never saw tready low under backpressure");
     end
+    if (model.k("slot_reuse") != 0 && model.reqs.size() > model.k("slot_reuse"))
+      $display("MEASURE %s slot_reuse request %0d left %0d cycles after request 1, REPLY_TIMEOUT %0d",
+               test_name, model.k("slot_reuse") + 1,
+               model.reqs[model.k("slot_reuse")].t - model.reqs[0].t, model.k("reply_timeout"));
     if (model.k("measure") == 0) return;
 
     // TARGETS
