@@ -370,6 +370,7 @@ module tb_seq_arb;
   held_t m_held[Channels][$];
   gap_t m_gaps[Channels][$];
   int m_drain[Channels];
+  int m_releasing[Channels];  // lost entries whose loss marker has not left
   int m_resv = Cells;
   int m_gen[Entries];
   bit m_gen_valid[Entries];
@@ -384,9 +385,12 @@ module tb_seq_arb;
   int cov_full_drop = 0, cov_exhaust = 0, cov_flush = 0, cov_window_edge = 0, cov_late = 0;
   int cov_evict = 0, cov_timer = 0;
 
+  // A released lost gap keeps its entry until its loss marker leaves, as the
+  // release emits the marker and frees the entry together. A release of
+  // several lost gaps emits one marker at a time.
   function automatic int live_entries();
     int n = 0;
-    for (int c = 0; c < Channels; c++) n += m_gaps[c].size();
+    for (int c = 0; c < Channels; c++) n += m_gaps[c].size() + m_releasing[c];
     return n;
   endfunction
 
@@ -447,6 +451,7 @@ module tb_seq_arb;
     expect_rec(ch, new_item(2, g.lo, g.hi));
     m_next[ch] = g.hi + 1;
     m_gen_valid[g.index] = 0;
+    m_releasing[ch]++;
     cov_lost++;
   endfunction
 
@@ -823,6 +828,10 @@ module tb_seq_arb;
         r.ch   = ch;
         drain.push_back(r);
         got_rec(ch, op.ticket, new_item((op.marker == KIND_LOSS) ? 2 : 3, op.seq, op.seq_aux));
+        if (op.marker == KIND_LOSS) begin
+          if (m_releasing[ch] == 0) fail($sformatf("ch %0d loss marker without a released gap", ch));
+          else m_releasing[ch]--;
+        end
       end
       LIST_FLUSH: begin
         r.kind = 2;
@@ -1212,6 +1221,7 @@ module tb_seq_arb;
       m_high[c] = 0;
       m_ticket[c] = 0;
       m_drain[c] = 0;
+      m_releasing[c] = 0;
       m_synced[c] = 0;
       m_hold[c] = 0;
       got_next[c] = 0;
@@ -1278,6 +1288,10 @@ module tb_seq_arb;
     if (open_gaps != 0) fail($sformatf("%0d gaps neither filled nor lost", open_gaps));
     if (entries_used != 0) fail($sformatf("%0d gap entries still in use", entries_used));
     if (held != 0) fail($sformatf("%0d packets still held", held));
+    for (int c = 0; c < Channels; c++) begin
+      if (m_releasing[c] != 0)
+        fail($sformatf("ch %0d released %0d lost gaps without their markers", c, m_releasing[c]));
+    end
 
     // reservation and held cells back at idle
     if (m_resv != Cells || pool.size() != Cells)
