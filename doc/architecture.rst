@@ -205,9 +205,10 @@ line R.
 Sequencing core
 ---------------
 
-``bfh_seq_arb`` takes at most one event per cycle. The sources in priority
-order are verdict A, verdict B, ``bfh_gap_mgr`` events, reorder exhaustion
-requests and host flushes. Per-channel state sits in flops: synchronised flag,
+``bfh_seq_arb`` takes at most one event per cycle, from the follow-up steps of
+its own releases, the verdicts of lines A and B, ``bfh_gap_mgr`` events, host
+flushes and reorder exhaustion requests. The order between them is given
+below (Event arbitration). Per-channel state sits in flops: synchronised flag,
 next expected sequence, highest accepted sequence, chain head and tail handles,
 held cells, pending drain records, next ticket and the hold-off state. A
 verified packet is classified by d = s - next (signed, modulo 2^64) against the
@@ -276,6 +277,67 @@ most entries is evicted (declared LOST and released at once).
 template. A slot frees when its range is fully answered, when its entry leaves
 REQUESTED, or when its reply timeout expires. A retry asks for whatever is
 still open.
+
+Event arbitration
+~~~~~~~~~~~~~~~~~
+
+An event is granted and read in one cycle and decided in the next. A
+release that needs more than one list operation (a run behind a pending
+drain, a lost gap and the run above it, a session reset) continues as
+follow-up steps, each decided two cycles after the one before. A channel is
+busy while one of its events is in the decision stage and, when that event
+changes the gap table, for one cycle more. The follow-up step of a release
+is always granted, so its channel stays busy from the first step to the
+last. Every other source waits while its channel is busy or has no room in
+its drain queue.
+
+The other sources are granted in this order: the parked verdicts, verdicts A
+and B, and then the low-priority sources, which are gap events, host
+flushes and exhaustion requests. Each low-priority source has an age, the
+cycles it has requested with drain room since it was last granted. At age
+A = 16 it is ripe. At most one source is due at a time. When none is due and
+a source is ripe, that source becomes due, and among several ripe sources
+the one after the last due source in the order gap event, flush, exhaustion
+is chosen. A due source stays due until it is granted or stops requesting
+with room. While a source is due, only follow-up steps and the due source
+are granted.
+
+The wait of a low-priority source is bounded because nothing else can
+start while a source is due. No verdict is taken, so no gap entry is
+allocated and no release starts except from the due source itself. Each
+lost gap that a release frees costs two follow-up steps (its loss marker and
+the run above it), and a release adds at most three more (a first run, the
+reset marker and the new packet's run). At most two releases are in
+progress when a source becomes due. A ripe source waits for at most two due
+periods ahead of its own, so all the follow-up steps it can wait for number
+at most 2E + 9 for a table of E entries. A step of the due source's own
+channel leaves the cycle after it unused, because the channel is then busy,
+and each due period ends with at most one such cycle more. With the three
+due grants this gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Wait of a low-priority request, to its grant
+     - Cycles
+   * - Until ripe
+     - A = 16
+   * - Follow-up steps (2E + 9) and the cycles left unused by its channel
+       (2E + 12)
+     - 4E + 21
+   * - Due grants of up to three sources
+     - 3
+   * - Bound, at the shipped size (E = 64) and the formal size (E = 4)
+     - A + 4E + 24, which is 296 and 56
+
+The bound assumes that the request's channel keeps its drain room. While the
+channel has none the request waits for the drain, and the bound counts from
+the cycle its room returns. It is checked as an assertion in the arbiter in
+every simulation, and proved at the formal size. Verdicts wait during a due period, so the latency and
+peer-fill budgets hold only outside due periods. A source becomes due only
+after 16 cycles without a grant, which needs a release of at least eight
+steps on its channel or two interleaved releases of other channels.
 
 Reorder buffer
 --------------
@@ -564,6 +626,12 @@ throughput mix at two beats or fewer.
        writer's slot if needed, to leave a cycle for a same-cycle line A
        event. Another record's message at the output adds its beats, as for
        the latency target.
+   * - Low-priority wait
+     - A gap event, flush or exhaustion request is taken within A + 4E + 24
+       cycles, 296 at the shipped size (Event arbitration), so a loss
+       declaration is reported within 300 cycles. Verdicts wait while a
+       low-priority source is due, which the latency and peer-fill figures
+       above do not include.
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed

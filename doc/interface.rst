@@ -431,9 +431,13 @@ A fill inside a gap splits it. Both parts keep the gap's state, deadline and ret
 count, and the part above the fill asks for its own range at its next request.
 
 The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
-``P + I * (2^L - 1)`` time units from its opening to its loss declaration, plus at most
-64 cycles. A gap also ends early when the table or the reorder buffer runs out, as
-below.
+``P + I * (2^L - 1)`` time units from its opening to its loss declaration. The
+declaration is reported within 300 cycles: it counts in ``LOST``, sets
+``LOST_STATUS`` and, when the gap is the channel's lowest, queues its loss marker
+behind the channel's earlier records. Declarations are reported one at a time, so a
+gap declared in the same cycle as ``k`` others is reported within ``(k + 1) * 300``
+cycles. These figures hold while the channel's records have room to queue. A gap
+also ends early when the table or the reorder buffer runs out, as below.
 
 Every gap counts once in ``GAP_OPEN``. A fill from line A or B counts in
 ``FILL_PEER`` and a fill from a reply in ``FILL_RETX``. Each accepted packet counts
@@ -482,7 +486,8 @@ Resources
 
 The gap table has 64 entries shared by all channels. When a new gap finds it full,
 the lowest gap of the channel holding the most entries is declared lost at once,
-and the new gap takes an entry within 16 cycles. Each eviction counts in
+and the new gap takes an entry once that gap is released, within the 300 cycles of
+a loss report (Gaps). Each eviction counts in
 ``GAP_FULL``.
 
 The reorder buffer holds 2048 cells of 64 bytes. A held packet takes one cell per
