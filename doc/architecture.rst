@@ -522,12 +522,19 @@ bit and a 32-bit expiry. The 32 expiries are compared with the time in parallel,
 one compare per channel, so nothing is searched.
 
 The verdict and the slot that a packet used meet inside the key store. Each
-key read pushes the channel, the slot and whether that slot was the newer one
-into a small queue per line path, and the GHASH verdicts of that path pop it in
+key read pushes the channel, the slot and the channel's commit generation into
+an 8-entry queue per line path, and the GHASH verdicts of that path pop it in
 the same order, because every key read belongs to one START record and every
-START gets one verdict. A passing verdict on the armed newer slot starts the
-timer. The line B path carries the replies, so a reply starts the window in the
-same way. No record from the verdict buffer or seq_arb is needed.
+START gets one verdict. A passing verdict on the armed newer slot of the same
+generation starts the timer one cycle later, with the verdict's time plus
+``GRACE`` as its expiry. The generation keeps a packet that read a slot before
+a retire and a new commit of it from starting the new key's window. The line B
+path carries the replies, so a reply starts the window in the same way. No
+record from the verdict buffer or seq_arb is needed.
+
+The expiry compare is registered, and the older slot is cleared in the next
+cycle through the same path as a retire, so the last key read that still hits
+is two cycles after the time input reaches the expiry.
 
 Reset
 -----

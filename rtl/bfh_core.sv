@@ -80,6 +80,7 @@ module bfh_core #(
   /* verilator lint_on UNUSEDSIGNAL */
   key_status_t                                        key_status;
   key_slot_t     [Cfg.Channels-1:0][             1:0] key_slots;
+  key_expiry_t   [Cfg.Channels-1:0]                   key_expiry;
 
   // LINE PATHS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -261,16 +262,21 @@ module bfh_core #(
         .Cfg  (Cfg),
         .Lines(Lines)
     ) u_keys (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .req_valid_i(key_req_valid),
-        .req_i      (key_req),
-        .rsp_valid_o(key_rsp_valid),
-        .rsp_o      (key_rsp),
-        .cmd_valid_i(key_cmd_valid),
-        .cmd_i      (key_cmd),
-        .status_o   (key_status),
-        .slots_o    (key_slots)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .time_i         (time_i[DeadlineW-1:0]),
+        .grace_i        (regs.grace),
+        .req_valid_i    (key_req_valid),
+        .req_i          (key_req),
+        .rsp_valid_o    (key_rsp_valid),
+        .rsp_o          (key_rsp),
+        .verdict_valid_i(verdict_valid),
+        .verdict_pass_i (verdict_pass),
+        .cmd_valid_i    (key_cmd_valid),
+        .cmd_i          (key_cmd),
+        .status_o       (key_status),
+        .slots_o        (key_slots),
+        .expiry_o       (key_expiry)
     );
 
     for (genvar line = 0; line < Lines; line++) begin : g_line
@@ -314,6 +320,7 @@ module bfh_core #(
     assign key_rsp       = '0;
     assign key_status    = '0;
     assign key_slots     = '0;
+    assign key_expiry    = '0;
     assign verdict_soon  = '0;
 
     for (genvar line = 0; line < Lines; line++) begin : g_line
@@ -607,6 +614,7 @@ module bfh_core #(
       .key_cmd_o          (key_cmd),
       .key_status_i       (key_status),
       .key_slots_i        (key_slots),
+      .key_expiry_i       (key_expiry),
       .chan_cnt_valid_i   (cnt_valid),
       .chan_cnt_i         (cnt),
       .lerr_valid_i       (lerr_valid),

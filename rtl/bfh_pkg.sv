@@ -184,8 +184,12 @@ package bfh_pkg;
   // Per-channel slot state exported for the status registers
   typedef struct packed {
     logic               valid;
+    logic               grace;    // older slot with its grace timer running
     logic [EpochW-1:0]  epoch;
   } key_slot_t;
+
+  // Expiry of a channel's grace window, zero while none runs
+  typedef logic [DeadlineW-1:0] key_expiry_t;
 
   // VERDICT BUFFER TO SEQ_ARB
   typedef struct packed {

@@ -6,6 +6,7 @@ module bfh_csr #(
     parameter type               key_cmd_t    = bfh_pkg::key_cmd_t,
     parameter type               key_status_t = bfh_pkg::key_status_t,
     parameter type               key_slot_t   = bfh_pkg::key_slot_t,
+    parameter type               key_expiry_t = bfh_pkg::key_expiry_t,
     parameter type               cnt_evt_t    = bfh_pkg::chan_cnt_evt_t,
     parameter type               lerr_evt_t   = bfh_pkg::line_err_evt_t,
     parameter int unsigned       LerrPorts    = 4
@@ -44,6 +45,7 @@ module bfh_csr #(
     input  key_status_t                                     key_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  key_slot_t      [         Cfg.Channels-1:0][1:0] key_slots_i,
+    input  key_expiry_t    [         Cfg.Channels-1:0]      key_expiry_i,
     // counter events
     input  logic                                            chan_cnt_valid_i,
     input  cnt_evt_t                                        chan_cnt_i,
@@ -110,6 +112,7 @@ module bfh_csr #(
     REG_KEY_CMD,
     REG_KEY_STATUS,
     REG_KEY_SLOT,
+    REG_KEY_GRACE,
     REG_FLOW_GROUP,
     REG_FLOW_PORT,
     REG_FLOW_CHAN,
@@ -182,6 +185,11 @@ module bfh_csr #(
             target.name  = REG_KEY_SLOT;
             target.index = 6'(addr[8:2] - 7'h50);
           end
+        end else if (addr[15:7] == 9'h00C) begin
+          if (32'(addr[6:2]) < Channels) begin
+            target.name  = REG_KEY_GRACE;
+            target.index = 6'(addr[6:2]);
+          end
         end else if ((addr[15:11] == 5'h00) && (addr[10:9] != 2'b00)) begin
           if (32'(entry) < FlowEntries) begin
             target.index = 6'(entry);
@@ -218,7 +226,8 @@ module bfh_csr #(
       target.name = REG_NONE;
     end
     if ((Cfg.Encrypted == 0) && (target.name inside {REG_KEY_WORD, REG_KEY_SALT, REG_KEY_CTRL,
-                                                REG_KEY_CMD, REG_KEY_STATUS, REG_KEY_SLOT})) begin
+                                                REG_KEY_CMD, REG_KEY_STATUS, REG_KEY_SLOT,
+                                                REG_KEY_GRACE})) begin
       target.name = REG_NONE;
     end
     return target;
@@ -226,7 +235,7 @@ module bfh_csr #(
 
   function automatic logic read_only(input reg_e name);
     return name inside {REG_NONE, REG_ID, REG_IRQ_STATUS, REG_KEY_STATUS, REG_KEY_SLOT,
-                        REG_LINE_ERR, REG_GLOBAL, REG_CHAN_COUNT};
+                        REG_KEY_GRACE, REG_LINE_ERR, REG_GLOBAL, REG_CHAN_COUNT};
   endfunction
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
@@ -709,10 +718,13 @@ module bfh_csr #(
       end
       REG_KEY_SLOT: begin
         plain_word[0]     = slot_pair[0].valid;
+        plain_word[1]     = slot_pair[0].grace;
         plain_word[15:8]  = slot_pair[0].epoch;
         plain_word[16]    = slot_pair[1].valid;
+        plain_word[17]    = slot_pair[1].grace;
         plain_word[31:24] = slot_pair[1].epoch;
       end
+      REG_KEY_GRACE:      plain_word = key_expiry_i[channel];
       REG_FLOW_GROUP:     plain_word = flow_q[rd_target_q.index].group;
       REG_FLOW_PORT:      plain_word = 32'(flow_q[rd_target_q.index].port);
       REG_FLOW_CHAN: begin

@@ -85,6 +85,7 @@ module tb_csr;
   key_cmd_t                              key_cmd_c;
   key_status_t                           key_status;
   key_slot_t     [    Channels-1:0][1:0] key_slots;
+  logic          [    Channels-1:0][DeadlineW-1:0] key_expiry;
   logic                                  chan_cnt_valid;
   chan_cnt_evt_t                         chan_cnt;
   logic          [   LerrPorts-1:0]      lerr_valid;
@@ -131,6 +132,7 @@ module tb_csr;
       .key_cmd_o          (key_cmd_e),
       .key_status_i       (key_status),
       .key_slots_i        (key_slots),
+      .key_expiry_i       (key_expiry),
       .chan_cnt_valid_i   (chan_cnt_valid),
       .chan_cnt_i         (chan_cnt),
       .lerr_valid_i       (lerr_valid),
@@ -176,6 +178,7 @@ module tb_csr;
       .key_cmd_o          (key_cmd_c),
       .key_status_i       ('0),
       .key_slots_i        ('0),
+      .key_expiry_i       ('0),
       .chan_cnt_valid_i   (chan_cnt_valid && sel_clear),
       .chan_cnt_i         (chan_cnt),
       .lerr_valid_i       (lerr_valid & {LerrPorts{sel_clear}}),
@@ -250,6 +253,8 @@ module tb_csr;
       add(list, 16'h012C, ACC_RO, 0, '0, "KEY_STATUS");
       for (int c = 0; c < Channels; c++)
       add(list, 16'(16'h0140 + 4 * c), ACC_RO, 0, '0, "KEY_SLOT");
+      for (int c = 0; c < Channels; c++)
+      add(list, 16'(16'h0600 + 4 * c), ACC_RO, 0, '0, "KEY_GRACE");
     end
     for (int e = 0; e < FlowEntries; e++) begin
       add(list, 16'(16'h0200 + 16 * e), ACC_RW, 0, 32'hFFFF_FFFF, "FLOW_GROUP");
@@ -565,6 +570,8 @@ module tb_csr;
         16'h020C,
         16'h05FC,
         16'h0600,
+        16'h067C,
+        16'h0680,
         16'h07FC,
         16'h0838,
         16'h087C,
@@ -982,6 +989,45 @@ module tb_csr;
     expect_read(16'h0140 + 16'(4 * 6), 32'h0001_0000, 2'b00, "KEY_SLOT6 after the reload");
   endtask
 
+  // Grace bits and expiries from the key store, read back per channel
+  task automatic test_grace_status();
+    key_slot_t   [Channels-1:0][1:0] saved;
+    logic        [31:0]              word;
+    logic        [ 1:0]              resp;
+    saved = key_slots;
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 0; c < Channels; c++) begin
+        for (int s = 0; s < 2; s++) begin
+          key_slots[c][s].valid = $urandom_range(1);
+          key_slots[c][s].epoch = 8'($urandom);
+          key_slots[c][s].grace = 1'b0;
+        end
+        // only the older slot of a channel is ever in grace
+        if ($urandom_range(2) != 0) begin
+          key_slots[c][$urandom_range(1)].grace = 1'b1;
+          key_expiry[c] = (round == 0) ? 32'hFFFF_FFFF : $urandom;
+        end else begin
+          key_expiry[c] = '0;
+        end
+      end
+      for (int c = 0; c < Channels; c++) begin
+        word = '0;
+        word[0] = key_slots[c][0].valid;
+        word[1] = key_slots[c][0].grace;
+        word[15:8] = key_slots[c][0].epoch;
+        word[16] = key_slots[c][1].valid;
+        word[17] = key_slots[c][1].grace;
+        word[31:24] = key_slots[c][1].epoch;
+        expect_read(16'(16'h0140 + 4 * c), word, 2'b00, $sformatf("KEY_SLOT%0d with grace", c));
+        expect_read(16'(16'h0600 + 4 * c), key_expiry[c], 2'b00, $sformatf("KEY_GRACE%0d", c));
+      end
+    end
+    axi_write(16'h0604, 32'h1, 4'hF, 0, resp);
+    if (resp != 2'b10) fail("write to KEY_GRACE1 accepted");
+    key_slots = saved;
+    key_expiry = '0;
+  endtask
+
   task automatic test_flush(input bit clear_build);
     logic [1:0] resp;
     int         base = clear_build ? 100 : 0;
@@ -1033,6 +1079,7 @@ module tb_csr;
     flush_ready = 1'b0;
     key_status = '0;
     key_slots = '0;
+    key_expiry = '0;
     chan_cnt_valid = 1'b0;
     chan_cnt = '0;
     lerr_valid = '0;
@@ -1090,6 +1137,7 @@ module tb_csr;
     test_counters();
     test_status();
     test_keys();
+    test_grace_status();
     test_flush(1'b0);
 
     // clear build
