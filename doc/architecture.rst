@@ -287,33 +287,42 @@ drain, a lost gap and the run above it, a session reset) continues as
 follow-up steps, each decided two cycles after the one before. A channel is
 busy while one of its events is in the decision stage and, when that event
 changes the gap table, for one cycle more. The follow-up step of a release
-is always granted, so its channel stays busy from the first step to the
-last. Every other source waits while its channel is busy or has no room in
-its drain queue.
+is always granted first, so its channel stays busy from the first step to
+the last. Every other source waits while its channel is busy or the marker
+room flag is clear.
+
+A follow-up step reads from the gap table only the entry it names, which is
+the next gap above the one whose close may still be in flight. That close
+changes only the entry's first flag, which follow-up steps do not use.
+Gap entries, cells and packet handles are allocated at the decision stage.
+The free entry and the free handle offered there already exclude the ones
+taken by the decision of the cycle before, and the cell reservation is
+updated in the decision cycle, so two verdicts of different channels in
+consecutive cycles never share an entry, a handle or a cell.
 
 The other sources are granted in this order: the parked verdicts, verdicts A
-and B, and then the low-priority sources, which are gap events, host
-flushes and exhaustion requests. Each low-priority source has an age, the
-cycles it has requested with drain room since it was last granted. At age
-A = 16 it is ripe. At most one source is due at a time. When none is due and
-a source is ripe, that source becomes due, and among several ripe sources
-the one after the last due source in the order gap event, flush, exhaustion
-is chosen. A due source stays due until it is granted or stops requesting
-with room. While a source is due, only follow-up steps and the due source
-are granted.
+and B, and then the low-priority sources, which are gap events, host flushes
+and exhaustion requests. Each low-priority source has an age, the number of
+cycles it has requested with the room flag set since it was last granted. At
+age A = 16 it is ripe. A ripe source is eligible in a cycle when its channel
+is not busy and the room flag is set. While a ripe source is eligible, only
+follow-up steps and eligible ripe sources are granted, the ripe sources in
+turn (gap event, flush, exhaustion), starting after the one granted last. A
+ripe source that is not eligible holds nothing back, so verdicts keep the
+slots that it cannot use, and each ripe source granted delays them by one
+cycle.
 
-The wait of a low-priority source is bounded because nothing else can
-start while a source is due. No verdict is taken, so no gap entry is
-allocated and no release starts except from the due source itself. Each
-lost gap that a release frees costs two follow-up steps (its loss marker and
-the run above it), and a release adds at most three more (a first run, the
-reset marker and the new packet's run). At most two releases are in
-progress when a source becomes due. A ripe source waits for at most two due
-periods ahead of its own, so all the follow-up steps it can wait for number
-at most 2E + 9 for a table of E entries. A step of the due source's own
-channel leaves the cycle after it unused, because the channel is then busy,
-and each due period ends with at most one such cycle more. With the three
-due grants this gives:
+The bound on the wait of a low-priority request counts only cycles in which
+the room flag is set. Once it is ripe, the request waits only for releases
+and for the other ripe sources. A release of its own channel that is in
+progress, or that another ripe source starts on it, can run to its end. No
+verdict of that channel is granted meanwhile, because the channel is busy
+or the ripe request is eligible, so together these releases free at most the
+E entries of the table, at two steps per entry, plus three steps for each
+release (a first run, the reset marker and the new packet's run). Each step
+takes two cycles, because the channel is busy in the cycle after it. Other
+channels' releases can take every cycle only when two of them interleave,
+and then only until the shorter ends. Their steps share the E entries too.
 
 .. list-table::
    :header-rows: 1
@@ -323,21 +332,26 @@ due grants this gives:
      - Cycles
    * - Until ripe
      - A = 16
-   * - Follow-up steps (2E + 9) and the cycles left unused by its channel
-       (2E + 12)
+   * - Releases of its own channel (2E + 9 steps of two cycles) and the
+       busy cycles after the last
      - 4E + 21
-   * - Due grants of up to three sources
+   * - Two interleaved releases of other channels, until the shorter ends
+     - 2E + 6
+   * - Grants of the two other ripe sources and its own
      - 3
    * - Bound, at the shipped size (E = 64) and the formal size (E = 4)
-     - A + 4E + 24, which is 296 and 56
+     - A + 6E + 30, which is 430 and 70
 
-The bound assumes that the request's channel keeps its drain room. While the
-channel has none the request waits for the drain, and the bound counts from
-the cycle its room returns. It is checked as an assertion in the arbiter in
-every simulation, and proved at the formal size. Verdicts wait during a due period, so the latency and
-peer-fill budgets hold only outside due periods. A source becomes due only
-after 16 cycles without a grant, which needs a release of at least eight
-steps on its channel or two interleaved releases of other channels.
+The bound is checked as an assertion in the arbiter in every simulation, and
+proved at the formal size. The gap table raises the event of a declaration
+within two cycles, and the decision and the output registers take two more,
+so a declaration whose event is raised first is reported within 440 cycles.
+
+Two releases of different channels that interleave take every decision slot
+until the shorter ends, and a verdict waits for them. This needs a session
+reset, a release of lost gaps or a fill behind a pending drain on two
+channels within two cycles. The latency and peer-fill targets hold only
+without such a pair (interface, Targets).
 
 Reorder buffer
 --------------
@@ -634,11 +648,11 @@ throughput mix at two beats or fewer.
        event. Another record's message at the output adds its beats, as for
        the latency target.
    * - Low-priority wait
-     - A gap event, flush or exhaustion request is taken within A + 4E + 24
-       cycles, 296 at the shipped size (Event arbitration), so a loss
-       declaration is reported within 300 cycles. Verdicts wait while a
-       low-priority source is due, which the latency and peer-fill figures
-       above do not include.
+     - A gap event, flush or exhaustion request is taken within A + 6E + 30
+       cycles, 430 at the shipped size, counting cycles with the marker room
+       flag set (Event arbitration). A loss declaration is then reported
+       within 440 cycles. A ripe low-priority source costs a verdict one
+       cycle, and two interleaved releases delay verdicts as stated there.
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed

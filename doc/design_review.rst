@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work started, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the sequencing and line
-path added S1 to S6, and a review of the per-channel drain added D1 to D14.
+path added S1 to S6, a review of the per-channel drain added D1 to D14, and a
+review of the sequencing core's event arbitration added A1 to A7.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -268,3 +269,62 @@ Protocol models.
      - low
      - Both rows updated.
      - architecture, section Sequencing core
+   * - A1
+     - A low-priority source that became due while its own channel ran a long
+       release held every verdict until that release ended, 33 cycles in the
+       case shown, although it could not use the free cycles itself.
+     - high
+     - A ripe source holds the other sources back only in cycles in which it
+       is eligible (channel not busy, marker room), so verdicts keep the
+       cycles it cannot use. The wait bound is derived again for this rule.
+     - seq_arb unit test (wait-bound assertion, directed release with a ripe
+       gap event of the same channel and verdicts of other channels)
+   * - A2
+     - Two interleaved release chains take every decision cycle, so verdicts
+       wait for the shorter chain, outside any low-priority wait. The plan
+       stated that the latency and peer-fill budgets held there.
+     - high
+     - No change to the arbitration. The specification's Targets state that
+       the latency and peer-fill limits hold while at most one channel's
+       held data is being released, and how long an overlap delays packets.
+     - specification, section Targets
+   * - A3
+     - The bound was stated per channel's drain room, but the drain's room
+       flag is global, so a gap event of a channel with nothing queued waits
+       whenever markers of other channels fill the reserve.
+     - medium
+     - The bound counts only cycles with the marker room flag set,
+       cumulatively, as the age does, and the specification says so.
+     - seq_arb unit test (wait-bound assertion)
+   * - A4
+     - The loss-report bound for k declarations in one cycle ignored the
+       reports, re-posts and evictions already queued in the gap table's one
+       event register.
+     - low
+     - The bound counts every report or eviction issued ahead of the gap's
+       own, (n + 1) x 440 cycles.
+     - specification, section Gaps
+   * - A5
+     - The plan did not say how two verdicts of different channels in
+       consecutive cycles allocate the last free gap entry, handle or cells.
+     - low
+     - Allocation happens at the decision stage, and the offered entry and
+       handle exclude those taken by the decision of the cycle before. The
+       architecture states it.
+     - gap_mgr assertion on the offered entry, seq_arb unit test (model check
+       of an entry allocated twice, table-full phase)
+   * - A6
+     - A follow-up step is read in the cycle in which the close of the gap
+       below it may still change the gap table.
+     - low
+     - A follow-up step reads only the next entry, whose first flag alone may
+       lag and is not used. The architecture states it.
+     - seq_decide assertion on the loss marker's sequence, seq_arb unit test
+   * - A7
+     - A flush and a loss declaration of one channel in one cycle now meet in
+       an order that depends on the arbiter, with different counters and
+       output.
+     - low
+     - Added to the specification's Where requests meet: the order is free,
+       the loss is reported and delivered before the flush, or not at all.
+     - specification, section Where requests meet (no directed test)

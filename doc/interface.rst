@@ -432,12 +432,14 @@ count, and the part above the fill asks for its own range at its next request.
 
 The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
 ``P + I * (2^L - 1)`` time units from its opening to its loss declaration. The
-declaration is reported within 300 cycles: it counts in ``LOST``, sets
+declaration is reported within 440 cycles: it counts in ``LOST``, sets
 ``LOST_STATUS`` and, when the gap is the channel's lowest, queues its loss marker
-behind the channel's earlier records. Declarations are reported one at a time, so a
-gap declared in the same cycle as ``k`` others is reported within ``(k + 1) * 300``
-cycles. These figures hold while the channel's records have room to queue. A gap
-also ends early when the table or the reorder buffer runs out, as below.
+behind the channel's earlier records. The gap table reports declarations and
+evictions one at a time, so a declaration with ``n`` reports or evictions issued
+ahead of it is reported within ``(n + 1) * 440`` cycles. These figures count only
+cycles in which fewer than 177 loss and reset markers of all channels wait to leave
+the block. A gap also ends early when the table or the reorder buffer runs out, as
+below.
 
 Every gap counts once in ``GAP_OPEN``. A fill from line A or B counts in
 ``FILL_PEER`` and a fill from a reply in ``FILL_RETX``. Each accepted packet counts
@@ -486,7 +488,7 @@ Resources
 
 The gap table has 64 entries shared by all channels. When a new gap finds it full,
 the lowest gap of the channel holding the most entries is declared lost at once,
-and the new gap takes an entry once that gap is released, within the 300 cycles of
+and the new gap takes an entry once that gap is released, within the 440 cycles of
 a loss report (Gaps). Each eviction counts in
 ``GAP_FULL``.
 
@@ -682,6 +684,11 @@ Where requests meet
      - dropped, counted in ``DUPLICATE`` and line R's ``LATE_REPLY``
    * - a write to ``CHAN_FLUSH`` and a verified packet of that channel in one cycle
      - the order is free, both outcomes keep the exactly-once rule
+   * - a write to ``CHAN_FLUSH`` and a loss declaration of a gap of that channel in
+       one cycle
+     - the order is free: the loss counts in ``LOST``, sets ``LOST_STATUS`` and its
+       marker is delivered before the flush, or the flush frees the gap and none of
+       these follows
 
 Registers
 ---------
@@ -1013,6 +1020,10 @@ the packet's last input beat.
 The verdict is not visible at the ports, so the peer-fill figure is measured as the
 fill's last input beat to its first released beat, less the latency of an in-order
 packet of the same frame length over the same span.
+The latency and peer-fill limits hold while held data of at most one channel is
+being released. While releases of two channels overlap (after a session reset, a
+loss declaration of a lowest gap, or a fill behind a pending drain), other packets
+wait until the first of the two ends, up to four cycles per gap it releases.
 
 .. list-table::
    :header-rows: 1
