@@ -234,6 +234,13 @@ Specification
      - reply matching (``REPLY_MATCHED``, ``REPLY_UNMATCHED``), request pacing
      - ``retx``, ``drain_queue``
      - ``c_cnt_reply_matched``, ``c_cnt_reply_unmatched``, ``c_cnt_req_sent``
+   * - resources
+     - request pacing under request-port backpressure: 36 requests queued behind
+       ``REQ_PACING`` 150 while the port is held low for 500, 149 and 1200 cycles
+       and ready on half the cycles, first beats taken at least ``REQ_PACING``
+       apart (the model times a request from its first beat taken)
+     - ``req_pacing`` (known failure)
+     - ``c_tx_backpressure``
    * - message output
      - messages split into beats, last beat partial
      - every test
@@ -423,8 +430,6 @@ These rules have no test yet:
   while it increments (these were not forced, though random traffic may hit them)
 * a 40 us server delay on a line-rate channel (``throughput`` uses 1500 cycles)
 * ``GRACE`` and key rotation with a grace window, which are not built
-* request pacing under request-port backpressure (the model times a request
-  from its first accepted beat, so ``heartbeat_gap`` keeps its requests far apart)
 
 The ``clear`` test runs only under ``make top``. The coverage run builds the
 encrypted testbench alone, so the clear build's own lines are not counted.

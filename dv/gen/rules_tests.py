@@ -412,7 +412,47 @@ def t_retx_split(sc):
     sc.knob('end_cycle', max(int(t), late + 1000))
 
 
+# REQUEST PACING UNDER BACKPRESSURE
+def t_req_pacing(sc):
+    chans, keys = make_channels(sc, [0, 1, 2, 3])
+    timers = {'PEER_WAIT': 200, 'RETRY_INTERVAL': 6000, 'RETRY_LIMIT': 2,
+              'REQ_PACING': 150}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, FULL)
+    sc.knob('server_delay', 300)
+    sc.knob('tx_ready_pct', 50)
+    sc.knob('measure_pacing', 1)
+    order = sorted(chans)
+    t = 100.0
+    # Three rounds of twelve gaps opened within 300 cycles, so the requests
+    # queue behind the pacing interval. In each round the request port stops
+    # for a while as a request is due, so later requests are due while it
+    # waits, and they must still leave REQ_PACING apart.
+    for stall in (500, 149, 1200):
+        for ch in order:
+            both_lines(sc, chans[ch].packet(feed.random_msgs(sc.rng, 30)), t, lag=10)
+            t += 25
+        opened = t
+        for rel in range(6):
+            for ch in order:
+                pkt = chans[ch].packet(feed.random_msgs(sc.rng, 30))
+                if rel % 2 == 1:
+                    both_lines(sc, pkt, t, lag=10)
+                    t += line_cycles(frame_len(30), 25)
+        sc.at(int(opened) + 200 + 2 * 150, 'TXSTALL', stall)
+        t += 4000
+    for ch in order:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 9)
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+        sc.chan_counter(ch, 'FILL_RETX', 'eq', 9)
+    sc.global_counter('REQ_SENT', 'eq', 36)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
+    'req_pacing': t_req_pacing,
     'retx_timeout': t_retx_timeout,
     'retx_split': t_retx_split,
     'reset_gaps': t_reset_gaps,

@@ -276,6 +276,39 @@ module tb_top;
     end
   end
 
+  // REQUEST SPACING, from the first beat offered and from the first beat taken
+  longint unsigned req_offer_last, req_take_last, req_offer_min, req_take_min;
+  int req_frames;
+  bit req_in_frame, req_offered;
+  initial begin
+    req_frames = 0;
+    req_in_frame = 0;
+    req_offered = 0;
+    req_offer_min = '1;
+    req_take_min = '1;
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n && tx_r_tvalid) begin
+      if (!req_in_frame && !req_offered) begin
+        if (req_frames > 0 && time_now - req_offer_last < req_offer_min)
+          req_offer_min = time_now - req_offer_last;
+        req_offer_last = time_now;
+        req_offered = 1;
+      end
+      if (tx_r_tready) begin
+        if (!req_in_frame) begin
+          if (req_frames > 0 && time_now - req_take_last < req_take_min)
+            req_take_min = time_now - req_take_last;
+          req_take_last = time_now;
+          req_frames++;
+        end
+        req_in_frame = !tx_r_tlast;
+        if (tx_r_tlast) req_offered = 0;
+      end
+    end
+  end
+
   // AXI4-LITE HOST
   initial begin
     awvalid = 1'b0;
@@ -810,6 +843,9 @@ module tb_top;
       $display("MEASURE %s slot_reuse request %0d left %0d cycles after request 1, REPLY_TIMEOUT %0d",
                test_name, model.k("slot_reuse") + 1,
                model.reqs[model.k("slot_reuse")].t - model.reqs[0].t, model.k("reply_timeout"));
+    if (model.k("measure_pacing") != 0)
+      $display("MEASURE %s req_pacing min %0d cycles between first beats taken, %0d between first beats offered, over %0d requests, REQ_PACING %0d",
+               test_name, req_take_min, req_offer_min, req_frames, model.k("req_pacing"));
     if (model.k("measure") == 0) return;
 
     // TARGETS

@@ -2,7 +2,7 @@ TOP_TESTS := basic loss_peer retx auth throughput throughput_short timing restar
 	heartbeat silent_line truncation flush tiny reset keys drain_fill udp_length \
 	heartbeat_gap heartbeat_flood drain_queue gap_table lost_uncovered \
 	verdict_fill framing reorder_low_water reorder_full reset_gaps \
-	retx_timeout retx_split
+	retx_timeout retx_split req_pacing
 
 # Tests of the clear build, which has its own file list
 TOP_CLEAR_TESTS := clear
@@ -12,7 +12,7 @@ TOP_DIR = $(BUILD)/top
 # Tests that fail on the current design. Each is listed with its reason in the
 # README's known issues. It still runs and prints its result, but does not fail
 # the target.
-TOP_KNOWN_FAIL := drain_queue
+TOP_KNOWN_FAIL := drain_queue req_pacing
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3
