@@ -289,6 +289,30 @@ Specification
      - reset values, SLVERR on unmapped, read-only and refused accesses, ``wstrb``
      - ``basic``, ``clear``
      - ``c_axi_write_slverr``, ``c_axi_read_slverr``, ``c_axi_write_strobe``
+   * - meetings
+     - the same sequence verified on lines A and B in one cycle, in order and as
+       a fill: both lines carry every frame in the same cycles, and line A wins
+       every sequence (``WIN_B`` 0)
+     - ``meet_lines``
+     - ``c_cnt_duplicate``
+   * - meetings
+     - a counter read while it increments: ``WIN_A`` read 400 times while the
+       channel runs, never decreasing
+     - ``meet_lines``
+     - ``c_cnt_win_a``
+   * - meetings
+     - a flush written in the cycle of a verified packet of the channel: the
+       write is swept from 4 cycles before the packet's last input beat to 39
+       after it, one offset a round, and every packet is delivered whole once
+       or discarded
+     - ``meet_flush``
+     - ``c_flush``, ``c_model_flush_resync``
+   * - meetings
+     - a gap's timer expiring in the cycle of its fill: with ``RETRY_LIMIT`` 0,
+       line B's fill is swept from 6 cycles before ``PEER_WAIT`` ends to 6 after,
+       and each gap is either filled or declared lost, never both
+     - ``meet_timer``
+     - ``c_cnt_fill_peer``, ``c_msg_loss_marker``
    * - registers
      - a write and a read of one register in one cycle
      - ``udp_length``, ``clear``
@@ -425,9 +449,16 @@ These rules have no test yet:
 
 * the upper bound on loss declaration (the model checks only that no gap is
   declared lost early)
-* the same sequence verified on lines A and B in one cycle, a flush in the cycle
-  of a verified packet, a timer expiry in the cycle of a fill, and a counter read
-  while it increments (these were not forced, though random traffic may hit them)
+* the exact meeting cycle of a flush and a verdict, and of a gap's expiry and
+  its fill. The verdict is not visible at the ports and its latency varies with
+  the frame, so ``meet_flush`` and ``meet_timer`` sweep the offset across the
+  meeting rather than force it. The sequencing and gap manager unit tests are
+  the place to force it.
+* the meeting of lines A and B in the verdict cycle rests on both lines having
+  the same verdict latency for the same frame, which the specification does not
+  state. ``meet_lines`` forces equal last input beats.
+* a counter read while it carries into its high word, which needs 2^32
+  increments. ``meet_lines`` only reads a counter while it increments.
 * a 40 us server delay on a line-rate channel (``throughput`` uses 1500 cycles)
 * ``GRACE`` and key rotation with a grace window, which are not built
 

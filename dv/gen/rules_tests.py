@@ -451,7 +451,110 @@ def t_req_pacing(sc):
     sc.knob('end_cycle', int(t))
 
 
+# REQUESTS MEETING IN ONE CYCLE
+def t_meet_lines(sc):
+    chans, keys = make_channels(sc, [15, 16])
+    timers = {'PEER_WAIT': 3000, 'RETRY_INTERVAL': 3000, 'RETRY_LIMIT': 1}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    c = chans[15]
+    t = 100.0
+    # Both lines carry channel 15's frames in the same cycles, so the two
+    # verdicts of every sequence are ready together and line A must win each
+    # one. Every fifth sequence comes late on both lines, so the ties also
+    # happen on fills. The host meanwhile reads WIN_A over and over.
+    n = 0
+    held = []
+    for i in range(150):
+        pkt = c.packet(feed.random_msgs(sc.rng, sc.rng.randint(10, 200)))
+        n += 1
+        if i % 5 == 1:
+            held.append(pkt)
+        else:
+            both_lines(sc, pkt, t, lag=0)
+        if held and i % 5 == 3:
+            both_lines(sc, held.pop(), t + 40, lag=0)
+        t += 110
+    sc.at(200, 'RMONO', '%x' % feed.chan_reg(15, feed.CHAN_CNT['WIN_A']), 400)
+    # the other channel's frames also come in the same cycles on both lines,
+    # so neither line falls behind the other
+    u = 150
+    while u < t:
+        both_lines(sc, chans[16].packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 120))), u,
+                   lag=0)
+        u += 130
+    sc.chan_counter(15, 'WIN_A', 'eq', n)
+    sc.chan_counter(15, 'WIN_B', 'eq', 0)
+    sc.chan_counter(15, 'DUPLICATE', 'eq', n)
+    sc.chan_counter(15, 'FILL_PEER', 'eq', 30)
+    sc.chan_counter(15, 'LOST', 'eq', 0)
+    sc.chan_counter(16, 'WIN_B', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
+def t_meet_flush(sc):
+    chans, keys = make_channels(sc, [17, 18])
+    timers = {'PEER_WAIT': 3000, 'RETRY_INTERVAL': 3000, 'RETRY_LIMIT': 1}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    c = chans[17]
+    t = 100.0
+    # Each round ends with a flush written at a later offset from the last
+    # input beat of the channel's last packet, from before that beat to well
+    # past its verdict, so one of them meets the verdict. Line A alone carries
+    # the channel, so no late copy can synchronise it again.
+    for offset in range(-4, 40):
+        for _ in range(3):
+            pkt = c.packet(feed.random_msgs(sc.rng, sc.rng.randint(10, 120)))
+            fr = sc.emit('a', pkt, int(t))
+            t += 70
+        last_beat = fr.not_before + line_cycles(len(fr.data), 25) - 20 * 8 / 25 / 3
+        sc.at(int(last_beat) + offset, 'FLUSH', 17)
+        t += 400
+    background(sc, chans[18], 100, t, period=100)
+    sc.chan_counter(17, 'GAP_OPEN', 'eq', 0)
+    sc.chan_counter(18, 'LOST', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
+def t_meet_timer(sc):
+    chans, keys = make_channels(sc, [19, 20])
+    timers = {'PEER_WAIT': 500, 'RETRY_INTERVAL': 3000, 'RETRY_LIMIT': 0}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    c = chans[19]
+    t = 100.0
+    # Line A loses one sequence a round, and line B's copy of it, of the same
+    # frame length as the copy above it that opened the gap, comes PEER_WAIT
+    # later, shifted by -6 to +6 cycles. With RETRY_LIMIT 0 the expiry declares
+    # the gap lost, so around the meeting each gap is either filled or lost,
+    # never both.
+    rounds = 0
+    for offset in range(-6, 7):
+        for _ in range(3):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, 60)), t, lag=20)
+            t += 60
+        gap = c.packet(feed.random_msgs(sc.rng, 60))
+        above = c.packet(feed.random_msgs(sc.rng, 60))
+        fr = sc.emit('a', above, int(t))
+        t += 60
+        sc.emit('b', gap, int(fr.not_before) + 500 + offset)
+        for _ in range(3):
+            sc.emit('a', c.packet(feed.random_msgs(sc.rng, 60)), int(t))
+            t += 60
+        # line B's own copies of the packets above the gap come after the fill
+        t += 700
+        rounds += 1
+    background(sc, chans[20], 100, t, period=100)
+    sc.chan_counter(19, 'GAP_OPEN', 'eq', rounds)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
+    'meet_lines': t_meet_lines,
+    'meet_flush': t_meet_flush,
+    'meet_timer': t_meet_timer,
     'req_pacing': t_req_pacing,
     'retx_timeout': t_retx_timeout,
     'retx_split': t_retx_split,

@@ -732,6 +732,16 @@ module tb_top;
             seen = 1;
         if (!seen) model.error($sformatf("no request for ch %0d [%0d,+%0d]", ch, seq, n));
       end
+      "RMONO": begin
+        longint unsigned value, previous = 0;
+        void'($sscanf(text, "%s %h %d", cmd, a, n));
+        for (int i = 0; i < n; i++) begin
+          read_counter(a[15:0], 48, value);
+          if (value < previous)
+            model.error($sformatf("counter %h read %0d after %0d", a[15:0], value, previous));
+          previous = value;
+        end
+      end
       "TXSTALL": begin
         void'($sscanf(text, "%s %d", cmd, n));
         server.stall_until = cycle + n;

@@ -362,9 +362,9 @@ package tb_top_pkg;
           if (inf.copies[i].t_last + margin > now) inf.nodeliver = 0;
         end
       end
+      // A packet already leaving when the flush is written is delivered whole.
       flushed[ch] = 1;
       flushed_ever[ch] = 1;
-      rec_open[ch] = 0;
     endfunction
 
     // OUTPUT BEATS
