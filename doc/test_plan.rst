@@ -168,6 +168,13 @@ Specification
      - ``retx``, ``auth``, ``gap_table``
      - ``c_msg_loss_marker``, ``c_model_held_after_loss``, ``c_cnt_lost``
    * - gaps
+     - loss declared within its bound ``P + I * (2^L - 1)`` plus 64 cycles, for
+       ``RETRY_LIMIT`` 0, 1, 3 and 5 with a silent server: the host polls
+       ``LOST`` from before the bound and the model checks that no gap is
+       declared early
+     - ``loss_bound``
+     - ``c_cnt_lost``
+   * - gaps
      - the peer line is stale and the gap does not wait
      - ``silent_line``, ``lost_uncovered``
      - ``c_irq_status_stale``
@@ -447,8 +454,6 @@ Not covered
 
 These rules have no test yet:
 
-* the upper bound on loss declaration (the model checks only that no gap is
-  declared lost early)
 * the exact meeting cycle of a flush and a verdict, and of a gap's expiry and
   its fill. The verdict is not visible at the ports and its latency varies with
   the frame, so ``meet_flush`` and ``meet_timer`` sweep the offset across the

@@ -551,7 +551,48 @@ def t_meet_timer(sc):
     sc.knob('end_cycle', int(t))
 
 
+# LOSS DECLARATION BOUND
+def last_beat(fr):
+    """Cycle of a frame's last input beat when the line is idle before it."""
+    return int(fr.not_before + line_cycles(len(fr.data), 25) - 20 * 8 / 25 / 3)
+
+
+def t_loss_bound(sc):
+    chans, keys = make_channels(sc, [27, 28])
+    sc.configure(list(chans), keys, {'REQ_PACING': 20})
+    sc.go()
+    sc.server_mode(27, SILENT)
+    c = chans[27]
+    t = 100.0
+    # One gap a phase, with the timers rewritten between phases. The host polls
+    # LOST from before the bound, which the early-loss check of the model
+    # covers from the other side.
+    phases = ((400, 3000, 0), (300, 500, 1), (200, 150, 3), (100, 60, 5))
+    for k, (wait, interval, limit) in enumerate(phases):
+        sc.write(int(t), 'PEER_WAIT', wait)
+        sc.write(int(t), 'RETRY_INTERVAL', interval)
+        sc.write(int(t), 'RETRY_LIMIT', limit)
+        t += 100
+        for _ in range(3):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+            t += 60
+        c.packet(feed.random_msgs(sc.rng, 40))
+        above = c.packet(feed.random_msgs(sc.rng, 40))
+        fr = sc.emit('a', above, int(t))
+        sc.emit('b', above, int(t) + 30)
+        bound = wait + interval * ((1 << limit) - 1)
+        sc.at(last_beat(fr) + bound - 150, 'LOSSPOLL', 27, last_beat(fr), bound)
+        t += bound + 600
+    sc.knob('loss_bound_low', min(w + i * ((1 << n) - 1) for w, i, n in phases))
+    background(sc, chans[28], 100, t)
+    sc.chan_counter(27, 'GAP_OPEN', 'eq', len(phases))
+    sc.chan_counter(27, 'LOST', 'eq', len(phases))
+    sc.global_counter('REQ_SENT', 'eq', sum(n for _, _, n in phases))
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
+    'loss_bound': t_loss_bound,
     'meet_lines': t_meet_lines,
     'meet_flush': t_meet_flush,
     'meet_timer': t_meet_timer,

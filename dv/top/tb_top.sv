@@ -742,6 +742,24 @@ module tb_top;
           previous = value;
         end
       end
+      "LOSSPOLL": begin
+        // LOST of channel ch polled from before the bound, times measured from
+        // the last input beat (cycle opened_at) of the copy that opened the gap
+        longint unsigned initial_value, value, opened_at;
+        int bound;
+        void'($sscanf(text, "%s %d %d %d", cmd, ch, opened_at, bound));
+        a = 32'h1000 + 32'(ch) * 32'h80 + 32'd64;
+        read_counter(a[15:0], 48, initial_value);
+        value = initial_value;
+        while (value == initial_value && cycle - go_cycle < opened_at + bound + 64 + VerdictMargin)
+          read_counter(a[15:0], 48, value);
+        if (value == initial_value)
+          model.error($sformatf("ch %0d: gap not declared lost %0d cycles after it opened, bound %0d",
+                                ch, cycle - go_cycle - opened_at, bound));
+        else
+          $display("MEASURE %s loss_bound ch %0d declared lost at most %0d cycles after the last input beat above the gap, bound %0d plus 64 cycles",
+                   test_name, ch, cycle - go_cycle - opened_at, bound);
+      end
       "TXSTALL": begin
         void'($sscanf(text, "%s %d", cmd, n));
         server.stall_until = cycle + n;
