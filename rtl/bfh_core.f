@@ -20,6 +20,9 @@ rtl/units/bfh_key_store.sv
 rtl/units/bfh_verdict_buf.sv
 rtl/units/bfh_seq_argmax.sv
 rtl/units/bfh_seq_stale.sv
+rtl/units/bfh_seq_select.sv
+rtl/units/bfh_seq_classify.sv
+rtl/units/bfh_seq_read.sv
 rtl/units/bfh_seq_decide.sv
 rtl/units/bfh_seq_arb.sv
 rtl/units/bfh_gap_rr.sv

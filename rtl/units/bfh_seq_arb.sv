@@ -100,8 +100,6 @@ module bfh_seq_arb #(
   localparam int unsigned CellCntBits = CellBits + 1;
   localparam int unsigned GapCntBits = IdxBits + 1;
   localparam int unsigned DrainBits = TicketW + 1;
-  localparam int unsigned WideBits = (SeqBits > 17) ? SeqBits + 1 : 18;
-  localparam int unsigned CellShift = $clog2(CellBytes);
 
   // STAGE RECORDS
   typedef struct packed {
@@ -185,136 +183,68 @@ module bfh_seq_arb #(
     end
   end
 
-  function automatic logic reached(input logic [DeadlineW-1:0] time_now,
-                                   input logic [DeadlineW-1:0] deadline);
-    logic [DeadlineW-1:0] diff;
-    diff = time_now - deadline;
-    return !diff[DeadlineW-1];
-  endfunction
-
-  function automatic logic [CellCntBits-1:0] cells_of(input logic [LenW-1:0] text_bytes);
-    logic [LenW:0] rounded;
-    rounded = {1'b0, text_bytes} + (LenW + 1)'(CellBytes - 1);
-    if (text_bytes == '0) return CellCntBits'(1);
-    return CellCntBits'(rounded >> CellShift);
-  endfunction
-
   // SELECT
-  // Gap events, flushes and exhaustion requests rank below the verdicts. Each
-  // has its own age, and once one has waited LowAgeLimit cycles every verdict
-  // is held back until it is taken, so its channel leaves the pipeline and a
-  // loss declaration cannot be held off by back-to-back verdicts.
-  localparam int unsigned LowAgeLimit = 16;
-  localparam int unsigned LowAgeBits = $clog2(LowAgeLimit + 1);
-  localparam int unsigned LowSources = 3;
+  // Requests go to the select with their channels, which it holds back while
+  // the channel is in the pipeline. Sources other than the follow-ups need
+  // room in the drain queue.
+  typedef struct packed {
+    logic                valid;
+    logic [ChanBits-1:0] channel;
+  } request_t;
 
-  // Follow-ups go first and never wait, and every other source waits while
-  // its channel is in the decision stage or its gap operation is in flight.
-  // Channel state is written at the end of the decision cycle, so only a
-  // gap operation, which lands a cycle later, holds the channel past it.
-  logic                   park_now;
-  logic                   exhaust_ok;
-  logic [   ChanBits-1:0] exhaust_channel;
-  logic [CellCntBits-1:0] exhaust_cells;
-  logic [            7:0] req;
-  src_e                   grant;
-  logic                   granted;
-  logic                   low_urgent;
-  logic [ LowSources-1:0] low_wait;
-  logic [ LowSources-1:0] low_taken;
-  logic [ LowSources-1:0] low_ripe;
-  logic [ LowAgeBits-1:0] low_age_q       [LowSources];
+  logic                       park_now;
+  logic                       exhaust_ok;
+  logic     [   ChanBits-1:0] exhaust_channel;
+  logic     [CellCntBits-1:0] exhaust_cells;
+  request_t                   req             [Sources];
+  logic     [    Sources-1:0] room;
+  src_e                       grant;
+  logic                       granted;
 
   // Early reports, ignored unless the build uses them
-  logic                   early_a;
-  logic                   early_b;
+  logic                       early_a;
+  logic                       early_b;
 
   assign early_a = EarlyReport && verdict_a_early_i;
   assign early_b = EarlyReport && verdict_b_early_i;
 
-  function automatic logic busy(input logic s1_valid, input logic [ChanBits-1:0] s1_channel,
-                                input logic s2_valid, input logic [ChanBits-1:0] s2_channel,
-                                input logic [ChanBits-1:0] channel);
-    return (s1_valid && s1_channel == channel) || (s2_valid && s2_channel == channel);
-  endfunction
-
-  function automatic src_e pick(input logic [7:0] request);
-    src_e winner;
-    winner = SRC_FOLLOW;
-    for (int i = 7; i >= 0; i--) begin
-      if (request[i]) winner = src_e'(i);
-    end
-    return winner;
-  endfunction
-
-  // A verdict parked in this cycle holds its line's next verdict back. The
-  // park decision comes late, so both grants are formed and it only picks one.
-  logic [7:0] req_park;
-  src_e       grant_keep;
-  src_e       grant_park;
-
   always_comb begin
-    req = '0;
-    req[SRC_FOLLOW] = follow_q.valid;
-    req[SRC_PARK_A] = park_a_q.valid && gap_free_valid_i &&
-        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, park_a_q.verdict.channel);
-    req[SRC_PARK_B] = park_b_q.valid && gap_free_valid_i &&
-        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, park_b_q.verdict.channel);
-    req[SRC_A] = verdict_a_valid_i && !park_a_q.valid &&
-        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, verdict_a_i.channel);
-    req[SRC_B] = verdict_b_valid_i && !park_b_q.valid &&
-        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, verdict_b_i.channel);
-    req[SRC_GAP] = gap_evt_valid_i &&
-        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, gap_evt_i.channel);
-    req[SRC_FLUSH] = flush_valid_i &&
-        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, flush_channel_i);
-    req[SRC_EXHAUST] = exhaust_valid_i && exhaust_ok &&
-        !busy(s1_q.valid, s1_q.channel, s2_gap_q, s2_channel_q, exhaust_channel);
-
-    // A full drain queue admits only the follow-ups of events already taken
-    if (!drain_room_i) req[SRC_EXHAUST:SRC_PARK_A] = '0;
-    if (low_urgent) req[SRC_B:SRC_PARK_A] = '0;
-
-    req_park = req;
-    if (s1_q.line_b) req_park[SRC_B] = 1'b0;
-    else req_park[SRC_A] = 1'b0;
-
-    grant_keep = pick(req);
-    grant_park = pick(req_park);
+    req[SRC_FOLLOW] = '{valid: follow_q.valid, channel: follow_q.channel};
+    req[SRC_PARK_A] = '{
+        valid: park_a_q.valid && gap_free_valid_i,
+        channel: park_a_q.verdict.channel
+    };
+    req[SRC_PARK_B] = '{
+        valid: park_b_q.valid && gap_free_valid_i,
+        channel: park_b_q.verdict.channel
+    };
+    req[SRC_A] = '{valid: verdict_a_valid_i && !park_a_q.valid, channel: verdict_a_i.channel};
+    req[SRC_B] = '{valid: verdict_b_valid_i && !park_b_q.valid, channel: verdict_b_i.channel};
+    req[SRC_GAP] = '{valid: gap_evt_valid_i, channel: gap_evt_i.channel};
+    req[SRC_FLUSH] = '{valid: flush_valid_i, channel: flush_channel_i};
+    req[SRC_EXHAUST] = '{valid: exhaust_valid_i && exhaust_ok, channel: exhaust_channel};
   end
 
-  assign grant = park_now ? grant_park : grant_keep;
-  assign granted = park_now ? |req_park : |req;
+  // A full drain queue admits only the follow-ups of events already taken
+  assign room = {{(Sources - 1) {drain_room_i}}, 1'b1};
 
-  // LOW-PRIORITY AGES
-  assign low_wait = {exhaust_valid_i && exhaust_ok, flush_valid_i, gap_evt_valid_i};
-  assign low_taken = {
-    granted && (grant == SRC_EXHAUST),
-    granted && (grant == SRC_FLUSH),
-    granted && (grant == SRC_GAP)
-  };
-
-  always_comb begin
-    for (int i = 0; i < LowSources; i++) begin
-      low_ripe[i] = low_wait[i] && (low_age_q[i] == LowAgeBits'(LowAgeLimit));
-    end
-  end
-
-  assign low_urgent = |low_ripe;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < LowSources; i++) low_age_q[i] <= '0;
-    end else begin
-      for (int i = 0; i < LowSources; i++) begin
-        if (!low_wait[i] || low_taken[i]) begin
-          low_age_q[i] <= '0;
-        end else if (low_age_q[i] != LowAgeBits'(LowAgeLimit)) begin
-          low_age_q[i] <= low_age_q[i] + 1'b1;
-        end
-      end
-    end
-  end
+  bfh_seq_select #(
+      .Cfg      (Cfg),
+      .request_t(request_t)
+  ) u_select (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (req),
+      .room_i      (room),
+      .s1_valid_i  (s1_q.valid),
+      .s1_channel_i(s1_q.channel),
+      .s1_line_b_i (s1_q.line_b),
+      .s2_gap_i    (s2_gap_q),
+      .s2_channel_i(s2_channel_q),
+      .park_now_i  (park_now),
+      .grant_o     (grant),
+      .granted_o   (granted)
+  );
 
   assign verdict_a_ready_o = granted && (grant == SRC_A);
   assign verdict_b_ready_o = granted && (grant == SRC_B);
@@ -344,178 +274,50 @@ module bfh_seq_arb #(
 
   assign exhaust_ok = exhaust_cells != '0;
 
-  // READ AND CLASSIFY
-  // Each line's verdict is read and classified ahead of the grant, which
-  // then only selects. A line's parked verdict goes before its port.
-  verdict_t                      line_verdict [2];
-  chan_state_t                   line_state   [2];
-  class_e                        line_cls     [2];
-  logic                          line_opens   [2];
-  logic        [CellCntBits-1:0] line_cells   [2];
-  logic        [    SeqBits-1:0] diff_next    [2];
-  logic        [    SeqBits-1:0] diff_high    [2];
-  logic        [    SeqBits-1:0] diff_old     [2];
-  logic                          hold_live    [2];
-  logic                          in_old_window[2];
-  logic                          ahead_ok     [2];
-  logic                          stale_ok     [2];
-  logic                          after_next   [2];
-  logic                          above_high   [2];
-  logic                          use_b;
-  stage_t                        s1_d;
-  verdict_t                      sel_verdict;
+  // READ
+  stage_t s1_d;
 
-  // Sequence difference as a parallel prefix subtractor. Synthesis builds a
-  // ripple adder for a plain minus, which is too slow after the state read.
-  function automatic logic [SeqBits-1:0] seq_minus(input logic [SeqBits-1:0] minuend,
-                                                   input logic [SeqBits-1:0] subtrahend);
-    logic [SeqBits-1:0] gen;
-    logic [SeqBits-1:0] prop;
-    logic [SeqBits-1:0] half;
-    half = minuend ^ ~subtrahend;
-    gen = minuend & ~subtrahend;
-    prop = half;
-    gen[0] = gen[0] | prop[0];  // carry in of the two's complement
-    for (int span = 1; span < SeqBits; span = span * 2) begin
-      for (int i = SeqBits - 1; i >= span; i--) begin
-        gen[i]  = gen[i] | (prop[i] & gen[i-span]);
-        prop[i] = prop[i] & prop[i-span];
-      end
-    end
-    return half ^ {gen[SeqBits-2:0], 1'b1};
-  endfunction
-
-  // Sequence distance tests with W and Wb of up to 16 bits, for any SeqBits.
-  // Past 16 bits the high part of the difference is tested alone, which keeps
-  // a wide compare and a carry chain off the class decision.
-  localparam int unsigned LowBits = 16;
-
-  function automatic logic below_window(input logic [SeqBits-1:0] diff, input logic [15:0] window);
-    if (SeqBits > LowBits) begin
-      return ((diff >> LowBits) == '0) && (LowBits'(diff) < window);
-    end
-    return !diff[SeqBits-1] && (WideBits'(diff) < WideBits'(window));
-  endfunction
-
-  function automatic logic within_stale(input logic [SeqBits-1:0] diff,
-                                        input logic [15:0] distance);
-    logic [WideBits-1:0] sum;
-    if (SeqBits > LowBits) begin
-      return ((diff >> LowBits) == ('1 >> LowBits)) && (distance > ~LowBits'(diff));
-    end
-    sum = WideBits'(diff) + WideBits'(distance);
-    return diff[SeqBits-1] && (sum >= (WideBits'(1) << SeqBits));
-  endfunction
-
-  assign line_verdict[0] = park_a_q.valid ? park_a_q.verdict : verdict_a_i;
-  assign line_verdict[1] = park_b_q.valid ? park_b_q.verdict : verdict_b_i;
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      line_state[l] = chan_q[line_verdict[l].channel];
-      line_cells[l] = cells_of(line_verdict[l].text_bytes);
-
-      diff_next[l] = seq_minus(line_verdict[l].seq, line_state[l].next);
-      diff_high[l] = seq_minus(line_verdict[l].seq, line_state[l].highest);
-      diff_old[l] = seq_minus(line_verdict[l].seq, line_state[l].hold_next);
-      hold_live[l] = line_state[l].hold_active && !reached(now_q, line_state[l].hold_deadline);
-      in_old_window[l] = below_window(diff_old[l], regs_i.window) ||
-          within_stale(diff_old[l], regs_i.stale_dist);
-      after_next[l] = !diff_next[l][SeqBits-1] && (diff_next[l] != '0);
-      above_high[l] = !diff_high[l][SeqBits-1] && (diff_high[l] != '0);
-      ahead_ok[l] = below_window(diff_next[l], regs_i.window);
-      stale_ok[l] = within_stale(diff_next[l], regs_i.stale_dist);
-      line_opens[l] = above_high[l] && (diff_high[l] != SeqBits'(1));
-
-      if (!line_verdict[l].pass) begin
-        line_cls[l] = CLS_FAIL;
-      end else if (line_verdict[l].line != LINE_R && hold_live[l] && in_old_window[l]) begin
-        line_cls[l] = CLS_HOLDOFF;
-      end else if (!line_state[l].synced) begin
-        line_cls[l] = (line_verdict[l].line == LINE_R) ? CLS_LATE : CLS_SYNC;
-      end else if (diff_next[l] == '0) begin
-        line_cls[l] = CLS_IN_ORDER;
-      end else if (after_next[l] && !above_high[l]) begin
-        line_cls[l] = CLS_INSIDE;
-      end else if (line_verdict[l].line == LINE_R) begin
-        line_cls[l] = CLS_LATE;
-      end else if (after_next[l] && ahead_ok[l]) begin
-        line_cls[l] = CLS_AHEAD;
-      end else if (stale_ok[l]) begin
-        line_cls[l] = CLS_STALE;
-      end else if (!hold_live[l]) begin
-        line_cls[l] = CLS_RESET;
-      end else begin
-        line_cls[l] = CLS_DROP;
-      end
-    end
-  end
-
-  // Class, cells and gap opening are only read for verdict events
-  assign use_b = !((grant == SRC_PARK_A) || (grant == SRC_A));
-
-  always_comb begin
-    s1_d = '0;
-    sel_verdict = (grant == SRC_PARK_A) ? park_a_q.verdict :
-        (grant == SRC_PARK_B) ? park_b_q.verdict :
-        (grant == SRC_A) ? verdict_a_i : verdict_b_i;
-    s1_d.valid = granted;
-    s1_d.line_b = (grant == SRC_PARK_B) || (grant == SRC_B);
-    s1_d.early = ((grant == SRC_A) && early_a) || ((grant == SRC_B) && early_b);
-    s1_d.verdict = sel_verdict;
-    s1_d.evt = gap_evt_i;
-    s1_d.follow = (grant == SRC_FOLLOW) ? follow_q : '0;
-    unique case (grant)
-      SRC_FOLLOW: begin
-        s1_d.kind    = EV_FOLLOW;
-        s1_d.channel = follow_q.channel;
-        s1_d.seq     = follow_q.seq;
-      end
-      SRC_GAP: begin
-        s1_d.kind    = EV_GAP;
-        s1_d.channel = gap_evt_i.channel;
-      end
-      SRC_FLUSH: begin
-        s1_d.kind    = EV_FLUSH;
-        s1_d.channel = flush_channel_i;
-      end
-      SRC_EXHAUST: begin
-        s1_d.kind    = EV_EXHAUST;
-        s1_d.channel = exhaust_channel;
-      end
-      // Taken from the line candidates, which leaves one select after the grant
-      default: begin
-        s1_d.kind    = EV_VERDICT;
-        s1_d.channel = use_b ? line_verdict[1].channel : line_verdict[0].channel;
-        s1_d.seq     = use_b ? line_verdict[1].seq : line_verdict[0].seq;
-      end
-    endcase
-    s1_d.state = chan_q[s1_d.channel];
-    // The line results are merged by gates rather than a multiplexer, which
-    // synthesis would otherwise move back in front of the shared logic.
-    s1_d.cells = ({CellCntBits{!use_b}} & line_cells[0]) | ({CellCntBits{use_b}} & line_cells[1]);
-    s1_d.cls = class_e
-        '(({$bits(class_e) {!use_b}} & line_cls[0]) | ({$bits(class_e) {use_b}} & line_cls[1]));
-    s1_d.opens = (!use_b && line_opens[0]) || (use_b && line_opens[1]);
-
-    s1_d.hit = gap_hit_i;
-    s1_d.hit_gen = gap_hit_gen_i;
-    s1_d.hit_channel = gap_hit_channel_i;
-    s1_d.hit_next_valid = gap_hit_next_valid_i;
-    s1_d.hit_next = gap_hit_next_index_i;
-  end
-
-  // Gap lookup: by sequence for verdicts, by entry for everything else
-  always_comb begin
-    gap_lookup_o = '0;
-    gap_lookup_o.valid = granted && !(grant == SRC_FLUSH) &&
-        !(grant == SRC_FOLLOW && !follow_q.gap_valid);
-    gap_lookup_o.channel = s1_d.channel;
-    gap_lookup_o.seq = s1_d.seq;
-    gap_lookup_by_index_o = (grant == SRC_FOLLOW) || (grant == SRC_GAP) || (grant == SRC_EXHAUST);
-    gap_lookup_index_o = (grant == SRC_FOLLOW) ? follow_q.gap :
-        (grant == SRC_GAP) ? gap_evt_i.index : chan_q[exhaust_channel].low;
-  end
+  bfh_seq_read #(
+      .Cfg      (Cfg),
+      .verdict_t(verdict_t),
+      .gap_evt_t(gap_evt_t),
+      .hit_t    (hit_t),
+      .lookup_t (lookup_t),
+      .state_t  (chan_state_t),
+      .follow_t (follow_t),
+      .stage_t  (stage_t)
+  ) u_read (
+      .rst_ni               (rst_ni),
+      .now_i                (now_q),
+      .window_i             (regs_i.window),
+      .stale_dist_i         (regs_i.stale_dist),
+      .state_i              (chan_q),
+      .park_a_valid_i       (park_a_q.valid),
+      .park_a_i             (park_a_q.verdict),
+      .park_b_valid_i       (park_b_q.valid),
+      .park_b_i             (park_b_q.verdict),
+      .verdict_a_valid_i    (verdict_a_valid_i),
+      .verdict_a_i          (verdict_a_i),
+      .early_a_i            (early_a),
+      .verdict_b_valid_i    (verdict_b_valid_i),
+      .verdict_b_i          (verdict_b_i),
+      .early_b_i            (early_b),
+      .gap_evt_i            (gap_evt_i),
+      .flush_channel_i      (flush_channel_i),
+      .exhaust_channel_i    (exhaust_channel),
+      .follow_i             (follow_q),
+      .grant_i              (grant),
+      .granted_i            (granted),
+      .gap_hit_i            (gap_hit_i),
+      .gap_hit_gen_i        (gap_hit_gen_i),
+      .gap_hit_channel_i    (gap_hit_channel_i),
+      .gap_hit_next_valid_i (gap_hit_next_valid_i),
+      .gap_hit_next_index_i (gap_hit_next_index_i),
+      .stage_o              (s1_d),
+      .gap_lookup_o         (gap_lookup_o),
+      .gap_lookup_by_index_o(gap_lookup_by_index_o),
+      .gap_lookup_index_o   (gap_lookup_index_o)
+  );
 
   // DECIDE
   logic                           late_pass;
@@ -827,31 +629,6 @@ module bfh_seq_arb #(
   ))
   else $error("bfh_seq_arb: disposition B without verdict");
 
-  // Line candidates against the plain arithmetic
-  logic [1:0] line_valid;
-  logic [WideBits-1:0] stale_sum;
-
-  assign line_valid[0] = park_a_q.valid || verdict_a_valid_i;
-  assign line_valid[1] = park_b_q.valid || verdict_b_valid_i;
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      stale_sum = WideBits'(diff_next[l]) + WideBits'(regs_i.stale_dist);
-      if (rst_ni && line_valid[l]) begin
-        assert final (diff_next[l] == line_verdict[l].seq - line_state[l].next &&
-                      diff_high[l] == line_verdict[l].seq - line_state[l].highest &&
-                      diff_old[l] == line_verdict[l].seq - line_state[l].hold_next)
-        else $error("bfh_seq_arb: sequence difference wrong");
-        assert final (ahead_ok[l] == (!diff_next[l][SeqBits-1] &&
-                                      WideBits'(diff_next[l]) < WideBits'(regs_i.window)))
-        else $error("bfh_seq_arb: window test wrong");
-        assert final (stale_ok[l] == (diff_next[l][SeqBits-1] &&
-                                      stale_sum >= (WideBits'(1) << SeqBits)))
-        else $error("bfh_seq_arb: stale distance test wrong");
-      end
-    end
-  end
-
   logic [SeqBits-1:0] next_step;
   assign next_step = state_d.next - s1_q.state.next;
 
@@ -862,9 +639,6 @@ module bfh_seq_arb #(
                    !(s1_q.kind == EV_VERDICT && s1_q.cls == CLS_RESET) |-> !next_step[SeqBits-1])
   else $error("bfh_seq_arb: next moved backwards");
   // Pipeline and resources
-  assert property (@(posedge clk_i) disable iff (!rst_ni) follow_q.valid |-> granted &&
-                   grant == SRC_FOLLOW)
-  else $error("bfh_seq_arb: follow-up not taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni) resv_q <= CellCntBits'(Cfg.Cells))
   else $error("bfh_seq_arb: reservation above the cell count");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

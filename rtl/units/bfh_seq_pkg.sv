@@ -12,6 +12,16 @@ package bfh_seq_pkg;
     SRC_EXHAUST
   } src_e;
 
+  localparam int unsigned Sources = 8;
+
+  // Wrap-safe deadline compare, true from the deadline on
+  function automatic logic reached(input logic [bfh_pkg::DeadlineW-1:0] time_now,
+                                   input logic [bfh_pkg::DeadlineW-1:0] deadline);
+    logic [bfh_pkg::DeadlineW-1:0] diff;
+    diff = time_now - deadline;
+    return !diff[bfh_pkg::DeadlineW-1];
+  endfunction
+
   typedef enum logic [2:0] {
     EV_VERDICT,
     EV_GAP,

@@ -4,6 +4,9 @@ rtl/units/bfh_seq_pkg.sv
 rtl/units/bfh_seq_argmax.sv
 rtl/units/bfh_seq_stale.sv
 rtl/units/bfh_gap_mgr.sv
+rtl/units/bfh_seq_select.sv
+rtl/units/bfh_seq_classify.sv
+rtl/units/bfh_seq_read.sv
 rtl/units/bfh_seq_decide.sv
 rtl/units/bfh_seq_arb.sv
 dv/unit/seq_arb/tb_seq_arb.sv
