@@ -243,6 +243,7 @@ module bfh_seq_decide #(
                 list_o.at_head                                      = 1'b1;
                 gap_valid_o                                         = 1'b1;
                 follow_o.valid                                      = 1'b1;
+                state_o.next                                        = seq_next;
                 cnt_o[win_counter(line)]                            = 1'b1;
                 cnt_o[(line==LINE_R)?CNT_FILL_RETX : CNT_FILL_PEER] = 1'b1;
                 if (at_hi) begin
@@ -263,7 +264,6 @@ module bfh_seq_decide #(
                 end else begin
                   gap_o.op        = GAP_OP_LO;
                   gap_o.handle    = alloc_handle_i;
-                  state_o.next    = seq_next;
                   follow_o.kind   = FOLLOW_RUN;
                   follow_o.handle = alloc_handle_i;
                 end
