@@ -384,6 +384,7 @@ module tb_seq_arb;
   int cov_holdoff = 0, cov_split = 0, cov_lost = 0, cov_stale_evt = 0, cov_park = 0;
   int cov_full_drop = 0, cov_exhaust = 0, cov_flush = 0, cov_window_edge = 0, cov_late = 0;
   int cov_evict = 0, cov_timer = 0;
+  int cov_meet_lines = 0, cov_meet_flush = 0;
 
   // A released lost gap keeps its entry until its loss marker leaves, as the
   // release emits the marker and frees the entry together. A release of
@@ -869,6 +870,16 @@ module tb_seq_arb;
       direct_a = null;
       direct_b = null;
 
+      // Meetings at the inputs. Line A's copy of a sequence offered in the
+      // same cycle as line B's must be taken first, unless line A has a
+      // parked verdict ahead of it.
+      if (va_valid && vb_valid && va.channel == vb.channel && va.seq == vb.seq &&
+          vb.line == LINE_B && va.pass && vb.pass) begin
+        cov_meet_lines++;
+        if (vb_ready && !dut.park_a_q.valid) fail("line B's copy taken ahead of line A's");
+      end
+      if (flush_valid && va_valid && flush_channel == va.channel) cov_meet_flush++;
+
       // accepted inputs
       if (va_valid && va_ready) begin
         m_in[0].push_back(va);
@@ -1189,6 +1200,81 @@ module tb_seq_arb;
     silent_pct = 10;
   endtask
 
+  // The watched sequence of channel 1 (props tap u_props_c1) lost on both
+  // lines after a session reset back to 'start', so its gap is in the table
+  // and its loss marker passes it. The server stays silent meanwhile.
+  task automatic lose_watched(int ch, logic [63:0] start, logic [63:0] lost);
+    int keep_fail, keep_dup, keep_swap;
+    keep_fail = fail_pct;
+    keep_dup = dup_pct;
+    keep_swap = swap_pct;
+    fail_pct = 0;
+    dup_pct = 0;
+    swap_pct = 0;
+    silent_pct = 100;
+    pub_next[ch] = start;
+    while (pub_next[ch] != lost + 4) begin
+      loss_pct = (pub_next[ch] == lost) ? 100 : 0;
+      publish(ch);
+      run_random(3, 1, 0);
+    end
+    loss_pct = 0;
+    wait_idle(400);
+    silent_pct = 10;
+    fail_pct = keep_fail;
+    dup_pct = keep_dup;
+    swap_pct = keep_swap;
+  endtask
+
+  // The same sequence verified on lines A and B in one cycle: in order, as
+  // the fill of the lowest gap and as a fill inside a gap.
+  task automatic meet_lines(int ch);
+    logic [63:0] n;
+    n = pub_next[ch];
+    push(0, make_verdict(LINE_A, ch, n, 40, 1, 0), 0);
+    wait_idle(8);
+    push(0, make_verdict(LINE_A, ch, n + 1, 40, 1, 0), 1);
+    push(1, make_verdict(LINE_B, ch, n + 1, 40, 1, 0), 1);
+    wait_idle(8);
+    push(0, make_verdict(LINE_A, ch, n + 6, 40, 1, 0), 0);
+    wait_idle(8);
+    push(0, make_verdict(LINE_A, ch, n + 2, 40, 1, 0), 1);
+    push(1, make_verdict(LINE_B, ch, n + 2, 40, 1, 0), 1);
+    wait_idle(8);
+    push(0, make_verdict(LINE_A, ch, n + 4, 40, 1, 0), 1);
+    push(1, make_verdict(LINE_B, ch, n + 4, 40, 1, 0), 1);
+    wait_idle(8);
+    push(1, make_verdict(LINE_B, ch, n + 3, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, ch, n + 5, 40, 1, 0), 0);
+    wait_idle(16);
+    pub_next[ch] = n + 7;
+  endtask
+
+  // A flush request in the cycle a verdict of its channel is offered: for
+  // a direct delivery and for the fill of a gap.
+  task automatic meet_flush_one(int ch, logic [63:0] s);
+    push(0, make_verdict(LINE_A, ch, s, 40, 1, 0), 1);
+    @(negedge clk);
+    flush_channel = ChanW'(ch);
+    flush_valid   = 1;
+    while (flush_valid) @(negedge clk);
+    wait_idle(8);
+  endtask
+
+  task automatic meet_flush(int ch);
+    logic [63:0] n;
+    n = pub_next[ch];
+    push(0, make_verdict(LINE_A, ch, n, 40, 1, 0), 0);
+    wait_idle(8);
+    meet_flush_one(ch, n + 1);
+    push(0, make_verdict(LINE_A, ch, n + 2, 40, 1, 0), 0);
+    wait_idle(8);
+    push(0, make_verdict(LINE_A, ch, n + 4, 40, 1, 0), 0);
+    wait_idle(8);
+    meet_flush_one(ch, n + 3);
+    pub_next[ch] = n + 5;
+  endtask
+
   initial begin
     regs = '0;
     regs.chan_enable = '1;
@@ -1262,6 +1348,11 @@ module tb_seq_arb;
     loss_pct = 0;
     for (int i = 0; i < 20000 && (qa.size() + qb.size() + replies.size()) != 0; i++) wait_idle(1);
     wait_idle(2000);
+    // directed: a watched sequence lost on both lines, and the two meetings
+    lose_watched(1, 64'd1000, 64'd1020);
+    meet_lines(18);
+    meet_flush(19);
+    wait_idle(600);
     finish();
   end
 
@@ -1313,7 +1404,7 @@ module tb_seq_arb;
     if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
         cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
         cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
-        cov_flush == 0 || cov_stale == 0)
+        cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2)
       fail("a required case was not reached");
     $display("COVER peer_fill %0d retx_fill %0d drain_fill %0d reset %0d holdoff %0d split %0d",
              cov_peer_fill, cov_retx_fill, cov_drain_fill, cov_reset, cov_holdoff, cov_split);
@@ -1321,6 +1412,7 @@ module tb_seq_arb;
              cov_lost, cov_stale_evt, cov_park, cov_evict, cov_full_drop, cov_exhaust);
     $display("COVER window_edge %0d late %0d flush %0d stale %0d requests %0d replies %0d",
              cov_window_edge, cov_late, cov_flush, cov_stale, requests_seen, replies_sent);
+    $display("COVER meet_lines %0d meet_flush %0d", cov_meet_lines, cov_meet_flush);
     $display("MEASURE seq_arb verdict_to_decision_cycles min %0d max %0d", dec_min, dec_max);
     $display("MEASURE seq_arb verdict_to_disposition_cycles min %0d max %0d mean %0.2f", lat_min,
              lat_max, real'(lat_sum) / real'(lat_count));
