@@ -386,6 +386,13 @@ module tb_seq_arb;
   int cov_evict = 0, cov_timer = 0;
   int cov_meet_lines = 0, cov_meet_flush = 0;
 
+  // Cycles from a line verdict's offer to its grant, for verdicts of other
+  // channels while a release with a waiting gap event runs on one channel
+  bit ripe_window = 0;
+  int ripe_channel = -1;
+  int ripe_wait_max = -1;
+  longint offer_a = -1, offer_b = -1;
+
   // A released lost gap keeps its entry until its loss marker leaves, as the
   // release emits the marker and frees the entry together. A release of
   // several lost gaps emits one marker at a time.
@@ -879,6 +886,18 @@ module tb_seq_arb;
         if (vb_ready && !dut.park_a_q.valid) fail("line B's copy taken ahead of line A's");
       end
       if (flush_valid && va_valid && flush_channel == va.channel) cov_meet_flush++;
+      if (va_valid && offer_a < 0) offer_a = cycle;
+      if (vb_valid && offer_b < 0) offer_b = cycle;
+      if (va_valid && va_ready) begin
+        if (ripe_window && va.channel != ripe_channel && cycle - offer_a > ripe_wait_max)
+          ripe_wait_max = int'(cycle - offer_a);
+        offer_a = -1;
+      end
+      if (vb_valid && vb_ready) begin
+        if (ripe_window && vb.channel != ripe_channel && cycle - offer_b > ripe_wait_max)
+          ripe_wait_max = int'(cycle - offer_b);
+        offer_b = -1;
+      end
 
       // accepted inputs
       if (va_valid && va_ready) begin
@@ -1275,6 +1294,34 @@ module tb_seq_arb;
     pub_next[ch] = n + 5;
   endtask
 
+  // A session reset of channel c releases ten gaps while their loss events
+  // come due, so the events wait for the release and ripen. Line B carries
+  // in-order packets of channel d meanwhile, which must not wait for them.
+  task automatic release_with_ripe_event(int c, int d);
+    logic [63:0] n, m;
+    silent_pct = 100;
+    n = pub_next[c];
+    m = pub_next[d];
+    push(0, make_verdict(LINE_A, c, n, 0, 1, 0), 0);
+    push(1, make_verdict(LINE_B, d, m, 0, 1, 0), 0);
+    wait_idle(8);
+    for (int i = 1; i <= 10; i++) push(0, make_verdict(LINE_A, c, n + 64'(2 * i), 0, 1, 0), 0);
+    // The gaps are declared lost about 180 cycles after they open.
+    wait_idle(170);
+    ripe_channel = c;
+    ripe_window = 1;
+    push(0, make_verdict(LINE_A, c, n + 64'(21 + 4 * Window), 0, 1, 0), 0);
+    for (int i = 1; i <= 40; i++) begin
+      push(1, make_verdict(LINE_B, d, m + 64'(i), 0, 1, 0), 0);
+      wait_idle(2);
+    end
+    ripe_window = 0;
+    wait_idle(100);
+    pub_next[c] = n + 64'(22 + 4 * Window);
+    pub_next[d] = m + 41;
+    silent_pct = 10;
+  endtask
+
   initial begin
     regs = '0;
     regs.chan_enable = '1;
@@ -1352,6 +1399,7 @@ module tb_seq_arb;
     lose_watched(1, 64'd1000, 64'd1020);
     meet_lines(18);
     meet_flush(19);
+    release_with_ripe_event(17, 16);
     wait_idle(600);
     finish();
   end
@@ -1413,6 +1461,10 @@ module tb_seq_arb;
     $display("COVER window_edge %0d late %0d flush %0d stale %0d requests %0d replies %0d",
              cov_window_edge, cov_late, cov_flush, cov_stale, requests_seen, replies_sent);
     $display("COVER meet_lines %0d meet_flush %0d", cov_meet_lines, cov_meet_flush);
+    $display("MEASURE seq_arb other_channel_wait_during_release_cycles max %0d", ripe_wait_max);
+    if (ripe_wait_max < 0 || ripe_wait_max > 4)
+      fail($sformatf("verdicts of other channels waited %0d cycles behind a waiting gap event",
+                     ripe_wait_max));
     $display("MEASURE seq_arb verdict_to_decision_cycles min %0d max %0d", dec_min, dec_max);
     $display("MEASURE seq_arb verdict_to_disposition_cycles min %0d max %0d mean %0.2f", lat_min,
              lat_max, real'(lat_sum) / real'(lat_count));
