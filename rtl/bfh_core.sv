@@ -153,9 +153,12 @@ module bfh_core #(
   line_e                                              stale_set_line;
   logic          [    ChanBits-1:0]                   stale_set_channel;
   logic          [             1:0][Cfg.Channels-1:0] line_stale;
-  logic                                               drain_valid;
-  logic                                               drain_ready;
-  src_beat_t                                          drain_beat;
+  logic                                               short_valid;
+  logic                                               short_ready;
+  src_beat_t                                          short_beat;
+  logic                                               long_valid;
+  logic                                               long_ready;
+  src_beat_t                                          long_beat;
 
   // RETRANSMISSION
   logic                                               retx_req_valid;
@@ -490,9 +493,14 @@ module bfh_core #(
       .store_b_i      (store[1]),
       .list_valid_i   (list_valid),
       .list_op_i      (list_op),
-      .drain_valid_o  (drain_valid),
-      .drain_ready_i  (drain_ready),
-      .drain_beat_o   (drain_beat),
+      .short_valid_o  (short_valid),
+      .short_ready_i  (short_ready),
+      .short_beat_o   (short_beat),
+      .long_valid_o   (long_valid),
+      .long_ready_i   (long_ready),
+      .long_beat_o    (long_beat),
+      .drain_done_valid_i(drain_done_valid),
+      .drain_done_channel_i(drain_done_channel),
       .exhaust_valid_o(exhaust_valid),
       .exhaust_ready_i(exhaust_ready),
       .drain_room_o   (drain_room)
@@ -510,9 +518,12 @@ module bfh_core #(
       .vbuf_b_valid_i      (src_valid[1]),
       .vbuf_b_ready_o      (src_ready[1]),
       .vbuf_b_beat_i       (src[1]),
-      .drain_valid_i       (drain_valid),
-      .drain_ready_o       (drain_ready),
-      .drain_beat_i        (drain_beat),
+      .short_valid_i       (short_valid),
+      .short_ready_o       (short_ready),
+      .short_beat_i        (short_beat),
+      .long_valid_i        (long_valid),
+      .long_ready_o        (long_ready),
+      .long_beat_i         (long_beat),
       .m_axis_tvalid_o     (msg_tvalid_o),
       .m_axis_tready_i     (msg_tready_i),
       .m_axis_tdata_o      (msg_tdata_o),

@@ -265,6 +265,7 @@ package bfh_pkg;
     logic [CellW-1:0]   after;       // INSERT: predecessor packet handle
     logic               at_head;     // INSERT: no predecessor
     logic [CellW-1:0]   last;        // DETACH: last packet handle of the run
+    logic [CellCntW-1:0] cells;      // DETACH, FLUSH: cells of the run
     logic [TicketW-1:0] ticket;      // DETACH, MARKER
     rec_kind_e          marker;      // MARKER
     logic [SeqW-1:0]    seq;         // MARKER: as item_hdr_t.seq

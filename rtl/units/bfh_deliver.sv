@@ -14,9 +14,12 @@ module bfh_deliver #(
     input  logic                           vbuf_b_valid_i,
     output logic                           vbuf_b_ready_o,
     input  src_beat_t                      vbuf_b_beat_i,
-    input  logic                           drain_valid_i,
-    output logic                           drain_ready_o,
-    input  src_beat_t                      drain_beat_i,
+    input  logic                           short_valid_i,
+    output logic                           short_ready_o,
+    input  src_beat_t                      short_beat_i,
+    input  logic                           long_valid_i,
+    output logic                           long_ready_o,
+    input  src_beat_t                      long_beat_i,
     output logic                           m_axis_tvalid_o,
     input  logic                           m_axis_tready_i,
     output logic      [bfh_pkg::BeatW-1:0] m_axis_tdata_o,
@@ -31,10 +34,13 @@ module bfh_deliver #(
 
   import bfh_pkg::*;
 
-  localparam int unsigned Sources = 3;
-  localparam int unsigned SourceDrain = 2;
+  localparam int unsigned Sources = 4;
+  localparam int unsigned SourceShort = 2;
+  localparam int unsigned SourceLong = 3;
   localparam int unsigned DrainWaitMax = 2;  // line messages a waiting drain lets pass
+  localparam int unsigned LongWaitMax = 2;  // short-lane messages a waiting long lane lets pass
   localparam int unsigned DrainWaitW = $clog2(DrainWaitMax + 1);
+  localparam int unsigned LongWaitW = $clog2(LongWaitMax + 1);
   localparam int unsigned Channels = Cfg.Channels;
 
   typedef struct packed {
@@ -73,6 +79,11 @@ module bfh_deliver #(
   logic                                         last_line;  // line source granted last
   logic      [     DrainWaitW-1:0]              drain_wait;
   logic                                         drain_first;
+  logic      [      LongWaitW-1:0]              long_wait;
+  logic                                         long_first;
+  logic                                         drain_can_go;
+  logic                                         drain_pick;  // the drain lane whose turn it is
+  logic                                         drain_granted;
   logic                                         out_ready;
   logic                                         out_push;
   axis_t                                        out_in;
@@ -84,13 +95,15 @@ module bfh_deliver #(
   logic                                         err_valid;
   err_evt_t                                     err_event;
 
-  assign src_valid = {drain_valid_i, vbuf_b_valid_i, vbuf_a_valid_i};
+  assign src_valid = {long_valid_i, short_valid_i, vbuf_b_valid_i, vbuf_a_valid_i};
   assign src_beat[0] = vbuf_a_beat_i;
   assign src_beat[1] = vbuf_b_beat_i;
-  assign src_beat[SourceDrain] = drain_beat_i;
+  assign src_beat[SourceShort] = short_beat_i;
+  assign src_beat[SourceLong] = long_beat_i;
   assign vbuf_a_ready_o = src_ready[0];
   assign vbuf_b_ready_o = src_ready[1];
-  assign drain_ready_o = src_ready[SourceDrain];
+  assign short_ready_o = src_ready[SourceShort];
+  assign long_ready_o = src_ready[SourceLong];
 
   // SPLITTERS
   for (genvar s = 0; s < Sources; s++) begin : gen_split
@@ -129,25 +142,31 @@ module bfh_deliver #(
   // SOURCE SELECT
   // The two lines share their turns round robin and go ahead of the drain,
   // switching only between messages. A drain that has let DrainWaitMax line
-  // messages pass goes next. A live packet then no longer waits behind a
-  // released backlog that shares the output with it message by message, and
-  // a newly released run still waits for at most two messages.
+  // messages pass goes next, so a line message waits for at most one drain
+  // message. The drain's turn goes to the short lane unless the long lane
+  // has let LongWaitMax short-lane messages pass. The end of a record
+  // without beats takes a turn too, so record ends come one per cycle.
   assign drain_first = (drain_wait == DrainWaitW'(DrainWaitMax));
+  assign long_first = (long_wait == LongWaitW'(LongWaitMax));
+  assign drain_can_go = can_go[SourceShort] || can_go[SourceLong];
+  assign drain_pick = can_go[SourceLong] && (long_first || !can_go[SourceShort]);
 
   always_comb begin
     grant = '0;
     if (locked) begin
       grant[owner] = can_go[owner];
-    end else if (drain_first && can_go[SourceDrain]) begin
-      grant[SourceDrain] = 1'b1;
+    end else if (drain_first && drain_can_go) begin
+      grant[drain_pick ? SourceLong : SourceShort] = 1'b1;
     end else if (can_go[0] && (!can_go[1] || last_line)) begin
       grant[0] = 1'b1;
     end else if (can_go[1]) begin
       grant[1] = 1'b1;
-    end else begin
-      grant[SourceDrain] = can_go[SourceDrain];
+    end else if (drain_can_go) begin
+      grant[drain_pick ? SourceLong : SourceShort] = 1'b1;
     end
   end
+
+  assign drain_granted = grant[SourceShort] || grant[SourceLong];
 
   always_comb begin
     grant_index = '0;
@@ -175,14 +194,20 @@ module bfh_deliver #(
       owner       <= '0;
       last_line   <= 1'b0;
       drain_wait  <= '0;
+      long_wait   <= '0;
       next_ticket <= '0;
     end else if (granted) begin
       owner <= grant_index;
-      if (grant[SourceDrain]) begin
+      if (drain_granted) begin
         drain_wait <= '0;
+        if (grant[SourceLong]) begin
+          long_wait <= '0;
+        end else if (!locked && can_go[SourceLong] && !long_first) begin
+          long_wait <= long_wait + 1'b1;
+        end
       end else begin
         last_line <= grant[1];
-        if (!locked && can_go[SourceDrain] && !drain_first) begin
+        if (!locked && drain_can_go && !drain_first) begin
           drain_wait <= drain_wait + 1'b1;
         end
       end
@@ -223,8 +248,8 @@ module bfh_deliver #(
       err_valid    <= 1'b0;
       err_event    <= '0;
     end else begin
-      done_valid   <= granted && grant[SourceDrain] && item_rec_end[SourceDrain];
-      done_channel <= item_user[SourceDrain].channel;
+      done_valid   <= drain_granted && item_rec_end[grant_index];
+      done_channel <= item_user[grant_index].channel;
       err_valid    <= granted && item_error[grant_index];
       err_event.line <= item_user[grant_index].line;
       err_event.inc  <= LineErrors'(1) << LERR_FRAMING;

@@ -25,7 +25,9 @@ module bfh_deliver_split #(
   import bfh_pkg::*;
 
   localparam int unsigned PosW = $clog2(2 * KeepW + 1);
-  localparam int unsigned WindowBytes = 3 * KeepW;
+  // Two beats and zero padding out to every value of a cursor index, so that
+  // no read of the window can pass its end.
+  localparam int unsigned WindowBytes = 2 ** PosW;
 
   typedef enum logic [2:0] {
     ACT_NONE,
@@ -94,7 +96,9 @@ module bfh_deliver_split #(
     for (int i = 0; i < KeepW; i++) begin
       win_bytes[i]         = win_data[0][BeatW-1-8*i-:8];
       win_bytes[KeepW+i]   = win_valid[1] ? win_data[1][BeatW-1-8*i-:8] : 8'h00;
-      win_bytes[2*KeepW+i] = 8'h00;
+    end
+    for (int i = 2 * KeepW; i < WindowBytes; i++) begin
+      win_bytes[i] = 8'h00;
     end
   end
 
@@ -324,7 +328,7 @@ module bfh_deliver_split #(
         // Wire byte j goes to tdata[8j+7:8j].
         out_keep_o <= ~(KeepW'('1) << take);
         for (int j = 0; j < KeepW; j++) begin
-          out_data_o[8*j+:8] <= (PosW'(j) < take) ? win_bytes[32'(start)+j] : 8'h00;
+          out_data_o[8*j+:8] <= (PosW'(j) < take) ? win_bytes[PosW'(32'(start)+j)] : 8'h00;
         end
       end
     end

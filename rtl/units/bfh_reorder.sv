@@ -5,7 +5,8 @@ module bfh_reorder #(
     parameter type               list_op_t       = bfh_pkg::list_op_t,
     parameter type               src_beat_t      = bfh_pkg::src_beat_t,
     parameter type               hdr_t           = bfh_pkg::item_hdr_t,
-    parameter int unsigned       DrainQueueDepth = 512,
+    parameter int unsigned       Markers         = 256,
+    parameter int unsigned       MarkerReserve   = 80,
     parameter int unsigned       ExhaustInterval = 1024
 ) (
     input  logic                              clk_i,
@@ -23,9 +24,14 @@ module bfh_reorder #(
     input  store_t                            store_b_i,
     input  logic                              list_valid_i,
     input  list_op_t                          list_op_i,
-    output logic                              drain_valid_o,
-    input  logic                              drain_ready_i,
-    output src_beat_t                         drain_beat_o,
+    output logic                              short_valid_o,
+    input  logic                              short_ready_i,
+    output src_beat_t                         short_beat_o,
+    output logic                              long_valid_o,
+    input  logic                              long_ready_i,
+    output src_beat_t                         long_beat_o,
+    input  logic                              drain_done_valid_i,
+    input  logic      [   bfh_pkg::ChanW-1:0] drain_done_channel_i,
     output logic                              exhaust_valid_o,
     input  logic                              exhaust_ready_i,
     output logic                              drain_room_o
@@ -38,13 +44,6 @@ module bfh_reorder #(
   localparam int unsigned ClientHandle = 2;  // allocator client of the handle
   localparam int unsigned CellDataW = CellBytes * 8;
   localparam int unsigned WaitW = $clog2(ExhaustInterval + 1);
-
-  // Free queue entries that drain_room_o stands for. While it is low, seq_arb
-  // takes no new event, but the follow-up steps of the events it has taken
-  // still release items, at most a loss marker and a run for each gap entry.
-  // The rest (ops between the room flag and the queue, and the run or reset
-  // marker that ends a chain) stays below eight.
-  localparam int unsigned DrainRoom = 2 * Cfg.GapEntries + 8;
 
   // Descriptor kept per packet handle
   typedef struct packed {
@@ -66,6 +65,7 @@ module bfh_reorder #(
   logic [ClientHandle:0] client_valid;
   logic [ClientHandle:0][CellW-1:0] client_cell;
   logic [ClientHandle:0] client_take;
+  logic [Writers-1:0] client_want;
   logic clear_valid;
   logic [CellW-1:0] clear_cell;
   logic [CellCntW-1:0] free_count;
@@ -88,6 +88,7 @@ module bfh_reorder #(
 
   // LIST PIPELINE
   logic release_valid;
+  logic [CellCntW-1:0] release_cells;
   list_op_e release_op;
   logic [ChanW-1:0] release_channel;
   logic [TicketW-1:0] release_ticket;
@@ -106,13 +107,11 @@ module bfh_reorder #(
   logic read_grant;
   logic [CellW-1:0] read_cell;
   logic read_first;
-  logic [$clog2(DrainQueueDepth+1)-1:0] drain_queue_count;
   logic release_written;
   logic [CellW-1:0] head_cell;
   logic head_written;
-  logic [CellW-1:0] flag_cell;
-  logic flag_written;
-  logic drain_room;
+  logic [1:0][CellW-1:0] flag_cell;
+  logic [1:0] flag_written;
 
   // CELL STORAGE
   slot_e slot;
@@ -143,6 +142,7 @@ module bfh_reorder #(
       .cell_valid_o(client_valid),
       .cell_o(client_cell),
       .cell_take_i(client_take),
+      .cell_want_i(client_want),
       .clear_valid_o(clear_valid),
       .clear_cell_o(clear_cell),
       .free_count_o(free_count)
@@ -174,6 +174,7 @@ module bfh_reorder #(
         .cell_valid_i(client_valid[w]),
         .cell_i(client_cell[w]),
         .cell_take_o(client_take[w]),
+        .cell_want_o(client_want[w]),
         .land_valid_o(land_valid[w]),
         .land_grant_i(land_grant[w]),
         .land_cell_o(land_cell[w]),
@@ -196,6 +197,7 @@ module bfh_reorder #(
       .op_valid_i(list_valid_i),
       .op_i(list_op_i),
       .release_valid_o(release_valid),
+      .release_cells_o(release_cells),
       .release_op_o(release_op),
       .release_channel_o(release_channel),
       .release_ticket_o(release_ticket),
@@ -219,7 +221,8 @@ module bfh_reorder #(
       .Cfg(Cfg),
       .src_beat_t(src_beat_t),
       .hdr_t(hdr_t),
-      .QueueDepth(DrainQueueDepth)
+      .Markers(Markers),
+      .MarkerReserve(MarkerReserve)
   ) drain (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -230,9 +233,12 @@ module bfh_reorder #(
       .release_first_i(release_first),
       .release_written_i(release_written),
       .release_last_i(release_last),
+      .release_cells_i(release_cells),
       .release_marker_i(release_marker),
       .release_seq_i(release_seq),
       .release_seq_aux_i(release_seq_aux),
+      .done_valid_i(drain_done_valid_i),
+      .done_channel_i(drain_done_channel_i),
       .read_valid_o(read_valid),
       .read_steal_o(read_steal),
       .read_grant_i(read_grant),
@@ -248,10 +254,13 @@ module bfh_reorder #(
       .link_next_i(link_next),
       .free_valid_o(free_valid),
       .free_cell_o(free_cell),
-      .out_valid_o(drain_valid_o),
-      .out_ready_i(drain_ready_i),
-      .out_beat_o(drain_beat_o),
-      .queue_count_o(drain_queue_count)
+      .short_valid_o(short_valid_o),
+      .short_ready_i(short_ready_i),
+      .short_beat_o(short_beat_o),
+      .long_valid_o(long_valid_o),
+      .long_ready_i(long_ready_i),
+      .long_beat_o(long_beat_o),
+      .room_o(drain_room_o)
   );
 
   // SLOTS
@@ -388,21 +397,12 @@ module bfh_reorder #(
 
   // Written flags for the drain and for a new chain head, as they stand
   // after this cycle
-  assign flag_written = (written[flag_cell] && !(clear_valid && clear_cell == flag_cell)) ||
-      (land_any && land_addr == flag_cell);
+  for (genvar l = 0; l < 2; l++) begin : gen_flag
+    assign flag_written[l] = (written[flag_cell[l]] && !(clear_valid && clear_cell == flag_cell[l])) ||
+        (land_any && land_addr == flag_cell[l]);
+  end
   assign head_written = (written[head_cell] && !(clear_valid && clear_cell == head_cell)) ||
       (land_any && land_addr == head_cell);
-
-  // DRAIN ROOM
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_room <= 1'b1;
-    end else begin
-      drain_room <= (32'(drain_queue_count) + DrainRoom) <= DrainQueueDepth;
-    end
-  end
-
-  assign drain_room_o = drain_room;
 
   // EXHAUSTION
   // A request is repeated at most once per interval while the free cells stay
@@ -433,8 +433,11 @@ module bfh_reorder #(
   logic [       Cells-1:0]              shadow_used;
   logic [Cfg.Channels-1:0]              shadow_seen;
   logic [Cfg.Channels-1:0][TicketW-1:0] shadow_ticket;
-  logic                                 shadow_in_record;
-  logic [     TicketW-1:0]              shadow_step;
+  logic [                1:0]           shadow_in_packet;
+  logic [                1:0]           shadow_start;  // a lane's beat starts a record
+  logic [                1:0]           shadow_take;
+  src_beat_t                            shadow_beat[2];
+  logic [                1:0][TicketW-1:0] shadow_step;
 
   // Cells held by a client, kept for the checks only
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -452,18 +455,33 @@ module bfh_reorder #(
     end
   end
 
-  // Last ticket per channel seen at the drain output
-  assign shadow_step = drain_beat_o.hdr.ticket - shadow_ticket[drain_beat_o.hdr.channel];
+  // Last ticket per channel seen at either lane's output. A record starts at
+  // the first beat of its first packet, and the long lane interleaves
+  // channels between packets, so a record start is a first beat whose
+  // ticket moved on.
+  assign shadow_take = {long_valid_o && long_ready_i, short_valid_o && short_ready_i};
+  assign shadow_beat[0] = short_beat_o;
+  assign shadow_beat[1] = long_beat_o;
+  for (genvar l = 0; l < 2; l++) begin : gen_shadow
+    assign shadow_step[l] = shadow_beat[l].hdr.ticket - shadow_ticket[shadow_beat[l].hdr.channel];
+    assign shadow_start[l] = shadow_take[l] && !shadow_in_packet[l] &&
+        (!shadow_seen[shadow_beat[l].hdr.channel] || shadow_step[l] != '0);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_seen      <= '0;
       shadow_ticket    <= '0;
-      shadow_in_record <= 1'b0;
-    end else if (drain_valid_o && drain_ready_i) begin
-      shadow_in_record <= !drain_beat_o.rec_last;
-      if (!shadow_in_record) begin
-        shadow_seen[drain_beat_o.hdr.channel]   <= 1'b1;
-        shadow_ticket[drain_beat_o.hdr.channel] <= drain_beat_o.hdr.ticket;
+      shadow_in_packet <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (shadow_take[l]) begin
+          shadow_in_packet[l] <= !shadow_beat[l].last;
+        end
+        if (shadow_start[l]) begin
+          shadow_seen[shadow_beat[l].hdr.channel]   <= 1'b1;
+          shadow_ticket[shadow_beat[l].hdr.channel] <= shadow_beat[l].hdr.ticket;
+        end
       end
     end
   end
@@ -503,24 +521,24 @@ module bfh_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones({read_grant, land_grant}) <= 1)
   else $error("bfh_reorder: two clients in one slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(release_valid && drain_queue_count == ($bits(
-      drain_queue_count
-  ))'(DrainQueueDepth)))
-  else $error("bfh_reorder: drain queue overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    exhaust_valid_o && !exhaust_ready_i |=> exhaust_valid_o)
   else $error("bfh_reorder: exhaustion request dropped before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {list_valid_i, alloc_pop_i, exhaust_ready_i, drain_ready_i}
+      {list_valid_i, alloc_pop_i, exhaust_ready_i, short_ready_i, long_ready_i, drain_done_valid_i}
   ))
   else $error("bfh_reorder: unknown handshake");
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_pop_i |-> alloc_valid_o)
   else $error("bfh_reorder: handle popped while none is offered");
+  for (genvar l = 0; l < 2; l++) begin : gen_order
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     shadow_start[l] && shadow_seen[shadow_beat[l].hdr.channel] |->
+                     !shadow_step[l][TicketW-1])
+    else $error("bfh_reorder: drain records of a channel out of ticket order");
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   drain_valid_o && drain_ready_i && !shadow_in_record &&
-                   shadow_seen[drain_beat_o.hdr.channel] |->
-                   shadow_step != '0 && !shadow_step[TicketW-1])
-  else $error("bfh_reorder: drain records of a channel out of ticket order");
+                   !(shadow_start[0] && shadow_start[1] &&
+                     short_beat_o.hdr.channel == long_beat_o.hdr.channel))
+  else $error("bfh_reorder: one channel's records start in both lanes at once");
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // Cell allocator of the reorder buffer, a bump pointer and then a free list.
 module bfh_reorder_alloc #(
     parameter bfh_pkg::bfh_cfg_t Cfg     = bfh_pkg::BfhCfgEnc,
-    parameter int unsigned       Clients = 3
+    parameter int unsigned       Clients = 3,
+    parameter int unsigned       Writers = 2   // the first clients, which may wait for a cell
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -10,6 +11,7 @@ module bfh_reorder_alloc #(
     output logic [          Clients-1:0]                     cell_valid_o,
     output logic [          Clients-1:0][bfh_pkg::CellW-1:0] cell_o,
     input  logic [          Clients-1:0]                     cell_take_i,
+    input  logic [          Writers-1:0]                     cell_want_i,
     output logic                                             clear_valid_o,
     output logic [   bfh_pkg::CellW-1:0]                     clear_cell_o,
     output logic [bfh_pkg::CellCntW-1:0]                     free_count_o
@@ -32,6 +34,11 @@ module bfh_reorder_alloc #(
   logic [   CellW-1:0]            fill_cell;
   logic [ Clients-1:0]            held_valid;
   logic [ Clients-1:0][CellW-1:0] held_cell;
+  logic                           source_empty;
+  logic [ Clients-1:0]            donate_to;
+  logic [ Clients-1:0]            donate_from;
+  logic                           donate;
+  logic [   CellW-1:0]            donate_cell;
 
   // FREE LIST
   bfh_reorder_queue #(
@@ -70,6 +77,42 @@ module bfh_reorder_alloc #(
   end
 
   assign fill_any = (fill != '0);
+
+  // DONATION
+  // With no free cell left, a writer that waits for a cell takes the one
+  // held for another client, the other writer's first and then the handle
+  // register's. Each cell that a store was promised then stays in reach,
+  // however the prefetch registers stand when the promises run out.
+  assign source_empty = !bump_left && !list_valid;
+
+  always_comb begin
+    donate_to   = '0;
+    donate_from = '0;
+    if (source_empty) begin
+      for (int w = 0; w < Writers; w++) begin
+        if (cell_want_i[w] && !held_valid[w] && donate_to == '0) begin
+          for (int d = 0; d < Clients; d++) begin
+            if (d != w && held_valid[d] && !cell_take_i[d] && (d >= Writers || !cell_want_i[d]) &&
+                donate_from == '0) begin
+              donate_to[w]   = 1'b1;
+              donate_from[d] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign donate = (donate_to != '0);
+
+  always_comb begin
+    donate_cell = held_cell[0];
+    for (int i = 0; i < Clients; i++) begin
+      if (donate_from[i]) begin
+        donate_cell = held_cell[i];
+      end
+    end
+  end
   assign list_pop = fill_any && !bump_left;
 
   // PREFETCH REGISTERS
@@ -81,7 +124,7 @@ module bfh_reorder_alloc #(
       if (fill_any && bump_left) begin
         bump <= bump + 1'b1;
       end
-      held_valid <= (held_valid & ~cell_take_i) | fill;
+      held_valid <= (held_valid & ~cell_take_i & ~donate_from) | fill | donate_to;
     end
   end
 
@@ -89,6 +132,9 @@ module bfh_reorder_alloc #(
     for (int i = 0; i < Clients; i++) begin
       if (fill[i]) begin
         held_cell[i] <= fill_cell;
+      end
+      if (donate_to[i]) begin
+        held_cell[i] <= donate_cell;
       end
     end
   end
@@ -105,9 +151,12 @@ module bfh_reorder_alloc #(
   else $error("bfh_reorder_alloc: cell taken from an empty register");
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_o <= CellCntW'(Cells))
   else $error("bfh_reorder_alloc: more free cells than cells");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(donate && fill_any))
+  else $error("bfh_reorder_alloc: cell donated while a free cell is left");
   for (genvar i = 0; i < Clients; i++) begin : gen_stable
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     held_valid[i] && !cell_take_i[i] |=> held_valid[i] && $stable(
+                     held_valid[i] && !cell_take_i[i] && !donate_from[i] |=> held_valid[i] &&
+                     $stable(
         held_cell[i]
     ))
     else $error("bfh_reorder_alloc: offered cell changed before it was taken");

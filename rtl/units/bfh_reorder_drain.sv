@@ -1,48 +1,57 @@
-// Reorder drain that reads released runs and markers out in release order.
+// Reorder drain with per-channel item lists, a short lane and a long lane.
 module bfh_reorder_drain #(
-    parameter bfh_pkg::bfh_cfg_t Cfg        = bfh_pkg::BfhCfgEnc,
-    parameter type               src_beat_t = bfh_pkg::src_beat_t,
-    parameter type               hdr_t      = bfh_pkg::item_hdr_t,
-    parameter int unsigned       QueueDepth = 512
+    parameter bfh_pkg::bfh_cfg_t Cfg           = bfh_pkg::BfhCfgEnc,
+    parameter type               src_beat_t    = bfh_pkg::src_beat_t,
+    parameter type               hdr_t         = bfh_pkg::item_hdr_t,
+    parameter int unsigned       Markers       = 256,
+    parameter int unsigned       MarkerReserve = 80,
+    parameter int unsigned       ShortCells    = 4
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          release_valid_i,
-    input  bfh_pkg::list_op_e                             release_op_i,
-    input  logic               [      bfh_pkg::ChanW-1:0] release_channel_i,
-    input  logic               [    bfh_pkg::TicketW-1:0] release_ticket_i,
-    input  logic               [      bfh_pkg::CellW-1:0] release_first_i,
-    input  logic                                          release_written_i,
-    input  logic               [      bfh_pkg::CellW-1:0] release_last_i,
-    input  bfh_pkg::rec_kind_e                            release_marker_i,
-    input  logic               [       bfh_pkg::SeqW-1:0] release_seq_i,
-    input  logic               [       bfh_pkg::SeqW-1:0] release_seq_aux_i,
-    output logic                                          read_valid_o,
-    output logic                                          read_steal_o,
-    input  logic                                          read_grant_i,
-    output logic               [      bfh_pkg::CellW-1:0] read_cell_o,
-    output logic                                          read_first_o,
-    output logic               [      bfh_pkg::CellW-1:0] flag_cell_o,
-    input  logic                                          flag_written_i,
-    input  logic               [bfh_pkg::CellBytes*8-1:0] cell_data_i,
-    input  logic               [      bfh_pkg::CellW-1:0] cell_link_i,
-    input  hdr_t                                          cell_hdr_i,
-    output logic                                          link_read_o,
-    output logic               [      bfh_pkg::CellW-1:0] link_handle_o,
-    input  logic               [      bfh_pkg::CellW-1:0] link_next_i,
-    output logic                                          free_valid_o,
-    output logic               [      bfh_pkg::CellW-1:0] free_cell_o,
-    output logic                                          out_valid_o,
-    input  logic                                          out_ready_i,
-    output src_beat_t                                     out_beat_o,
-    output logic               [$clog2(QueueDepth+1)-1:0] queue_count_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             release_valid_i,
+    input  bfh_pkg::list_op_e                                release_op_i,
+    input  logic               [         bfh_pkg::ChanW-1:0] release_channel_i,
+    input  logic               [       bfh_pkg::TicketW-1:0] release_ticket_i,
+    input  logic               [         bfh_pkg::CellW-1:0] release_first_i,
+    input  logic                                             release_written_i,
+    input  logic               [         bfh_pkg::CellW-1:0] release_last_i,
+    input  logic               [       bfh_pkg::CellCntW-1:0] release_cells_i,
+    input  bfh_pkg::rec_kind_e                               release_marker_i,
+    input  logic               [          bfh_pkg::SeqW-1:0] release_seq_i,
+    input  logic               [          bfh_pkg::SeqW-1:0] release_seq_aux_i,
+    input  logic                                             done_valid_i,
+    input  logic               [         bfh_pkg::ChanW-1:0] done_channel_i,
+    output logic                                             read_valid_o,
+    output logic                                             read_steal_o,
+    input  logic                                             read_grant_i,
+    output logic               [         bfh_pkg::CellW-1:0] read_cell_o,
+    output logic                                             read_first_o,
+    output logic               [1:0][    bfh_pkg::CellW-1:0] flag_cell_o,
+    input  logic               [                        1:0] flag_written_i,
+    input  logic               [   bfh_pkg::CellBytes*8-1:0] cell_data_i,
+    input  logic               [         bfh_pkg::CellW-1:0] cell_link_i,
+    input  hdr_t                                             cell_hdr_i,
+    output logic                                             link_read_o,
+    output logic               [         bfh_pkg::CellW-1:0] link_handle_o,
+    input  logic               [         bfh_pkg::CellW-1:0] link_next_i,
+    output logic                                             free_valid_o,
+    output logic               [         bfh_pkg::CellW-1:0] free_cell_o,
+    output logic                                             short_valid_o,
+    input  logic                                             short_ready_i,
+    output src_beat_t                                        short_beat_o,
+    output logic                                             long_valid_o,
+    input  logic                                             long_ready_i,
+    output src_beat_t                                        long_beat_o,
+    output logic                                             room_o
 );
 
   import bfh_pkg::*;
 
-  localparam int unsigned LaneW = $clog2(BeatsPerCell);
-  localparam int unsigned CellQueueDepth = 2;
-  localparam int unsigned BeatCntW = BlkCntW;
+  localparam int unsigned Channels = Cfg.Channels;
+  localparam int unsigned OwnW = 4;  // undelivered records of a channel
+  localparam logic LaneShort = 1'b0;
+  localparam logic LaneLong = 1'b1;
 
   typedef struct packed {
     list_op_e           op;       // DETACH, FLUSH or MARKER
@@ -55,75 +64,95 @@ module bfh_reorder_drain #(
     logic [SeqW-1:0]    seq_aux;
   } item_t;
 
-  typedef struct packed {
-    hdr_t                               hdr;
-    logic [BeatsPerCell-1:0][BeatW-1:0] data;
-    logic [LaneW-1:0]                   final_lane;  // last beat of the cell
-    logic                               first;       // cell starts the packet
-    logic                               last;        // cell ends the packet
-    logic                               rec_last;    // cell ends the record
-    logic                               blank;       // marker or zero-length packet
-  } cell_rec_t;
+  // RELEASE
+  item_t                                       release_item;
+  logic                                        release_short;
+  logic                                        release_free;  // channel has nothing waiting
+  logic                                        fast_short;
+  logic                                        fast_long;
+  logic                                        fast_turn;
+  logic                                        push;
+  logic                                        push_q;  // registered push into the lists
+  item_t                                       push_item_q;
+  logic                                        push_short_q;
+  logic      [Channels-1:0]                    waiting;  // queued, or on its way to the lists
 
-  item_t                                    release_item;
-  item_t                                    queue_item;
-  logic                                     queue_valid;
-  logic                                     queue_pop;
-  logic                                     queue_push;
-  logic      [    $clog2(QueueDepth+1)-1:0] queue_count;
+  // OWNERSHIP
+  logic      [Channels-1:0][OwnW-1:0]          owned;
+  logic      [Channels-1:0]                    owned_long;
+  logic      [Channels-1:0]                    own_short_ok;
+  logic      [Channels-1:0]                    own_long_ok;
+  logic                                        own_fast;  // record started from a release
+  logic                                        own_pop;  // record started from the lists
 
-  // WALK STATE
-  logic                                     busy;
-  item_t                                    item;
-  logic                                     item_marker;
-  logic                                     item_discard;
-  logic      [                   CellW-1:0] walk_cell;  // next cell to read
-  logic      [                   CellW-1:0] walk_handle;  // packet being read
-  logic                                     walk_first;  // next read is a packet's first cell
-  logic                                     walk_written;  // next cell's write has landed
-  logic                                     walk_steal;  // run started straight from the list
-  logic      [                   CellW-1:0] next_cell;
-  logic      [                   CellW-1:0] link_cell;
-  logic      [                BeatCntW-1:0] beats_left;  // beats of the packet after the read
-  hdr_t                                     packet_hdr;
-  logic                                     pending;  // read issued last cycle
-  logic      [                   CellW-1:0] pending_cell;
-  logic                                     pending_first;
+  // ITEM LISTS
+  logic                                        pop;
+  logic      [   ChanW-1:0]                    pop_channel;
+  logic                                        pop_valid;
+  item_t                                       pop_item;
+  logic      [Channels-1:0]                    head_valid;
+  logic      [Channels-1:0]                    head_short;
+  logic      [Channels-1:0]                    queued;
+  logic                                        pop_short_q;  // the pop in flight feeds the short lane
+  logic      [   ChanW-1:0]                    pop_channel_q;
+  logic      [Channels-1:0]                    pop_busy;  // channel with a pop in flight
 
-  logic                                     start;
-  logic                                     bypass;
-  item_t                                    start_item;
-  logic                                     start_marker;
-  // A marker uses every field of an item except its handles.
-  /* verilator lint_off UNUSEDSIGNAL */
-  item_t                                    marker_item;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                     credit;
-  logic                                     read;
-  logic                                     marker_go;
+  // SHORT LANE
+  logic      [Channels-1:0]                    short_request;
+  logic                                        short_any;
+  logic      [   ChanW-1:0]                    short_pick;
+  logic                                        short_pop;
+  logic                                        short_free;
+  logic                                        short_start;
+  item_t                                       short_item;
 
-  // RESULT
-  hdr_t                                     result_hdr;
-  logic      [                BeatCntW-1:0] result_beats;
-  logic      [                BeatCntW-1:0] result_left;
-  logic      [                     LaneW:0] result_take;
-  logic                                     result_packet_end;
-  logic                                     result_run_end;
+  // LONG LANE SLOTS
+  logic      [Channels-1:0]                    slot_active;
+  logic      [Channels-1:0]                    slot_fresh;  // first packet not read yet
+  logic      [Channels-1:0]                    slot_discard;
+  logic      [Channels-1:0][TicketW-1:0]       slot_ticket;
+  logic      [Channels-1:0][  CellW-1:0]       slot_last;
+  logic      [Channels-1:0][  CellW-1:0]       slot_next;
+  logic      [Channels-1:0]                    activate_request;
+  logic                                        activate_any;
+  logic      [   ChanW-1:0]                    activate_pick;
+  logic                                        long_pop;
 
-  // CELL QUEUE
-  logic                                     cell_push;
-  cell_rec_t                                cell_push_rec;
-  logic                                     cell_direct;  // pushed cell shown at once
-  logic                                     cell_enqueue;
-  cell_rec_t                                out_cell;
-  logic                                     cell_valid;
-  logic                                     cell_pop;
-  cell_rec_t                                cell_head;
-  logic      [$clog2(CellQueueDepth+1)-1:0] cell_count;
-  logic                                     cell_room;
-  logic      [                   LaneW-1:0] lane;
+  // LONG LANE TURNS
+  logic      [Channels-1:0]                    fresh_request;
+  logic      [Channels-1:0]                    old_request;
+  logic                                        fresh_any;
+  logic                                        old_any;
+  logic      [   ChanW-1:0]                    fresh_pick;
+  logic      [   ChanW-1:0]                    old_pick;
+  logic                                        turn_free;
+  logic                                        turn_select;
+  logic                                        turn_fresh;  // the fresh group goes
+  logic                                        prefer_old;
+  logic                                        turn_q;  // turn selected last cycle
+  logic      [   ChanW-1:0]                    turn_channel_q;
+  logic                                        long_start;
+  item_t                                       long_item;
+  logic                                        long_known;
 
-  // DRAIN QUEUE
+  // LANE PORTS
+  logic      [         1:0]                    lane_idle;
+  logic      [         1:0]                    lane_end;
+  logic      [         1:0]                    lane_end_item;
+  logic      [         1:0][  ChanW-1:0]       lane_end_channel;
+  logic      [         1:0][  CellW-1:0]       lane_end_next;
+  logic      [         1:0]                    lane_read;
+  logic      [         1:0]                    lane_steal;
+  logic      [         1:0]                    lane_grant;
+  logic      [         1:0][  CellW-1:0]       lane_cell;
+  logic      [         1:0]                    lane_first;
+  logic      [         1:0]                    lane_link_read;
+  logic      [         1:0][  CellW-1:0]       lane_link_handle;
+  logic      [         1:0]                    lane_pending;
+  logic      [         1:0][  CellW-1:0]       lane_pending_cell;
+  logic                                        read_long;  // the long lane's read goes
+
+  // RELEASE
   always_comb begin
     release_item.op      = release_op_i;
     release_item.channel = release_channel_i;
@@ -135,258 +164,398 @@ module bfh_reorder_drain #(
     release_item.seq_aux = release_seq_aux_i;
   end
 
-  // A release that finds the drain idle and the queue empty starts at once,
-  // so its first read goes out in the next cycle, in any slot.
-  assign bypass = release_valid_i && !busy && (queue_count == '0);
-  assign queue_push = release_valid_i && !bypass;
-  assign queue_pop = !busy && queue_valid;
-  assign start = queue_pop || bypass;
-  assign start_item = queue_pop ? queue_item : release_item;
+  assign release_short = (release_op_i == LIST_MARKER) ||
+      (32'(release_cells_i) <= ShortCells);
 
-  bfh_reorder_queue #(
-      .T(item_t),
-      .Depth(QueueDepth)
-  ) drain_queue (
+  // A release of a channel that has nothing waiting and nothing undelivered
+  // starts at once: in the short lane when it is short and that lane is free,
+  // otherwise in a free long slot. A long run takes its slot even while the
+  // long lane is busy, and the turn starts at once when that lane is free.
+  assign release_free = !waiting[release_channel_i] && (owned[release_channel_i] == '0) &&
+      !slot_active[release_channel_i] && !pop_busy[release_channel_i];
+  assign short_free = lane_idle[LaneShort] && !(pop_valid && pop_short_q);
+  assign turn_free = lane_idle[LaneLong] && !turn_q;
+  assign fast_short = release_valid_i && release_free && release_short && short_free;
+  assign fast_long = release_valid_i && release_free && !fast_short &&
+      (!release_short || turn_free);
+  assign fast_turn = fast_long && turn_free;
+  assign push = release_valid_i && !fast_short && !fast_long;
+
+  // ITEM LISTS
+  // A push goes to the lists a cycle after its release, which keeps the
+  // release decode off the list RAM writes. The channel counts as waiting
+  // meanwhile, so a later release cannot overtake it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      push_item_q  <= release_item;
+      push_short_q <= release_short;
+    end
+  end
+
+  always_comb begin
+    waiting = queued;
+    if (push_q) begin
+      waiting[push_item_q.channel] = 1'b1;
+    end
+  end
+
+  bfh_reorder_items #(
+      .Cfg(Cfg),
+      .item_t(item_t),
+      .Markers(Markers),
+      .MarkerReserve(MarkerReserve)
+  ) items (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i(queue_push),
-      .push_data_i(release_item),
-      .pop_valid_o(queue_valid),
-      .pop_ready_i(queue_pop),
-      .pop_data_o(queue_item),
-      .count_o(queue_count)
+      .push_i(push_q),
+      .push_item_i(push_item_q),
+      .push_short_i(push_short_q),
+      .pop_i(pop),
+      .pop_channel_i(pop_channel),
+      .pop_valid_o(pop_valid),
+      .pop_item_o(pop_item),
+      .head_valid_o(head_valid),
+      .head_short_o(head_short),
+      .queued_o(queued),
+      .room_o(room_o)
   );
 
-  assign queue_count_o = queue_count;
-
-  // READ ISSUE
-  // A run loads the walk registers when it starts and reads from the next
-  // cycle on. Every read request comes from registers, so the slot grant and
-  // the RAM address are a few gates from a register.
-  assign start_marker = (start_item.op == LIST_MARKER);
-  assign item_marker = (item.op == LIST_MARKER);
-  assign item_discard = (item.op == LIST_FLUSH);
-  assign credit = (32'(cell_count) + 32'(pending)) < CellQueueDepth;
-
-  assign read_valid_o = busy && !item_marker && !pending && walk_written &&
-      (item_discard || credit);
-  assign read_steal_o = walk_steal;
-  assign read_cell_o = walk_cell;
-  assign read_first_o = walk_first;
-  assign read = read_valid_o && read_grant_i;
-  assign link_read_o = read && walk_first;
-  assign link_handle_o = walk_handle;
-
-  // A marker leaves at its start when the cell queue has room, and waits in
-  // the walk registers otherwise.
-  assign marker_go = credit && ((start && start_marker) || (busy && item_marker));
-  assign marker_item = busy ? item : start_item;
-
-  // READ RESULT
-  // The descriptor arrives with a packet's first cell. Every cell holds four
-  // beats except the packet's last, and a zero-length packet still takes one.
-  assign result_hdr = pending_first ? cell_hdr_i : packet_hdr;
   always_comb begin
-    if (pending_first) begin
-      result_beats = BeatCntW'((32'(cell_hdr_i.text_bytes) + KeepW - 1) >> $clog2(KeepW));
-      if (result_beats == '0) begin
-        result_beats = BeatCntW'(1);
-      end
-    end else begin
-      result_beats = beats_left;
-    end
-    result_take = (result_beats > BeatCntW'(BeatsPerCell)) ?
-        (LaneW + 1)'(BeatsPerCell) : result_beats[LaneW:0];
-    result_left = result_beats - BeatCntW'(result_take);
-  end
-  assign result_packet_end = (result_left == '0);
-  assign result_run_end = result_packet_end && (walk_handle == item.last);
-
-  // WALK UPDATE
-  // The written flag follows the next cell, so a read never waits on a
-  // lookup of the flags in its own cycle. A run straight from the list
-  // brings the flag of its first cell along, and the lookup is steered by
-  // registers alone.
-  assign link_cell = result_packet_end ? link_next_i : cell_link_i;
-
-  always_comb begin
-    next_cell = walk_cell;
-    if (start) begin
-      next_cell = start_item.first;
-    end else if (pending) begin
-      next_cell = link_cell;
+    pop_busy = '0;
+    if (pop_valid) begin
+      pop_busy[pop_channel_q] = 1'b1;
     end
   end
 
+  // OWNERSHIP
+  // A channel's records sit in one lane at a time. Each record counts from
+  // its start until deliver reports its end, and discard runs do not count.
   always_comb begin
-    flag_cell_o = walk_cell;
-    if (queue_pop) begin
-      flag_cell_o = queue_item.first;
-    end else if (pending) begin
-      flag_cell_o = link_cell;
+    for (int c = 0; c < Channels; c++) begin
+      own_short_ok[c] = (owned[c] == '0) || !owned_long[c];
+      own_long_ok[c]  = (owned[c] == '0) || owned_long[c];
     end
   end
+
+  // A start from a release and one from the lists can fall in one cycle,
+  // always for two channels.
+  assign own_fast = (fast_short || fast_long) && (release_op_i != LIST_FLUSH);
+  assign own_pop  = pop_valid && (pop_item.op != LIST_FLUSH);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy         <= 1'b0;
-      walk_first   <= 1'b0;
-      walk_written <= 1'b0;
-      walk_steal   <= 1'b0;
-      pending      <= 1'b0;
+      owned      <= '0;
+      owned_long <= '0;
     end else begin
-      pending      <= read;
-      walk_written <= bypass ? release_written_i : flag_written_i;
-      walk_steal   <= bypass && !start_marker;
-      if (start && !(start_marker && credit)) begin
-        busy       <= 1'b1;
-        walk_first <= 1'b1;
-      end
-      if (read) begin
-        walk_first <= 1'b0;
-      end
-      if (busy && marker_go) begin
-        busy <= 1'b0;
-      end
-      if (pending) begin
-        if (result_run_end) begin
-          busy <= 1'b0;
-        end else if (result_packet_end) begin
-          walk_first <= 1'b1;
+      for (int c = 0; c < Channels; c++) begin
+        owned[c] <= owned[c] + OwnW'(own_fast && release_channel_i == ChanW'(c)) +
+            OwnW'(own_pop && pop_channel_q == ChanW'(c)) -
+            OwnW'(done_valid_i && done_channel_i == ChanW'(c));
+        if (own_fast && release_channel_i == ChanW'(c)) begin
+          owned_long[c] <= fast_long;
+        end
+        if (own_pop && pop_channel_q == ChanW'(c)) begin
+          owned_long[c] <= !pop_short_q;
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    walk_cell <= next_cell;
-    if (start) begin
-      item        <= start_item;
-      walk_handle <= start_item.first;
+  // SHORT LANE START
+  // A short head goes round robin when its channel has nothing in the long
+  // lane. The popped item starts a cycle later, when the pool returns it.
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      short_request[c] = head_valid[c] && head_short[c] && own_short_ok[c] && !slot_active[c];
     end
-    if (read) begin
-      pending_cell  <= walk_cell;
-      pending_first <= walk_first;
+  end
+
+  bfh_gap_rr #(
+      .Requests(Channels)
+  ) short_rr (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(short_request),
+      .take_i(short_pop),
+      .valid_o(short_any),
+      .index_o(short_pick)
+  );
+
+  assign short_pop = short_free && !fast_short && short_any;
+
+  assign short_start = fast_short || (pop_valid && pop_short_q);
+  assign short_item  = fast_short ? release_item : pop_item;
+
+  // LONG LANE ACTIVATION
+  // A long head takes its channel's slot when the slot is empty and the
+  // channel has nothing in the short lane. It waits while a short pop goes.
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      activate_request[c] = head_valid[c] && !head_short[c] && !slot_active[c] &&
+          own_long_ok[c] && !pop_busy[c];
     end
-    if (pending) begin
-      packet_hdr <= result_hdr;
-      beats_left <= result_left;
-      if (result_packet_end) begin
-        walk_handle <= link_next_i;
+  end
+
+  bfh_gap_rr #(
+      .Requests(Channels)
+  ) activate_rr (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(activate_request),
+      .take_i(long_pop),
+      .valid_o(activate_any),
+      .index_o(activate_pick)
+  );
+
+  assign long_pop = !short_pop && activate_any;
+  assign pop = short_pop || long_pop;
+  assign pop_channel = short_pop ? short_pick : activate_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_short_q   <= 1'b0;
+      pop_channel_q <= '0;
+    end else begin
+      pop_short_q   <= short_pop;
+      pop_channel_q <= pop_channel;
+    end
+  end
+
+  // LONG LANE TURNS
+  // One packet per turn. When fresh channels and others both wait, the turns
+  // alternate between the two groups, round robin within each. The turn is
+  // picked a cycle ahead of its start to keep the pick off the flag lookup.
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      fresh_request[c] = slot_active[c] && slot_fresh[c];
+      old_request[c]   = slot_active[c] && !slot_fresh[c];
+    end
+  end
+
+  bfh_gap_rr #(
+      .Requests(Channels)
+  ) fresh_rr (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(fresh_request),
+      .take_i(turn_select && turn_fresh),
+      .valid_o(fresh_any),
+      .index_o(fresh_pick)
+  );
+
+  bfh_gap_rr #(
+      .Requests(Channels)
+  ) old_rr (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(old_request),
+      .take_i(turn_select && !turn_fresh),
+      .valid_o(old_any),
+      .index_o(old_pick)
+  );
+
+  assign turn_fresh  = fresh_any && !(old_any && prefer_old);
+  assign turn_select = turn_free && !fast_turn && (fresh_any || old_any);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q         <= 1'b0;
+      turn_channel_q <= '0;
+      prefer_old     <= 1'b0;
+    end else begin
+      turn_q <= turn_select;
+      if (turn_select) begin
+        turn_channel_q <= turn_fresh ? fresh_pick : old_pick;
+        prefer_old     <= turn_fresh;
       end
     end
   end
 
-  // Cells go back to the allocator as they are read. A cell is read only once
-  // its write has landed, which also holds for discarded runs.
-  assign free_valid_o = pending;
-  assign free_cell_o  = pending_cell;
+  assign long_start = fast_turn || turn_q;
+  assign long_known = fast_turn;
 
-  // CELL QUEUE
   always_comb begin
-    cell_push_rec.hdr            = '0;
-    cell_push_rec.data           = cell_data_i;
-    cell_push_rec.final_lane     = LaneW'(result_take - 1'b1);
-    cell_push_rec.first          = pending_first;
-    cell_push_rec.last           = result_packet_end;
-    cell_push_rec.rec_last       = result_run_end;
-    cell_push_rec.blank          = (result_hdr.text_bytes == '0);
-    cell_push_rec.hdr.kind       = KIND_DATA;
-    cell_push_rec.hdr.line       = result_hdr.line;
-    cell_push_rec.hdr.channel    = item.channel;
-    cell_push_rec.hdr.seq        = result_hdr.seq;
-    cell_push_rec.hdr.msg_count  = result_hdr.msg_count;
-    cell_push_rec.hdr.text_bytes = result_hdr.text_bytes;
-    cell_push_rec.hdr.time_stamp = result_hdr.time_stamp;
-    cell_push_rec.hdr.ticket     = item.ticket;
-    if (marker_go) begin
-      cell_push_rec.data        = '0;
-      cell_push_rec.final_lane  = '0;
-      cell_push_rec.first       = 1'b1;
-      cell_push_rec.last        = 1'b1;
-      cell_push_rec.rec_last    = 1'b1;
-      cell_push_rec.blank       = 1'b1;
-      cell_push_rec.hdr         = '0;
-      cell_push_rec.hdr.kind    = marker_item.marker;
-      cell_push_rec.hdr.channel = marker_item.channel;
-      cell_push_rec.hdr.seq     = marker_item.seq;
-      cell_push_rec.hdr.seq_aux = marker_item.seq_aux;
-      cell_push_rec.hdr.ticket  = marker_item.ticket;
+    long_item = release_item;
+    if (!fast_turn) begin
+      long_item         = '0;
+      long_item.op      = slot_discard[turn_channel_q] ? LIST_FLUSH : LIST_DETACH;
+      long_item.channel = turn_channel_q;
+      long_item.ticket  = slot_ticket[turn_channel_q];
+      long_item.first   = slot_next[turn_channel_q];
+      long_item.last    = slot_last[turn_channel_q];
     end
   end
 
-  assign cell_push = marker_go || (pending && item.op == LIST_DETACH);
-
-  // A cell that finds the queue empty is shown in the cycle it is read, which
-  // takes a cycle off the first beat of a released run. It is queued as well
-  // unless its only beat leaves at once.
-  assign cell_direct = cell_push && !cell_valid;
-  assign cell_enqueue = cell_push && !(cell_direct && out_ready_i && (cell_push_rec.final_lane == '0));
-
-  bfh_fifo #(
-      .T(cell_rec_t),
-      .Depth(CellQueueDepth)
-  ) cell_queue (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(cell_enqueue),
-      .in_ready_o(cell_room),
-      .in_data_i(cell_push_rec),
-      .out_valid_o(cell_valid),
-      .out_ready_i(cell_pop),
-      .out_data_o(cell_head),
-      .count_o(cell_count)
-  );
-
-  // BEAT OUTPUT
-  assign out_cell = cell_valid ? cell_head : cell_push_rec;
-  assign cell_pop = out_valid_o && out_ready_i && (lane == out_cell.final_lane);
-
+  // SLOTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane <= '0;
-    end else if (out_valid_o && out_ready_i) begin
-      lane <= cell_pop ? '0 : lane + 1'b1;
+      slot_active  <= '0;
+      slot_fresh   <= '0;
+      slot_discard <= '0;
+      slot_ticket  <= '0;
+      slot_last    <= '0;
+      slot_next    <= '0;
+    end else begin
+      if (fast_long) begin
+        slot_active[release_channel_i]  <= 1'b1;
+        slot_fresh[release_channel_i]   <= !fast_turn;
+        slot_discard[release_channel_i] <= (release_op_i == LIST_FLUSH);
+        slot_ticket[release_channel_i]  <= release_ticket_i;
+        slot_last[release_channel_i]    <= release_last_i;
+        slot_next[release_channel_i]    <= release_first_i;
+      end
+      if (pop_valid && !pop_short_q) begin
+        slot_active[pop_channel_q]  <= 1'b1;
+        slot_fresh[pop_channel_q]   <= 1'b1;
+        slot_discard[pop_channel_q] <= (pop_item.op == LIST_FLUSH);
+        slot_ticket[pop_channel_q]  <= pop_item.ticket;
+        slot_last[pop_channel_q]    <= pop_item.last;
+        slot_next[pop_channel_q]    <= pop_item.first;
+      end
+      if (turn_select) begin
+        slot_fresh[turn_fresh ? fresh_pick : old_pick] <= 1'b0;
+      end
+      if (lane_end[LaneLong]) begin
+        if (lane_end_item[LaneLong]) begin
+          slot_active[lane_end_channel[LaneLong]] <= 1'b0;
+        end else begin
+          slot_next[lane_end_channel[LaneLong]] <= lane_end_next[LaneLong];
+        end
+      end
     end
   end
 
-  always_comb begin
-    out_beat_o          = '0;
-    out_beat_o.hdr      = out_cell.hdr;
-    out_beat_o.data     = out_cell.blank ? '0 : out_cell.data[lane];
-    out_beat_o.first    = out_cell.first && (lane == '0);
-    out_beat_o.last     = out_cell.last && (lane == out_cell.final_lane);
-    out_beat_o.rec_last = out_cell.rec_last && (lane == out_cell.final_lane);
-  end
+  // LANES
+  bfh_reorder_lane #(
+      .Cfg(Cfg),
+      .item_t(item_t),
+      .src_beat_t(src_beat_t),
+      .hdr_t(hdr_t),
+      .PacketTurns(1'b0)
+  ) short_lane (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(short_start),
+      .start_item_i(short_item),
+      .start_known_i(fast_short),
+      .start_written_i(release_written_i),
+      .start_steal_i(fast_short),
+      .idle_o(lane_idle[LaneShort]),
+      .end_valid_o(lane_end[LaneShort]),
+      .end_item_o(lane_end_item[LaneShort]),
+      .end_channel_o(lane_end_channel[LaneShort]),
+      .end_next_o(lane_end_next[LaneShort]),
+      .read_valid_o(lane_read[LaneShort]),
+      .read_steal_o(lane_steal[LaneShort]),
+      .read_grant_i(lane_grant[LaneShort]),
+      .read_cell_o(lane_cell[LaneShort]),
+      .read_first_o(lane_first[LaneShort]),
+      .flag_cell_o(flag_cell_o[LaneShort]),
+      .flag_written_i(flag_written_i[LaneShort]),
+      .cell_data_i(cell_data_i),
+      .cell_link_i(cell_link_i),
+      .cell_hdr_i(cell_hdr_i),
+      .link_read_o(lane_link_read[LaneShort]),
+      .link_handle_o(lane_link_handle[LaneShort]),
+      .link_next_i(link_next_i),
+      .pending_o(lane_pending[LaneShort]),
+      .pending_cell_o(lane_pending_cell[LaneShort]),
+      .out_valid_o(short_valid_o),
+      .out_ready_i(short_ready_i),
+      .out_beat_o(short_beat_o)
+  );
 
-  assign out_valid_o = cell_valid || cell_direct;
+  bfh_reorder_lane #(
+      .Cfg(Cfg),
+      .item_t(item_t),
+      .src_beat_t(src_beat_t),
+      .hdr_t(hdr_t),
+      .PacketTurns(1'b1)
+  ) long_lane (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(long_start),
+      .start_item_i(long_item),
+      .start_known_i(long_known),
+      .start_written_i(release_written_i),
+      .start_steal_i(fast_turn),
+      .idle_o(lane_idle[LaneLong]),
+      .end_valid_o(lane_end[LaneLong]),
+      .end_item_o(lane_end_item[LaneLong]),
+      .end_channel_o(lane_end_channel[LaneLong]),
+      .end_next_o(lane_end_next[LaneLong]),
+      .read_valid_o(lane_read[LaneLong]),
+      .read_steal_o(lane_steal[LaneLong]),
+      .read_grant_i(lane_grant[LaneLong]),
+      .read_cell_o(lane_cell[LaneLong]),
+      .read_first_o(lane_first[LaneLong]),
+      .flag_cell_o(flag_cell_o[LaneLong]),
+      .flag_written_i(flag_written_i[LaneLong]),
+      .cell_data_i(cell_data_i),
+      .cell_link_i(cell_link_i),
+      .cell_hdr_i(cell_hdr_i),
+      .link_read_o(lane_link_read[LaneLong]),
+      .link_handle_o(lane_link_handle[LaneLong]),
+      .link_next_i(link_next_i),
+      .pending_o(lane_pending[LaneLong]),
+      .pending_cell_o(lane_pending_cell[LaneLong]),
+      .out_valid_o(long_valid_o),
+      .out_ready_i(long_ready_i),
+      .out_beat_o(long_beat_o)
+  );
+
+  // CELL READS
+  // The short lane reads first, and a first read that may take a writer's
+  // slot goes ahead of both. Results return to the lane that read.
+  assign read_long = lane_read[LaneLong] && (lane_steal[LaneLong] || !lane_read[LaneShort]);
+  assign read_valid_o = |lane_read;
+  assign read_steal_o = read_long ? lane_steal[LaneLong] : lane_steal[LaneShort];
+  assign read_cell_o = lane_cell[read_long];
+  assign read_first_o = lane_first[read_long];
+  assign lane_grant[LaneShort] = read_grant_i && !read_long;
+  assign lane_grant[LaneLong] = read_grant_i && read_long;
+  assign link_read_o = |lane_link_read;
+  assign link_handle_o = lane_link_handle[read_long];
+
+  // Cells go back to the allocator as they are read
+  assign free_valid_o = |lane_pending;
+  assign free_cell_o = lane_pending[LaneLong] ? lane_pending_cell[LaneLong] :
+      lane_pending_cell[LaneShort];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({out_ready_i, read_grant_i}))
-  else $error("bfh_reorder_drain: unknown handshake");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_grant_i |-> read_valid_o)
-  else $error("bfh_reorder_drain: read granted without a request");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_direct |-> lane == '0)
-  else $error("bfh_reorder_drain: cell shown at once in the middle of another");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_push |-> cell_room)
-  else $error("bfh_reorder_drain: cell queue overrun");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(marker_go && pending))
-  else $error("bfh_reorder_drain: marker while a read is in flight");
+  for (genvar c = 0; c < Channels; c++) begin : gen_owned
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(owned[c] == '1 && (own_fast && release_channel_i == ChanW'(c) ||
+                                          own_pop && pop_channel_q == ChanW'(c))))
+    else $error("bfh_reorder_drain: undelivered record count of channel %0d overflows", c);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     done_valid_i && done_channel_i == ChanW'(c) |-> owned[c] != '0)
+    else $error("bfh_reorder_drain: record end of channel %0d without a record", c);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_pending))
+  else $error("bfh_reorder_drain: two lanes read in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) short_start |-> lane_idle[LaneShort])
+  else $error("bfh_reorder_drain: short lane started while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) long_start |-> lane_idle[LaneLong])
+  else $error("bfh_reorder_drain: long lane started while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_beat_o
-  ))
-  else $error("bfh_reorder_drain: output changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_o |-> 32'(read_cell_o) < Cfg.Cells)
-  else $error("bfh_reorder_drain: cell index past the buffer");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending |-> busy)
-  else $error("bfh_reorder_drain: read result without a run");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !busy)
-  else $error("bfh_reorder_drain: run started during another");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_steal_o |-> busy && walk_first)
-  else $error("bfh_reorder_drain: slot taken for a read other than a run's first");
+                   (fast_short || fast_long) && pop_valid |-> pop_channel_q != release_channel_i)
+  else $error("bfh_reorder_drain: two starts of one channel in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   short_start && short_item.op != LIST_FLUSH |->
+                   own_short_ok[short_item.channel])
+  else $error("bfh_reorder_drain: short record started while its channel is in the long lane");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({release_valid_i, done_valid_i}))
+  else $error("bfh_reorder_drain: unknown handshake");
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ module bfh_reorder_list #(
     input  logic                                      op_valid_i,
     input  list_op_t                                  op_i,
     output logic                                      release_valid_o,
+    output logic               [ bfh_pkg::CellCntW-1:0] release_cells_o,
     output bfh_pkg::list_op_e                         release_op_o,
     output logic               [  bfh_pkg::ChanW-1:0] release_channel_o,
     output logic               [bfh_pkg::TicketW-1:0] release_ticket_o,
@@ -156,6 +157,7 @@ module bfh_reorder_list #(
   assign release_written_o = head_seen[op_i.channel] && !(fwd_same && set_head);
 
   assign release_op_o      = op_i.op;
+  assign release_cells_o   = op_i.cells;
   assign release_channel_o = op_i.channel;
   assign release_ticket_o  = op_i.ticket;
   assign release_marker_o  = op_i.marker;

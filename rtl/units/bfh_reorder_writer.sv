@@ -12,6 +12,7 @@ module bfh_reorder_writer #(
     input  logic                              cell_valid_i,
     input  logic   [      bfh_pkg::CellW-1:0] cell_i,
     output logic                              cell_take_o,
+    output logic                              cell_want_o,
     output logic                              land_valid_o,
     input  logic                              land_grant_i,
     output logic   [      bfh_pkg::CellW-1:0] land_cell_o,
@@ -58,6 +59,7 @@ module bfh_reorder_writer #(
   assign accept = store_valid_i && store_ready_o;
   assign store_ready_o = !gather_done || move;
   assign cell_take_o = move && !gather_end;
+  assign cell_want_o = gather_done && !gather_end && !cell_valid_i;
   assign lane = (gather_done || move) ? '0 : gather_count[LaneW-1:0];
 
   // GATHER CONTROL

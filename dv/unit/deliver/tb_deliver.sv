@@ -1,4 +1,4 @@
-// Deliver against a message model, with per-channel tickets over three sources.
+// Deliver against a message model, with per-channel tickets over four sources.
 module tb_deliver;
 
   timeunit 1ns; timeprecision 1ps;
@@ -6,7 +6,7 @@ module tb_deliver;
   import bfh_pkg::*;
 
   localparam int unsigned Channels = BfhCfgEnc.Channels;
-  localparam int unsigned Sources = 3;
+  localparam int unsigned Sources = 4;  // lines A and B, short and long drain lanes
   localparam int unsigned StallLimit = 20000;
 
   logic clk = 1'b0;
@@ -37,9 +37,12 @@ module tb_deliver;
       .vbuf_b_valid_i(src_valid[1]),
       .vbuf_b_ready_o(src_ready[1]),
       .vbuf_b_beat_i(src_beat[1]),
-      .drain_valid_i(src_valid[2]),
-      .drain_ready_o(src_ready[2]),
-      .drain_beat_i(src_beat[2]),
+      .short_valid_i(src_valid[2]),
+      .short_ready_o(src_ready[2]),
+      .short_beat_i(src_beat[2]),
+      .long_valid_i(src_valid[3]),
+      .long_ready_o(src_ready[3]),
+      .long_beat_i(src_beat[3]),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i(tready),
       .m_axis_tdata_o(tdata),
@@ -227,14 +230,14 @@ module tb_deliver;
     int unsigned run;
     out_beat_t   beat;
     line_e       line;
-    if (source == 2 && $urandom_range(5) == 0) begin
+    if (source >= 2 && $urandom_range(5) == 0) begin
       h = new_header(channel, LINE_A);
       h.hdr.kind = ($urandom_range(1) == 0) ? KIND_LOSS : KIND_RESET;
       h.hdr.seq_aux = {$urandom, $urandom};
       h.first = 1'b1;
       h.last = 1'b1;
       h.rec_last = 1'b1;
-      src_q[2].push_back(h);
+      src_q[source].push_back(h);
       beat.data = {h.hdr.seq_aux, h.hdr.seq};
       beat.keep = '1;
       beat.last = 1'b1;
@@ -248,7 +251,7 @@ module tb_deliver;
       markers++;
       exp_done[channel]++;
     end else begin
-      run = (source == 2) ? $urandom_range(4, 1) : 1;
+      run = (source >= 2) ? $urandom_range(4, 1) : 1;
       for (int p = 0; p < run; p++) begin
         line = (source == 0) ? LINE_A : (source == 1) ?
             (($urandom_range(3) == 0) ? LINE_R : LINE_B) : line_e'($urandom_range(2));
@@ -258,9 +261,29 @@ module tb_deliver;
         h.hdr.msg_count = MsgCntW'(count);
         send_packet(source, h, p == run - 1);
       end
-      if (source == 2) exp_done[channel]++;
+      if (source >= 2) exp_done[channel]++;
     end
     next_ticket[channel]++;
+  endtask
+
+  // Runs of several channels on the long lane, interleaved packet by packet
+  // as the lane switches channels between packets.
+  task automatic add_interleaved(int unsigned channels, int unsigned packets_each,
+                                 int unsigned max_msg);
+    src_beat_t h;
+    int unsigned count;
+    for (int p = 0; p < packets_each; p++) begin
+      for (int c = 0; c < channels; c++) begin
+        h = new_header(c, line_e'($urandom_range(2)));
+        count = build_text(max_msg);
+        h.hdr.msg_count = MsgCntW'(count);
+        send_packet(3, h, p == packets_each - 1);
+      end
+    end
+    for (int c = 0; c < channels; c++) begin
+      exp_done[c]++;
+      next_ticket[c]++;
+    end
   endtask
 
   // WATCHDOG
@@ -277,6 +300,32 @@ module tb_deliver;
     end
     if (errors >= ErrorLimit) begin
       $fatal(1, "deliver: stopped after %0d errors", errors);
+    end
+  end
+
+  // ARBITRATION WATCH
+  // Message starts at the output, counted while a line or the long lane had
+  // an eligible message waiting.
+  bit arb_watch = 1'b0;
+  int unsigned drain_run = 0;
+  int unsigned drain_run_max = 0;
+  int unsigned short_run = 0;
+  int unsigned short_run_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && arb_watch && dut.granted && !dut.locked) begin
+      if (dut.grant_index >= 2) begin
+        if (dut.can_go[0] || dut.can_go[1]) drain_run++;
+        if (drain_run > drain_run_max) drain_run_max = drain_run;
+      end else begin
+        drain_run = 0;
+      end
+      if (dut.grant_index == 2 && dut.can_go[3]) begin
+        short_run++;
+        if (short_run > short_run_max) short_run_max = short_run;
+      end else if (dut.grant_index == 3) begin
+        short_run = 0;
+      end
     end
   end
 
@@ -367,7 +416,7 @@ module tb_deliver;
     h = new_header(4, (source == 0) ? LINE_A : LINE_B);
     h.hdr.msg_count = 1;
     send_packet(source, h, 1'b1);
-    if (source == 2) exp_done[4]++;
+    if (source >= 2) exp_done[4]++;
     next_ticket[4]++;
     start  = -1;
     result = -1;
@@ -412,8 +461,8 @@ module tb_deliver;
     for (int s = 0; s < Sources; s++) measure_latency(s, 10, latency[s]);
     measure_latency(0, 40, latency_long);
     $display(
-        "MEASURE deliver source_to_output cycles vbuf_a %0d vbuf_b %0d drain %0d (10-byte message)",
-        latency[0], latency[1], latency[2]);
+        "MEASURE deliver source_to_output cycles vbuf_a %0d vbuf_b %0d short %0d long %0d (10-byte message)",
+        latency[0], latency[1], latency[2], latency[3]);
     $display("MEASURE deliver source_to_output cycles %0d (40-byte message, back-to-back beats)",
              latency_long);
 
@@ -434,7 +483,7 @@ module tb_deliver;
       h = new_header(length % Channels, LINE_A);
       h.hdr.msg_count = (text.size() == length + 2) ? 1 : 2;
       send_packet(length % Sources, h, 1'b1);
-      if (length % Sources == 2) exp_done[length%Channels]++;
+      if (length % Sources >= 2) exp_done[length%Channels]++;
       next_ticket[length%Channels]++;
       if (length % 64 == 0) run_out();
     end
@@ -458,7 +507,7 @@ module tb_deliver;
         h = new_header(lead % 8, LINE_B);
         h.hdr.msg_count = (lead != 0) ? 4 : 3;
         send_packet(lead % Sources, h, 1'b1);
-        if (lead % Sources == 2) exp_done[lead%8]++;
+        if (lead % Sources >= 2) exp_done[lead%8]++;
         next_ticket[lead%8]++;
       end
       run_out();
@@ -469,24 +518,43 @@ module tb_deliver;
     valid_pct[0] = 80;
     valid_pct[1] = 70;
     valid_pct[2] = 90;
+    valid_pct[3] = 90;
     for (int i = 0; i < 3000; i++) begin
-      add_record($urandom_range(2), $urandom_range(5), ($urandom_range(3) == 0) ? 1438 : 40, 8);
+      add_record($urandom_range(3), $urandom_range(5), ($urandom_range(3) == 0) ? 1438 : 40, 8);
+      if (i % 7 == 3) add_interleaved($urandom_range(4, 2), $urandom_range(3, 1), 40);
       if (i % 100 == 99) run_out();
     end
     run_out();
+
+    // Every source saturated with short messages: a line message waits for at
+    // most one drain message, and the long lane gets a turn after two of the
+    // short lane's.
+    ready_pct = 100;
+    foreach (valid_pct[s]) valid_pct[s] = 100;
+    arb_watch = 1'b1;
+    for (int i = 0; i < 400; i++) add_record(i % Sources, 8 + i % 16, 10, 0);
+    run_out();
+    arb_watch = 1'b0;
+    $display("MEASURE deliver drain_messages_between_line_messages max %0d, short_between_long max %0d",
+             drain_run_max, short_run_max);
+    if (drain_run_max > 1 || short_run_max > 2) begin
+      $error("deliver: %0d drain messages passed a waiting line, %0d short-lane messages a waiting long lane",
+             drain_run_max, short_run_max);
+      errors++;
+    end
 
     // Throughput, long messages, no backpressure
     ready_pct = 100;
     foreach (valid_pct[s]) valid_pct[s] = 100;
     for (int i = 0; i < 300; i++)
-    add_record($urandom_range(2), $urandom_range(Channels - 1), 1438, 0);
+    add_record($urandom_range(3), $urandom_range(Channels - 1), 1438, 0);
     beats_before = out_beats;
     start = cycle;
     run_out();
     rate_long = real'(out_beats - beats_before) / real'(cycle - start - 10);
 
     // Throughput, tiny messages
-    for (int i = 0; i < 300; i++) add_record($urandom_range(2), $urandom_range(Channels - 1), 3, 0);
+    for (int i = 0; i < 300; i++) add_record($urandom_range(3), $urandom_range(Channels - 1), 3, 0);
     beats_before = out_beats;
     start = cycle;
     run_out();
@@ -496,7 +564,7 @@ module tb_deliver;
 
     // Heavy backpressure with one channel spread over all sources
     ready_pct = 20;
-    for (int i = 0; i < 600; i++) add_record($urandom_range(2), 7, 100, 10);
+    for (int i = 0; i < 600; i++) add_record($urandom_range(3), 7, 100, 10);
     run_out();
 
     // FINAL CHECKS
@@ -514,7 +582,7 @@ module tb_deliver;
         errors++;
       end
     end
-    if (latency[0] > 3 || latency[1] > 3 || latency[2] > 3) begin
+    if (latency[0] > 3 || latency[1] > 3 || latency[2] > 3 || latency[3] > 3) begin
       $error("deliver: source to output latency over 3 cycles");
       errors++;
     end

@@ -1,4 +1,4 @@
-// Reorder buffer against a model of the per-channel chains and the drain queue.
+// Reorder buffer against a model of the per-channel chains and drain order.
 module tb_reorder;
 
   timeunit 1ns; timeprecision 1ps;
@@ -12,6 +12,9 @@ module tb_reorder;
   localparam int unsigned ShareCells = 300;  // one-cell packets waiting for the drain
   localparam int unsigned ShareWrites = 400;  // one-cell packets held at the writers
   localparam int unsigned ShareStart = 8;  // detach to first read, and one slot round
+  // Cells kept out of the reservation. The sequencer promises every cell,
+  // and a writer that waits for a cell takes one held for another client.
+  localparam int HeldCells = 0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,9 +31,12 @@ module tb_reorder;
   store_beat_t                store_beat    [2];
   logic                       list_valid;
   list_op_t                   list_op;
-  logic                       drain_valid;
-  logic                       drain_ready;
-  src_beat_t                  drain_beat;
+  logic        [         1:0] lane_valid;
+  logic        [         1:0] lane_ready;
+  src_beat_t                  lane_beat     [2];
+  logic                       done_valid;
+  logic        [   ChanW-1:0] done_channel;
+  logic                       drain_room;
   logic                       exhaust_valid;
   logic                       exhaust_ready;
 
@@ -52,11 +58,17 @@ module tb_reorder;
       .store_b_i(store_beat[1]),
       .list_valid_i(list_valid),
       .list_op_i(list_op),
-      .drain_valid_o(drain_valid),
-      .drain_ready_i(drain_ready),
-      .drain_beat_o(drain_beat),
+      .short_valid_o(lane_valid[0]),
+      .short_ready_i(lane_ready[0]),
+      .short_beat_o(lane_beat[0]),
+      .long_valid_o(lane_valid[1]),
+      .long_ready_i(lane_ready[1]),
+      .long_beat_o(lane_beat[1]),
+      .drain_done_valid_i(done_valid),
+      .drain_done_channel_i(done_channel),
       .exhaust_valid_o(exhaust_valid),
-      .exhaust_ready_i(exhaust_ready)
+      .exhaust_ready_i(exhaust_ready),
+      .drain_room_o(drain_room)
   );
 
   // MODEL
@@ -84,13 +96,20 @@ module tb_reorder;
     src_beat_t beat;
     bit        marker;
     bit        check_data;
+    bit        short_record;  // the record belongs in the short lane
   } expect_t;
 
   packet_c chain[Channels][$];
   packet_c writer_q[2][$];
   int unsigned beat_index[2];
   bit store_taken[2];
-  expect_t expected[$];
+  expect_t expected[Channels][$];
+  int unsigned expected_total;
+  int unsigned done_due[$];  // channels of ended records, reported in order
+  longint done_at[$];
+  longint seen_first[Channels];  // first beat of a channel since the watch was armed
+  int unsigned chan_beats[Channels];
+  int unsigned lane_beats[2];
   logic [TicketW-1:0] next_ticket[Channels];
   logic [63:0] next_seq;
 
@@ -167,21 +186,38 @@ module tb_reorder;
         end
       end
     end
-    // drain output
-    if (drain_valid && measure_armed) begin
+    // drain output, one lane a cycle as at deliver
+    if (lane_valid != '0 && measure_armed) begin
       measure_result = int'(cycle - measure_start);
       measure_armed  = 1'b0;
     end
-    if (drain_valid && drain_ready) begin
-      if (expected.size() == 0) begin
-        $error("reorder: unexpected drain beat channel %0d ticket %0d", drain_beat.hdr.channel,
-               drain_beat.hdr.ticket);
+    for (int l = 0; l < 2; l++) begin
+      int unsigned c;
+      if (!(lane_valid[l] && lane_ready[l])) continue;
+      c = lane_beat[l].hdr.channel;
+      if (expected[c].size() == 0) begin
+        $error("reorder: unexpected beat on lane %0d channel %0d ticket %0d", l, c,
+               lane_beat[l].hdr.ticket);
         errors++;
       end else begin
-        exp = expected.pop_front();
-        check_beat(exp);
-        if (exp.beat.rec_last) open_items--;
+        exp = expected[c].pop_front();
+        expected_total--;
+        check_beat(exp, lane_beat[l]);
+        // A short record may take the long lane when it starts at once.
+        if (l == 0 && !exp.short_record) begin
+          $error("reorder: channel %0d ticket %0d on the %s lane", c, exp.beat.hdr.ticket,
+                 (l == 0) ? "short" : "long");
+          errors++;
+        end
+        if (exp.beat.rec_last) begin
+          open_items--;
+          done_due.push_back(c);
+          done_at.push_back(cycle + 1 + $urandom_range(2));
+        end
       end
+      if (seen_first[c] < 0) seen_first[c] = cycle;
+      chan_beats[c]++;
+      lane_beats[l]++;
       checked_beats++;
     end
     // exhaustion
@@ -204,7 +240,7 @@ module tb_reorder;
     end
   endtask
 
-  task automatic check_beat(expect_t exp);
+  task automatic check_beat(expect_t exp, src_beat_t drain_beat);
     bit bad;
     bad = 1'b0;
     if (drain_beat.first !== exp.beat.first || drain_beat.last !== exp.beat.last ||
@@ -305,12 +341,16 @@ module tb_reorder;
   task automatic do_detach(int unsigned channel, int unsigned count);
     expect_t exp;
     packet_c p;
+    int unsigned cells;
+    cells = 0;
+    for (int i = 0; i < count; i++) cells += chain[channel][i].cells();
     list_valid = 1'b1;
     list_op = '0;
     list_op.op = LIST_DETACH;
     list_op.channel = ChanW'(channel);
     list_op.ticket = next_ticket[channel];
     list_op.last = CellW'(chain[channel][count-1].handle);
+    list_op.cells = CellCntW'(cells);
     for (int i = 0; i < count; i++) begin
       p = chain[channel].pop_front();
       for (int b = 0; b < p.beat_count(); b++) begin
@@ -329,7 +369,9 @@ module tb_reorder;
         exp.beat.first = (b == 0);
         exp.beat.last = (b == p.beat_count() - 1);
         exp.beat.rec_last = exp.beat.last && (i == count - 1);
-        expected.push_back(exp);
+        exp.short_record = (cells <= 4);
+        expected[channel].push_back(exp);
+        expected_total++;
       end
     end
     next_ticket[channel]++;
@@ -342,6 +384,7 @@ module tb_reorder;
     list_op = '0;
     list_op.op = LIST_FLUSH;
     list_op.channel = ChanW'(channel);
+    foreach (chain[channel][i]) list_op.cells += CellCntW'(chain[channel][i].cells());
     flushed_packets += chain[channel].size();
     chain[channel].delete();
   endtask
@@ -367,7 +410,9 @@ module tb_reorder;
     exp.beat.first = 1'b1;
     exp.beat.last = 1'b1;
     exp.beat.rec_last = 1'b1;
-    expected.push_back(exp);
+    exp.short_record = 1'b1;
+    expected[channel].push_back(exp);
+    expected_total++;
     next_ticket[channel]++;
     released_items++;
     open_items++;
@@ -428,8 +473,8 @@ module tb_reorder;
     if (total == 0) return;
     r = $urandom_range(99);
     if (r >= total) return;
-    // The sequencer keeps its pending releases well inside the drain queue.
-    if (r >= store_weight && open_items >= 200) return;
+    // The sequencer takes no new event while the marker room is low.
+    if (r >= store_weight + detach_weight + flush_weight && !drain_room) return;
     if (r < store_weight) begin
       c = $urandom_range(chan_span - 1);
       len = pick_length();
@@ -459,7 +504,19 @@ module tb_reorder;
     alloc_pop  = 1'b0;
     list_valid = 1'b0;
     drive_writers();
-    drain_ready   = ($urandom_range(99) < drain_ready_pct);
+    // Deliver takes one beat a cycle, the short lane first. Record ends go
+    // back in order, at most one a cycle.
+    lane_ready = '0;
+    if ($urandom_range(99) < drain_ready_pct) begin
+      if (lane_valid[0] && (!lane_valid[1] || $urandom_range(2) != 0)) lane_ready[0] = 1'b1;
+      else lane_ready[1] = 1'b1;
+    end
+    done_valid = 1'b0;
+    if (done_due.size() != 0 && done_at[0] <= cycle) begin
+      done_valid   = 1'b1;
+      done_channel = ChanW'(done_due.pop_front());
+      void'(done_at.pop_front());
+    end
     exhaust_ready = ($urandom_range(3) != 0);
   endtask
 
@@ -491,12 +548,26 @@ module tb_reorder;
     alloc_pop = 1'b0;
     list_valid = 1'b0;
     start = cycle;
-    while ((expected.size() != 0 || writer_q[0].size() != 0 || writer_q[1].size() != 0 ||
-            reserve != int'(Cells)) && cycle - start < TimeoutCycles) begin
+    while ((expected_total != 0 || writer_q[0].size() != 0 || writer_q[1].size() != 0 ||
+            reserve != int'(Cells) - HeldCells || done_due.size() != 0) && cycle - start < TimeoutCycles) begin
       step();
     end
     if (cycle - start >= TimeoutCycles) begin
-      $error("reorder: settle timeout, %0d beats expected, reserve %0d", expected.size(), reserve);
+      $error("reorder: settle timeout, %0d beats expected, reserve %0d", expected_total, reserve);
+      $display("  lanes valid %b idle %b busy s %0b l %0b queued %h owned0 %0d slot_active %h done_due %0d",
+               lane_valid, dut.drain.lane_idle, dut.drain.short_lane.busy, dut.drain.long_lane.busy,
+               dut.drain.queued, dut.drain.owned[0], dut.drain.slot_active, done_due.size());
+      for (int c = 0; c < Channels; c++)
+        if (expected[c].size() != 0)
+          $display("  ch %0d expects %0d beats, ticket %0d, owned %0d long %0b queued %0b head_valid %0b short %0b slot %0b",
+                   c, expected[c].size(), expected[c][0].beat.hdr.ticket, dut.drain.owned[c],
+                   dut.drain.owned_long[c], dut.drain.queued[c], dut.drain.head_valid[c],
+                   dut.drain.head_short[c], dut.drain.slot_active[c]);
+      $display("  short item ch %0d op %0d walk_written %0b cell %0d; long item ch %0d op %0d walk_written %0b cell %0d",
+               dut.drain.short_lane.item.channel, dut.drain.short_lane.item.op,
+               dut.drain.short_lane.walk_written, dut.drain.short_lane.walk_cell,
+               dut.drain.long_lane.item.channel, dut.drain.long_lane.item.op,
+               dut.drain.long_lane.walk_written, dut.drain.long_lane.walk_cell);
       errors++;
     end
   endtask
@@ -513,6 +584,118 @@ module tb_reorder;
     measure_start = cycle + 1;  // the op is taken at the next edge
     idle(30);
     result = measure_result;
+  endtask
+
+  // Store packets of a channel and wait until every writer has landed them
+  task automatic store_written(int unsigned channel, int unsigned packets, int unsigned bytes);
+    for (int i = 0; i < packets; i++) begin
+      step();
+      do_store(channel, bytes, i % 2, 0, -1);
+    end
+    idle(1);
+    while (writer_q[0].size() != 0 || writer_q[1].size() != 0) idle(1);
+    idle(4);
+  endtask
+
+  // Release a run and count the cycles from the op to its first beat
+  task automatic timed_detach(int unsigned channel, output int result);
+    longint start;
+    seen_first[channel] = -1;
+    step();
+    do_detach(channel, chain[channel].size());
+    start = cycle + 1;
+    while (seen_first[channel] < 0 && cycle - start < 5000) idle(1);
+    result = int'(seen_first[channel] - start);
+  endtask
+
+  // A long backlog drains while other channels release. A short record of an
+  // idle channel starts at once in the short lane. A marker of the draining
+  // channel waits for the backlog and holds up no other channel. Further long
+  // runs share the long lane with the backlog packet by packet.
+  task automatic backlog_phase(output int short_wait, output int behind_wait,
+                               output int long_wait);
+    int unsigned beats_before[Channels];
+    int wait_21;
+    int wait_22;
+    store_written(20, 300, 40);
+    step();
+    do_detach(20, chain[20].size());
+    idle(40);
+    store_written(7, 1, 40);
+    timed_detach(7, short_wait);
+    step();
+    do_marker(20);
+    store_written(8, 2, 50);
+    timed_detach(8, behind_wait);
+    store_written(21, 40, 40);
+    store_written(22, 40, 40);
+    foreach (beats_before[c]) beats_before[c] = chan_beats[c];
+    timed_detach(21, wait_21);
+    timed_detach(22, wait_22);
+    long_wait = (wait_21 > wait_22) ? wait_21 : wait_22;
+    idle(300);
+    for (int c = 20; c <= 22; c++) begin
+      if (chan_beats[c] - beats_before[c] < 20) begin
+        $error("reorder: channel %0d sent %0d beats while three long runs shared the lane", c,
+               chan_beats[c] - beats_before[c]);
+        errors++;
+      end
+    end
+    settle();
+  endtask
+
+  // Runs and markers alternate on two channels, and one of them is flushed
+  // while its backlog drains with stores still held at a writer.
+  task automatic marker_flush_phase();
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 26; c <= 27; c++) begin
+        store_written(c, 8, 100);
+        step();
+        do_detach(c, chain[c].size());
+        step();
+        do_marker(c);
+        store_written(c, 1, 30);
+        step();
+        do_detach(c, 1);
+        step();
+        do_marker(c);
+      end
+    end
+    idle(20);
+    store_written(25, 60, 40);
+    step();
+    do_detach(25, chain[25].size());
+    writer_hold[0] = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      step();
+      do_store(25, pick_length(), 0, 0, -1);
+    end
+    idle(30);
+    step();
+    do_flush(25);
+    idle(50);
+    writer_hold[0] = 1'b0;
+    settle();
+  endtask
+
+  // With the output held, markers fill the marker pool until the room flag
+  // clears, and it sets again once they leave.
+  task automatic room_phase(output int pushed);
+    drain_ready_pct = 0;
+    pushed = 0;
+    while (drain_room && pushed < 400) begin
+      step();
+      do_marker(pushed % Channels);
+      pushed++;
+    end
+    idle(4);
+    drain_ready_pct = 100;
+    settle();
+    idle(4);
+    if (!drain_room) begin
+      $error("reorder: marker room still clear after the markers left");
+      errors++;
+    end
   endtask
 
   // Both writers land one-cell packets as fast as their slots allow while a
@@ -556,7 +739,7 @@ module tb_reorder;
     end while (writer_q[0].size() != 0 && writer_q[1].size() != 0);
     cycles = int'(cycle - start);
     beats  = int'(checked_beats - beats_before);
-    if (chain[20].size() != 0 || expected.size() == 0) begin
+    if (chain[20].size() != 0 || expected_total == 0) begin
       $error("reorder: drain share run ended before the writers");
       errors++;
     end
@@ -574,7 +757,7 @@ module tb_reorder;
     longint start;
     errors = 0;
     cycle = 0;
-    reserve = int'(Cells);
+    reserve = int'(Cells) - HeldCells;
     next_seq = 64'h1000;
     foreach (next_ticket[i]) next_ticket[i] = '0;
     store_valid = '0;
@@ -583,7 +766,15 @@ module tb_reorder;
     list_valid = 1'b0;
     list_op = '0;
     alloc_pop = 1'b0;
-    drain_ready = 1'b1;
+    lane_ready = '0;
+    done_valid = 1'b0;
+    done_channel = '0;
+    expected_total = 0;
+    lane_beats = '{0, 0};
+    foreach (seen_first[c]) begin
+      seen_first[c] = -1;
+      chan_beats[c] = 0;
+    end
     exhaust_ready = 1'b1;
     low_water = '0;
     follow_channel = -1;
@@ -744,6 +935,35 @@ module tb_reorder;
       errors++;
     end
 
+    // Drain lanes: a backlog with other channels' releases, markers between
+    // runs, a flush while draining, and the marker room
+    begin
+      int short_wait;
+      int behind_wait;
+      int long_wait;
+      int pushed;
+      drain_ready_pct = 100;
+      backlog_phase(short_wait, behind_wait, long_wait);
+      $display("MEASURE reorder release_to_first_beat cycles %0d (short run during a 300-packet backlog), %0d (behind a marker waiting for that backlog), %0d (long run joining two others)",
+               short_wait, behind_wait, long_wait);
+      if (short_wait > 4 || behind_wait > 4) begin
+        $error("reorder: a short release waited %0d and %0d cycles behind another channel's backlog",
+               short_wait, behind_wait);
+        errors++;
+      end
+      if (long_wait > 60) begin
+        $error("reorder: a long release waited %0d cycles for its first beat", long_wait);
+        errors++;
+      end
+      marker_flush_phase();
+      room_phase(pushed);
+      $display("MEASURE reorder marker_room cleared after %0d markers with the output held", pushed);
+      if (pushed < 176 || pushed > 190) begin
+        $error("reorder: marker room cleared after %0d markers", pushed);
+        errors++;
+      end
+    end
+
     // Drain share under full write load. The drain owns two slots in four and
     // a read blocks the next cycle, so it reads at least one cell, one beat
     // here, in every four cycles once the run has started.
@@ -770,7 +990,7 @@ module tb_reorder;
              real'(share_min) / 1000.0);
 
     // FINAL CHECKS
-    if (reserve != int'(Cells) || freed_cells != stored_cells) begin
+    if (reserve != int'(Cells) - HeldCells || freed_cells != stored_cells) begin
       $error("reorder: cells stored %0d freed %0d reserve %0d", stored_cells, freed_cells, reserve);
       errors++;
     end
