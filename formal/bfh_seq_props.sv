@@ -115,7 +115,8 @@ module bfh_seq_props #(
 
   // TICKETS
   // Records of a channel carry consecutive tickets. The packet that starts a
-  // new session is decided first and gets the ticket after the reset marker.
+  // new session is stored and leaves as a run after the reset marker, so it
+  // never takes a delivery ticket ahead of the marker.
   for (genvar c = 0; c < Channels; c++) begin : g_ticket
     logic               rec_disp;
     logic               rec_list;
@@ -158,7 +159,7 @@ module bfh_seq_props #(
                (disp.ticket == expect_q && list_op_i.ticket == expect_q + 1'b1))
     `BFH_CHECK(ticket_reset_pending, reset_here && pend_q,
                list_op_i.ticket == expect_q && pend_ticket_q == expect_q + 1'b1)
-    `BFH_CHECK(ticket_reset_packet, reset_here, pend_q || (rec_disp && reset_q))
+    `BFH_CHECK(ticket_reset_stored, rec_disp, !reset_q)
     `BFH_CHECK(ticket_early_once, early, !pend_q)
     `BFH_COVER(cover_ticket_pair, rec_disp && rec_list)
   end
@@ -176,6 +177,7 @@ module bfh_seq_props #(
   logic                deliver_seq;
   logic                deliver_in_session;
   logic                store_seq;
+  logic                store_in_session;
   logic                list_on_channel;
   logic                loss_covers;
   logic                session_change;
@@ -199,6 +201,7 @@ module bfh_seq_props #(
   assign deliver_seq = deliver && watch_verdict;
   assign deliver_in_session = deliver_seq && !reset_q;
   assign store_seq = store && watch_verdict;
+  assign store_in_session = store_seq && !reset_q && watch_pre_synced;
   assign list_on_channel = list_op_valid_i && list_op_i.channel == watch_channel_i;
   assign loss_covers = marker_loss && list_on_channel &&
       (SeqBits'(watch_seq_i - list_op_i.seq) <= SeqBits'(list_op_i.seq_aux - list_op_i.seq));
@@ -217,7 +220,7 @@ module bfh_seq_props #(
       out_q     <= 1'b0;
       new_out_q <= 1'b0;
     end else begin
-      if (deliver_seq && reset_q && !session_change) begin
+      if ((deliver_seq || store_seq) && reset_q && !session_change) begin
         new_out_q <= 1'b1;
       end
       if (session_change) begin
@@ -226,11 +229,11 @@ module bfh_seq_props #(
         new_out_q <= 1'b0;
       end else if (sync_now) begin
         held_q <= 1'b0;
-        out_q  <= deliver_seq;
+        out_q  <= deliver_seq || store_seq;
       end else if (pass || deliver_in_session || loss_covers) begin
         held_q <= 1'b0;
         out_q  <= 1'b1;
-      end else if (store_seq) begin
+      end else if (store_in_session) begin
         held_q <= 1'b1;
       end else if (!seq_behind[SeqBits-1]) begin
         // After the sequence space wraps the number is new again.
@@ -241,19 +244,20 @@ module bfh_seq_props #(
 
   // At most once
   `BFH_CHECK(once_deliver, deliver_in_session && watch_pre_synced, !out_q && !held_q)
-  `BFH_CHECK(once_store, store_seq, !out_q && !held_q)
+  `BFH_CHECK(once_store, store_in_session, !out_q && !held_q)
   `BFH_CHECK(once_loss, loss_covers, !out_q && !held_q)
   `BFH_CHECK(once_reset_clean, session_change && !flush, !held_q)
 
   // In order
   `BFH_CHECK(order_deliver_next, deliver_in_session && watch_pre_synced,
              watch_seq_i == watch_pre_next && pass)
-  `BFH_CHECK(order_store_ahead, store_seq,
+  `BFH_CHECK(order_store_ahead, store_in_session,
              watch_pre_synced && !seq_ahead[SeqBits-1] && (seq_ahead != '0 || pass))
   `BFH_CHECK(order_loss_next, marker_loss && list_on_channel,
              list_op_i.seq == watch_pre_next && watch_next == list_op_i.seq_aux + 1'b1)
   `BFH_CHECK(order_forward, steady, !next_step[SeqBits-1])
-  `BFH_CHECK(order_release_held, pass, held_q || store_seq || deliver_in_session || loss_covers)
+  `BFH_CHECK(order_release_held, pass, held_q || store_in_session || deliver_in_session ||
+             loss_covers)
 
   `BFH_COVER(cover_deliver_direct, deliver_in_session && watch_pre_synced)
   `BFH_COVER(cover_release_run, pass && held_q)

@@ -126,6 +126,7 @@ module bfh_seq_arb #(
     logic [CellBits-1:0] handle;
     logic                reset;      // part of a session reset
     logic [SeqBits-1:0]  seq;        // session reset: the new packet
+    logic [CellCntBits-1:0] cells;   // RUN: cells of the packet
   } follow_t;
 
   typedef struct packed {

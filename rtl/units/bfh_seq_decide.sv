@@ -70,7 +70,6 @@ module bfh_seq_decide #(
   logic  [    SeqBits-1:0] seq_prev;
   logic  [    SeqBits-1:0] high_next;
   logic  [    TicketW-1:0] ticket;
-  logic  [    TicketW-1:0] reset_ticket;
   line_e                   line;
 
   assign store_ok = (resv_i >= stage_i.cells) && alloc_valid_i;
@@ -86,7 +85,6 @@ module bfh_seq_decide #(
   assign seq_prev = stage_i.seq - 1'b1;
   assign high_next = stage_i.state.highest + 1'b1;
   assign ticket = stage_i.state.ticket;
-  assign reset_ticket = ticket + TicketW'({stage_i.state.gaps, 1'b1});
   assign line = stage_i.verdict.line;
 
   // A verdict that needs a new gap entry while none is free waits in its
@@ -127,6 +125,8 @@ module bfh_seq_decide #(
     follow_o.channel = stage_i.channel;
     follow_o.reset   = stage_i.follow.reset;
     follow_o.seq     = stage_i.follow.seq;
+    follow_o.handle  = stage_i.follow.handle;
+    follow_o.cells   = stage_i.follow.cells;
 
     if (stage_i.valid && !park_o) begin
       state_we_o = 1'b1;
@@ -154,16 +154,42 @@ module bfh_seq_decide #(
               cnt_o[CNT_DUPLICATE] = 1'b1;
             end
             CLS_SYNC: begin
-              disp_o.action   = DISP_DELIVER;
-              disp_o.ticket   = ticket;
-              state_o.ticket  = ticket + 1'b1;
-              state_o.synced  = 1'b1;
-              state_o.next    = seq_next;
-              state_o.highest = stage_i.seq;
-              state_o.gaps    = '0;
-              state_o.held    = '0;
-              state_o.above   = '0;
-              cnt_o[win_counter(line)] = 1'b1;
+              // Records released before a flush may still be leaving. The
+              // packet then waits in the reorder and leaves after them, so
+              // its line never waits for the channel's drain.
+              if (drain_i == '0) begin
+                disp_o.action   = DISP_DELIVER;
+                disp_o.ticket   = ticket;
+                state_o.ticket  = ticket + 1'b1;
+                state_o.synced  = 1'b1;
+                state_o.next    = seq_next;
+                state_o.highest = stage_i.seq;
+                state_o.gaps    = '0;
+                state_o.held    = '0;
+                state_o.above   = '0;
+                cnt_o[win_counter(line)] = 1'b1;
+              end else if (store_ok) begin
+                store_o                  = 1'b1;
+                disp_o.action            = DISP_STORE;
+                disp_o.handle            = alloc_handle_i;
+                list_valid_o             = 1'b1;
+                list_o.op                = LIST_INSERT;
+                list_o.at_head           = 1'b1;
+                state_o.synced           = 1'b1;
+                state_o.next             = seq_next;
+                state_o.highest          = stage_i.seq;
+                state_o.gaps             = '0;
+                state_o.held             = '0;
+                state_o.above            = '0;
+                state_o.tail             = alloc_handle_i;
+                follow_o.valid           = 1'b1;
+                follow_o.kind            = FOLLOW_RUN;
+                follow_o.handle          = alloc_handle_i;
+                follow_o.cells           = stage_i.cells;
+                cnt_o[win_counter(line)] = 1'b1;
+              end else begin
+                full_o = 1'b1;
+              end
             end
             CLS_IN_ORDER: begin
               if (!hit_open) begin
@@ -191,6 +217,7 @@ module bfh_seq_decide #(
                   follow_o.valid           = 1'b1;
                   follow_o.kind            = FOLLOW_RUN;
                   follow_o.handle          = alloc_handle_i;
+                  follow_o.cells           = stage_i.cells;
                   cnt_o[win_counter(line)] = 1'b1;
                 end else begin
                   full_o = 1'b1;
@@ -208,6 +235,7 @@ module bfh_seq_decide #(
                   list_valid_o   = 1'b1;
                   list_o.op      = LIST_DETACH;
                   list_o.last    = stage_i.hit_next_valid ? read_i.ins : stage_i.state.tail;
+                  list_o.cells   = seg_succ;
                   list_o.ticket  = ticket + 1'b1;
                   drain_inc_o    = 1'b1;
                   state_o.ticket = ticket + TicketW'(2);
@@ -266,6 +294,7 @@ module bfh_seq_decide #(
                   state_o.next    = seq_next;
                   follow_o.kind   = FOLLOW_RUN;
                   follow_o.handle = alloc_handle_i;
+                  follow_o.cells  = stage_i.cells;
                 end
               end else begin
                 full_o = 1'b1;
@@ -362,34 +391,35 @@ module bfh_seq_decide #(
               end
             end
             CLS_RESET: begin
-              // Every held packet and gap is released in order first, so the
-              // new packet's ticket comes after two records per gap and the
-              // reset marker.
-              disp_o.action            = DISP_DELIVER;
-              state_o.hold_active      = 1'b1;
-              state_o.hold_next        = high_next;
-              state_o.hold_deadline    = hold_end_i;
-              cnt_o[win_counter(line)] = 1'b1;
-              lerr_o[LERR_RESET]       = 1'b1;
-              if (stage_i.state.gaps == '0) begin
-                disp_o.ticket   = ticket + 1'b1;
-                list_valid_o    = 1'b1;
-                list_o.op       = LIST_MARKER;
-                list_o.marker   = KIND_RESET;
-                list_o.seq      = stage_i.seq;
-                list_o.seq_aux  = high_next;
-                drain_inc_o     = 1'b1;
-                state_o.ticket  = ticket + TicketW'(2);
-                state_o.next    = seq_next;
-                state_o.highest = stage_i.seq;
+              // The new packet is appended behind the held packets and stays
+              // until the follow-ups have released every gap and run with
+              // its marker, and the reset marker. It then leaves as a run of
+              // its own. Without cells it is dropped and the session stays.
+              if (!store_ok) begin
+                full_o = 1'b1;
               end else begin
-                disp_o.ticket      = reset_ticket;
-                follow_o.valid     = 1'b1;
-                follow_o.kind      = FOLLOW_LOSS;
-                follow_o.gap_valid = 1'b1;
-                follow_o.gap       = stage_i.state.low;
-                follow_o.reset     = 1'b1;
-                follow_o.seq       = stage_i.seq;
+                store_o                  = 1'b1;
+                disp_o.action            = DISP_STORE;
+                disp_o.handle            = alloc_handle_i;
+                list_valid_o             = 1'b1;
+                list_o.op                = LIST_APPEND;
+                state_o.hold_active      = 1'b1;
+                state_o.hold_next        = high_next;
+                state_o.hold_deadline    = hold_end_i;
+                cnt_o[win_counter(line)] = 1'b1;
+                lerr_o[LERR_RESET]       = 1'b1;
+                follow_o.valid           = 1'b1;
+                follow_o.reset           = 1'b1;
+                follow_o.seq             = stage_i.seq;
+                follow_o.handle          = alloc_handle_i;
+                follow_o.cells           = stage_i.cells;
+                if (stage_i.state.gaps == '0) begin
+                  follow_o.kind = FOLLOW_RESET;
+                end else begin
+                  follow_o.kind      = FOLLOW_LOSS;
+                  follow_o.gap_valid = 1'b1;
+                  follow_o.gap       = stage_i.state.low;
+                end
               end
             end
             default: begin
@@ -419,6 +449,7 @@ module bfh_seq_decide #(
         EV_FLUSH: begin
           list_valid_o        = 1'b1;
           list_o.op           = LIST_FLUSH;
+          list_o.cells        = stage_i.state.held;
           gap_valid_o         = 1'b1;
           gap_o.op            = GAP_OP_FLUSH;
           state_o.synced      = 1'b0;
@@ -435,6 +466,7 @@ module bfh_seq_decide #(
               list_valid_o   = 1'b1;
               list_o.op      = LIST_DETACH;
               list_o.last    = stage_i.follow.handle;
+              list_o.cells   = stage_i.follow.cells;
               drain_inc_o    = 1'b1;
               state_o.ticket = ticket + 1'b1;
             end
@@ -442,6 +474,7 @@ module bfh_seq_decide #(
               list_valid_o   = 1'b1;
               list_o.op      = LIST_DETACH;
               list_o.last    = stage_i.follow.gap_valid ? stage_i.hit.ins : stage_i.state.tail;
+              list_o.cells   = stage_i.follow.gap_valid ? seg_hit_i : stage_i.state.above;
               drain_inc_o    = 1'b1;
               state_o.ticket = ticket + 1'b1;
               state_o.next   = stage_i.follow.gap_valid ? stage_i.hit.lo : high_next;
@@ -473,9 +506,13 @@ module bfh_seq_decide #(
               list_o.seq      = stage_i.seq;
               list_o.seq_aux  = stage_i.state.next;
               drain_inc_o     = 1'b1;
-              state_o.ticket  = ticket + TicketW'(2);
+              state_o.ticket  = ticket + 1'b1;
               state_o.next    = seq_next;
               state_o.highest = stage_i.seq;
+              state_o.tail    = stage_i.follow.handle;
+              follow_o.valid  = 1'b1;
+              follow_o.kind   = FOLLOW_RUN;
+              follow_o.reset  = 1'b0;
             end
             default: begin
             end

@@ -508,13 +508,28 @@ module tb_seq_arb;
     end else if (!r_line && hold_live && in_old) begin
       cov_holdoff++;
     end else if (!m_synced[ch]) begin
-      if (!r_line) begin
-        disp = $sformatf("DELIVER %0d", m_ticket[ch]);
-        expect_rec(ch, new_item(0, s, 0));
+      // With records of the old session still draining, the packet is held
+      // and released alone, or dropped without cells.
+      if (r_line) begin
+        cov_late++;
+      end else if (m_drain[ch] == 0 || store_ok) begin
+        if (m_drain[ch] == 0) begin
+          disp = $sformatf("DELIVER %0d", m_ticket[ch]);
+          expect_rec(ch, new_item(0, s, 0));
+        end else begin
+          Item run;
+          run = new_item(1, 0, 0);
+          run.run.push_back(s);
+          disp = $sformatf("STORE %0d", handle);
+          expect_rec(ch, run);
+          m_resv -= k;
+        end
         m_synced[ch] = 1;
         m_next[ch]   = s + 1;
         m_high[ch]   = s;
-      end else cov_late++;
+      end else begin
+        cov_full_drop++;
+      end
     end else if (d == 0) begin
       bit gap_here;
       gap_here = m_gaps[ch].size() != 0 && m_gaps[ch][0].lo == s;
@@ -607,8 +622,13 @@ module tb_seq_arb;
     end else if (d[63] && -d <= 64'(StaleDist)) begin
       cov_stale++;
       if (-d == 64'(StaleDist)) cov_window_edge++;
+    end else if (!hold_live && !store_ok) begin
+      // A reset packet without cells is dropped, and the session stays
+      cov_full_drop++;
     end else if (!hold_live) begin
-      // Session reset: every gap lost, the chain released in order, then the marker
+      // Session reset: every gap lost, the chain released in order, the
+      // marker, then the new packet, held and released alone
+      Item run;
       cov_reset++;
       foreach (m_gaps[ch][i]) m_gaps[ch][i].lost = 1;
       m_hold[ch] = 1;
@@ -620,8 +640,11 @@ module tb_seq_arb;
       end
       if (m_held[ch].size() != 0) fail("reset left packets held");
       expect_rec(ch, new_item(3, s, m_high[ch] + 1));
-      disp = $sformatf("DELIVER %0d", m_ticket[ch]);
-      expect_rec(ch, new_item(0, s, 0));
+      disp = $sformatf("STORE %0d", handle);
+      run = new_item(1, 0, 0);
+      run.run.push_back(s);
+      expect_rec(ch, run);
+      m_resv -= k;
       m_next[ch] = s + 1;
       m_high[ch] = s;
     end
@@ -687,6 +710,12 @@ module tb_seq_arb;
           delivered_seqs++;
         end
         1: begin
+          // The packet that synchronises a channel after a flush can be a run
+          // of its own, when the old session's records were still leaving.
+          if (!chk_synced[ch] && it.run.size() == 1) begin
+            chk_synced[ch] = 1;
+            chk_next[ch]   = it.run[0];
+          end
           foreach (it.run[i]) begin
             if (!chk_synced[ch] || it.run[i] != chk_next[ch])
               fail($sformatf("ch %0d run delivers %0h, expected %0h", ch, it.run[i], chk_next[ch]));
