@@ -254,7 +254,10 @@ Space is reserved when the decision is made. A store takes its packet handle
 from the reorder's prefetched free handle and is accepted only while the
 reservation count covers its cells. A zero-message packet takes exactly one
 cell. A store that cannot get its cells is dropped like a lost copy, so a store
-never waits for space.
+never waits for space. A writer that waits for a cell when none is free takes the cell
+held for another client (the other writer's prefetched cell, then the handle
+register's), because a promised cell can sit in either register when the
+promises run out.
 
 Two events of one channel in consecutive cycles must see each other's updates.
 The models assume forwarding, which is what the architecture states. A bubble
@@ -697,8 +700,9 @@ slots of one channel act one message at a time, in any interleaving. The
 server answers any subset of a request in any order, repeats, stays silent or
 answers after the range was declared lost.
 ``bfh_pipeline.m`` models seq_arb, gap_mgr, the reorder and deliver cycle by
-cycle, with the verdict buffers, the cell chains, written flags, the single
-drain queue and the per-channel tickets.
+cycle, with the verdict buffers, the cell chains, written flags, the drain's
+per-channel item lists, its short lane and long-lane slots, the marker room
+flag, the per-channel tickets and one session reset.
 
 Both models check that every channel's output is in order with no repeat and
 no skipped sequence (a flush is the only allowed skip), that every gap entry and
@@ -813,9 +817,16 @@ follow them:
   head and detached at once, with the run that the closed gap uncovers. The
   channel's lowest gap never has an insertion point, and a release that makes a
   gap the lowest clears its insertion point.
-- An event waits while the drain queue lacks room for the records it can
-  release (one for a line event, two for a LOST event), and line B waits
-  behind a waiting line A event.
+- Every event waits while the marker room flag is clear, and line B waits
+  behind a waiting line A event. Runs need no room.
+- A drain item starts only when its channel has no unfinished item in the
+  other lane. The model takes an item as finished when its last cell is out,
+  and the RTL counts it until ``drain_done``.
+- The session-reset packet is stored and released after the reset marker. With
+  it delivered directly (the constant ``DIRECT_RESET``), the model finds a
+  deadlock: the direct packet waits for its channel's drain items, which sit
+  behind another channel's item in the short lane, and that item waits for a
+  delivery queued behind the reset packet in the same verdict buffer.
 - A discard run takes no ticket and does not count as a pending drain, because
   deliver never sees it.
 - A flush skips the output from the channel's next expected sequence to its

@@ -156,8 +156,9 @@ Protocol models.
      - Per-channel drain queues, read by a short lane (whole records) and a
        long lane (one packet per turn), each with its own deliver source. A
        channel's records are in one lane at a time.
-     - planned: pipeline model, reorder unit test (channels draining at once,
-       a release during a long run), top-level ``drain_queue``
+     - pipeline model, reorder unit test (three long runs sharing the long
+       lane, short releases during a 300-packet backlog), top-level
+       ``drain_queue`` (run gap 3 cycles against 8)
    * - S6
      - The host commits a wrong key. The slot stays valid, every packet of
        that epoch fails, and a commit into a valid slot is refused, so the key
@@ -175,8 +176,8 @@ Protocol models.
      - high
      - A run is recorded at its first cell's handle, so runs never run out
        of items. Only markers take pool entries.
-     - planned: reorder unit test (hundreds of runs of one channel behind a
-       long run)
+     - reorder unit test (thousands of runs in the random phase, markers
+       behind a 300-packet backlog)
    * - D2
      - The reserve of a shared item pool covers one follow-up chain. A
        second session reset with many gaps, while output backpressure holds
@@ -185,7 +186,8 @@ Protocol models.
      - Markers alone need room. The room flag is global and clears while
        fewer than 80 marker entries are free, which covers one loss marker
        per gap entry, the reset markers and the ops in flight.
-     - planned: reorder unit test (marker pool near its reserve)
+     - reorder unit test (markers with the output held until the room flag
+       clears), pipeline model
    * - D3
      - The 8-cycle peer-fill figure held only for a short run with the short
        lane idle. A long run had no path from the list pipeline, and a second
@@ -195,8 +197,9 @@ Protocol models.
      - A release of a channel with nothing waiting starts at once in either
        idle lane, long runs included. The specification states the conditions
        of the 8-cycle figure.
-     - planned: reorder unit test (release into an idle drain, two releases
-       in consecutive cycles), top-level ``timing``
+     - reorder unit test (release into an idle drain, short release during a
+       backlog: 2 cycles to the first beat), top-level ``timing`` and
+       ``drain_queue``
    * - D4
      - With a two-line-message counter per lane, an in-order line packet
        waited for a short-lane message and then a long-lane message, 25
@@ -204,14 +207,15 @@ Protocol models.
      - high
      - One counter for the drain as a whole. The drain's turn goes to one
        lane by the lane rule.
-     - planned: deliver unit test, top-level ``throughput``
+     - deliver unit test (all sources saturated: at most one drain message
+       passes a waiting line), top-level ``throughput``
    * - D5
      - Masking each event source by its own channel's room flag blocks the
        single gap event register, the flush and the exhaust request, so a gap
        of another channel is not declared lost within its bound.
      - high
      - Runs need no room, and the marker room flag is global, as before.
-     - planned: seq_arb unit test, top-level ``gap_table``
+     - seq_arb unit test, top-level ``gap_table``
    * - D6
      - The bound on a new record's first read counted cells at four beats
        each and left out turns given to channels further into their records.
@@ -233,7 +237,8 @@ Protocol models.
      - low
      - The fast path needs no undelivered record of the channel in either
        lane.
-     - planned: reorder unit test (marker between runs)
+     - reorder unit test (a marker of the draining channel, then another
+       channel's release, 2 cycles to its first beat), pipeline model
    * - D9
      - The cycle of the fast-path read was stated two ways.
      - low
@@ -244,7 +249,8 @@ Protocol models.
      - low
      - seq_arb's cell count per gap entry for the segment above the gap, above
        the highest gap, or of the single packet.
-     - planned: seq_arb unit test
+     - reorder unit test (a record of more than four cells on the short lane
+       is an error), seq_arb unit test
    * - D11
      - The link write of a list append needs a second write port.
      - low
@@ -256,7 +262,7 @@ Protocol models.
        two ``drain_done`` in one cycle.
      - low
      - The end of a record without beats takes an arbiter turn.
-     - planned: deliver unit test
+     - deliver unit test (record ends counted per channel)
    * - D13
      - With released backlogs held for long, "the channel holding the most
        cells" could name a channel with no gap.
@@ -328,3 +334,14 @@ Protocol models.
      - Added to the specification's Where requests meet: the order is free,
        the loss is reported and delivered before the flush, or not at all.
      - specification, section Where requests meet (no directed test)
+   * - D15
+     - The sequencer reserves every cell. With the reservation at zero, the
+       last free cell can sit in the handle register or in the idle writer's
+       prefetch register while the other writer needs it for a store already
+       accepted, and the drain waits for that store. Found by the reorder unit
+       test, not by the review.
+     - high
+     - A waiting writer takes the cell held for another client when no free
+       cell is left.
+     - reorder unit test (seed 2 stopped before the fix), top-level
+       ``reorder_full``

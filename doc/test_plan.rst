@@ -439,6 +439,30 @@ Review findings
      - wrong key replaced by retire and commit
      - ``keys``
      - ``c_key_retire``
+   * - D1, D3, D8
+     - a 300-packet backlog released as one long run while other channels release
+       a short run, a marker of the draining channel, two more long runs and
+       hundreds of runs of one channel in the random phase. Short releases must
+       reach the output within 4 cycles, long runs must share the long lane
+     - reorder unit test
+     -
+   * - D2
+     - markers pushed with the output held until the room flag clears (176 to 190
+       markers), then released
+     - reorder unit test
+     -
+   * - D4, D12
+     - all four deliver sources saturated with one-beat messages, and records
+       without beats on both drain lanes. At most one drain message passes a
+       waiting line, at most two short-lane messages a waiting long lane, and
+       every drain record ends exactly once
+     - deliver unit test
+     -
+   * - session reset and resynchronisation behind a drain
+     - reset packets and resynchronising packets decided while the channel's
+       records are still leaving, with and without free cells
+     - unit test of the sequencing core, ``restart``
+     -
    * - model, lost gap
      - gaps G1 < G2 on one channel: G1 opens while line B is fresh and waits for it,
        G2 opens after line B went stale for the channel (8000-cycle lag, 1500
