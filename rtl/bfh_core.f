@@ -1,5 +1,6 @@
 rtl/bfh_pkg.sv
 rtl/units/bfh_seq_pkg.sv
+rtl/units/bfh_csr_pkg.sv
 rtl/common/bfh_ram_sp.sv
 rtl/common/bfh_ram_1r1w.sv
 rtl/common/bfh_fifo.sv
@@ -39,5 +40,7 @@ rtl/units/bfh_retx_frame.sv
 rtl/units/bfh_retx_if.sv
 rtl/units/bfh_csr_chan_cnt.sv
 rtl/units/bfh_csr_err_cnt.sv
+rtl/units/bfh_csr_config.sv
+rtl/units/bfh_csr_keys.sv
 rtl/units/bfh_csr.sv
 rtl/bfh_core.sv

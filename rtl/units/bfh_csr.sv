@@ -7,6 +7,8 @@ module bfh_csr #(
     parameter type               key_status_t = bfh_pkg::key_status_t,
     parameter type               key_slot_t   = bfh_pkg::key_slot_t,
     parameter type               key_expiry_t = bfh_pkg::key_expiry_t,
+    parameter type               write_t      = bfh_csr_pkg::write_t,
+    parameter type               target_t     = bfh_csr_pkg::target_t,
     parameter type               cnt_evt_t    = bfh_pkg::chan_cnt_evt_t,
     parameter type               lerr_evt_t   = bfh_pkg::line_err_evt_t,
     parameter int unsigned       LerrPorts    = 4
@@ -40,10 +42,7 @@ module bfh_csr #(
     // key store
     output logic                                            key_cmd_valid_o,
     output key_cmd_t                                        key_cmd_o,
-    // The loader's done pulse is not shown in a register.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  key_status_t                                     key_status_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  key_slot_t      [         Cfg.Channels-1:0][1:0] key_slots_i,
     input  key_expiry_t    [         Cfg.Channels-1:0]      key_expiry_i,
     // counter events
@@ -63,78 +62,17 @@ module bfh_csr #(
 );
 
   import bfh_pkg::*;
+  import bfh_csr_pkg::*;
 
   localparam int unsigned Channels = Cfg.Channels;
   localparam int unsigned ChanBits = $clog2(Channels);
   localparam int unsigned FlowEntries = Cfg.FlowEntries;
   localparam int unsigned Lines = 3;
-  localparam int unsigned KeyWords = 8;
   localparam int unsigned CountW = 48;
   localparam int unsigned LineCountW = 32;
   localparam logic [31:0] BlockId = 32'h4246_4801;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
-
-  // REGISTER NAMES
-  typedef enum logic [5:0] {
-    REG_NONE,
-    REG_ID,
-    REG_IRQ_STATUS,
-    REG_IRQ_ENABLE,
-    REG_CHAN_ENABLE,
-    REG_CHAN_FLUSH,
-    REG_LOST_STATUS,
-    REG_STALE_A,
-    REG_STALE_B,
-    REG_WINDOW,
-    REG_STALE_DIST,
-    REG_PEER_WAIT,
-    REG_RETRY_INTERVAL,
-    REG_RETRY_LIMIT,
-    REG_REQ_PACING,
-    REG_REPLY_TIMEOUT,
-    REG_STALE_TIMEOUT,
-    REG_GRACE,
-    REG_HOLDOFF,
-    REG_LOW_WATER,
-    REG_LOCAL_MAC_HI,
-    REG_LOCAL_MAC_LO,
-    REG_LOCAL_IP,
-    REG_LOCAL_PORT,
-    REG_SERVER_MAC_HI,
-    REG_SERVER_MAC_LO,
-    REG_SERVER_IP,
-    REG_SERVER_PORT,
-    REG_REQ_VLAN,
-    REG_KEY_WORD,
-    REG_KEY_SALT,
-    REG_KEY_CTRL,
-    REG_KEY_CMD,
-    REG_KEY_STATUS,
-    REG_KEY_SLOT,
-    REG_KEY_GRACE,
-    REG_FLOW_GROUP,
-    REG_FLOW_PORT,
-    REG_FLOW_CHAN,
-    REG_LINE_ERR,
-    REG_GLOBAL,
-    REG_CHAN_COUNT
-  } reg_e;
-
-  typedef struct packed {
-    reg_e       name;
-    logic [5:0] index;    // key word, key slot channel, flow entry or counter channel
-    logic [3:0] counter;  // counter index within its bank
-    logic [1:0] line;
-    logic       high;     // upper word of a 48-bit counter
-  } target_t;
-
-  typedef struct packed {
-    logic [ChanBits-1:0] channel;
-    logic                slot;
-    logic [EpochW-1:0]   epoch;
-    logic                aes256;
-  } key_ctrl_t;
 
   // ADDRESS DECODE
   function automatic target_t decode(input logic [15:0] addr);
@@ -238,15 +176,6 @@ module bfh_csr #(
                         REG_KEY_GRACE, REG_LINE_ERR, REG_GLOBAL, REG_CHAN_COUNT};
   endfunction
 
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
-                                        input logic [3:0] strobe);
-    logic [31:0] result;
-    for (int b = 0; b < 4; b++) begin
-      result[8*b+:8] = strobe[b] ? data[8*b+:8] : old[8*b+:8];
-    end
-    return result;
-  endfunction
-
   function automatic logic [31:0] byte_mask(input logic [3:0] strobe);
     logic [31:0] mask;
     for (int b = 0; b < 4; b++) begin
@@ -320,232 +249,65 @@ module bfh_csr #(
   end
 
   // register written in this cycle, or none
-  reg_e write_name;
+  write_t write;
+  reg_e   write_name;
+  logic   key_refuse;
 
   assign write_name = write_exec ? aw_name_q : REG_NONE;
+  assign write      = '{name: write_name, index: aw_index_q, data: w_data_q, strobe: w_strb_q};
 
-  // KEY COMMAND
-  // The commit is checked against the slot table and the loader here, so a
-  // refusal is answered on the bus. A command sent in the previous cycle
-  // counts as busy, because the loader shows busy one cycle after it.
-  logic      [ 31:0] key_word_q      [KeyWords];
-  logic      [ 31:0] key_salt_q;
-  key_ctrl_t         key_ctrl_q;
-  logic              key_cmd_valid_q;
-  key_cmd_t          key_cmd_q;
-  logic              key_refused_q;
-  logic              key_sent_q;
-  logic              key_cmd_write;
-  logic              key_commit;
-  logic              key_retire;
-  logic              key_refuse;
-  logic              key_same_epoch;
-  logic              key_busy;
-  logic      [255:0] key_staged;
+  // CONFIGURATION AND KEYS
+  logic    [31:0] config_word;
+  logic    [31:0] key_word;
+  logic    [ 1:0] irq_enable;
+  target_t        rd_target_q;
 
-  assign key_busy = key_status_i.busy || key_cmd_valid_q;
-  assign key_cmd_write = (write_name == REG_KEY_CMD) && w_strb_q[0];
-  assign key_commit = key_cmd_write && (w_data_q[7:0] == 8'(KEY_CMD_COMMIT));
-  assign key_retire = key_cmd_write && (w_data_q[7:0] == 8'(KEY_CMD_RETIRE));
-  // A commit is also refused when the other slot already holds the epoch,
-  // because a header epoch must select exactly one slot.
-  assign key_same_epoch = key_slots_i[key_ctrl_q.channel][!key_ctrl_q.slot].valid &&
-      (key_slots_i[key_ctrl_q.channel][!key_ctrl_q.slot].epoch == key_ctrl_q.epoch);
-  assign key_refuse = key_cmd_write && !key_retire &&
-      (!key_commit || key_busy || key_slots_i[key_ctrl_q.channel][key_ctrl_q.slot].valid ||
-       key_same_epoch);
+  bfh_csr_config #(
+      .Cfg         (Cfg),
+      .regs_t      (regs_t),
+      .flow_entry_t(flow_entry_t),
+      .write_t     (write_t),
+      .target_t    (target_t)
+  ) u_config (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (write),
+      .read_i         (rd_target_q),
+      .read_word_o    (config_word),
+      .regs_o         (regs_o),
+      .flow_o         (flow_o),
+      .irq_enable_o   (irq_enable),
+      .flush_valid_o  (flush_valid_o),
+      .flush_ready_i  (flush_ready_i),
+      .flush_channel_o(flush_channel_o)
+  );
 
-  always_comb begin
-    for (int k = 0; k < KeyWords; k++) begin
-      key_staged[255-32*k-:32] = key_word_q[k];
-    end
-  end
+  bfh_csr_keys #(
+      .Cfg         (Cfg),
+      .key_cmd_t   (key_cmd_t),
+      .key_status_t(key_status_t),
+      .key_slot_t  (key_slot_t),
+      .key_expiry_t(key_expiry_t),
+      .write_t     (write_t),
+      .target_t    (target_t)
+  ) u_keys (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (write),
+      .refuse_o       (key_refuse),
+      .read_i         (rd_target_q),
+      .read_word_o    (key_word),
+      .key_cmd_valid_o(key_cmd_valid_o),
+      .key_cmd_o      (key_cmd_o),
+      .key_status_i   (key_status_i),
+      .key_slots_i    (key_slots_i),
+      .key_expiry_i   (key_expiry_i)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      key_cmd_valid_q <= 1'b0;
-      key_cmd_q       <= '0;
-      key_refused_q   <= 1'b0;
-      key_sent_q      <= 1'b0;
-    end else begin
-      key_cmd_valid_q <= 1'b0;
-      if ((key_commit || key_retire) && !key_refuse) begin
-        key_cmd_valid_q   <= 1'b1;
-        key_cmd_q         <= '0;
-        key_cmd_q.cmd     <= key_commit ? KEY_CMD_COMMIT : KEY_CMD_RETIRE;
-        key_cmd_q.channel <= key_ctrl_q.channel;
-        key_cmd_q.slot    <= key_ctrl_q.slot;
-        key_cmd_q.epoch   <= key_ctrl_q.epoch;
-        key_cmd_q.aes256  <= key_ctrl_q.aes256;
-        key_cmd_q.key     <= key_staged;
-        key_cmd_q.salt    <= key_salt_q;
-        key_refused_q     <= 1'b0;
-        key_sent_q        <= 1'b1;
-      end else if (key_refuse) begin
-        key_refused_q <= 1'b1;
-        key_sent_q    <= 1'b0;
-      end
-    end
-  end
-
-  assign key_cmd_valid_o = key_cmd_valid_q;
-  assign key_cmd_o       = key_cmd_q;
+  assign flush_valid_q = flush_valid_o;
 
   // WRITE ERRORS
-  assign write_error     = read_only(aw_name_q) || key_refuse;
-
-  // CONFIGURATION REGISTERS
-  logic        [            1:0] irq_enable_q;
-  logic        [   Channels-1:0] chan_enable_q;
-  logic        [           15:0] window_q;
-  logic        [           15:0] stale_dist_q;
-  logic        [  DeadlineW-1:0] peer_wait_q;
-  logic        [  DeadlineW-1:0] retry_interval_q;
-  logic        [            3:0] retry_limit_q;
-  logic        [  DeadlineW-1:0] req_pacing_q;
-  logic        [  DeadlineW-1:0] reply_timeout_q;
-  logic        [  DeadlineW-1:0] stale_timeout_q;
-  logic        [  DeadlineW-1:0] grace_q;
-  logic        [  DeadlineW-1:0] holdoff_q;
-  logic        [   CellCntW-1:0] low_water_q;
-  logic        [           47:0] local_mac_q;
-  logic        [           31:0] local_ip_q;
-  logic        [           15:0] local_port_q;
-  logic        [           47:0] server_mac_q;
-  logic        [           31:0] server_ip_q;
-  logic        [           15:0] server_port_q;
-  logic                          vlan_en_q;
-  logic        [           15:0] vlan_tci_q;
-  flow_entry_t [FlowEntries-1:0] flow_q;
-  logic        [   ChanBits-1:0] flush_channel_q;
-
-  logic        [           31:0] wdata;
-  logic        [            3:0] wstrb;
-
-  assign wdata = w_data_q;
-  assign wstrb = w_strb_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_enable_q     <= '0;
-      chan_enable_q    <= '0;
-      window_q         <= 16'd4096;
-      stale_dist_q     <= 16'd4096;
-      peer_wait_q      <= 32'd1000;
-      retry_interval_q <= 32'd4000;
-      retry_limit_q    <= 4'd3;
-      req_pacing_q     <= 32'd100;
-      reply_timeout_q  <= 32'd20000;
-      stale_timeout_q  <= 32'd1000000;
-      grace_q          <= 32'd100000;
-      holdoff_q        <= 32'd1000;
-      low_water_q      <= CellCntW'(64);
-      local_mac_q      <= '0;
-      local_ip_q       <= '0;
-      local_port_q     <= '0;
-      server_mac_q     <= '0;
-      server_ip_q      <= '0;
-      server_port_q    <= '0;
-      vlan_en_q        <= 1'b0;
-      vlan_tci_q       <= '0;
-      flow_q           <= '0;
-      for (int k = 0; k < KeyWords; k++) begin
-        key_word_q[k] <= '0;
-      end
-      key_salt_q <= '0;
-      key_ctrl_q <= '0;
-    end else begin
-      if ((write_name == REG_IRQ_ENABLE))
-        irq_enable_q <= 2'(merge(32'(irq_enable_q), wdata, wstrb));
-      if ((write_name == REG_CHAN_ENABLE)) begin
-        chan_enable_q <= Channels'(merge(32'(chan_enable_q), wdata, wstrb));
-      end
-      if ((write_name == REG_WINDOW)) window_q <= 16'(merge(32'(window_q), wdata, wstrb));
-      if ((write_name == REG_STALE_DIST))
-        stale_dist_q <= 16'(merge(32'(stale_dist_q), wdata, wstrb));
-      if ((write_name == REG_PEER_WAIT)) peer_wait_q <= merge(peer_wait_q, wdata, wstrb);
-      if ((write_name == REG_RETRY_INTERVAL))
-        retry_interval_q <= merge(retry_interval_q, wdata, wstrb);
-      if ((write_name == REG_RETRY_LIMIT))
-        retry_limit_q <= 4'(merge(32'(retry_limit_q), wdata, wstrb));
-      if ((write_name == REG_REQ_PACING)) req_pacing_q <= merge(req_pacing_q, wdata, wstrb);
-      if ((write_name == REG_REPLY_TIMEOUT))
-        reply_timeout_q <= merge(reply_timeout_q, wdata, wstrb);
-      if ((write_name == REG_STALE_TIMEOUT))
-        stale_timeout_q <= merge(stale_timeout_q, wdata, wstrb);
-      if ((write_name == REG_GRACE)) grace_q <= merge(grace_q, wdata, wstrb);
-      if ((write_name == REG_HOLDOFF)) holdoff_q <= merge(holdoff_q, wdata, wstrb);
-      if ((write_name == REG_LOW_WATER)) begin
-        low_water_q <= CellCntW'(merge(32'(low_water_q), wdata, wstrb));
-      end
-
-      // endpoints
-      if ((write_name == REG_LOCAL_MAC_HI)) begin
-        local_mac_q[47:32] <= 16'(merge(32'(local_mac_q[47:32]), wdata, wstrb));
-      end
-      if ((write_name == REG_LOCAL_MAC_LO))
-        local_mac_q[31:0] <= merge(local_mac_q[31:0], wdata, wstrb);
-      if ((write_name == REG_LOCAL_IP)) local_ip_q <= merge(local_ip_q, wdata, wstrb);
-      if ((write_name == REG_LOCAL_PORT))
-        local_port_q <= 16'(merge(32'(local_port_q), wdata, wstrb));
-      if ((write_name == REG_SERVER_MAC_HI)) begin
-        server_mac_q[47:32] <= 16'(merge(32'(server_mac_q[47:32]), wdata, wstrb));
-      end
-      if ((write_name == REG_SERVER_MAC_LO)) begin
-        server_mac_q[31:0] <= merge(server_mac_q[31:0], wdata, wstrb);
-      end
-      if ((write_name == REG_SERVER_IP)) server_ip_q <= merge(server_ip_q, wdata, wstrb);
-      if ((write_name == REG_SERVER_PORT))
-        server_port_q <= 16'(merge(32'(server_port_q), wdata, wstrb));
-      if ((write_name == REG_REQ_VLAN)) begin
-        {vlan_en_q, vlan_tci_q} <= 17'(merge({15'b0, vlan_en_q, vlan_tci_q}, wdata, wstrb));
-      end
-
-      // key staging
-      if ((write_name == REG_KEY_WORD)) begin
-        key_word_q[aw_index_q[2:0]] <= merge(key_word_q[aw_index_q[2:0]], wdata, wstrb);
-      end
-      if ((write_name == REG_KEY_SALT)) key_salt_q <= merge(key_salt_q, wdata, wstrb);
-      if ((write_name == REG_KEY_CTRL)) begin
-        key_ctrl_q.channel <= ChanBits'(merge(32'(key_ctrl_q.channel), wdata, wstrb));
-        key_ctrl_q.slot    <= wstrb[1] ? wdata[8] : key_ctrl_q.slot;
-        key_ctrl_q.epoch   <= wstrb[2] ? wdata[23:16] : key_ctrl_q.epoch;
-        key_ctrl_q.aes256  <= wstrb[3] ? wdata[24] : key_ctrl_q.aes256;
-      end
-
-      // flow table
-      if ((write_name == REG_FLOW_GROUP)) begin
-        flow_q[aw_index_q].group <= merge(flow_q[aw_index_q].group, wdata, wstrb);
-      end
-      if ((write_name == REG_FLOW_PORT)) begin
-        flow_q[aw_index_q].port <= 16'(merge(32'(flow_q[aw_index_q].port), wdata, wstrb));
-      end
-      if ((write_name == REG_FLOW_CHAN)) begin
-        flow_q[aw_index_q].channel <= ChanBits'(merge(
-            32'(flow_q[aw_index_q].channel), wdata, wstrb
-        ));
-        flow_q[aw_index_q].valid <= wstrb[3] ? wdata[31] : flow_q[aw_index_q].valid;
-      end
-    end
-  end
-
-  // CHANNEL FLUSH
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_valid_q   <= 1'b0;
-      flush_channel_q <= '0;
-    end else begin
-      if ((write_name == REG_CHAN_FLUSH) && wstrb[0]) begin
-        flush_valid_q   <= 1'b1;
-        flush_channel_q <= wdata[ChanBits-1:0];
-      end else if (flush_ready_i) begin
-        flush_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign flush_valid_o   = flush_valid_q;
-  assign flush_channel_o = flush_channel_q;
+  assign write_error   = read_only(aw_name_q) || key_refuse;
 
   // STATUS AND INTERRUPT
   // An event setting a bit wins over a host clear of it in the same cycle.
@@ -558,7 +320,7 @@ module bfh_csr #(
   logic [Channels-1:0] clear_mask;
   logic [         1:0] irq_status;
 
-  assign clear_mask = Channels'(wdata & byte_mask(wstrb));
+  assign clear_mask = Channels'(w_data_q & byte_mask(w_strb_q));
   assign lost_set = gap_lost_valid_i ? (Channels'(1) << gap_lost_channel_i) : '0;
   assign stale_a_set = (stale_set_valid_i && (stale_set_line_i == LINE_A)) ?
       (Channels'(1) << stale_set_channel_i) : '0;
@@ -578,42 +340,13 @@ module bfh_csr #(
   end
 
   assign irq_status = {(stale_a_q != '0) || (stale_b_q != '0), lost_q != '0};
-  assign irq_o      = (irq_status & irq_enable_q) != '0;
+  assign irq_o      = (irq_status & irq_enable) != '0;
 
-  // OUTPUTS
-  always_comb begin
-    regs_o                    = '0;
-    regs_o.chan_enable        = chan_enable_q;
-    regs_o.local_ep.mac       = local_mac_q;
-    regs_o.local_ep.vlan_en   = vlan_en_q;
-    regs_o.local_ep.vlan_tci  = vlan_tci_q;
-    regs_o.local_ep.ip        = local_ip_q;
-    regs_o.local_ep.port      = local_port_q;
-    regs_o.server_ep.mac      = server_mac_q;
-    regs_o.server_ep.vlan_en  = vlan_en_q;
-    regs_o.server_ep.vlan_tci = vlan_tci_q;
-    regs_o.server_ep.ip       = server_ip_q;
-    regs_o.server_ep.port     = server_port_q;
-    regs_o.window             = window_q;
-    regs_o.stale_dist         = stale_dist_q;
-    regs_o.peer_wait          = peer_wait_q;
-    regs_o.retry_interval     = retry_interval_q;
-    regs_o.retry_limit        = retry_limit_q;
-    regs_o.req_pacing         = req_pacing_q;
-    regs_o.reply_timeout      = reply_timeout_q;
-    regs_o.stale_timeout      = stale_timeout_q;
-    regs_o.grace              = grace_q;
-    regs_o.holdoff            = holdoff_q;
-    regs_o.low_water          = low_water_q;
-  end
-
-  assign flow_o = flow_q;
 
   // COUNTER BANKS
-  logic    [    CountW-1:0] chan_value;
-  logic    [LineCountW-1:0] line_value;
-  logic    [    CountW-1:0] glob_value;
-  target_t                  rd_target_q;
+  logic [    CountW-1:0] chan_value;
+  logic [LineCountW-1:0] line_value;
+  logic [    CountW-1:0] glob_value;
 
   bfh_csr_chan_cnt #(
       .Cfg      (Cfg),
@@ -673,66 +406,15 @@ module bfh_csr #(
   assign s_axil_rresp_o   = rresp_q;
 
   always_comb begin
-    logic [ChanBits-1:0] channel;
-    key_slot_t [1:0] slot_pair;
-    channel = rd_target_q.index[ChanBits-1:0];
-    slot_pair = key_slots_i[channel];
-    plain_word = '0;
+    plain_word = config_word | key_word;
     unique case (rd_target_q.name)
-      REG_ID:             plain_word = BlockId;
-      REG_IRQ_STATUS:     plain_word = 32'(irq_status);
-      REG_IRQ_ENABLE:     plain_word = 32'(irq_enable_q);
-      REG_CHAN_ENABLE:    plain_word = 32'(chan_enable_q);
-      REG_LOST_STATUS:    plain_word = 32'(lost_q);
-      REG_STALE_A:        plain_word = 32'(stale_a_q);
-      REG_STALE_B:        plain_word = 32'(stale_b_q);
-      REG_WINDOW:         plain_word = 32'(window_q);
-      REG_STALE_DIST:     plain_word = 32'(stale_dist_q);
-      REG_PEER_WAIT:      plain_word = peer_wait_q;
-      REG_RETRY_INTERVAL: plain_word = retry_interval_q;
-      REG_RETRY_LIMIT:    plain_word = 32'(retry_limit_q);
-      REG_REQ_PACING:     plain_word = req_pacing_q;
-      REG_REPLY_TIMEOUT:  plain_word = reply_timeout_q;
-      REG_STALE_TIMEOUT:  plain_word = stale_timeout_q;
-      REG_GRACE:          plain_word = grace_q;
-      REG_HOLDOFF:        plain_word = holdoff_q;
-      REG_LOW_WATER:      plain_word = 32'(low_water_q);
-      REG_LOCAL_MAC_HI:   plain_word = 32'(local_mac_q[47:32]);
-      REG_LOCAL_MAC_LO:   plain_word = local_mac_q[31:0];
-      REG_LOCAL_IP:       plain_word = local_ip_q;
-      REG_LOCAL_PORT:     plain_word = 32'(local_port_q);
-      REG_SERVER_MAC_HI:  plain_word = 32'(server_mac_q[47:32]);
-      REG_SERVER_MAC_LO:  plain_word = server_mac_q[31:0];
-      REG_SERVER_IP:      plain_word = server_ip_q;
-      REG_SERVER_PORT:    plain_word = 32'(server_port_q);
-      REG_REQ_VLAN:       plain_word = {15'b0, vlan_en_q, vlan_tci_q};
-      REG_KEY_CTRL: begin
-        plain_word[ChanBits-1:0] = key_ctrl_q.channel;
-        plain_word[8]            = key_ctrl_q.slot;
-        plain_word[23:16]        = key_ctrl_q.epoch;
-        plain_word[24]           = key_ctrl_q.aes256;
-      end
-      REG_KEY_STATUS: begin
-        plain_word[0] = key_busy;
-        plain_word[1] = key_refused_q || (key_sent_q && key_status_i.refused);
-      end
-      REG_KEY_SLOT: begin
-        plain_word[0]     = slot_pair[0].valid;
-        plain_word[1]     = slot_pair[0].grace;
-        plain_word[15:8]  = slot_pair[0].epoch;
-        plain_word[16]    = slot_pair[1].valid;
-        plain_word[17]    = slot_pair[1].grace;
-        plain_word[31:24] = slot_pair[1].epoch;
-      end
-      REG_KEY_GRACE:      plain_word = key_expiry_i[channel];
-      REG_FLOW_GROUP:     plain_word = flow_q[rd_target_q.index].group;
-      REG_FLOW_PORT:      plain_word = 32'(flow_q[rd_target_q.index].port);
-      REG_FLOW_CHAN: begin
-        plain_word[ChanBits-1:0] = flow_q[rd_target_q.index].channel;
-        plain_word[31]           = flow_q[rd_target_q.index].valid;
-      end
-      REG_LINE_ERR:       plain_word = line_value;
-      default:            plain_word = '0;
+      REG_ID:          plain_word = BlockId;
+      REG_IRQ_STATUS:  plain_word = 32'(irq_status);
+      REG_LOST_STATUS: plain_word = 32'(lost_q);
+      REG_STALE_A:     plain_word = 32'(stale_a_q);
+      REG_STALE_B:     plain_word = 32'(stale_b_q);
+      REG_LINE_ERR:    plain_word = line_value;
+      default:         plain_word = config_word | key_word;
     endcase
   end
 
@@ -838,22 +520,6 @@ module bfh_csr #(
       {rd_addr_q, rd_group_q, rvalid_q}
   ))
   else $error("bfh_csr: two reads in flight");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flush_valid_o && !flush_ready_i |=> flush_valid_o &&
-                   $stable(
-      flush_channel_o
-  ))
-  else $error("bfh_csr: flush changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) key_cmd_valid_o |=> !key_cmd_valid_o)
-  else $error("bfh_csr: key command longer than one cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   key_cmd_valid_o && (key_cmd_o.cmd == KEY_CMD_COMMIT) |->
-                   !key_slots_i[key_cmd_o.channel][key_cmd_o.slot].valid)
-  else $error("bfh_csr: commit into a valid slot");
-  if (Cfg.Encrypted == 0) begin : g_clear_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !key_cmd_valid_o)
-    else $error("bfh_csr: key command in the clear build");
-  end
 `endif
 
 endmodule
