@@ -205,15 +205,17 @@ Specification
      - free reorder cells below ``LOW_WATER``: of two channels holding gaps, the
        one holding more cells loses its lowest gap at once, its held packets
        follow the marker, its second gap and the other channel's gap stay open
-       until line B fills them, ``REORDER_FULL`` stays 0, and a third channel's
-       in-order packets keep the 24-cycle latency target during the drain
+       until line B fills them, ``REORDER_FULL`` stays 0, a third channel's
+       in-order packets keep the 24-cycle latency target during the drain, and
+       neither line's ``tready`` drops
      - ``reorder_low_water``
      - ``c_cnt_lost``, ``c_model_held_after_loss``
    * - resources
      - every reorder cell taken (``LOW_WATER`` 0): packets that find too few cells
        are dropped and counted in ``REORDER_FULL``, their sequences are missing as
-       if lost on the line, raising ``LOW_WATER`` then declares the gap lost, and
-       another channel keeps its latency target
+       if lost on the line, raising ``LOW_WATER`` then declares the gap lost,
+       another channel keeps its latency target, and neither line's ``tready``
+       drops
      - ``reorder_full``
      - ``c_cnt_reorder_full``
    * - resources

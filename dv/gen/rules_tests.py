@@ -148,6 +148,7 @@ def t_reorder_low_water(sc):
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
     sc.knob('measure_ch', 7)
+    sc.knob('expect_no_rx_stall', 1)
     x, w, y = chans[5], chans[6], chans[7]
     period = 200
     t = 100.0
@@ -218,6 +219,7 @@ def t_reorder_full(sc):
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
     sc.knob('measure_ch', 7)
+    sc.knob('expect_no_rx_stall', 1)
     x, y = chans[5], chans[7]
     period = 200
     t = 100.0

@@ -874,6 +874,12 @@ module tb_top;
     if (model.k("measure_pacing") != 0)
       $display("MEASURE %s req_pacing min %0d cycles between first beats taken, %0d between first beats offered, over %0d requests, REQ_PACING %0d",
                test_name, req_take_min, req_offer_min, req_frames, model.k("req_pacing"));
+    if (model.k("expect_no_rx_stall") != 0) begin
+      $display("MEASURE %s rx_stall A %0d B %0d R %0d cycles with tvalid and tready low",
+               test_name, mac_a.stall_cycles, mac_b.stall_cycles, mac_r.stall_cycles);
+      if (mac_a.stall_cycles + mac_b.stall_cycles != 0)
+        model.error("a line's tready went low while the output was ready");
+    end
     if (model.k("measure") == 0) return;
 
     // TARGETS
