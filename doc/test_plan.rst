@@ -343,6 +343,13 @@ Specification
      - throughput, latency, peer fill and retransmission figures
      - ``throughput``, ``throughput_short``, ``timing``, ``drain_queue``
      -
+   * - targets
+     - the throughput load with a 40 us server delay (13,333 cycles), retries
+       later than the delay and a burst every 88 sequences, so about 850 one-cell
+       packets are held per gap and no gap waits for a request slot, with the
+       throughput, latency, peer-fill and retransmission figures
+     - ``throughput_round_trip``
+     -
    * - clear build
      - version 0x02 header, no tag, no key registers, loss, peer and reply fills
      - ``clear``
@@ -466,7 +473,6 @@ These rules have no test yet:
   state. ``meet_lines`` forces equal last input beats.
 * a counter read while it carries into its high word, which needs 2^32
   increments. ``meet_lines`` only reads a counter while it increments.
-* a 40 us server delay on a line-rate channel (``throughput`` uses 1500 cycles)
 * ``GRACE`` and key rotation with a grace window, which are not built
 
 The ``clear`` test runs only under ``make top``. The coverage run builds the

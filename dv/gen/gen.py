@@ -216,13 +216,13 @@ def t_auth(sc):
     sc.knob('end_cycle', int(t))
 
 
-def t_throughput(sc, delay=1500):
+def t_throughput(sc, delay=1500, every=66):
     chans, keys = make_channels(sc, [24, 25, 26, 27], aes256=(25, 27))
     timers = {'PEER_WAIT': 300, 'RETRY_INTERVAL': 3000, 'RETRY_LIMIT': 3,
               'REQ_PACING': 50}
     sc.configure(list(chans), keys, timers)
     sc.go()
-    burst, every = 11, 66
+    burst = 11
     sc.knob('server_delay', delay)
     sc.knob('mac_rate_r', feed.rate_eighths(10))
     sc.knob('burst_len', burst)

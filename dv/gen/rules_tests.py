@@ -1,6 +1,6 @@
 import feed
 from feed import LERR, MAYBE, line_cycles
-from gen import FULL, SILENT, background, both_lines, frame_len, make_channels
+from gen import FULL, SILENT, background, both_lines, frame_len, make_channels, t_throughput
 
 
 def msg(sc, n):
@@ -593,7 +593,21 @@ def t_loss_bound(sc):
     sc.knob('end_cycle', int(t))
 
 
+# LONG ROUND TRIP AT LINE RATE
+def t_throughput_round_trip(sc):
+    # The throughput load with a 40 us server delay (13,333 cycles), so about
+    # 850 one-cell packets are held per gap. Retries wait longer than the delay.
+    # A burst every 88 sequences keeps at most about 13 requests outstanding,
+    # so no gap waits for a slot and every request counts for the target.
+    t_throughput(sc, delay=13333, every=88)
+    sc.write(0, 'RETRY_INTERVAL', 20000)
+    sc.knob('retry_interval', 20000)
+    sc.knob('max_cycles', 120000)
+    sc.global_counter('SLOTS_FULL', 'eq', 0)
+
+
 TESTS = {
+    'throughput_round_trip': t_throughput_round_trip,
     'loss_bound': t_loss_bound,
     'meet_lines': t_meet_lines,
     'meet_flush': t_meet_flush,
