@@ -468,11 +468,13 @@ These rules have no test yet:
   the frame, so ``meet_flush`` and ``meet_timer`` sweep the offset across the
   meeting rather than force it. The sequencing and gap manager unit tests are
   the place to force it.
-* the meeting of lines A and B in the verdict cycle rests on both lines having
-  the same verdict latency for the same frame, which the specification does not
-  state. ``meet_lines`` forces equal last input beats.
+* the meeting of lines A and B in the verdict cycle. ``meet_lines`` forces equal
+  last input beats, and the verdicts meet only if both lines have the same
+  verdict latency for the same frame, which the specification does not state.
+  The sequencing unit test is the place to force the verdicts together.
 * a counter read while it carries into its high word, which needs 2^32
-  increments. ``meet_lines`` only reads a counter while it increments.
+  increments at the top level. ``meet_lines`` only reads a counter while it
+  increments, and the csr unit test is the place for the carry.
 * ``GRACE`` and key rotation with a grace window, which are not built
 
 The ``clear`` test runs only under ``make top``. The coverage run builds the
