@@ -205,15 +205,17 @@ Specification
      - free reorder cells below ``LOW_WATER``: of two channels holding gaps, the
        one holding more cells loses its lowest gap at once, its held packets
        follow the marker, its second gap and the other channel's gap stay open
-       until line B fills them, ``REORDER_FULL`` stays 0, and a third channel's
-       in-order packets keep the 24-cycle latency target during the drain
+       until line B fills them, ``REORDER_FULL`` stays 0, a third channel's
+       in-order packets keep the 24-cycle latency target during the drain, and
+       neither line's ``tready`` drops
      - ``reorder_low_water``
      - ``c_cnt_lost``, ``c_model_held_after_loss``
    * - resources
      - every reorder cell taken (``LOW_WATER`` 0): packets that find too few cells
        are dropped and counted in ``REORDER_FULL``, their sequences are missing as
-       if lost on the line, raising ``LOW_WATER`` then declares the gap lost, and
-       another channel keeps its latency target
+       if lost on the line, raising ``LOW_WATER`` then declares the gap lost,
+       another channel keeps its latency target, and neither line's ``tready``
+       drops
      - ``reorder_full``
      - ``c_cnt_reorder_full``
    * - resources
@@ -340,6 +342,13 @@ Specification
    * - targets
      - throughput, latency, peer fill and retransmission figures
      - ``throughput``, ``throughput_short``, ``timing``, ``drain_queue``
+     -
+   * - targets
+     - the throughput load with a 40 us server delay (13,333 cycles), retries
+       later than the delay and a burst every 88 sequences, so about 850 one-cell
+       packets are held per gap and no gap waits for a request slot, with the
+       throughput, latency, peer-fill and retransmission figures
+     - ``throughput_round_trip``
      -
    * - clear build
      - version 0x02 header, no tag, no key registers, loss, peer and reply fills
@@ -483,12 +492,13 @@ These rules have no test yet:
   the frame, so ``meet_flush`` and ``meet_timer`` sweep the offset across the
   meeting rather than force it. The sequencing and gap manager unit tests are
   the place to force it.
-* the meeting of lines A and B in the verdict cycle rests on both lines having
-  the same verdict latency for the same frame, which the specification does not
-  state. ``meet_lines`` forces equal last input beats.
+* the meeting of lines A and B in the verdict cycle. ``meet_lines`` forces equal
+  last input beats, and the verdicts meet only if both lines have the same
+  verdict latency for the same frame, which the specification does not state.
+  The sequencing unit test is the place to force the verdicts together.
 * a counter read while it carries into its high word, which needs 2^32
-  increments. ``meet_lines`` only reads a counter while it increments.
-* a 40 us server delay on a line-rate channel (``throughput`` uses 1500 cycles)
+  increments at the top level. ``meet_lines`` only reads a counter while it
+  increments, and the csr unit test is the place for the carry.
 * ``GRACE`` and key rotation with a grace window, which are not built
 
 The ``clear`` test runs only under ``make top``. The coverage run builds the

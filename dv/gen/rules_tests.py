@@ -1,6 +1,6 @@
 import feed
 from feed import LERR, MAYBE, line_cycles
-from gen import FULL, SILENT, background, both_lines, frame_len, make_channels
+from gen import FULL, SILENT, background, both_lines, frame_len, make_channels, t_throughput
 
 
 def msg(sc, n):
@@ -148,6 +148,7 @@ def t_reorder_low_water(sc):
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
     sc.knob('measure_ch', 7)
+    sc.knob('expect_no_rx_stall', 1)
     x, w, y = chans[5], chans[6], chans[7]
     period = 200
     t = 100.0
@@ -218,6 +219,7 @@ def t_reorder_full(sc):
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
     sc.knob('measure_ch', 7)
+    sc.knob('expect_no_rx_stall', 1)
     x, y = chans[5], chans[7]
     period = 200
     t = 100.0
@@ -591,7 +593,21 @@ def t_loss_bound(sc):
     sc.knob('end_cycle', int(t))
 
 
+# LONG ROUND TRIP AT LINE RATE
+def t_throughput_round_trip(sc):
+    # The throughput load with a 40 us server delay (13,333 cycles), so about
+    # 850 one-cell packets are held per gap. Retries wait longer than the delay.
+    # A burst every 88 sequences keeps at most about 13 requests outstanding,
+    # so no gap waits for a slot and every request counts for the target.
+    t_throughput(sc, delay=13333, every=88)
+    sc.write(0, 'RETRY_INTERVAL', 20000)
+    sc.knob('retry_interval', 20000)
+    sc.knob('max_cycles', 120000)
+    sc.global_counter('SLOTS_FULL', 'eq', 0)
+
+
 TESTS = {
+    'throughput_round_trip': t_throughput_round_trip,
     'loss_bound': t_loss_bound,
     'meet_lines': t_meet_lines,
     'meet_flush': t_meet_flush,
