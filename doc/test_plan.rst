@@ -18,6 +18,7 @@ We check these on every test:
 * no byte of a packet that fails authentication leaves the block
 * a gap is not declared lost while a good copy of its sequence could still have
   filled it in time
+* a gap is filled or declared lost within its bound, as below
 * the payload, ``tkeep``, ``tlast`` and ``msg_tuser_o`` of every beat, and the
   fields of every request frame
 * output ports hold still while stalled, and nothing is accepted or offered
@@ -31,6 +32,39 @@ instantiated beside the block, and the coverage run counts them. A cover point
 named ``c_cnt_X`` is hit when the host reads a non-zero value from counter ``X``
 of any line or channel. The ``c_model_*`` points count events of the reference
 model.
+
+Loss bound
+----------
+
+The model takes the bound ``P + I * (2^L - 1)`` of section Gaps from the
+programmed ``PEER_WAIT``, ``RETRY_INTERVAL`` and ``RETRY_LIMIT``. The gap that holds
+a sequence opens no later than the verdict of the first good line A or B copy of
+a higher sequence of the same session, and we allow 64 cycles from that copy's
+last input beat to its verdict. A gap is therefore due at that beat plus 64
+cycles, plus the bound, plus the specification's allowance of 64 cycles. Copies
+accepted before a flush or a block reset are not counted. Early ends (table or
+reorder buffer full, session reset) only make a gap due sooner, so the same due
+time holds for them. When the peer line is stale the specification's bound is
+shorter, and the model still uses the full bound.
+
+A loss marker cannot leave before the channel's previous record has left, and it
+shares the message port with every other channel. From the later of its due time
+and the last beat of the channel's previous record, the model counts the cycles
+in which ``msg_tready_i`` was high and the port offered nothing. The marker fails
+the check when more than 64 such free cycles pass before its beat. Cycles in which
+the port was stalled or carried a beat of any channel are the output's own wait
+and are not counted.
+
+The model reports a failure when:
+
+* a loss marker leaves more than 64 free cycles after its gap was due
+* a packet is delivered from a copy whose last beat came after its gap was due
+  (the gap should have been lost by then)
+* a gap is still open at a block reset or at the end of the test more than 64
+  free cycles after it was due
+
+Each test prints the bound, the number of markers checked, how close the latest
+one came to its due time and the most free cycles seen past it.
 
 Specification
 -------------

@@ -106,6 +106,8 @@ module tb_model_check;
     end
     void'(add_copy(md, 3, 10000, LineA, 3000));
     void'(add_copy(md, 3, 10001, LineB, 3100));
+    // the message port is free in every cycle
+    for (longint unsigned t = 900; t < 4000; t++) md.out_cycle(t, 1);
     return md;
   endfunction
 
@@ -123,7 +125,11 @@ module tb_model_check;
     end
     if (fault == 9) send_marker(md, KindLoss, 3, 104, 106, 2000);
     else if (fault == 10) send_marker(md, KindLoss, 3, 106, 106, 2000);
-    else send_marker(md, KindLoss, 3, 105, 106, 2000);
+    else if (fault == 16) send_marker(md, KindLoss, 3, 105, 106, 2400);
+    else if (fault == 17) begin
+      send_packet(md, 3, 105, LineB, 2100, 2200);
+      send_marker(md, KindLoss, 3, 106, 106, 2210);
+    end else send_marker(md, KindLoss, 3, 105, 106, 2000);
     send_packet(md, 3, 107, LineA, 1700, 2001);
     if (fault != 11) send_packet(md, 3, 108, LineA, 1800, 2010);
     send_packet(md, 3, 109, LineA, 1900, 2020);
@@ -138,6 +144,8 @@ module tb_model_check;
     tb_frame late;
     model = md;
     if (fault == 14) void'(add_copy(md, 3, 106, LineB, 1650));
+    // seq 105's only good copy comes after its gap's bound (1708 + 328)
+    if (fault == 17) void'(add_copy(md, 3, 105, LineB, 2100));
     if (fault == 15) begin
       late = add_copy(md, 3, 103, LineR, 1290, ClsAuthFail);
       good_stream(md, 0);
@@ -146,6 +154,10 @@ module tb_model_check;
       late = add_copy(md, 3, 103, LineR, 1290, ClsAuthFail);
       for (int s = 0; s < 3; s++) send_packet(md, 3, 100 + s, LineA, 1000 + 100 * s, 1050 + 100 * s);
       send_packet(md, 3, 103, LineR, 1290, 1350);
+    end else if (fault == 18) begin
+      for (int s = 0; s < 4; s++) send_packet(md, 3, 100 + s, LineA, 1000 + 100 * s, 1050 + 100 * s);
+      md.now = 3000;
+      md.dut_reset();
     end else begin
       good_stream(md, fault);
     end
@@ -178,6 +190,9 @@ module tb_model_check;
     run(13, "last packet of the new session missing");
     run(14, "loss declared though a copy came in time");
     run(15, "packet delivered from a failed copy");
+    run(16, "loss marker long after its bound");
+    run(17, "gap filled after its bound");
+    run(18, "gap open past its bound at a block reset");
     if (failures == 0) $display("PASS model_check");
     $finish;
   end

@@ -218,6 +218,7 @@ module tb_top;
   always @(posedge clk) begin
     if (started) begin
       model.now = time_now;
+      model.out_cycle(time_now, rst_n && msg_tready && !msg_tvalid);
       if (rst_n && msg_tvalid && msg_tready) begin
         if (trace)
           $display("TRACE %0d out kind %0d line %0d ch %0d seq %0d msg %0d last %b keep %h",

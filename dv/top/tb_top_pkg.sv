@@ -18,6 +18,8 @@ package tb_top_pkg;
   localparam int LerrReset = 13;
   localparam int FifoBytes = 2048;
   localparam int VerdictMargin = 64;   // cycles allowed for a copy's verdict
+  localparam int LossAllowance = 64;   // cycles the specification adds to the loss bound
+  localparam int MarkerSlack = 64;     // free output cycles before a due loss marker leaves
   localparam int MaxPrint = 40;
 
   // MODEL EVENTS, counted for the cover points
@@ -145,6 +147,16 @@ package tb_top_pkg;
     bit reset_pending[32];
     tb_record recs[32][$];
 
+    // loss bound: copies that can open a gap, and the output's free cycles
+    tb_frame openers[32][$];
+    longint unsigned out_last[32];
+    int unsigned free_count[$];
+    longint unsigned free_base;
+    longint late_wait_max;
+    longint late_margin_min;       // cycles from a loss marker to the end of its bound
+    int late_markers;
+    int late_fills;
+
     // counts since the last block reset
     int delivered_total[32];
     int visible_line[32][3];
@@ -202,6 +214,10 @@ package tb_top_pkg;
       run_gap_max = 0;
       after_fill_max = 0;
       retx_n = 0;
+      late_wait_max = 0;
+      late_margin_min = 0;
+      late_markers = 0;
+      late_fills = 0;
       clear_state();
     endfunction
 
@@ -218,6 +234,8 @@ package tb_top_pkg;
         n_authfail[c] = 0;
         for (int l = 0; l < 3; l++) visible_line[c][l] = 0;
         recs[c].delete();
+        openers[c].delete();
+        out_last[c] = 0;
       end
       for (int l = 0; l < 3; l++) begin
         reset_markers_by_line[l] = 0;
@@ -321,6 +339,7 @@ package tb_top_pkg;
         inf.copies.push_back(f);
       end
       if (!is_live) return;
+      if (f.ch < 32 && f.cls == ClsGood && f.line != LineR) openers[f.ch].push_back(f);
       if (f.ch < 32) begin
         if (f.cls == ClsGood) n_good[f.ch]++;
         if (f.cls == ClsMaybe) n_maybe[f.ch]++;
@@ -337,6 +356,7 @@ package tb_top_pkg;
     // BLOCK RESET: the new life starts from nothing
     function void dut_reset();
       tb_info inf;
+      for (int c = 0; c < 32; c++) open_gap_check(c, "at the block reset");
       foreach (info[key]) begin
         inf = info[key];
         inf.delivered = 0;
@@ -365,6 +385,7 @@ package tb_top_pkg;
       // A packet already leaving when the flush is written is delivered whole.
       flushed[ch] = 1;
       flushed_ever[ch] = 1;
+      openers[ch].delete();
     endfunction
 
     // OUTPUT BEATS
@@ -403,6 +424,7 @@ package tb_top_pkg;
         KindLoss, KindReset: on_marker(kind, ch, seq, idx, line, ts);
         default: error($sformatf("ch %0d: record kind %0d", ch, kind));
       endcase
+      out_last[ch] = now;
     endfunction
 
     // Heartbeats produce no beat, so a run of them is skipped here once each
@@ -546,7 +568,10 @@ package tb_top_pkg;
         session[ch] = inf.exp.session;
         s0[ch] = seq;
         if (line <= 2) reset_markers_by_line[line]++;
+        for (int i = openers[ch].size() - 1; i >= 0; i--)
+          if (openers[ch][i].session != session[ch]) openers[ch].delete(i);
       end
+      prune_openers(ch, seq, inf.exp.session);
       win = null;
       foreach (inf.copies[i]) begin
         if (inf.copies[i].line == line && inf.copies[i].t_first == ts) win = inf.copies[i];
@@ -567,6 +592,7 @@ package tb_top_pkg;
                             win.t_last - inf.copies[i].t_last));
         end
       end
+      if (win != null) late_fill_check(ch, seq, inf.exp.session, win);
       if (inf.exp.nmsg == 0) begin
         error($sformatf("ch %0d seq %0d: heartbeat produced a message", ch, seq));
         return;
@@ -684,6 +710,9 @@ package tb_top_pkg;
         loss_markers[ch]++;
         flushed[ch] = 0;
         next_seq[ch] = hi + 1;
+        inf = get(ch, lo);
+        late_marker_check(ch, lo, hi, inf.exp != null ? inf.exp.session : session[ch]);
+        prune_openers(ch, hi, inf.exp != null ? inf.exp.session : session[ch]);
       end else begin
         longint signed d = sdiff(lo, hi);
         skip_invisible(ch, hi);
@@ -715,6 +744,114 @@ package tb_top_pkg;
         next_seq[ch] = lo;
       end
       recs[ch].push_back(r);
+    endfunction
+
+    // LATE SIDE OF THE LOSS BOUND
+    // The gap holding a sequence opened no later than the verdict of the first
+    // good line A or B copy above it, and must be declared lost within the bound
+    // of the programmed registers plus the specification's allowance. Early ends
+    // (table or reorder full, session reset) only come sooner.
+    function longint loss_bound();
+      return k("peer_wait") + k("retry_interval") * ((longint'(1) << k("retry_limit")) - 1);
+    endfunction
+
+    function longint unsigned loss_due(int ch, longint unsigned seq, int sess,
+                                       output tb_frame opener);
+      longint unsigned best = '1;
+      opener = null;
+      foreach (openers[ch][i]) begin
+        tb_frame f = openers[ch][i];
+        if (f.session == sess && sdiff(f.seq, seq) > 0 && sdiff(f.seq, seq) <= k("window") &&
+            f.t_last < best) begin
+          best = f.t_last;
+          opener = f;
+        end
+      end
+      if (opener == null) return '1;
+      return best + VerdictMargin + loss_bound() + LossAllowance;
+    endfunction
+
+    // The output's cycles are logged, so a record's wait can leave out the
+    // cycles in which the port was stalled or carried a beat.
+    function void out_cycle(longint unsigned t, bit free);
+      if (free_count.size() == 0) begin
+        free_base = t;
+        free_count.push_back(0);
+      end
+      while (free_base + free_count.size() - 1 < t) free_count.push_back(free_count[$]);
+      if (free_base + free_count.size() - 1 == t) free_count.push_back(free_count[$] + free);
+    endfunction
+
+    function longint free_between(longint unsigned a, longint unsigned b);
+      longint ia;
+      longint ib;
+      if (free_count.size() == 0 || b <= a) return 0;
+      ia = (a < free_base) ? 0 : longint'(a - free_base);
+      ib = (b < free_base) ? 0 : longint'(b - free_base);
+      if (ia > free_count.size() - 1) ia = free_count.size() - 1;
+      if (ib > free_count.size() - 1) ib = free_count.size() - 1;
+      return longint'(free_count[ib]) - longint'(free_count[ia]);
+    endfunction
+
+    // free output cycles from the later of the due time and the channel's
+    // previous record up to now
+    function longint late_wait(int ch, longint unsigned due);
+      longint unsigned start = due;
+      if (out_last[ch] + 1 > start) start = out_last[ch] + 1;
+      return free_between(start, now);
+    endfunction
+
+    function void late_marker_check(int ch, longint unsigned lo, longint unsigned hi, int sess);
+      tb_frame opener;
+      longint unsigned due = loss_due(ch, lo, sess, opener);
+      longint wait_free;
+      if (due == '1) return;
+      if (late_markers == 0 || longint'(due - now) < late_margin_min)
+        late_margin_min = longint'(due - now);
+      late_markers++;
+      wait_free = late_wait(ch, due);
+      if (wait_free > late_wait_max) late_wait_max = wait_free;
+      if (wait_free > MarkerSlack)
+        error($sformatf("ch %0d: loss marker [%0d,%0d] left at %0d, %0d free output cycles after its bound ended at %0d (gap opened by seq %0d on line %0d at %0d)",
+                        ch, lo, hi, now, wait_free, due, opener.seq, opener.line, opener.t_last));
+    endfunction
+
+    function void late_fill_check(int ch, longint unsigned seq, int sess, tb_frame win);
+      tb_frame opener;
+      longint unsigned due = loss_due(ch, seq, sess, opener);
+      if (due == '1) return;
+      late_fills++;
+      if (win.t_last > due)
+        error($sformatf("ch %0d seq %0d: filled by line %0d copy at %0d, after its gap's bound ended at %0d (gap opened by seq %0d on line %0d at %0d)",
+                        ch, seq, win.line, win.t_last, due, opener.seq, opener.line,
+                        opener.t_last));
+    endfunction
+
+    // A gap still open when the block resets or the test ends
+    function void open_gap_check(int ch, string when);
+      tb_info inf;
+      tb_frame opener;
+      longint unsigned due;
+      longint wait_free;
+      if (!synced[ch] || flushed[ch] || reset_pending[ch]) return;
+      skip_invisible(ch, next_seq[ch] - 1);
+      inf = find(ch, next_seq[ch]);
+      if (inf == null || inf.exp == null || inf.delivered || inf.lost) return;
+      due = loss_due(ch, next_seq[ch], inf.exp.session, opener);
+      if (due == '1 || now <= due) return;
+      wait_free = late_wait(ch, due);
+      if (wait_free > MarkerSlack)
+        error($sformatf("ch %0d seq %0d: gap still open %s at %0d, %0d free output cycles after its bound ended at %0d (gap opened by seq %0d on line %0d at %0d)",
+                        ch, next_seq[ch], when, now, wait_free, due, opener.seq, opener.line,
+                        opener.t_last));
+    endfunction
+
+    // Copies at or below a record of their session can open no later gap.
+    function void prune_openers(int ch, longint unsigned seq, int sess);
+      for (int i = openers[ch].size() - 1; i >= 0; i--) begin
+        if (openers[ch][i].session == sess && sdiff(openers[ch][i].seq, seq) <= 0)
+          openers[ch].delete(i);
+      end
     endfunction
 
     // REQUEST FRAMES (after their bytes were checked)
@@ -796,6 +933,7 @@ package tb_top_pkg;
         if (reset_pending[c]) error($sformatf("ch %0d: reset marker without its packet", c));
         if (synced[c]) skip_invisible(c, next_seq[c] - 1);
         rec_open[c] = 0;
+        open_gap_check(c, "at the end of the test");
       end
       if (msg_beats.size() != 0) error("message port stopped inside a message");
       msg_beats.delete();
@@ -875,6 +1013,8 @@ package tb_top_pkg;
       foreach (info[key]) if (info[key].nodeliver) held_back++;
       $display("NOTE delivered %0d packets, %0d loss markers, %0d reset markers, %0d requests, %0d flushed sequences kept out",
                delivered, markers, resets, requests, held_back);
+      $display("NOTE loss bound %0d: %0d loss markers checked, the latest %0d cycles before its bound ended, at most %0d free output cycles past it (slack %0d), %0d packets delivered behind a later copy checked",
+               loss_bound(), late_markers, late_margin_min, late_wait_max, MarkerSlack, late_fills);
     endfunction
 
     // The packets a fill releases follow it out. Between two of them only the
