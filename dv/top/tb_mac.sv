@@ -148,13 +148,15 @@ module tb_mac #(
       pad_watch = -1;
     end
 
-    // A partly accepted frame is not resumed after a block reset.
+    // A partly accepted frame is not resumed after a block reset, and the beats
+    // of it still on the wire are dropped too.
     if (!rst_ni) begin
       if (out_started) begin
         while (fifo.size() != 0 && fifo[0].frame == out_frame) begin
           void'(fifo.pop_front());
           fifo_bytes -= 16;
         end
+        if (wire_frame == out_frame) wire_drop = 1;
         out_started = 0;
       end
       pad_watch = -1;

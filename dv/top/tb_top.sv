@@ -699,10 +699,12 @@ module tb_top;
         stall_until = cycle + n;
       end
       "NODELIVER": begin
-        void'($sscanf(text, "%s %d %d", cmd, ch, seq));
+        n = 0;
+        void'($sscanf(text, "%s %d %d %d", cmd, ch, seq, n));
         begin
           tb_info inf = model.get(ch, seq);
           inf.nodeliver = 1;
+          inf.copies_due = n;
         end
       end
       "LIVE": model.live = 1;
@@ -786,6 +788,8 @@ module tb_top;
     logic [31:0] lost_status, irq_status;
     int lost_mask = 0;
     bit exact = model.k("exact_counters", 1) != 0 && !model.unlive_seen;
+    if (!exact) $display("NOTE counters not checked exactly (%s)", model.unlive_seen ?
+                         "a frame came while the model was not live" : "set by the test");
     for (int c = 0; c < 32; c++) begin
       logic [15:0] base = 16'h1000 + 16'(c * 16'h80);
       for (int l = 0; l < 3; l++) read_counter(base + 16'(8 * l), 48, win[l]);
@@ -827,7 +831,10 @@ module tb_top;
       if (v + dup < model.good_replies || v + dup > model.good_replies + model.maybe_replies)
         model.error($sformatf("REPLY_MATCHED %0d + REPLY_UNMATCHED %0d, verified replies %0d",
                               v, dup, model.good_replies));
+      // A flush may drop a lost gap's marker after its status bit was set.
       read_reg(16'h001C, lost_status);
+      for (int c = 0; c < 32; c++)
+        if (model.flushed_ever[c]) lost_mask = lost_status[c] ? lost_mask | (1 << c) : lost_mask;
       if (lost_status !== 32'(lost_mask))
         model.error($sformatf("LOST_STATUS %h, channels with loss markers %h", lost_status,
                               lost_mask));

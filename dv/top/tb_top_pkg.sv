@@ -4,6 +4,7 @@ package tb_top_pkg;
   localparam int ClsGood = 0;
   localparam int ClsAuthFail = 1;
   localparam int ClsMaybe = 2;
+  localparam int ClsDrop = 3;
 
   localparam int LineA = 0;
   localparam int LineB = 1;
@@ -14,6 +15,8 @@ package tb_top_pkg;
   localparam int KindReset = 2;
 
   localparam int LineErrors = 14;
+  localparam int LerrNoFlow = 3;
+  localparam int LerrDisabled = 4;
   localparam int LerrFraming = 10;
   localparam int LerrReset = 13;
   localparam int FifoBytes = 2048;
@@ -99,6 +102,7 @@ package tb_top_pkg;
     bit lost;
     bit loss_exempt;
     bit nodeliver;
+    int copies_due;      // good copies the scenario sends, for a flush
     bit invisible;
     longint unsigned out_time;
   endclass
@@ -135,6 +139,9 @@ package tb_top_pkg;
     bit synced[32];
     bit flushed[32];
     bit flushed_ever[32];
+    longint unsigned flush_times[32][$];
+    longint unsigned reset_time;
+    bit after_reset;
     longint unsigned next_seq[32];
     longint unsigned s0[32];
     int session[32];
@@ -333,12 +340,15 @@ package tb_top_pkg;
       tb_info inf;
       bit is_live = f.live && live;
       f.live = is_live;
-      if (!is_live) unlive_seen = 1;
       if (f.ch < 32) begin
         inf = get(f.ch, f.seq);
         inf.copies.push_back(f);
       end
-      if (!is_live) return;
+      if (!is_live) begin
+        if (after_reset && k("reset_maybe") != 0 && f.t_first >= reset_time) unlive_after_reset(f);
+        else unlive_seen = 1;
+        return;
+      end
       if (f.ch < 32 && f.cls == ClsGood && f.line != LineR) openers[f.ch].push_back(f);
       if (f.ch < 32) begin
         if (f.cls == ClsGood) n_good[f.ch]++;
@@ -353,20 +363,42 @@ package tb_top_pkg;
       end
     endfunction
 
+    // Frames taken after a block reset and before the host has configured the
+    // block again are mostly dropped before sequencing. Each may count in NO_FLOW
+    // or DISABLED or in its own receive error, or pass once the channel is
+    // enabled, so each is allowed in those counters and in its channel's.
+    function void unlive_after_reset(tb_frame f);
+      // The specification does not say which line counts a frame of the reply
+      // port that is not a reply, so either may.
+      lerr_maybe[f.line][LerrNoFlow]++;
+      lerr_maybe[f.line][LerrDisabled]++;
+      if (f.line == LineR) lerr_maybe[LineB][LerrNoFlow]++;
+      if (f.lerr >= 0 && f.lerr < LineErrors) lerr_maybe[f.line][f.lerr]++;
+      if (f.ch < 32 && f.cls != ClsDrop) n_maybe[f.ch]++;
+      if (f.line == LineR && f.cls != ClsDrop) maybe_replies++;
+    endfunction
+
     // BLOCK RESET: the new life starts from nothing
     function void dut_reset();
       tb_info inf;
       for (int c = 0; c < 32; c++) open_gap_check(c, "at the block reset");
+      // Copies from before the reset can neither be delivered nor fill a gap.
       foreach (info[key]) begin
         inf = info[key];
         inf.delivered = 0;
         inf.lost = 0;
         inf.invisible = 0;
         foreach (inf.copies[i]) inf.copies[i].live = 0;
+        inf.copies.delete();
       end
-      for (int c = 0; c < 32; c++) flushed_ever[c] = 0;
+      for (int c = 0; c < 32; c++) begin
+        flushed_ever[c] = 0;
+        flush_times[c].delete();
+      end
       clear_state();
       live = 0;
+      after_reset = 1;
+      reset_time = now;
     endfunction
 
     function void flush(int ch);
@@ -374,14 +406,21 @@ package tb_top_pkg;
       longint unsigned margin = 200;
       // Held packets accepted well before the flush must never appear. A copy
       // close to the flush may resynchronise the channel, so it is released.
+      // So may a copy that the scenario sends and that has not arrived well before.
       foreach (info[key]) begin
+        int early = 0;
         if (key[71:64] != ch) continue;
         inf = info[key];
         if (!inf.nodeliver) continue;
         foreach (inf.copies[i]) begin
           if (inf.copies[i].t_last + margin > now) inf.nodeliver = 0;
+          else if (inf.copies[i].cls == ClsGood && inf.copies[i].live &&
+                   inf.copies[i].line != LineR)
+            early++;
         end
+        if (early < inf.copies_due) inf.nodeliver = 0;
       end
+      flush_times[ch].push_back(now);
       // A packet already leaving when the flush is written is delivered whole.
       flushed[ch] = 1;
       flushed_ever[ch] = 1;
@@ -459,8 +498,28 @@ package tb_top_pkg;
     // A heartbeat that arrived ahead of the first visible packet synchronised
     // the channel without a beat, so it is counted as delivered.
     function void sync_heartbeats(int ch, longint unsigned seq, tb_info first);
+      sync_heartbeats_before(ch, seq, earliest_good(first));
+    endfunction
+
+    // A marker can be a channel's first visible record when a heartbeat just
+    // below it synchronised the channel.
+    function void sync_on_heartbeat(int ch, longint unsigned seq);
+      tb_info inf = find(ch, seq - 1);
+      if (inf == null || inf.exp == null || inf.exp.nmsg != 0 || inf.delivered ||
+          !has_copy(inf, 1))
+        return;
+      if (flushed[ch]) model_events[EvFlushResync]++;
+      synced[ch] = 1;
+      flushed[ch] = 0;
+      next_seq[ch] = seq;
+      s0[ch] = seq;
+      session[ch] = inf.exp.session;
+      sync_heartbeats_before(ch, seq, now);
+    endfunction
+
+    function void sync_heartbeats_before(int ch, longint unsigned seq,
+                                         longint unsigned first_arrival);
       tb_info inf;
-      longint unsigned first_arrival = earliest_good(first);
       longint unsigned s = seq - 1;
       for (int steps = 0; steps < 1000; steps++) begin
         inf = find(ch, s);
@@ -674,6 +733,7 @@ package tb_top_pkg;
         error($sformatf("ch %0d: %s marker inside packet %0d", ch, name, rec_seq[ch]));
         rec_open[ch] = 0;
       end
+      if (!synced[ch]) sync_on_heartbeat(ch, kind == KindLoss ? lo : hi);
       if (!synced[ch]) begin
         error($sformatf("ch %0d: %s marker on an unsynchronised channel", ch, name));
         return;
@@ -984,6 +1044,9 @@ package tb_top_pkg;
           if (inf.lost && !inf.loss_exempt && sufmin != '1) begin
             foreach (inf.copies[i]) begin
               if (inf.copies[i].cls == ClsGood && inf.copies[i].live && !inf.copies[i].late &&
+                  !flushed_between(c, inf.copies[i].t_last, inf.out_time) &&
+                  !(inf.copies[i].line == LineR &&
+                    inf.copies[i].t_last < sufmin + VerdictMargin) &&
                   inf.copies[i].t_last + VerdictMargin < sufmin + bound_low)
                 error($sformatf("ch %0d seq %0d: declared lost, yet line %0d had a good copy %0d cycles after the gap could open",
                                 c, key[63:0], inf.copies[i].line,
@@ -1000,6 +1063,13 @@ package tb_top_pkg;
       end
       measure();
       summary();
+    endfunction
+
+    // A flush near or after a copy discarded it with the gap it could fill.
+    function bit flushed_between(int ch, longint unsigned t0, longint unsigned t1);
+      foreach (flush_times[ch][i])
+        if (flush_times[ch][i] + 200 >= t0 && flush_times[ch][i] <= t1) return 1;
+      return 0;
     endfunction
 
     function void summary();
