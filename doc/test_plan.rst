@@ -516,6 +516,60 @@ Review findings
      - ``lost_uncovered``
      - ``c_msg_loss_marker``, ``c_model_held_after_loss``
 
+Random test
+-----------
+
+The ``random`` test turns everything on at once. The seed draws 5 to 8 channels
+(one runs through the sequence wrap, some use AES-256), the timers, ``GRACE``,
+``REPLY_TIMEOUT``, the request VLAN and the interrupt enables. Each line gets its
+own delay, jitter, loss rate, loss bursts, tag, ciphertext and AAD corruption,
+receive errors, VLAN tag and padding, and neighbouring frames are reordered. Both
+copies of a sequence are lost or corrupted at a small rate. Each channel's server
+mode (full, half, silent, answering from the second request, late) and the server
+delay are drawn, as are the host's ready rate, short output stalls and idle
+cycles inside frames. Texts run from heartbeats to 1440 bytes.
+
+On top of the traffic, the test forces these events at times drawn from the seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - event
+     - cover point
+   * - a heartbeat lost on both lines and filled by its reply
+     - ``c_rx_r_heartbeat``, ``c_model_heartbeat``
+   * - two long output stalls that hold every receive port back while a reply
+       waits
+     - ``c_rx_a_backpressure``, ``c_rx_b_backpressure``, ``c_rx_r_backpressure``,
+       ``c_msg_long_stall``
+   * - a block reset in mid-traffic with a frame waiting on every port, a transfer
+       on every port in the first cycle after it, and the host configuring the
+       block again
+     - ``c_reset_in_traffic``, ``c_reset_first_access``
+   * - key rotation with the grace window: ``KEY_SLOT`` is read inside and after
+       the window, a reply under the older epoch fills its gap inside it, and
+       after the expiry a reply still under the older epoch is a key miss and its
+       gap is declared lost
+     - ``c_key_commit``, ``c_cnt_key_miss``, ``c_msg_loss_marker``
+   * - a session reset to a far sequence, then a reply of the old session
+     - ``c_msg_reset_marker``, ``c_cnt_late_reply``
+   * - a flush while packets are held above a gap in its peer wait, which must
+       never leave
+     - ``c_flush``, ``c_model_flush_resync``
+   * - the longest text with the longest message, and one-byte messages
+     - ``c_rx_max_text``, ``c_msg_max_length``, ``c_msg_one_byte``
+
+Frames that the MACs hold at the block reset reach the block before the host has
+configured it, so the model allows each of them in ``NO_FLOW``, ``DISABLED`` or
+its own receive error, and in its channel's counters, and checks every counter
+exactly otherwise. The test also checks that no gap ended early for want of table
+entries or cells (``GAP_FULL`` and ``REORDER_FULL`` are 0 before the reset and at
+the end), because the loss checks assume it.
+
+``make test`` runs seeds 1 to 3 (``random.1`` to ``random.3``). ``make
+random-seeds SEEDS="4 5 6"`` runs further seeds outside CI.
+
 Not covered
 -----------
 
@@ -533,7 +587,7 @@ These rules have no test yet:
 * a counter read while it carries into its high word, which needs 2^32
   increments at the top level. ``meet_lines`` only reads a counter while it
   increments, and the csr unit test is the place for the carry.
-* ``GRACE`` and key rotation with a grace window, which are not built
+* ``GRACE`` and key rotation with a grace window outside the random test
 
 The ``clear`` test runs only under ``make top``. The coverage run builds the
 encrypted testbench alone, so the clear build's own lines are not counted.

@@ -6,6 +6,7 @@ sys.dont_write_bytecode = True
 
 import feed  # noqa: E402
 from feed import AUTH_FAIL, LERR, MAYBE, REG, line_cycles  # noqa: E402
+from random_test import t_random  # noqa: E402
 from scenario import Channel, Scenario  # noqa: E402
 
 # SERVER MODES, as the testbench reads them
@@ -1001,6 +1002,7 @@ TESTS = {
     'gap_table': t_gap_table,
     'lost_uncovered': t_lost_uncovered,
     'clear': t_clear,
+    'random': t_random,
 }
 
 

@@ -16,7 +16,7 @@ TOP_DIR = $(BUILD)/top
 TOP_KNOWN_FAIL := req_pacing
 
 # Further fixed seeds of some tests, named TEST.SEED
-TOP_RERUNS := throughput.3
+TOP_RERUNS := throughput.3 random.1 random.2 random.3
 
 .PHONY: top top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) \
 	$(TOP_CLEAR_TESTS:%=top-%)
@@ -68,3 +68,18 @@ $(TOP_CLEAR_TESTS:%=top-%): top-%:
 	$(PYTHON) dv/gen/check.py $(TOP_DIR)/$* >> $(TOP_DIR)/$*/gen.log 2>&1 && \
 	$(call sim_run,dv/top/files_clear.f,tb_top,$(TOP_SEED),$(TOP_DIR)/$*,bfh_top_clear) \
 	  > $(TOP_DIR)/$*/sim.log 2>&1; echo $$? > $(TOP_DIR)/$*/rc
+
+# More seeds of the random test, outside CI: make random-seeds SEEDS="4 5 6"
+SEEDS ?= 4 5 6 7 8 9 10 11 12 13
+.PHONY: random-seeds
+random-seeds:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(SEEDS:%=top-random.%) TOP_RERUNS="$(SEEDS:%=random.%)"
+	@for s in $(SEEDS); do \
+	  if [ "$$(cat $(TOP_DIR)/random.$$s/rc 2>/dev/null)" = 0 ] && \
+	     grep -q "^PASS random.$$s$$" $(TOP_DIR)/random.$$s/sim.log; then \
+	    echo "PASS top random.$$s"; \
+	  else \
+	    echo "FAIL top random.$$s"; grep -m 8 -E "ERROR|Error|error" $(TOP_DIR)/random.$$s/*.log; \
+	  fi; \
+	done
