@@ -40,31 +40,40 @@ The model takes the bound ``P + I * (2^L - 1)`` of section Gaps from the
 programmed ``PEER_WAIT``, ``RETRY_INTERVAL`` and ``RETRY_LIMIT``. The gap that holds
 a sequence opens no later than the verdict of the first good line A or B copy of
 a higher sequence of the same session, and we allow 64 cycles from that copy's
-last input beat to its verdict. A gap is therefore due at that beat plus 64
-cycles, plus the bound, plus the specification's allowance of 64 cycles. Copies
-accepted before a flush or a block reset are not counted. Early ends (table or
-reorder buffer full, session reset) only make a gap due sooner, so the same due
-time holds for them. When the peer line is stale the specification's bound is
-shorter, and the model still uses the full bound.
+last input beat to its verdict. The gap's declaration is therefore due at that
+beat plus 64 cycles plus the bound. Copies accepted before a flush or a block
+reset are not counted. Early ends (table or reorder buffer full, session reset)
+only make a gap due sooner, so the same due time holds for them. When the peer
+line is stale the specification's bound is shorter, and the model still uses the
+full bound.
 
-A loss marker cannot leave before the channel's previous record has left, and it
-shares the message port with every other channel. From the later of its due time
-and the last beat of the channel's previous record, the model counts the cycles
-in which ``msg_tready_i`` was high and the port offered nothing. The marker fails
-the check when more than 64 such free cycles pass before its beat. Cycles in which
-the port was stalled or carried a beat of any channel are the output's own wait
-and are not counted.
+Section Gaps reports a declaration within 440 cycles, and within ``(n + 1) * 440``
+cycles when ``n`` reports or evictions were issued ahead of it. The model counts
+as ahead every other declaration of the same life of the block that was due no
+later than this one (plus the 64-cycle verdict margin), or that a session reset
+declared early, and that lies within the reporting span reached so far. It
+assumes fewer than 177 markers wait to leave the block, which holds in every test.
+
+The report queues the marker behind the channel's earlier records, and the
+marker then shares the message port with every other channel. From the later of
+its report's due time and the last beat of the channel's previous record, the
+model counts the cycles in which ``msg_tready_i`` was high and the port offered
+nothing. The marker fails the check when more than 64 such free cycles pass
+before its beat. Cycles in which the port was stalled or carried a beat of any
+channel are the output's own wait and are not counted. The specification gives no
+cycle figure for this last step (section Release order across channels bounds it
+by the records ahead), so the 64 free cycles are the model's own allowance.
 
 The model reports a failure when:
 
-* a loss marker leaves more than 64 free cycles after its gap was due
-* a packet is delivered from a copy whose last beat came after its gap was due
-  (the gap should have been lost by then)
+* a loss marker leaves more than 64 free cycles after its report was due
+* a packet is delivered from a copy whose last beat came after its gap's
+  declaration was due (the gap should have been lost by then)
 * a gap is still open at a block reset or at the end of the test more than 64
-  free cycles after it was due
+  free cycles after its report was due
 
 Each test prints the bound, the number of markers checked, how close the latest
-one came to its due time and the most free cycles seen past it.
+one came to its report's due time and the most free cycles seen past it.
 
 Specification
 -------------

@@ -75,7 +75,9 @@ module tb_model_check;
 
   // A channel of ten packets: 0 to 3 direct, 4 a heartbeat, 5 and 6 lost on
   // both lines, then a session reset to 10000.
-  function automatic tb_model scenario();
+  // Channel 5 is synchronised by heartbeat 700 alone, so its first visible
+  // record is a reset marker.
+  function automatic tb_model scenario(bit heartbeat_copy = 1);
     tb_model md = new();
     int lens[$];
     md.quiet = 1;
@@ -106,6 +108,12 @@ module tb_model_check;
     end
     void'(add_copy(md, 3, 10000, LineA, 3000));
     void'(add_copy(md, 3, 10001, LineB, 3100));
+    lens.delete();
+    publish(md, 5, 700, lens);
+    lens.push_back(12);
+    publish(md, 5, 20000, lens);
+    if (heartbeat_copy) void'(add_copy(md, 5, 700, LineA, 2500));
+    void'(add_copy(md, 5, 20000, LineA, 2600));
     // the message port is free in every cycle
     for (longint unsigned t = 900; t < 4000; t++) md.out_cycle(t, 1);
     return md;
@@ -125,7 +133,7 @@ module tb_model_check;
     end
     if (fault == 9) send_marker(md, KindLoss, 3, 104, 106, 2000);
     else if (fault == 10) send_marker(md, KindLoss, 3, 106, 106, 2000);
-    else if (fault == 16) send_marker(md, KindLoss, 3, 105, 106, 2400);
+    else if (fault == 16) send_marker(md, KindLoss, 3, 105, 106, 3000);
     else if (fault == 17) begin
       send_packet(md, 3, 105, LineB, 2100, 2200);
       send_marker(md, KindLoss, 3, 106, 106, 2210);
@@ -137,14 +145,16 @@ module tb_model_check;
     else send_marker(md, KindReset, 3, 10000, 110, 3050);
     send_packet(md, 3, 10000, LineA, 3000, 3060);
     if (fault != 13) send_packet(md, 3, 10001, LineB, 3100, 3160);
+    send_marker(md, KindReset, 5, 20000, 701, 2700);
+    send_packet(md, 5, 20000, LineA, 2600, 2710);
   endfunction
 
   task automatic run(int fault, string what);
-    tb_model md = scenario();
+    tb_model md = scenario(fault != 19);
     tb_frame late;
     model = md;
     if (fault == 14) void'(add_copy(md, 3, 106, LineB, 1650));
-    // seq 105's only good copy comes after its gap's bound (1708 + 328)
+    // seq 105's only good copy comes after its gap was due to be declared lost (1708 + 264)
     if (fault == 17) void'(add_copy(md, 3, 105, LineB, 2100));
     if (fault == 15) begin
       late = add_copy(md, 3, 103, LineR, 1290, ClsAuthFail);
@@ -193,6 +203,7 @@ module tb_model_check;
     run(16, "loss marker long after its bound");
     run(17, "gap filled after its bound");
     run(18, "gap open past its bound at a block reset");
+    run(19, "reset marker on a channel no heartbeat synchronised");
     if (failures == 0) $display("PASS model_check");
     $finish;
   end

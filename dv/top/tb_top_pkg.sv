@@ -21,7 +21,7 @@ package tb_top_pkg;
   localparam int LerrReset = 13;
   localparam int FifoBytes = 2048;
   localparam int VerdictMargin = 64;   // cycles allowed for a copy's verdict
-  localparam int LossAllowance = 64;   // cycles the specification adds to the loss bound
+  localparam int LossReport = 440;     // cycles to report a loss declaration
   localparam int MarkerSlack = 64;     // free output cycles before a due loss marker leaves
   localparam int MaxPrint = 40;
 
@@ -120,6 +120,18 @@ package tb_top_pkg;
     int beats;
   endclass
 
+  // A LOSS MARKER OR AN OPEN GAP, judged against the loss bound
+  class tb_loss_check;
+    int ch;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned declared;     // the declaration was due by then
+    longint unsigned seen;         // the marker left, or the gap was still open
+    longint unsigned after;        // the channel's previous record had left
+    tb_frame opener;
+    bit open;
+  endclass
+
   class tb_request;
     int ch;
     longint unsigned first;
@@ -159,6 +171,7 @@ package tb_top_pkg;
     longint unsigned out_last[32];
     int unsigned free_count[$];
     longint unsigned free_base;
+    tb_loss_check loss_checks[$];
     longint late_wait_max;
     longint late_margin_min;       // cycles from a loss marker to the end of its bound
     int late_markers;
@@ -381,7 +394,8 @@ package tb_top_pkg;
     // BLOCK RESET: the new life starts from nothing
     function void dut_reset();
       tb_info inf;
-      for (int c = 0; c < 32; c++) open_gap_check(c, "at the block reset");
+      for (int c = 0; c < 32; c++) open_gap_check(c);
+      judge_losses("at the block reset");
       // Copies from before the reset can neither be delivered nor fill a gap.
       foreach (info[key]) begin
         inf = info[key];
@@ -771,7 +785,7 @@ package tb_top_pkg;
         flushed[ch] = 0;
         next_seq[ch] = hi + 1;
         inf = get(ch, lo);
-        late_marker_check(ch, lo, hi, inf.exp != null ? inf.exp.session : session[ch]);
+        note_loss(ch, lo, hi, inf.exp != null ? inf.exp.session : session[ch], 0);
         prune_openers(ch, hi, inf.exp != null ? inf.exp.session : session[ch]);
       end else begin
         longint signed d = sdiff(lo, hi);
@@ -809,8 +823,8 @@ package tb_top_pkg;
     // LATE SIDE OF THE LOSS BOUND
     // The gap holding a sequence opened no later than the verdict of the first
     // good line A or B copy above it, and must be declared lost within the bound
-    // of the programmed registers plus the specification's allowance. Early ends
-    // (table or reorder full, session reset) only come sooner.
+    // of the programmed registers. Early ends (table or reorder full, session
+    // reset) only come sooner.
     function longint loss_bound();
       return k("peer_wait") + k("retry_interval") * ((longint'(1) << k("retry_limit")) - 1);
     endfunction
@@ -819,7 +833,7 @@ package tb_top_pkg;
                                        output tb_frame opener);
       longint unsigned best = '1;
       opener = null;
-      foreach (openers[ch][i]) begin
+      for (int i = 0; i < openers[ch].size(); i++) begin
         tb_frame f = openers[ch][i];
         if (f.session == sess && sdiff(f.seq, seq) > 0 && sdiff(f.seq, seq) <= k("window") &&
             f.t_last < best) begin
@@ -828,7 +842,7 @@ package tb_top_pkg;
         end
       end
       if (opener == null) return '1;
-      return best + VerdictMargin + loss_bound() + LossAllowance;
+      return best + VerdictMargin + loss_bound();
     endfunction
 
     // The output's cycles are logged, so a record's wait can leave out the
@@ -853,27 +867,70 @@ package tb_top_pkg;
       return longint'(free_count[ib]) - longint'(free_count[ia]);
     endfunction
 
-    // free output cycles from the later of the due time and the channel's
-    // previous record up to now
-    function longint late_wait(int ch, longint unsigned due);
-      longint unsigned start = due;
-      if (out_last[ch] + 1 > start) start = out_last[ch] + 1;
-      return free_between(start, now);
-    endfunction
-
-    function void late_marker_check(int ch, longint unsigned lo, longint unsigned hi, int sess);
+    // Each loss marker, and each gap still open when the block resets or the
+    // test ends, is kept and judged once every declaration that could have been
+    // reported ahead of it is known.
+    function void note_loss(int ch, longint unsigned lo, longint unsigned hi, int sess,
+                            bit open);
       tb_frame opener;
       longint unsigned due = loss_due(ch, lo, sess, opener);
-      longint wait_free;
+      tb_loss_check c;
       if (due == '1) return;
-      if (late_markers == 0 || longint'(due - now) < late_margin_min)
-        late_margin_min = longint'(due - now);
-      late_markers++;
-      wait_free = late_wait(ch, due);
-      if (wait_free > late_wait_max) late_wait_max = wait_free;
-      if (wait_free > MarkerSlack)
-        error($sformatf("ch %0d: loss marker [%0d,%0d] left at %0d, %0d free output cycles after its bound ended at %0d (gap opened by seq %0d on line %0d at %0d)",
-                        ch, lo, hi, now, wait_free, due, opener.seq, opener.line, opener.t_last));
+      c = new();
+      c.ch = ch;
+      c.lo = lo;
+      c.hi = hi;
+      c.declared = due;
+      c.seen = now;
+      c.after = out_last[ch] + 1;
+      c.opener = opener;
+      c.open = open;
+      loss_checks.push_back(c);
+    endfunction
+
+    // Declarations are reported one at a time, each within LossReport cycles of
+    // the one ahead. Every other declaration due no later than this one (plus the
+    // verdict margin), or declared early by a session reset, and within the
+    // reporting span reached so far, is counted as ahead of it.
+    function int reports_ahead(tb_loss_check c);
+      int n = 0;
+      int counted;
+      do begin
+        counted = n;
+        n = 0;
+        foreach (loss_checks[j]) begin
+          tb_loss_check o = loss_checks[j];
+          bit early = o.open ? 0 : find(o.ch, o.lo).loss_exempt;
+          if (o == c) continue;
+          if (o.declared + longint'(LossReport) * (counted + 1) >= c.declared &&
+              (early || o.declared <= c.declared + VerdictMargin))
+            n++;
+        end
+      end while (n > counted);
+      return n;
+    endfunction
+
+    function void judge_losses(string when);
+      foreach (loss_checks[i]) begin
+        tb_loss_check c = loss_checks[i];
+        int ahead = reports_ahead(c);
+        longint unsigned due = c.declared + longint'(LossReport) * (ahead + 1);
+        longint unsigned start = (c.after > due) ? c.after : due;
+        longint wait_free = free_between(start, c.seen);
+        string what = c.open ? $sformatf("seq %0d: gap still open %s", c.lo, when) :
+                               $sformatf("loss marker [%0d,%0d] left", c.lo, c.hi);
+        if (!c.open) begin
+          if (late_markers == 0 || longint'(due - c.seen) < late_margin_min)
+            late_margin_min = longint'(due - c.seen);
+          late_markers++;
+          if (wait_free > late_wait_max) late_wait_max = wait_free;
+        end
+        if (wait_free > MarkerSlack)
+          error($sformatf("ch %0d: %s at %0d, %0d free output cycles after its report was due at %0d (declaration due %0d, %0d reports ahead, gap opened by seq %0d on line %0d at %0d)",
+                          c.ch, what, c.seen, wait_free, due, c.declared, ahead, c.opener.seq,
+                          c.opener.line, c.opener.t_last));
+      end
+      loss_checks.delete();
     endfunction
 
     function void late_fill_check(int ch, longint unsigned seq, int sess, tb_frame win);
@@ -882,28 +939,19 @@ package tb_top_pkg;
       if (due == '1) return;
       late_fills++;
       if (win.t_last > due)
-        error($sformatf("ch %0d seq %0d: filled by line %0d copy at %0d, after its gap's bound ended at %0d (gap opened by seq %0d on line %0d at %0d)",
+        error($sformatf("ch %0d seq %0d: filled by line %0d copy at %0d, after its gap was due to be declared lost at %0d (gap opened by seq %0d on line %0d at %0d)",
                         ch, seq, win.line, win.t_last, due, opener.seq, opener.line,
                         opener.t_last));
     endfunction
 
     // A gap still open when the block resets or the test ends
-    function void open_gap_check(int ch, string when);
+    function void open_gap_check(int ch);
       tb_info inf;
-      tb_frame opener;
-      longint unsigned due;
-      longint wait_free;
       if (!synced[ch] || flushed[ch] || reset_pending[ch]) return;
       skip_invisible(ch, next_seq[ch] - 1);
       inf = find(ch, next_seq[ch]);
       if (inf == null || inf.exp == null || inf.delivered || inf.lost) return;
-      due = loss_due(ch, next_seq[ch], inf.exp.session, opener);
-      if (due == '1 || now <= due) return;
-      wait_free = late_wait(ch, due);
-      if (wait_free > MarkerSlack)
-        error($sformatf("ch %0d seq %0d: gap still open %s at %0d, %0d free output cycles after its bound ended at %0d (gap opened by seq %0d on line %0d at %0d)",
-                        ch, next_seq[ch], when, now, wait_free, due, opener.seq, opener.line,
-                        opener.t_last));
+      note_loss(ch, next_seq[ch], next_seq[ch], inf.exp.session, 1);
     endfunction
 
     // Copies at or below a record of their session can open no later gap.
@@ -993,7 +1041,7 @@ package tb_top_pkg;
         if (reset_pending[c]) error($sformatf("ch %0d: reset marker without its packet", c));
         if (synced[c]) skip_invisible(c, next_seq[c] - 1);
         rec_open[c] = 0;
-        open_gap_check(c, "at the end of the test");
+        open_gap_check(c);
       end
       if (msg_beats.size() != 0) error("message port stopped inside a message");
       msg_beats.delete();
@@ -1005,6 +1053,8 @@ package tb_top_pkg;
       longint unsigned sufmin;
       int cur_ch;
       longint bound_low;
+
+      judge_losses("at the end of the test");
 
       // every good copy of the current session delivered or declared lost
       foreach (info[key]) begin
@@ -1067,7 +1117,7 @@ package tb_top_pkg;
 
     // A flush near or after a copy discarded it with the gap it could fill.
     function bit flushed_between(int ch, longint unsigned t0, longint unsigned t1);
-      foreach (flush_times[ch][i])
+      for (int i = 0; i < flush_times[ch].size(); i++)
         if (flush_times[ch][i] + 200 >= t0 && flush_times[ch][i] <= t1) return 1;
       return 0;
     endfunction
