@@ -140,7 +140,8 @@ def t_random(sc):
     end = stall_at + stall_len + bound + 3000
 
     # SCHEDULE of publish times and channels
-    pins = [(beat_at, beat_ch), (switch, key_ch), (after + 200, key_ch)]
+    pins = [(300, beat_ch), (beat_at, beat_ch), (live_at + 100, key_ch),
+            (switch - 400, key_ch), (switch, key_ch), (after + 200, key_ch)]
     schedule = []
     t = 100.0
     while t < end:
@@ -175,6 +176,9 @@ def t_random(sc):
     # quiet wire, so that every MAC holds a whole frame when the reset ends.
     burst = {i for i, (t, c) in enumerate(schedule) if reset_at - 80 <= t < reset_at + 150}
     text_of = {i: 100 for i in burst}
+    # Each forced gap's channel is synchronised by a clean packet before it.
+    forced[first_at(beat_ch, 300)] = CLEAN
+    forced[first_at(key_ch, live_at + 100)] = CLEAN
     # a heartbeat lost on both lines and filled by its reply
     beat = first_at(beat_ch, beat_at)
     beat_next = first_at(beat_ch, schedule[beat][0] + 1)

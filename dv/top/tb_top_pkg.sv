@@ -562,8 +562,11 @@ package tb_top_pkg;
       return 0;
     endfunction
 
+    // Copies taken while the host configured the block after a reset are
+    // left out, because the block drops nearly all of them.
     function bit has_copy(tb_info inf, bit maybe_too);
       foreach (inf.copies[i]) begin
+        if (!inf.copies[i].live) continue;
         if (inf.copies[i].cls == ClsGood) return 1;
         if (maybe_too && inf.copies[i].cls == ClsMaybe) return 1;
       end
@@ -574,7 +577,7 @@ package tb_top_pkg;
       longint unsigned best = '1;
       foreach (inf.copies[i]) begin
         if ((inf.copies[i].cls == ClsGood || inf.copies[i].cls == ClsMaybe) &&
-            inf.copies[i].t_last < best)
+            inf.copies[i].live && inf.copies[i].t_last < best)
           best = inf.copies[i].t_last;
       end
       return best;
@@ -659,6 +662,7 @@ package tb_top_pkg;
         foreach (inf.copies[i]) begin
           if (inf.copies[i].cls == ClsGood && inf.copies[i].live &&
               inf.copies[i].line != LineR && inf.copies[i] != win &&
+              !flushed_between(ch, inf.copies[i].t_last, now) &&
               inf.copies[i].t_last + k("winner_tol", 12) < win.t_last)
             error($sformatf("ch %0d seq %0d: line %0d won, line %0d copy was %0d cycles earlier",
                             ch, seq, line, inf.copies[i].line,
