@@ -18,6 +18,7 @@ We check these on every test:
 * no byte of a packet that fails authentication leaves the block
 * a gap is not declared lost while a good copy of its sequence could still have
   filled it in time
+* a gap is filled or declared lost within its bound, as below
 * the payload, ``tkeep``, ``tlast`` and ``msg_tuser_o`` of every beat, and the
   fields of every request frame
 * output ports hold still while stalled, and nothing is accepted or offered
@@ -31,6 +32,48 @@ instantiated beside the block, and the coverage run counts them. A cover point
 named ``c_cnt_X`` is hit when the host reads a non-zero value from counter ``X``
 of any line or channel. The ``c_model_*`` points count events of the reference
 model.
+
+Loss bound
+----------
+
+The model takes the bound ``P + I * (2^L - 1)`` of section Gaps from the
+programmed ``PEER_WAIT``, ``RETRY_INTERVAL`` and ``RETRY_LIMIT``. The gap that holds
+a sequence opens no later than the verdict of the first good line A or B copy of
+a higher sequence of the same session, and we allow 64 cycles from that copy's
+last input beat to its verdict. The gap's declaration is therefore due at that
+beat plus 64 cycles plus the bound. Copies accepted before a flush or a block
+reset are not counted. Early ends (table or reorder buffer full, session reset)
+only make a gap due sooner, so the same due time holds for them. When the peer
+line is stale the specification's bound is shorter, and the model still uses the
+full bound.
+
+Section Gaps reports a declaration within 440 cycles, and within ``(n + 1) * 440``
+cycles when ``n`` reports or evictions were issued ahead of it. The model counts
+as ahead every other declaration of the same life of the block that was due no
+later than this one (plus the 64-cycle verdict margin), or that a session reset
+declared early, and that lies within the reporting span reached so far. It
+assumes fewer than 177 markers wait to leave the block, which holds in every test.
+
+The report queues the marker behind the channel's earlier records, and the
+marker then shares the message port with every other channel. From the later of
+its report's due time and the last beat of the channel's previous record, the
+model counts the cycles in which ``msg_tready_i`` was high and the port offered
+nothing. The marker fails the check when more than 64 such free cycles pass
+before its beat. Cycles in which the port was stalled or carried a beat of any
+channel are the output's own wait and are not counted. The specification gives no
+cycle figure for this last step (section Release order across channels bounds it
+by the records ahead), so the 64 free cycles are the model's own allowance.
+
+The model reports a failure when:
+
+* a loss marker leaves more than 64 free cycles after its report was due
+* a packet is delivered from a copy whose last beat came after its gap's
+  declaration was due (the gap should have been lost by then)
+* a gap is still open at a block reset or at the end of the test more than 64
+  free cycles after its report was due
+
+Each test prints the bound, the number of markers checked, how close the latest
+one came to its report's due time and the most free cycles seen past it.
 
 Specification
 -------------
@@ -482,6 +525,60 @@ Review findings
      - ``lost_uncovered``
      - ``c_msg_loss_marker``, ``c_model_held_after_loss``
 
+Random test
+-----------
+
+The ``random`` test turns everything on at once. The seed draws 5 to 8 channels
+(one runs through the sequence wrap, some use AES-256), the timers, ``GRACE``,
+``REPLY_TIMEOUT``, the request VLAN and the interrupt enables. Each line gets its
+own delay, jitter, loss rate, loss bursts, tag, ciphertext and AAD corruption,
+receive errors, VLAN tag and padding, and neighbouring frames are reordered. Both
+copies of a sequence are lost or corrupted at a small rate. Each channel's server
+mode (full, half, silent, answering from the second request, late) and the server
+delay are drawn, as are the host's ready rate, short output stalls and idle
+cycles inside frames. Texts run from heartbeats to 1440 bytes.
+
+On top of the traffic, the test forces these events at times drawn from the seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - event
+     - cover point
+   * - a heartbeat lost on both lines and filled by its reply
+     - ``c_rx_r_heartbeat``, ``c_model_heartbeat``
+   * - two long output stalls that hold every receive port back while a reply
+       waits
+     - ``c_rx_a_backpressure``, ``c_rx_b_backpressure``, ``c_rx_r_backpressure``,
+       ``c_msg_long_stall``
+   * - a block reset in mid-traffic with a frame waiting on every port, a transfer
+       on every port in the first cycle after it, and the host configuring the
+       block again
+     - ``c_reset_in_traffic``, ``c_reset_first_access``
+   * - key rotation with the grace window: ``KEY_SLOT`` is read inside and after
+       the window, a reply under the older epoch fills its gap inside it, and
+       after the expiry a reply still under the older epoch is a key miss and its
+       gap is declared lost
+     - ``c_key_commit``, ``c_cnt_key_miss``, ``c_msg_loss_marker``
+   * - a session reset to a far sequence, then a reply of the old session
+     - ``c_msg_reset_marker``, ``c_cnt_late_reply``
+   * - a flush while packets are held above a gap in its peer wait, which must
+       never leave
+     - ``c_flush``, ``c_model_flush_resync``
+   * - the longest text with the longest message, and one-byte messages
+     - ``c_rx_max_text``, ``c_msg_max_length``, ``c_msg_one_byte``
+
+Frames that the MACs hold at the block reset reach the block before the host has
+configured it, so the model allows each of them in ``NO_FLOW``, ``DISABLED`` or
+its own receive error, and in its channel's counters, and checks every counter
+exactly otherwise. The test also checks that no gap ended early for want of table
+entries or cells (``GAP_FULL`` and ``REORDER_FULL`` are 0 before the reset and at
+the end), because the loss checks assume it.
+
+``make test`` runs seeds 1 to 3 (``random.1`` to ``random.3``). ``make
+random-seeds SEEDS="4 5 6"`` runs further seeds outside CI.
+
 Not covered
 -----------
 
@@ -499,7 +596,7 @@ These rules have no test yet:
 * a counter read while it carries into its high word, which needs 2^32
   increments at the top level. ``meet_lines`` only reads a counter while it
   increments, and the csr unit test is the place for the carry.
-* ``GRACE`` and key rotation with a grace window, which are not built
+* ``GRACE`` and key rotation with a grace window outside the random test
 
 The ``clear`` test runs only under ``make top``. The coverage run builds the
 encrypted testbench alone, so the clear build's own lines are not counted.

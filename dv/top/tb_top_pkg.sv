@@ -4,6 +4,7 @@ package tb_top_pkg;
   localparam int ClsGood = 0;
   localparam int ClsAuthFail = 1;
   localparam int ClsMaybe = 2;
+  localparam int ClsDrop = 3;
 
   localparam int LineA = 0;
   localparam int LineB = 1;
@@ -14,10 +15,14 @@ package tb_top_pkg;
   localparam int KindReset = 2;
 
   localparam int LineErrors = 14;
+  localparam int LerrNoFlow = 3;
+  localparam int LerrDisabled = 4;
   localparam int LerrFraming = 10;
   localparam int LerrReset = 13;
   localparam int FifoBytes = 2048;
   localparam int VerdictMargin = 64;   // cycles allowed for a copy's verdict
+  localparam int LossReport = 440;     // cycles to report a loss declaration
+  localparam int MarkerSlack = 64;     // free output cycles before a due loss marker leaves
   localparam int MaxPrint = 40;
 
   // MODEL EVENTS, counted for the cover points
@@ -97,6 +102,7 @@ package tb_top_pkg;
     bit lost;
     bit loss_exempt;
     bit nodeliver;
+    int copies_due;      // good copies the scenario sends, for a flush
     bit invisible;
     longint unsigned out_time;
   endclass
@@ -112,6 +118,18 @@ package tb_top_pkg;
     longint unsigned ready;
     int frame_bytes;
     int beats;
+  endclass
+
+  // A LOSS MARKER OR AN OPEN GAP, judged against the loss bound
+  class tb_loss_check;
+    int ch;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned declared;     // the declaration was due by then
+    longint unsigned seen;         // the marker left, or the gap was still open
+    longint unsigned after;        // the channel's previous record had left
+    tb_frame opener;
+    bit open;
   endclass
 
   class tb_request;
@@ -133,6 +151,9 @@ package tb_top_pkg;
     bit synced[32];
     bit flushed[32];
     bit flushed_ever[32];
+    longint unsigned flush_times[32][$];
+    longint unsigned reset_time;
+    bit after_reset;
     longint unsigned next_seq[32];
     longint unsigned s0[32];
     int session[32];
@@ -144,6 +165,17 @@ package tb_top_pkg;
     longint unsigned rec_time[32];
     bit reset_pending[32];
     tb_record recs[32][$];
+
+    // loss bound: copies that can open a gap, and the output's free cycles
+    tb_frame openers[32][$];
+    longint unsigned out_last[32];
+    int unsigned free_count[$];
+    longint unsigned free_base;
+    tb_loss_check loss_checks[$];
+    longint late_wait_max;
+    longint late_margin_min;       // cycles from a loss marker to the end of its bound
+    int late_markers;
+    int late_fills;
 
     // counts since the last block reset
     int delivered_total[32];
@@ -202,6 +234,10 @@ package tb_top_pkg;
       run_gap_max = 0;
       after_fill_max = 0;
       retx_n = 0;
+      late_wait_max = 0;
+      late_margin_min = 0;
+      late_markers = 0;
+      late_fills = 0;
       clear_state();
     endfunction
 
@@ -218,6 +254,8 @@ package tb_top_pkg;
         n_authfail[c] = 0;
         for (int l = 0; l < 3; l++) visible_line[c][l] = 0;
         recs[c].delete();
+        openers[c].delete();
+        out_last[c] = 0;
       end
       for (int l = 0; l < 3; l++) begin
         reset_markers_by_line[l] = 0;
@@ -315,12 +353,16 @@ package tb_top_pkg;
       tb_info inf;
       bit is_live = f.live && live;
       f.live = is_live;
-      if (!is_live) unlive_seen = 1;
       if (f.ch < 32) begin
         inf = get(f.ch, f.seq);
         inf.copies.push_back(f);
       end
-      if (!is_live) return;
+      if (!is_live) begin
+        if (after_reset && k("reset_maybe") != 0 && f.t_first >= reset_time) unlive_after_reset(f);
+        else unlive_seen = 1;
+        return;
+      end
+      if (f.ch < 32 && f.cls == ClsGood && f.line != LineR) openers[f.ch].push_back(f);
       if (f.ch < 32) begin
         if (f.cls == ClsGood) n_good[f.ch]++;
         if (f.cls == ClsMaybe) n_maybe[f.ch]++;
@@ -334,19 +376,43 @@ package tb_top_pkg;
       end
     endfunction
 
+    // Frames taken after a block reset and before the host has configured the
+    // block again are mostly dropped before sequencing. Each may count in NO_FLOW
+    // or DISABLED or in its own receive error, or pass once the channel is
+    // enabled, so each is allowed in those counters and in its channel's.
+    function void unlive_after_reset(tb_frame f);
+      // The specification does not say which line counts a frame of the reply
+      // port that is not a reply, so either may.
+      lerr_maybe[f.line][LerrNoFlow]++;
+      lerr_maybe[f.line][LerrDisabled]++;
+      if (f.line == LineR) lerr_maybe[LineB][LerrNoFlow]++;
+      if (f.lerr >= 0 && f.lerr < LineErrors) lerr_maybe[f.line][f.lerr]++;
+      if (f.ch < 32 && f.cls != ClsDrop) n_maybe[f.ch]++;
+      if (f.line == LineR && f.cls != ClsDrop) maybe_replies++;
+    endfunction
+
     // BLOCK RESET: the new life starts from nothing
     function void dut_reset();
       tb_info inf;
+      for (int c = 0; c < 32; c++) open_gap_check(c);
+      judge_losses("at the block reset");
+      // Copies from before the reset can neither be delivered nor fill a gap.
       foreach (info[key]) begin
         inf = info[key];
         inf.delivered = 0;
         inf.lost = 0;
         inf.invisible = 0;
         foreach (inf.copies[i]) inf.copies[i].live = 0;
+        inf.copies.delete();
       end
-      for (int c = 0; c < 32; c++) flushed_ever[c] = 0;
+      for (int c = 0; c < 32; c++) begin
+        flushed_ever[c] = 0;
+        flush_times[c].delete();
+      end
       clear_state();
       live = 0;
+      after_reset = 1;
+      reset_time = now;
     endfunction
 
     function void flush(int ch);
@@ -354,17 +420,25 @@ package tb_top_pkg;
       longint unsigned margin = 200;
       // Held packets accepted well before the flush must never appear. A copy
       // close to the flush may resynchronise the channel, so it is released.
+      // So may a copy that the scenario sends and that has not arrived well before.
       foreach (info[key]) begin
+        int early = 0;
         if (key[71:64] != ch) continue;
         inf = info[key];
         if (!inf.nodeliver) continue;
         foreach (inf.copies[i]) begin
           if (inf.copies[i].t_last + margin > now) inf.nodeliver = 0;
+          else if (inf.copies[i].cls == ClsGood && inf.copies[i].live &&
+                   inf.copies[i].line != LineR)
+            early++;
         end
+        if (early < inf.copies_due) inf.nodeliver = 0;
       end
+      flush_times[ch].push_back(now);
       // A packet already leaving when the flush is written is delivered whole.
       flushed[ch] = 1;
       flushed_ever[ch] = 1;
+      openers[ch].delete();
     endfunction
 
     // OUTPUT BEATS
@@ -403,6 +477,7 @@ package tb_top_pkg;
         KindLoss, KindReset: on_marker(kind, ch, seq, idx, line, ts);
         default: error($sformatf("ch %0d: record kind %0d", ch, kind));
       endcase
+      out_last[ch] = now;
     endfunction
 
     // Heartbeats produce no beat, so a run of them is skipped here once each
@@ -437,8 +512,28 @@ package tb_top_pkg;
     // A heartbeat that arrived ahead of the first visible packet synchronised
     // the channel without a beat, so it is counted as delivered.
     function void sync_heartbeats(int ch, longint unsigned seq, tb_info first);
+      sync_heartbeats_before(ch, seq, earliest_good(first));
+    endfunction
+
+    // A marker can be a channel's first visible record when a heartbeat just
+    // below it synchronised the channel.
+    function void sync_on_heartbeat(int ch, longint unsigned seq);
+      tb_info inf = find(ch, seq - 1);
+      if (inf == null || inf.exp == null || inf.exp.nmsg != 0 || inf.delivered ||
+          !has_copy(inf, 1))
+        return;
+      if (flushed[ch]) model_events[EvFlushResync]++;
+      synced[ch] = 1;
+      flushed[ch] = 0;
+      next_seq[ch] = seq;
+      s0[ch] = seq;
+      session[ch] = inf.exp.session;
+      sync_heartbeats_before(ch, seq, now);
+    endfunction
+
+    function void sync_heartbeats_before(int ch, longint unsigned seq,
+                                         longint unsigned first_arrival);
       tb_info inf;
-      longint unsigned first_arrival = earliest_good(first);
       longint unsigned s = seq - 1;
       for (int steps = 0; steps < 1000; steps++) begin
         inf = find(ch, s);
@@ -467,8 +562,11 @@ package tb_top_pkg;
       return 0;
     endfunction
 
+    // Copies taken while the host configured the block after a reset are
+    // left out, because the block drops nearly all of them.
     function bit has_copy(tb_info inf, bit maybe_too);
       foreach (inf.copies[i]) begin
+        if (!inf.copies[i].live) continue;
         if (inf.copies[i].cls == ClsGood) return 1;
         if (maybe_too && inf.copies[i].cls == ClsMaybe) return 1;
       end
@@ -479,7 +577,7 @@ package tb_top_pkg;
       longint unsigned best = '1;
       foreach (inf.copies[i]) begin
         if ((inf.copies[i].cls == ClsGood || inf.copies[i].cls == ClsMaybe) &&
-            inf.copies[i].t_last < best)
+            inf.copies[i].live && inf.copies[i].t_last < best)
           best = inf.copies[i].t_last;
       end
       return best;
@@ -546,7 +644,10 @@ package tb_top_pkg;
         session[ch] = inf.exp.session;
         s0[ch] = seq;
         if (line <= 2) reset_markers_by_line[line]++;
+        for (int i = openers[ch].size() - 1; i >= 0; i--)
+          if (openers[ch][i].session != session[ch]) openers[ch].delete(i);
       end
+      prune_openers(ch, seq, inf.exp.session);
       win = null;
       foreach (inf.copies[i]) begin
         if (inf.copies[i].line == line && inf.copies[i].t_first == ts) win = inf.copies[i];
@@ -561,12 +662,14 @@ package tb_top_pkg;
         foreach (inf.copies[i]) begin
           if (inf.copies[i].cls == ClsGood && inf.copies[i].live &&
               inf.copies[i].line != LineR && inf.copies[i] != win &&
+              !flushed_between(ch, inf.copies[i].t_last, now) &&
               inf.copies[i].t_last + k("winner_tol", 12) < win.t_last)
             error($sformatf("ch %0d seq %0d: line %0d won, line %0d copy was %0d cycles earlier",
                             ch, seq, line, inf.copies[i].line,
                             win.t_last - inf.copies[i].t_last));
         end
       end
+      if (win != null) late_fill_check(ch, seq, inf.exp.session, win);
       if (inf.exp.nmsg == 0) begin
         error($sformatf("ch %0d seq %0d: heartbeat produced a message", ch, seq));
         return;
@@ -648,6 +751,7 @@ package tb_top_pkg;
         error($sformatf("ch %0d: %s marker inside packet %0d", ch, name, rec_seq[ch]));
         rec_open[ch] = 0;
       end
+      if (!synced[ch]) sync_on_heartbeat(ch, kind == KindLoss ? lo : hi);
       if (!synced[ch]) begin
         error($sformatf("ch %0d: %s marker on an unsynchronised channel", ch, name));
         return;
@@ -684,6 +788,9 @@ package tb_top_pkg;
         loss_markers[ch]++;
         flushed[ch] = 0;
         next_seq[ch] = hi + 1;
+        inf = get(ch, lo);
+        note_loss(ch, lo, hi, inf.exp != null ? inf.exp.session : session[ch], 0);
+        prune_openers(ch, hi, inf.exp != null ? inf.exp.session : session[ch]);
       end else begin
         longint signed d = sdiff(lo, hi);
         skip_invisible(ch, hi);
@@ -715,6 +822,148 @@ package tb_top_pkg;
         next_seq[ch] = lo;
       end
       recs[ch].push_back(r);
+    endfunction
+
+    // LATE SIDE OF THE LOSS BOUND
+    // The gap holding a sequence opened no later than the verdict of the first
+    // good line A or B copy above it, and must be declared lost within the bound
+    // of the programmed registers. Early ends (table or reorder full, session
+    // reset) only come sooner.
+    function longint loss_bound();
+      return k("peer_wait") + k("retry_interval") * ((longint'(1) << k("retry_limit")) - 1);
+    endfunction
+
+    function longint unsigned loss_due(int ch, longint unsigned seq, int sess,
+                                       output tb_frame opener);
+      longint unsigned best = '1;
+      opener = null;
+      for (int i = 0; i < openers[ch].size(); i++) begin
+        tb_frame f = openers[ch][i];
+        if (f.session == sess && sdiff(f.seq, seq) > 0 && sdiff(f.seq, seq) <= k("window") &&
+            f.t_last < best) begin
+          best = f.t_last;
+          opener = f;
+        end
+      end
+      if (opener == null) return '1;
+      return best + VerdictMargin + loss_bound();
+    endfunction
+
+    // The output's cycles are logged, so a record's wait can leave out the
+    // cycles in which the port was stalled or carried a beat.
+    function void out_cycle(longint unsigned t, bit free);
+      if (free_count.size() == 0) begin
+        free_base = t;
+        free_count.push_back(0);
+      end
+      while (free_base + free_count.size() - 1 < t) free_count.push_back(free_count[$]);
+      if (free_base + free_count.size() - 1 == t) free_count.push_back(free_count[$] + free);
+    endfunction
+
+    function longint free_between(longint unsigned a, longint unsigned b);
+      longint ia;
+      longint ib;
+      if (free_count.size() == 0 || b <= a) return 0;
+      ia = (a < free_base) ? 0 : longint'(a - free_base);
+      ib = (b < free_base) ? 0 : longint'(b - free_base);
+      if (ia > free_count.size() - 1) ia = free_count.size() - 1;
+      if (ib > free_count.size() - 1) ib = free_count.size() - 1;
+      return longint'(free_count[ib]) - longint'(free_count[ia]);
+    endfunction
+
+    // Each loss marker, and each gap still open when the block resets or the
+    // test ends, is kept and judged once every declaration that could have been
+    // reported ahead of it is known.
+    function void note_loss(int ch, longint unsigned lo, longint unsigned hi, int sess,
+                            bit open);
+      tb_frame opener;
+      longint unsigned due = loss_due(ch, lo, sess, opener);
+      tb_loss_check c;
+      if (due == '1) return;
+      c = new();
+      c.ch = ch;
+      c.lo = lo;
+      c.hi = hi;
+      c.declared = due;
+      c.seen = now;
+      c.after = out_last[ch] + 1;
+      c.opener = opener;
+      c.open = open;
+      loss_checks.push_back(c);
+    endfunction
+
+    // Declarations are reported one at a time, each within LossReport cycles of
+    // the one ahead. Every other declaration due no later than this one (plus the
+    // verdict margin), or declared early by a session reset, and within the
+    // reporting span reached so far, is counted as ahead of it.
+    function int reports_ahead(tb_loss_check c);
+      int n = 0;
+      int counted;
+      do begin
+        counted = n;
+        n = 0;
+        foreach (loss_checks[j]) begin
+          tb_loss_check o = loss_checks[j];
+          bit early = o.open ? 0 : find(o.ch, o.lo).loss_exempt;
+          if (o == c) continue;
+          if (o.declared + longint'(LossReport) * (counted + 1) >= c.declared &&
+              (early || o.declared <= c.declared + VerdictMargin))
+            n++;
+        end
+      end while (n > counted);
+      return n;
+    endfunction
+
+    function void judge_losses(string when);
+      foreach (loss_checks[i]) begin
+        tb_loss_check c = loss_checks[i];
+        int ahead = reports_ahead(c);
+        longint unsigned due = c.declared + longint'(LossReport) * (ahead + 1);
+        longint unsigned start = (c.after > due) ? c.after : due;
+        longint wait_free = free_between(start, c.seen);
+        string what = c.open ? $sformatf("seq %0d: gap still open %s", c.lo, when) :
+                               $sformatf("loss marker [%0d,%0d] left", c.lo, c.hi);
+        if (!c.open) begin
+          if (late_markers == 0 || longint'(due - c.seen) < late_margin_min)
+            late_margin_min = longint'(due - c.seen);
+          late_markers++;
+          if (wait_free > late_wait_max) late_wait_max = wait_free;
+        end
+        if (wait_free > MarkerSlack)
+          error($sformatf("ch %0d: %s at %0d, %0d free output cycles after its report was due at %0d (declaration due %0d, %0d reports ahead, gap opened by seq %0d on line %0d at %0d)",
+                          c.ch, what, c.seen, wait_free, due, c.declared, ahead, c.opener.seq,
+                          c.opener.line, c.opener.t_last));
+      end
+      loss_checks.delete();
+    endfunction
+
+    function void late_fill_check(int ch, longint unsigned seq, int sess, tb_frame win);
+      tb_frame opener;
+      longint unsigned due = loss_due(ch, seq, sess, opener);
+      if (due == '1) return;
+      late_fills++;
+      if (win.t_last > due)
+        error($sformatf("ch %0d seq %0d: filled by line %0d copy at %0d, after its gap was due to be declared lost at %0d (gap opened by seq %0d on line %0d at %0d)",
+                        ch, seq, win.line, win.t_last, due, opener.seq, opener.line,
+                        opener.t_last));
+    endfunction
+
+    // A gap still open when the block resets or the test ends
+    function void open_gap_check(int ch);
+      tb_info inf;
+      if (!synced[ch] || flushed[ch] || reset_pending[ch]) return;
+      skip_invisible(ch, next_seq[ch] - 1);
+      inf = find(ch, next_seq[ch]);
+      if (inf == null || inf.exp == null || inf.delivered || inf.lost) return;
+      note_loss(ch, next_seq[ch], next_seq[ch], inf.exp.session, 1);
+    endfunction
+
+    // Copies at or below a record of their session can open no later gap.
+    function void prune_openers(int ch, longint unsigned seq, int sess);
+      for (int i = openers[ch].size() - 1; i >= 0; i--) begin
+        if (openers[ch][i].session == sess && sdiff(openers[ch][i].seq, seq) <= 0)
+          openers[ch].delete(i);
+      end
     endfunction
 
     // REQUEST FRAMES (after their bytes were checked)
@@ -796,6 +1045,7 @@ package tb_top_pkg;
         if (reset_pending[c]) error($sformatf("ch %0d: reset marker without its packet", c));
         if (synced[c]) skip_invisible(c, next_seq[c] - 1);
         rec_open[c] = 0;
+        open_gap_check(c);
       end
       if (msg_beats.size() != 0) error("message port stopped inside a message");
       msg_beats.delete();
@@ -807,6 +1057,8 @@ package tb_top_pkg;
       longint unsigned sufmin;
       int cur_ch;
       longint bound_low;
+
+      judge_losses("at the end of the test");
 
       // every good copy of the current session delivered or declared lost
       foreach (info[key]) begin
@@ -846,6 +1098,9 @@ package tb_top_pkg;
           if (inf.lost && !inf.loss_exempt && sufmin != '1) begin
             foreach (inf.copies[i]) begin
               if (inf.copies[i].cls == ClsGood && inf.copies[i].live && !inf.copies[i].late &&
+                  !flushed_between(c, inf.copies[i].t_last, inf.out_time) &&
+                  !(inf.copies[i].line == LineR &&
+                    inf.copies[i].t_last < sufmin + VerdictMargin) &&
                   inf.copies[i].t_last + VerdictMargin < sufmin + bound_low)
                 error($sformatf("ch %0d seq %0d: declared lost, yet line %0d had a good copy %0d cycles after the gap could open",
                                 c, key[63:0], inf.copies[i].line,
@@ -864,6 +1119,13 @@ package tb_top_pkg;
       summary();
     endfunction
 
+    // A flush near or after a copy discarded it with the gap it could fill.
+    function bit flushed_between(int ch, longint unsigned t0, longint unsigned t1);
+      for (int i = 0; i < flush_times[ch].size(); i++)
+        if (flush_times[ch][i] + 200 >= t0 && flush_times[ch][i] <= t1) return 1;
+      return 0;
+    endfunction
+
     function void summary();
       int delivered = 0;
       int markers = 0;
@@ -875,6 +1137,8 @@ package tb_top_pkg;
       foreach (info[key]) if (info[key].nodeliver) held_back++;
       $display("NOTE delivered %0d packets, %0d loss markers, %0d reset markers, %0d requests, %0d flushed sequences kept out",
                delivered, markers, resets, requests, held_back);
+      $display("NOTE loss bound %0d: %0d loss markers checked, the latest %0d cycles before its bound ended, at most %0d free output cycles past it (slack %0d), %0d packets delivered behind a later copy checked",
+               loss_bound(), late_markers, late_margin_min, late_wait_max, MarkerSlack, late_fills);
     endfunction
 
     // The packets a fill releases follow it out. Between two of them only the
