@@ -350,6 +350,11 @@ Specification
        throughput, latency, peer-fill and retransmission figures
      - ``throughput_round_trip``
      -
+   * - targets
+     - latency of a short in-order packet right behind a 1400-byte in-order
+       packet of another channel on the same line, 40 rounds on both lines
+     - ``latency_mixed`` (known failure)
+     -
    * - clear build
      - version 0x02 header, no tag, no key registers, loss, peer and reply fills
      - ``clear``

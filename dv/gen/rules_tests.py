@@ -606,7 +606,25 @@ def t_throughput_round_trip(sc):
     sc.global_counter('SLOTS_FULL', 'eq', 0)
 
 
+# LATENCY BEHIND A LONG PACKET
+def t_latency_mixed(sc):
+    chans, keys = make_channels(sc, [5, 7])
+    sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
+    sc.go()
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    t = 100.0
+    # Every round, channel 5 sends a 1400-byte text and channel 7 a 40-byte
+    # text right behind it on the same line, both in order and on both lines.
+    for _ in range(40):
+        both_lines(sc, cells_packet(sc, chans[5]), t, lag=400)
+        both_lines(sc, chans[7].packet(feed.random_msgs(sc.rng, 40)), t + 2, lag=400)
+        t += 600
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
+    'latency_mixed': t_latency_mixed,
     'throughput_round_trip': t_throughput_round_trip,
     'loss_bound': t_loss_bound,
     'meet_lines': t_meet_lines,
