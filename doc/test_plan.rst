@@ -225,7 +225,8 @@ Specification
    * - resources
      - ``REPLY_TIMEOUT`` frees a slot: twenty gaps against sixteen slots and a
        silent server, ``REQ_SENT`` read as 16 before the first timeout and 20
-       after it, long before any gap is declared lost
+       after it, long before any gap is declared lost, and ``SLOTS_FULL`` read as
+       1 while the four gaps queue for a slot and 4 at the end
      - ``retx_timeout``
      - ``c_cnt_slots_full``, ``c_cnt_req_sent``
    * - gaps

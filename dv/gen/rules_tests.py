@@ -348,6 +348,9 @@ def t_retx_timeout(sc):
                 both_lines(sc, pkt, t, lag=10)
                 t += line_cycles(frame_len(20), 25)
     sc.read(int(opened) + 2500, feed.global_reg(feed.GLOBAL_CNT['REQ_SENT']), 16)
+    # waiting gaps queue for the slots one at a time, and only the gap at the
+    # head of that queue has had its wait counted
+    sc.read(int(opened) + 2500, feed.global_reg(feed.GLOBAL_CNT['SLOTS_FULL']), 1)
     sc.read(int(opened) + 4500, feed.global_reg(feed.GLOBAL_CNT['REQ_SENT']), 20)
     sc.global_counter('REQ_SENT', 'eq', 20)
     sc.global_counter('SLOTS_FULL', 'eq', 4)
