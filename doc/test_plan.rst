@@ -190,6 +190,14 @@ Specification
      - ``reset_gaps``
      - ``c_msg_reset_marker``, ``c_model_held_after_loss``
    * - session reset
+     - the first packet of a new session finds every reorder cell taken, so it
+       is dropped (``REORDER_FULL``) and the session is not reset. After
+       ``LOW_WATER`` is raised and the old gap declared lost, the second packet
+       resets the session while the old records still leave, and the reset
+       marker carries its sequence
+     - ``reset_full``
+     - ``c_cnt_reorder_full``, ``c_msg_reset_marker``
+   * - session reset
      - hold-off keeps the lagging line's old copies stale
      - ``restart``
      - ``c_cnt_stale``

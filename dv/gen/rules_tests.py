@@ -626,7 +626,49 @@ def t_latency_mixed(sc):
     sc.knob('end_cycle', int(t))
 
 
+def t_reset_full(sc):
+    chans, keys = make_channels(sc, [5, 7])
+    timers = {'PEER_WAIT': 100000, 'RETRY_INTERVAL': 100000, 'RETRY_LIMIT': 1,
+              'LOW_WATER': 0, 'HOLDOFF': 2000}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    x = chans[5]
+    t = 100.0
+    both_lines(sc, x.packet(feed.random_msgs(sc.rng, 40)), t)
+    t += 60
+    # X takes every cell above its gap (93 packets of 22 cells and one of 2),
+    # then restarts. The first packet of the new session finds no cell, so it
+    # is dropped and the session is not reset (the model may take or ignore
+    # it). LOW_WATER is then raised, which declares the gap lost, and the
+    # second packet of the new session resets the session while the old
+    # records still leave, so the reset marker carries its sequence.
+    start = t
+    x.packet(feed.random_msgs(sc.rng, 40))
+    for _ in range(93):
+        sc.emit('a', cells_packet(sc, x), int(t))
+        t += 200
+    sc.emit('a', cells_packet(sc, x, 100), int(t))
+    t += 200
+    x.restart(x.seq + 1000000)
+    sc.emit('a', x.packet(feed.random_msgs(sc.rng, 40)), int(t), cls=MAYBE)
+    t += 300
+    sc.read(int(t), feed.global_reg(feed.GLOBAL_CNT['REORDER_FULL']), 1)
+    sc.read(int(t), feed.line_err_reg('a', LERR['RESET']), 0)
+    sc.write(int(t), 'LOW_WATER', 100)
+    t += 500
+    for _ in range(20):
+        sc.emit('a', x.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 100))), int(t))
+        t += 80
+    background(sc, chans[7], start, t, period=120)
+    sc.chan_counter(5, 'LOST', 'eq', 1)
+    sc.line_counter('a', 'RESET', 'eq', 1)
+    sc.global_counter('REORDER_FULL', 'eq', 1)
+    sc.knob('drain_idle', 4000)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
+    'reset_full': t_reset_full,
     'latency_mixed': t_latency_mixed,
     'throughput_round_trip': t_throughput_round_trip,
     'loss_bound': t_loss_bound,
