@@ -233,6 +233,14 @@ Specification
      - ``reset_gaps``
      - ``c_msg_reset_marker``, ``c_model_held_after_loss``
    * - session reset
+     - the first packet of a new session finds every reorder cell taken, so it
+       is dropped (``REORDER_FULL``) and the session is not reset. After
+       ``LOW_WATER`` is raised and the old gap declared lost, the second packet
+       resets the session while the old records still leave, and the reset
+       marker carries its sequence
+     - ``reset_full``
+     - ``c_cnt_reorder_full``, ``c_msg_reset_marker``
+   * - session reset
      - hold-off keeps the lagging line's old copies stale
      - ``restart``
      - ``c_cnt_stale``
@@ -268,7 +276,8 @@ Specification
    * - resources
      - ``REPLY_TIMEOUT`` frees a slot: twenty gaps against sixteen slots and a
        silent server, ``REQ_SENT`` read as 16 before the first timeout and 20
-       after it, long before any gap is declared lost
+       after it, long before any gap is declared lost, and ``SLOTS_FULL`` read as
+       1 while the four gaps queue for a slot and 4 at the end
      - ``retx_timeout``
      - ``c_cnt_slots_full``, ``c_cnt_req_sent``
    * - gaps
@@ -392,6 +401,11 @@ Specification
        packets are held per gap and no gap waits for a request slot, with the
        throughput, latency, peer-fill and retransmission figures
      - ``throughput_round_trip``
+     -
+   * - targets
+     - latency of a short in-order packet right behind a 1400-byte in-order
+       packet of another channel on the same line, 40 rounds on both lines
+     - ``latency_mixed`` (known failure)
      -
    * - clear build
      - version 0x02 header, no tag, no key registers, loss, peer and reply fills
