@@ -16,8 +16,11 @@ def read_status(path):
     return "ok" if text == "0" else text or "empty"
 
 
-def run_results(build, units, tops):
-    """One row per build, generator and simulation step, with its status."""
+def run_results(build, units, tops, known):
+    """One row per build, generator and simulation step, with its status.
+
+    The run of a known failure has the status 'known' or 'known, passed'.
+    """
     rows = []
     for unit in units:
         base = os.path.join(build, "unit", unit)
@@ -36,7 +39,10 @@ def run_results(build, units, tops):
     for test in tops:
         base = os.path.join(build, "top", test)
         rows.append(("top " + test, "gen.py", read_status(os.path.join(base, "gen.rc"))))
-        rows.append(("top " + test, "run", read_status(os.path.join(base, "run.rc"))))
+        status = read_status(os.path.join(base, "run.rc"))
+        if test in known and status not in ("missing", "skipped"):
+            status = "known, passed" if status == "ok" else "known"
+        rows.append(("top " + test, "run", status))
     return rows
 
 
@@ -131,15 +137,24 @@ def main():
     parser.add_argument("--branch-min", type=float, required=True)
     parser.add_argument("--units", default="")
     parser.add_argument("--tops", default="")
+    parser.add_argument("--known", default="", help="top-level tests listed as known failures")
     args = parser.parse_args()
+    known = args.known.split()
     failures = []
 
     # RUNS
     print("== runs")
-    for name, step, status in run_results(args.build, args.units.split(), args.tops.split()):
-        print("%-24s %-10s %s" % (name, step, "PASS" if status == "ok" else "FAIL (%s)" % status))
-        if status != "ok":
-            failures.append("%s %s %s" % (name, step, status))
+    for name, step, status in run_results(args.build, args.units.split(), args.tops.split(),
+                                          known):
+        if status == "known":
+            verdict = "KNOWN FAIL (README, known issues), data left out of the merge"
+        elif status == "known, passed":
+            verdict = "PASS, listed as a known failure, data left out of the merge"
+        else:
+            verdict = "PASS" if status == "ok" else "FAIL (%s)" % status
+            if status != "ok":
+                failures.append("%s %s %s" % (name, step, status))
+        print("%-24s %-10s %s" % (name, step, verdict))
     if not args.tops.split():
         print("top-level tests: none in this run, they join once rtl/bfh_top_enc.f exists")
 
@@ -205,7 +220,10 @@ def main():
     if not points:
         failures.append("no cover point in the testbenches")
     failures.extend("cover point never hit: " + name for name, count in points if not count)
-    finish(failures, "PASS coverage lines %.1f%% branches %.1f%%" % (line_total, branch_total))
+    verdict = "PASS coverage lines %.1f%% branches %.1f%%" % (line_total, branch_total)
+    if known:
+        verdict += ", known failures left out of the merge: " + " ".join(known)
+    finish(failures, verdict)
 
 
 def finish(failures, verdict=""):

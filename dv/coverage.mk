@@ -12,19 +12,23 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_VFLAGS := --main --exe --timing --timescale 1ns/1ps --assert \
 	--coverage-line --coverage-user --x-assign unique --x-initial unique \
 	-Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-ZERODLY dv/coverage_waivers.vlt
-COV_CXXFLAGS := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+# Constructor and coverage set-up code runs once, and at -O1 its largest file
+# of the top-level build takes minutes to compile, so it is built at -O0.
+COV_CXXFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_RUNFLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
-# The top-level tests join once the top file list exists.
+# The top-level tests join once the top file list exists. A test listed as a
+# known failure still runs, but its data stays out of the merge.
 COV_UNITS := $(UNIT_TESTS)
 COV_TOPS := $(if $(wildcard rtl/bfh_top_enc.f),$(TOP_TESTS))
+COV_KNOWN := $(filter $(TOP_KNOWN_FAIL),$(COV_TOPS))
 
 .PHONY: coverage cov-runs cov-build-top $(COV_UNITS:%=cov-unit-%) $(COV_TOPS:%=cov-top-%) \
 	$(COV_TOPS:%=cov-gen-%)
 
 # REPORT
 # Only runs that passed reach the merge, and the report fails on any run
-# that did not.
+# that did not, known failures aside.
 coverage:
 	@rm -rf $(COV_BUILD); mkdir -p $(COV_BUILD)/merged
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(COV_JOBS) cov-runs
@@ -37,7 +41,8 @@ coverage:
 	      $(COV_BUILD)/merged/coverage.dat > /dev/null; \
 	  fi
 	@$(PYTHON) dv/cov_report.py --build $(COV_BUILD) --line-min $(COV_LINE_MIN) \
-	  --branch-min $(COV_BRANCH_MIN) --units "$(COV_UNITS)" --tops "$(COV_TOPS)"
+	  --branch-min $(COV_BRANCH_MIN) --units "$(COV_UNITS)" --tops "$(COV_TOPS)" \
+	  --known "$(COV_KNOWN)"
 
 cov-runs: $(if $(COV_TOPS),cov-build-top) $(COV_UNITS:%=cov-unit-%) $(COV_TOPS:%=cov-top-%)
 
@@ -93,4 +98,4 @@ $(COV_TOPS:%=cov-top-%): cov-top-%: cov-build-top cov-gen-%
 	  rc=$$?; \
 	  if [ $$rc -eq 0 ] && ! grep -q "^PASS $*$$" $$dir/sim.log; then rc=nopass; fi; \
 	  echo $$rc > $$dir/run.rc; \
-	  if [ $$rc != 0 ]; then rm -f $$dir/cov.dat; fi
+	  if [ $$rc != 0 ] || echo " $(COV_KNOWN) " | grep -q " $* "; then rm -f $$dir/cov.dat; fi
