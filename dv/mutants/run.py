@@ -3,6 +3,8 @@
 
 A row whose note reads 'equivalent: proof in dv/mutants/eqy/ROW.eqy' runs that
 eqy job instead, with the original tree as gold and the mutated copy as gate.
+A note 'equivalent from reset: proof in dv/mutants/sby/ROW.sby' runs an sby
+job whose miter starts both trees in reset.
 """
 import argparse
 import concurrent.futures
@@ -17,7 +19,8 @@ import time
 
 COPIED = ["rtl", "dv", "formal", "tools", "Makefile"]
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
-EQUIVALENT = re.compile(r"^equivalent: proof in (dv/mutants/eqy/[\w.-]+\.eqy)$")
+EQUIVALENT = re.compile(r"^equivalent(?: from reset)?: proof in "
+                        r"(dv/mutants/(?:eqy/[\w.-]+\.eqy|sby/[\w.-]+\.sby))$")
 MAX_WAIVED = 2
 LOG_LIMIT = 1 << 30
 KEPT_BYTES = 1 << 20
@@ -84,6 +87,38 @@ def apply(row, tree):
     return True
 
 
+def descendants(pid):
+    """Every process below pid, found through /proc."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                with open(f"/proc/{entry}/stat", encoding="utf-8") as handle:
+                    parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+            except (OSError, IndexError, ValueError):
+                continue
+            children.setdefault(parent, []).append(int(entry))
+    found, todo = [], [pid]
+    while todo:
+        for child in children.get(todo.pop(), []):
+            found.append(child)
+            todo.append(child)
+    return found
+
+
+def stop(process):
+    """Kill a run with all its processes. The provers start their own sessions,
+    so killing the process group alone leaves them running."""
+    # Stopped first, so none of them can start another while the tree is read.
+    for sig in (signal.SIGSTOP, signal.SIGKILL):
+        for pid in [process.pid] + descendants(process.pid):
+            try:
+                os.kill(pid, sig)
+            except ProcessLookupError:
+                pass
+    process.wait()
+
+
 def run_test(tree, test, timeout):
     """Run one make target in a copy and return its result."""
     build = os.path.join(tree, "build")
@@ -100,8 +135,7 @@ def run_test(tree, test, timeout):
             if not over and os.path.isdir(build) and folder_bytes(build) > LOG_LIMIT:
                 over = "log limit"
             if over:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                stop(process)
                 trim_logs(build)
                 return over
         code = process.returncode
@@ -131,19 +165,21 @@ def run_test(tree, test, timeout):
 
 
 def run_proof(root, tree, job, timeout):
-    """Run an eqy job in the copy, gold and gate being links to the two trees."""
-    folder = os.path.join(tree, "eqy")
+    """Run an eqy or sby job in the copy, gold and gate being links to the two trees."""
+    tool = os.path.splitext(job)[1][1:]
+    folder = os.path.join(tree, tool)
     os.makedirs(folder)
     os.symlink(root, os.path.join(folder, "gold"))
     os.symlink(tree, os.path.join(folder, "gate"))
-    with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as log:
-        process = subprocess.Popen(["eqy", "-f", "-d", "work", os.path.join(root, job)], cwd=folder,
+    # sby finds its files next to the job file, so the job is copied in.
+    shutil.copy(os.path.join(root, job), os.path.join(folder, "job." + tool))
+    with open(os.path.join(folder, tool + ".log"), "w", encoding="utf-8") as log:
+        process = subprocess.Popen([tool, "-f", "-d", "work", "job." + tool], cwd=folder,
                                    stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            stop(process)
             return "time-out"
     if process.returncode == 0 and os.path.exists(os.path.join(folder, "work", "PASS")):
         shutil.rmtree(os.path.join(folder, "work"), ignore_errors=True)
@@ -201,9 +237,9 @@ def main():
     for row in rows:
         proof = EQUIVALENT.match(row["note"])
         if row["note"].startswith("equivalent") and not proof:
-            failures.append(f"mutant {row['id']} note names no eqy job: {row['note']}")
+            failures.append(f"mutant {row['id']} note names no proof job: {row['note']}")
         elif proof and not os.path.isfile(os.path.join(root, proof.group(1))):
-            failures.append(f"mutant {row['id']} eqy job {proof.group(1)} is missing")
+            failures.append(f"mutant {row['id']} proof job {proof.group(1)} is missing")
 
     # UNMUTATED TESTS
     # A test that fails without a mutant would count every mutant as killed.
