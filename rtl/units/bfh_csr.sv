@@ -462,7 +462,8 @@ module bfh_csr #(
           latch_target_q      <= rd_group_target_q;
           latch_target_q.high <= 1'b1;
         end else if (latch_valid_q && (latch_target_q == rd_group_target_q)) begin
-          rdata_q <= 32'(latch_q);
+          rdata_q       <= 32'(latch_q);
+          latch_valid_q <= 1'b0;
         end else begin
           rdata_q <= 32'(rd_count_q[CountW-1:32]);
         end

@@ -724,6 +724,7 @@ module tb_csr;
   endtask
 
   task automatic test_counters();
+    bit     carry_seen[2];
     longint value;
     longint low_bound;
     longint high_bound;
@@ -826,6 +827,51 @@ module tb_csr;
            ));
     end
     if (value < 64'h2_0000_0000) fail("stream did not cross the word boundary");
+
+    // one increment swept across the low-word read at a carry into the high word
+    for (int delay = 0; delay < 12; delay++) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      preset_chan(48'h0000_FFFF_FFFF);
+      manual_events = 1'b1;
+      fork
+        begin
+          step(4);
+          axi_read(chan_addr(FocusChannel, FocusCounter), low, resp);
+          axi_read(chan_addr(FocusChannel, FocusCounter) + 16'h4, high, resp);
+        end
+        begin
+          step(delay);
+          chan_cnt_valid = 1'b1;
+          chan_cnt.channel = ChanW'(FocusChannel);
+          chan_cnt.inc = ChanCounters'(1) << FocusCounter;
+          step(1);
+          chan_cnt_valid = 1'b0;
+        end
+      join
+      manual_events = 1'b0;
+      step(4);
+      if (!((low == 32'hFFFF_FFFF && high == 32'h0) || (low == 32'h0 && high == 32'h1))) begin
+        fail($sformatf("read across the carry with the event at %0d gave %h %h", delay, high, low));
+      end
+      carry_seen[low == 32'h0] = 1'b1;
+      if (chan_model[FocusChannel][FocusCounter] != 64'h1_0000_0000) begin
+        fail("carry sweep counted its event wrongly");
+      end
+    end
+    if (!carry_seen[0] || !carry_seen[1]) fail("carry sweep did not read both before and after");
+
+    // a high-word read that does not follow a low-word read gives the current bits
+    step(4);
+    preset_chan(48'h0003_0000_0010);
+    expect_read(chan_addr(FocusChannel, FocusCounter), 32'h10, 2'b00, "low before the change");
+    expect_read(chan_addr(FocusChannel, FocusCounter) + 16'h4, 32'h3, 2'b00, "latched high");
+    preset_chan(48'h0005_0000_0010);
+    expect_read(chan_addr(FocusChannel, FocusCounter) + 16'h4, 32'h5, 2'b00,
+                "second high read without a low read");
+    preset_chan(48'h0007_0000_0010);
+    expect_read(chan_addr(FocusChannel, FocusCounter) + 16'h4, 32'h7, 2'b00,
+                "high read of a counter changed since");
 
     // counters are read-only
     axi_write(glob_addr(0), 32'h1234, 4'hF, 0, resp);
