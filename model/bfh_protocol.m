@@ -104,6 +104,7 @@ var
   -- KEY SLOTS OF KEY_CHANNEL
   key: array [key_slot_t] of key_entry_t;
   newest: key_slot_t;
+  armed: boolean;        -- no copy verified on the newest slot since its commit
   host_commands: 0..HOST_COMMANDS;
 
   -- CHECKER
@@ -370,7 +371,9 @@ begin
   end;
 end;
 
--- Verification of one copy, with the key grace rule.
+-- Verification of one copy, with the key grace rule. The first copy that
+-- verifies on the newest slot after its commit starts the other slot's grace
+-- timer, from any line.
 procedure arrive(p: packet_t; line: line_t);
 var k: -1..1;
 var pass: boolean;
@@ -383,8 +386,11 @@ begin
     elsif !key[k].good then
       pass := false;
     end;
-    if pass & k = newest & key[1 - k].state = KEY_VALID & !key[1 - k].grace then
-      key[1 - k].grace := true;
+    if pass & k = newest & armed then
+      armed := false;
+      if key[1 - k].state = KEY_VALID then
+        key[1 - k].grace := true;
+      end;
     end;
   end;
   if pass then
@@ -462,6 +468,7 @@ begin
   undefine key[1];
   key[1].state := KEY_EMPTY;
   newest := 0;
+  armed := false;
   host_commands := 0;
 end;
 
@@ -669,6 +676,7 @@ ruleset k: key_slot_t; e: epoch_t; good: boolean do
     key[k].good := good;
     key[k].grace := false;
     newest := k;
+    armed := true;
   end;
 endruleset;
 
@@ -680,6 +688,7 @@ ruleset k: key_slot_t do
     key[k].state := KEY_VALID;
   end;
 
+  -- A retire of either slot ends a running grace window.
   rule "host retire"
     host_commands < HOST_COMMANDS & key[k].state != KEY_EMPTY
   ==>
@@ -687,6 +696,9 @@ ruleset k: key_slot_t do
     host_commands := host_commands + 1;
     undefine key[k];
     key[k].state := KEY_EMPTY;
+    if key[1 - k].state = KEY_VALID then
+      key[1 - k].grace := false;
+    end;
   end;
 
   rule "grace expires"
@@ -738,6 +750,12 @@ invariant "output follows next"
 invariant "at most one key slot per epoch"
   !(key[0].state != KEY_EMPTY & key[1].state != KEY_EMPTY & key[0].epoch = key[1].epoch);
 
+invariant "only the older slot is in grace, and only while both are valid"
+  forall k: key_slot_t do
+    (key[k].state = KEY_VALID & key[k].grace)
+      -> (k != newest & key[newest].state = KEY_VALID & !armed)
+  end;
+
 liveness "every sequence is delivered or declared lost"
   drained();
 
@@ -748,3 +766,9 @@ cover "split" SEQS < 4 | exists g: entry_t do exists h: entry_t do
 cover "LOST event for a freed or reused entry" SEQS < 4 | event.valid & event.kind = EVT_LOST
     & (gap[event.index].state = GAP_FREE | gap[event.index].gen != event.gen);
 cover "epoch 1 in use" HOST_COMMANDS = 0 | key_match(1) != -1 & key[1 - key_match(1)].state = KEY_VALID & key[1 - key_match(1)].grace;
+cover "late reply arriving in the grace window" HOST_COMMANDS = 0 | reply_count > 0
+    & reply[0].channel = KEY_CHANNEL & !reply[0].bad & key_match(reply[0].epoch) != -1
+    & key[key_match(reply[0].epoch)].grace & key[key_match(reply[0].epoch)].good;
+cover "late reply arriving after its epoch expired" HOST_COMMANDS = 0 | reply_count > 0
+    & reply[0].channel = KEY_CHANNEL & !reply[0].bad & key_match(reply[0].epoch) = -1
+    & key[newest].state = KEY_VALID & key[newest].epoch != reply[0].epoch;
