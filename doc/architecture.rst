@@ -717,8 +717,10 @@ Runs
 ~~~~
 
 The figures below are from one run of ``make model`` (four threads) on an
-8-core machine with a load average near 3. The three runs took 4 minutes 17
-seconds of wall time in all, and each stayed under five minutes.
+8-core machine shared with other jobs, at a load average between 55 and 105.
+The protocol run took 762 s there, over the five-minute aim, with exactly the
+state count of an earlier run that took 131 s at a load average near 3. The
+key run and the pipeline run stayed under five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -734,13 +736,14 @@ seconds of wall time in all, and each stayed under five minutes.
        on line A only, 2 gap entries, 2 generations, 1 request slot, 1 retry,
        1 server request, 1 reply in flight, no key rotation
      - 1,621,366
-     - 131 s
+     - 762 s
      - no error
    * - protocol_keys
      - as protocol, with channel 0 at sequences 0 to 1 and rotating from epoch
-       0 to epoch 1 at sequence 1, up to three host key commands
-     - 633,232
-     - 43 s
+       0 to epoch 1 at sequence 1, up to three host key commands, the grace
+       window with its armed bit, and late replies under either epoch
+     - 666,342
+     - 112 s
      - no error
    * - pipeline
      - channel 0 with sequences 0 to 3 on both lines, channel 1 with 0 to 1
@@ -748,12 +751,13 @@ seconds of wall time in all, and each stayed under five minutes.
        cells, 2 decided packets per verdict buffer, 2 drain records, one host
        flush of channel 1
      - 1,053,738
-     - 46 s
+     - 160 s
      - no error
 
 Every scenario that the models must reach was reached: table-full eviction,
 a split, a LOST event whose entry was freed or reused before it was taken,
-a late reply under the previous epoch within the grace window, a d = 0 fill at
+a late reply under the previous epoch arriving within the grace window and one
+arriving after its epoch expired, a d = 0 fill at
 the chain head during a drain (second review case S1), a held heartbeat
 completed by its writer (S3), a drain waiting on an unwritten cell, the single
 drain queue holding up another channel (S5), a discard run waiting on a decided
@@ -773,7 +777,11 @@ The protocol model leaves out:
 - the key loader's timing and a key read that precedes its verdict (the key is
   looked up when the copy arrives, and the snapshot rule makes the two equal),
 - key rotation together with the longer channel, which is why key rotation runs
-  at the shorter size.
+  at the shorter size,
+- the grace timer's value and the cycle of its start (the window may expire at
+  any step after it started, which covers any ``GRACE`` including 0), and the
+  generation check of a packet that read its slot before a retire and a new
+  commit (a copy reads its key and gets its verdict in one step).
 
 The pipeline model leaves out:
 
@@ -833,8 +841,11 @@ follow them:
   highest accepted, with no marker. The specification must state this as the
   visible result of a flush.
 - The slot committed last is the newer one. The first packet that verifies on
-  it, on any line including R, starts the grace timer of the other slot, and a
-  packet on the older slot starts nothing.
+  it after its commit, on any line including R, starts the grace timer of the
+  other slot, and a packet on the older slot starts nothing. Later packets on
+  the newer slot start nothing either, so a window is never restarted.
+- A retire of either slot ends a running grace window. After a retire of the
+  newer slot the older one stays valid with no timer.
 - A key commit is refused when the slot is not empty, and also when the other
   slot holds the same epoch (loading or valid).
 - seq_arb updates channel state in the cycle of its decision, so an event in
@@ -847,7 +858,8 @@ Counterexamples and tests
 
 The final models pass. The counterexamples below came from separate runs, each
 with one rule of the design removed, which are not part of ``make model``. Each
-becomes a test, and none of these tests exists yet.
+becomes a test. The key store tests of the last two rows exist and pass in
+``make unit-key_store``, and the status of the others is not recorded here.
 
 .. list-table::
    :header-rows: 1
@@ -893,6 +905,13 @@ becomes a test, and none of these tests exists yet.
      - The commit is refused with an error status, slot 1 stays empty, and
        packets under epoch 0 still verify with slot 0's key.
      - key_store unit test
+   * - A retire ends the grace window (protocol_keys)
+     - Slot 0 holds epoch 0. The host commits epoch 1 into slot 1, a line B
+       copy under epoch 1 verifies and starts slot 0's window, and the host
+       then retires slot 1. The run without the rule left slot 0 in grace with
+       no newer slot, and its expiry would have left the channel with no key.
+     - Slot 0 stays valid with no timer, and epoch 0 copies keep verifying.
+     - key_store unit test (retire of the newer slot during the window)
 
 One more case came from the first draft of the pipeline model, whose gap timer
 read an entry that seq_arb had closed in the same cycle. The matching test puts

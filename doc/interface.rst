@@ -563,7 +563,8 @@ epoch number and a valid bit. A packet uses the valid slot whose epoch equals it
 header's epoch, and the key is read once per packet, so a packet always uses one
 consistent key. The key is read when the parser takes the input beat that completes
 the clear header, which is within 8 cycles of that beat's acceptance while the port
-is not held back, and a packet keeps that snapshot to its verdict.
+is not held back, and a packet keeps that snapshot to its verdict. While the
+parser holds the port back the read waits with it, so no bound is given then.
 
 To load a key, the host writes ``KEY_WORD0`` to ``KEY_WORD7``, ``KEY_SALT`` and
 ``KEY_CTRL`` and then writes 1 (commit) to ``KEY_CMD``. The commit is refused with
@@ -602,8 +603,10 @@ slot is invalidated within 4 cycles of the verdict that starts the window. A wri
 ``GRACE`` applies to windows that start after it.
 
 While the window runs, ``KEY_SLOTc`` shows the older slot's grace bit, and
-``KEY_GRACEc`` holds the expiry time. When the window ends, by expiry or by a
-retire, the grace bit clears and ``KEY_GRACEc`` reads 0.
+``KEY_GRACEc`` holds the expiry time. When the window ends, the grace bit clears
+and ``KEY_GRACEc`` reads 0 in the same cycle in which the older slot becomes invalid
+(at the expiry) or the retire takes effect. An invalid slot shows the epoch that it
+last held, or 0 after reset.
 
 .. list-table:: Key rotation cases
    :header-rows: 1

@@ -346,6 +346,20 @@ Specification
      - retire, and a wrong key replaced by retire and commit
      - ``keys``
      - ``c_key_retire``
+   * - keys
+     - grace window started by the first verdict on the newer slot and never by
+       the older slot, expiry through the retire path with the snapshot rule,
+       ``GRACE`` of 0, a commit into the older slot refused during the window, a
+       retire of either slot during it, a second rotation, a newer epoch that
+       never verifies, AES-128 to AES-256 and back, reset during the window
+     - key_store unit test
+     - the unit test's own counts: at least 8 windows started, 5 expired, 3
+       stopped by a retire, verdicts on an older slot and reads of a slot in grace
+   * - registers
+     - ``KEY_SLOTc`` grace bits and ``KEY_GRACEc`` for every channel, ``KEY_GRACEc``
+       read-only and unmapped in the clear build
+     - csr unit test
+     -
    * - registers
      - reset values, SLVERR on unmapped, read-only and refused accesses, ``wstrb``
      - ``basic``, ``clear``
