@@ -54,6 +54,20 @@ module bfh_seq_decide #(
   localparam int unsigned CellCntBits = $clog2(Cfg.Cells) + 1;
   localparam int unsigned OffBits = (SeqBits < OffsetW) ? SeqBits : OffsetW;
 
+  // Increment as a parallel prefix of the trailing ones. Synthesis built a
+  // ripple chain for a plain plus one, which missed the clock on the way to
+  // the channel state.
+  function automatic logic [SeqBits-1:0] plus_one(input logic [SeqBits-1:0] value);
+    logic [SeqBits-1:0] ones;
+    ones = value;
+    for (int span = 1; span < SeqBits; span = span * 2) begin
+      for (int i = SeqBits - 1; i >= span; i--) begin
+        ones[i] = ones[i] & ones[i-span];
+      end
+    end
+    return value ^ {ones[SeqBits-2:0], 1'b1};
+  endfunction
+
   function automatic int unsigned win_counter(input line_e line);
     return (line == LINE_A) ? CNT_WIN_A : (line == LINE_B) ? CNT_WIN_B : CNT_WIN_R;
   endfunction
@@ -80,10 +94,10 @@ module bfh_seq_decide #(
   assign evt_live = hit_open && (stage_i.hit_gen == stage_i.evt.gen) &&
       (stage_i.hit_channel == stage_i.evt.channel);
   assign seg_succ = stage_i.hit_next_valid ? seg_next_i : stage_i.state.above;
-  assign hit_hi_next = stage_i.hit.hi + 1'b1;
-  assign seq_next = stage_i.seq + 1'b1;
+  assign hit_hi_next = plus_one(stage_i.hit.hi);
+  assign seq_next = plus_one(stage_i.seq);
   assign seq_prev = stage_i.seq - 1'b1;
-  assign high_next = stage_i.state.highest + 1'b1;
+  assign high_next = plus_one(stage_i.state.highest);
   assign ticket = stage_i.state.ticket;
   assign line = stage_i.verdict.line;
 

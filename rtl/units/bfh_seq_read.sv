@@ -69,10 +69,20 @@ module bfh_seq_read #(
   assign line_valid[0]   = park_a_valid_i || verdict_a_valid_i;
   assign line_valid[1]   = park_b_valid_i || verdict_b_valid_i;
 
+  // The port's and the parked verdict's states are read apart and chosen
+  // after the read, which keeps the park select off the channel index path.
+  state_t port_state[2];
+  state_t park_state[2];
+
   always_comb begin
+    port_state[0] = state_i[verdict_a_i.channel];
+    port_state[1] = state_i[verdict_b_i.channel];
+    park_state[0] = state_i[park_a_i.channel];
+    park_state[1] = state_i[park_b_i.channel];
+    line_state[0] = park_a_valid_i ? park_state[0] : port_state[0];
+    line_state[1] = park_b_valid_i ? park_state[1] : port_state[1];
     for (int l = 0; l < 2; l++) begin
-      line_state[l] = state_i[line_verdict[l].channel];
-      hold_live[l]  = line_state[l].hold_active && !reached(now_i, line_state[l].hold_deadline);
+      hold_live[l] = line_state[l].hold_active && !reached(now_i, line_state[l].hold_deadline);
     end
   end
 

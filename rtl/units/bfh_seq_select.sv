@@ -32,6 +32,10 @@ module bfh_seq_select #(
   localparam int unsigned LowAgeBits = $clog2(LowAgeLimit + 1);
   localparam int unsigned LowSources = 3;
   localparam src_e LowFirst = SRC_GAP;
+  // Gap events and flushes hold their channel until taken, so a ripe one is
+  // checked against its channel of the cycle before, which keeps the input
+  // off the hold path. Exhaustion requests name a channel from a register.
+  localparam logic [LowSources-1:0] LowHeld = 3'b011;
 
   // Cycles a low-priority request may wait with room: the age, releases of
   // its own channel, two interleaved releases of others and three grants.
@@ -47,7 +51,9 @@ module bfh_seq_select #(
   logic [LowSources-1:0] low_room;
   logic [LowSources-1:0] low_taken;
   logic [LowSources-1:0] low_ripe;
-  logic [LowSources-1:0] low_ready;  // ripe and open
+  logic [LowSources-1:0] low_ready;  // ripe and its channel free
+  logic [  ChanBits-1:0] low_chan_q[LowSources];
+  logic [  ChanBits-1:0] low_chan   [LowSources];
   logic [LowSources-1:0] low_turn;
   logic [LowAgeBits-1:0] low_age_q [LowSources];
   logic [LowSources-1:0] low_last_q;  // ripe source granted last, one-hot
@@ -105,10 +111,12 @@ module bfh_seq_select #(
   // nothing, so verdicts keep the cycles it cannot use.
   always_comb begin
     for (int i = 0; i < LowSources; i++) begin
-      low_req[i]   = req_i[int'(LowFirst)+i].valid;
-      low_room[i]  = room_i[int'(LowFirst)+i];
-      low_ripe[i]  = low_req[i] && (low_age_q[i] == LowAgeBits'(LowAgeLimit));
-      low_ready[i] = low_ripe[i] && open[int'(LowFirst)+i];
+      low_req[i] = req_i[int'(LowFirst)+i].valid;
+      low_room[i] = room_i[int'(LowFirst)+i];
+      low_chan[i] = LowHeld[i] ? low_chan_q[i] : req_i[int'(LowFirst)+i].channel;
+      low_ripe[i] = low_req[i] && (low_age_q[i] == LowAgeBits'(LowAgeLimit));
+      low_ready[i] = low_ripe[i] && low_room[i] &&
+          !busy(s1_valid_i, s1_channel_i, s2_gap_i, s2_channel_i, low_chan[i]);
     end
     low_turn = turn(low_ready, low_last_q);
 
@@ -116,7 +124,7 @@ module bfh_seq_select #(
     if (|low_ready) begin
       req[SRC_EXHAUST:SRC_PARK_A] = '0;
       for (int i = 0; i < LowSources; i++) begin
-        req[int'(LowFirst)+i] = low_turn[i];
+        req[int'(LowFirst)+i] = low_turn[i] && open[int'(LowFirst)+i];
       end
     end
   end
@@ -150,9 +158,15 @@ module bfh_seq_select #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < LowSources; i++) low_age_q[i] <= '0;
+      for (int i = 0; i < LowSources; i++) begin
+        low_age_q[i]  <= '0;
+        low_chan_q[i] <= '0;
+      end
       low_last_q <= LowSources'(1) << (LowSources - 1);
     end else begin
+      for (int i = 0; i < LowSources; i++) begin
+        low_chan_q[i] <= req_i[int'(LowFirst)+i].channel;
+      end
       for (int i = 0; i < LowSources; i++) begin
         if (!low_req[i] || low_taken[i]) begin
           low_age_q[i] <= '0;
@@ -220,6 +234,14 @@ module bfh_seq_select #(
   else $error("bfh_seq_select: follow-up not taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni) granted_o |-> req_i[grant_o].valid)
   else $error("bfh_seq_select: grant without a request");
+  for (genvar i = 0; i < LowSources; i++) begin : g_held
+    if (LowHeld[i]) begin : g_check
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       low_req[i] && !low_taken[i] |=> low_req[i] &&
+                       req_i[int'(LowFirst)+i].channel == low_chan_q[i])
+      else $error("bfh_seq_select: held request %0d changed its channel", i);
+    end
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    |low_ready && granted_o |-> grant_o == SRC_FOLLOW || low_taken == low_turn)
   else $error("bfh_seq_select: a ready ripe source passed over");
