@@ -1331,12 +1331,16 @@ module tb_seq_arb;
     silent_pct = 100;
     n = pub_next[c];
     m = pub_next[d];
+    // Line B sees channel c too, so it is not stale and the gaps wait for it.
     push(0, make_verdict(LINE_A, c, n, 0, 1, 0), 0);
+    push(1, make_verdict(LINE_B, c, n, 0, 1, 0), 0);
     push(1, make_verdict(LINE_B, d, m, 0, 1, 0), 0);
     wait_idle(8);
     for (int i = 1; i <= 10; i++) push(0, make_verdict(LINE_A, c, n + 64'(2 * i), 0, 1, 0), 0);
-    // The gaps are declared lost about 180 cycles after they open.
-    wait_idle(170);
+    // The gaps open two cycles apart and are declared lost 180 cycles after
+    // they open, the first just after the reset starts its release and the
+    // others before the release reaches them.
+    wait_idle(178);
     ripe_channel = c;
     ripe_window = 1;
     push(0, make_verdict(LINE_A, c, n + 64'(21 + 4 * Window), 0, 1, 0), 0);
