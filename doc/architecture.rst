@@ -345,8 +345,10 @@ and then only until the shorter ends. Their steps share the E entries too.
    * - Bound, at the shipped size (E = 64) and the formal size (E = 4)
      - A + 6E + 30, which is 430 and 70
 
-The bound is checked as an assertion in the arbiter in every simulation, and
-proved at the formal size. The gap table raises the event of a declaration
+The bound is checked as an assertion at the end of ``bfh_seq_select`` in
+every simulation (``low_wait``), and written as one immediate assertion for
+the proof at the formal size (``low_wait_bound``), which has not been run
+yet. The gap table raises the event of a declaration
 within two cycles, and the decision and the output registers take two more,
 so a declaration whose event is raised first is reported within 440 cycles.
 
