@@ -47,6 +47,7 @@ package bfh_small_pkg;
     logic [CellW-1:0]   after;
     logic               at_head;
     logic [CellW-1:0]   last;
+    logic [CellCntW-1:0] cells;
     logic [TicketW-1:0] ticket;
     rec_kind_e          marker;
     logic [SeqW-1:0]    seq;
