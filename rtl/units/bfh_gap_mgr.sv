@@ -57,12 +57,8 @@ module bfh_gap_mgr #(
   localparam int unsigned SeqBits = Cfg.SeqWidth;
   localparam int unsigned CellBits = $clog2(Cfg.Cells);
   localparam int unsigned OffBits = (SeqBits < OffsetW) ? SeqBits : OffsetW;
-  localparam int unsigned CountBits = $clog2(Entries + 1);
   localparam int unsigned RetryBits = 4;
   localparam logic [DeadlineW-1:0] StepMax = {1'b0, {(DeadlineW - 1) {1'b1}}};
-  localparam int unsigned CountMax = 65535;
-  // Cycles from an accepted eviction until its entry is offered as free
-  localparam logic [2:0] EvictGap = 3'd5;
 
   typedef struct packed {
     gap_state_e           state;
@@ -83,8 +79,8 @@ module bfh_gap_mgr #(
     logic [IdxBits-1:0]   next;
   } entry_t;
 
-  entry_t                 entry_q       [ Entries];
-  entry_t                 entry_d       [ Entries];
+  entry_t                 entry_q       [Entries];
+  entry_t                 entry_d       [Entries];
   logic   [  Entries-1:0] loss_pend_q;
   logic   [  Entries-1:0] loss_pend_d;
   logic   [  Entries-1:0] req_pend_q;
@@ -92,7 +88,6 @@ module bfh_gap_mgr #(
   logic   [  Entries-1:0] cancel_pend_q;
   logic   [  Entries-1:0] cancel_pend_d;
   logic   [  Entries-1:0] due_q;
-  logic   [CountBits-1:0] chan_count_q  [Channels];
   logic   [DeadlineW-1:0] now;
 
   assign now = time_i[DeadlineW-1:0];
@@ -121,17 +116,6 @@ module bfh_gap_mgr #(
   function automatic logic [DeadlineW-1:0] double_step(input logic [DeadlineW-1:0] step);
     if (step[DeadlineW-1:DeadlineW-2] != '0) return StepMax;
     return step << 1;
-  endfunction
-
-  // A gap lies inside the window, so its span is exact on the offset bits.
-  function automatic logic [15:0] request_count(input logic [OffBits-1:0] lo,
-                                                input logic [OffBits-1:0] hi);
-    logic [OffBits-1:0] diff;
-    logic [  OffBits:0] span;
-    diff = hi - lo;
-    span = (OffBits + 1)'(diff) + 1'b1;
-    if (32'(span) > CountMax) return 16'(CountMax);
-    return 16'(span);
   endfunction
 
   // Sequence steps by one use a log-depth prefix of the carry, because
@@ -184,75 +168,38 @@ module bfh_gap_mgr #(
   endfunction
 
   // LOOKUP
-  // A range test on 16-bit offsets is exact because every sequence that is
-  // looked up lies inside the window, which is at most 2^15 wide.
-  logic   [Entries-1:0] lookup_match;
-  logic   [IdxBits-1:0] hit_index;
-  // Views of one entry, of which each user takes a few fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_t               hit_entry;
-  entry_t               read_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      logic [OffBits-1:0] above_lo;
-      logic [OffBits-1:0] below_hi;
-      above_lo = lookup_i.seq[OffBits-1:0] - entry_q[i].lo[OffBits-1:0];
-      below_hi = entry_q[i].hi[OffBits-1:0] - lookup_i.seq[OffBits-1:0];
-      lookup_match[i] = (entry_q[i].state != GAP_FREE) && (entry_q[i].channel == lookup_i.channel)
-          && !above_lo[OffBits-1] && !below_hi[OffBits-1];
-    end
-  end
-
-  // The ranges of a channel never overlap, so at most one entry matches and
-  // its fields are gathered by the match bits, in parallel with the encoder.
-  logic [$bits(entry_t)-1:0] match_entry;
-
-  always_comb begin
-    match_entry = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (lookup_match[i]) begin
-        match_entry = match_entry | entry_q[i];
-      end
-    end
-  end
-
-  assign hit_index  = lookup_by_index_i ? lookup_index_i : lowest(lookup_match);
-  assign hit_entry  = lookup_by_index_i ? entry_q[lookup_index_i] : entry_t'(match_entry);
-  assign read_entry = entry_q[read_index_i];
-
-  always_comb begin
-    hit_o = '0;
-    hit_o.hit = lookup_i.valid && (lookup_by_index_i ? (hit_entry.state != GAP_FREE) :
-        (|lookup_match));
-    hit_o.index = hit_index;
-    hit_o.state = hit_entry.state;
-    hit_o.lo = hit_entry.lo;
-    hit_o.hi = hit_entry.hi;
-    hit_o.ins = hit_entry.ins;
-    hit_o.ins_none = hit_entry.first;
-    read_o = '0;
-    read_o.hit = read_entry.state != GAP_FREE;
-    read_o.index = read_index_i;
-    read_o.state = read_entry.state;
-    read_o.lo = read_entry.lo;
-    read_o.hi = read_entry.hi;
-    read_o.ins = read_entry.ins;
-    read_o.ins_none = read_entry.first;
-  end
-
-  assign hit_gen_o = hit_entry.gen;
-  assign hit_channel_o = hit_entry.channel;
-  assign hit_next_valid_o = hit_entry.next_valid;
-  assign hit_next_index_o = hit_entry.next;
+  bfh_gap_lookup #(
+      .Cfg     (Cfg),
+      .entry_t (entry_t),
+      .lookup_t(lookup_t),
+      .hit_t   (hit_t)
+  ) u_lookup (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .entry_i          (entry_q),
+      .lookup_i         (lookup_i),
+      .lookup_by_index_i(lookup_by_index_i),
+      .lookup_index_i   (lookup_index_i),
+      .hit_o            (hit_o),
+      .hit_gen_o        (hit_gen_o),
+      .hit_channel_o    (hit_channel_o),
+      .hit_next_valid_o (hit_next_valid_o),
+      .hit_next_index_o (hit_next_index_o),
+      .read_index_i     (read_index_i),
+      .read_o           (read_o)
+  );
 
   // FREE ENTRY
   // Two free entries are picked a cycle ahead, the lowest and the highest.
   // seq_arb allocates the entry it was offered in the cycle before, so when
-  // the operation in flight takes the low pick the high one is offered.
+  // the operation in flight takes the low pick the high one is offered. For
+  // the same reason an allocation can only take the entry offered then, and
+  // the picks are worked out from registers both with and without it. The
+  // operation only selects between the two, which keeps it off the encoders.
   logic               op_alloc;
-  logic [Entries-1:0] free_vec;
+  logic [IdxBits-1:0] offered_q;  // entry offered in the cycle before
+  logic [Entries-1:0] free_all;
+  logic [Entries-1:0] free_rest;  // free entries but the offered one
   logic               free_low_valid_q;
   logic [IdxBits-1:0] free_low_q;
   logic               free_high_valid_q;  // a second free entry
@@ -263,22 +210,31 @@ module bfh_gap_mgr #(
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      free_vec[i] = (entry_q[i].state == GAP_FREE) && !cancel_pend_q[i] &&
-          !(op_alloc && op_i.index == IdxBits'(i));
+      free_all[i]  = (entry_q[i].state == GAP_FREE) && !cancel_pend_q[i];
+      free_rest[i] = free_all[i] && (offered_q != IdxBits'(i));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      offered_q         <= '0;
       free_low_valid_q  <= 1'b0;
       free_low_q        <= '0;
       free_high_valid_q <= 1'b0;
       free_high_q       <= '0;
     end else begin
-      free_low_valid_q  <= |free_vec;
-      free_low_q        <= lowest(free_vec);
-      free_high_valid_q <= lowest(free_vec) != highest(free_vec);
-      free_high_q       <= highest(free_vec);
+      offered_q <= free_index_o;
+      if (op_alloc) begin
+        free_low_valid_q  <= |free_rest;
+        free_low_q        <= lowest(free_rest);
+        free_high_valid_q <= lowest(free_rest) != highest(free_rest);
+        free_high_q       <= highest(free_rest);
+      end else begin
+        free_low_valid_q  <= |free_all;
+        free_low_q        <= lowest(free_all);
+        free_high_valid_q <= lowest(free_all) != highest(free_all);
+        free_high_q       <= highest(free_all);
+      end
     end
   end
 
@@ -334,215 +290,60 @@ module bfh_gap_mgr #(
     end
   end
 
-  // Every entry at a deadline moves on its schedule in the same cycle. The
-  // requests this leaves pending are sent one at a time, picked round robin,
-  // so a slow retx_if delays a request but never the loss.
-  logic                 svc_valid_q;
-  logic   [IdxBits-1:0] svc_index_q;
-  logic   [   GenW-1:0] svc_gen_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_t               svc_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                 svc_live;
-  logic                 svc_killed;
-  logic                 svc_request;
-  logic                 svc_done;
-  logic                 svc_load;
-  logic   [Entries-1:0] pick_req;
-  logic                 pick_valid;
-  logic   [IdxBits-1:0] pick_index;
-  logic                 req_valid_q;
-  req_t                 req_q;
-  logic                 req_free;
-
-  assign svc_entry = entry_q[svc_index_q];
-  assign svc_live = svc_valid_q && is_open(
-      svc_entry.state
-  ) && !svc_entry.expired && (svc_entry.gen == svc_gen_q) && req_pend_q[svc_index_q];
-  assign svc_killed = kill_vec[svc_index_q];
-  assign req_free = !req_valid_q || req_ready_i;
-  assign svc_request = svc_live && !svc_killed && req_free;
-  assign svc_done = !svc_live || svc_killed || svc_request;
-  assign svc_load = pick_valid && (!svc_valid_q || svc_done);
-
-  always_comb begin
-    pick_req = req_pend_q;
-    if (svc_valid_q) begin
-      pick_req[svc_index_q] = 1'b0;
-    end
-  end
-
-  bfh_gap_rr #(
-      .Requests(Entries)
-  ) u_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (pick_req),
-      .take_i (svc_load),
-      .valid_o(pick_valid),
-      .index_o(pick_index)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      svc_valid_q <= 1'b0;
-      svc_index_q <= '0;
-      svc_gen_q   <= '0;
-    end else if (svc_load) begin
-      svc_valid_q <= 1'b1;
-      svc_index_q <= pick_index;
-      svc_gen_q   <= entry_q[pick_index].gen;
-    end else if (svc_done) begin
-      svc_valid_q <= 1'b0;
-    end
-  end
-
-  // REQUEST REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
-    end else if (svc_request) begin
-      req_valid_q   <= 1'b1;
-      req_q         <= '0;
-      req_q.index   <= svc_index_q;
-      req_q.gen     <= svc_entry.gen;
-      req_q.channel <= svc_entry.channel;
-      req_q.lo      <= svc_entry.lo;
-      req_q.count   <= request_count(svc_entry.lo[OffBits-1:0], svc_entry.hi[OffBits-1:0]);
-    end else if (req_ready_i) begin
-      req_valid_q <= 1'b0;
-    end
-  end
-
-  assign req_valid_o = req_valid_q;
-  assign req_o = req_q;
-
-  // CANCELS
-  // A cancel waits while its entry's request is still offered, so retx_if
-  // never sees the cancel ahead of the request.
-  logic [Entries-1:0] cancel_vec;
+  // REQUESTS AND CANCELS
+  logic               pend_clear;
+  logic [IdxBits-1:0] pend_clear_index;
   logic               cancel_take;
   logic [IdxBits-1:0] cancel_index;
 
-  always_comb begin
-    cancel_vec = cancel_pend_q;
-    if (req_valid_q) begin
-      cancel_vec[req_q.index] = 1'b0;
-    end
-  end
-
-  assign cancel_take  = |cancel_vec;
-  assign cancel_index = lowest(cancel_vec);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cancel_valid_o <= 1'b0;
-      cancel_o       <= '0;
-    end else begin
-      cancel_valid_o <= cancel_take;
-      cancel_o       <= '0;
-      cancel_o.index <= cancel_index;
-      cancel_o.gen   <= entry_q[cancel_index].gen;
-    end
-  end
-
-  // EVICTION CANDIDATE
-  logic [ Channels-1:0][CountBits-1:0] count_flat;
-  logic [ ChanBits-1:0]                most_channel;
-  logic [CountBits-1:0]                most_count;
-  logic [  Entries-1:0]                cand_vec;
-  logic                                cand_valid_q;
-  logic [  IdxBits-1:0]                cand_index_q;
-  logic [ ChanBits-1:0]                cand_channel_q;
-  logic [     GenW-1:0]                cand_gen_q;
-
-  always_comb begin
-    for (int c = 0; c < Channels; c++) begin
-      count_flat[c] = chan_count_q[c];
-    end
-    for (int i = 0; i < Entries; i++) begin
-      cand_vec[i] = (entry_q[i].state != GAP_FREE) && entry_q[i].first &&
-          (entry_q[i].channel == most_channel);
-    end
-  end
-
-  bfh_seq_argmax #(
-      .Values(Channels),
-      .Width (CountBits)
-  ) u_most (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .value_i(count_flat),
-      .index_o(most_channel),
-      .max_o  (most_count)
+  bfh_gap_req #(
+      .Cfg     (Cfg),
+      .entry_t (entry_t),
+      .req_t   (req_t),
+      .cancel_t(cancel_t)
+  ) u_req (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .entry_i           (entry_q),
+      .req_pend_i        (req_pend_q),
+      .cancel_pend_i     (cancel_pend_q),
+      .kill_i            (kill_vec),
+      .pend_clear_o      (pend_clear),
+      .pend_clear_index_o(pend_clear_index),
+      .cancel_take_o     (cancel_take),
+      .cancel_index_o    (cancel_index),
+      .req_valid_o       (req_valid_o),
+      .req_ready_i       (req_ready_i),
+      .req_o             (req_o),
+      .cancel_valid_o    (cancel_valid_o),
+      .cancel_o          (cancel_o)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cand_valid_q   <= 1'b0;
-      cand_index_q   <= '0;
-      cand_channel_q <= '0;
-      cand_gen_q     <= '0;
-    end else begin
-      cand_valid_q   <= (|cand_vec) && (most_count != '0);
-      cand_index_q   <= lowest(cand_vec);
-      cand_channel_q <= most_channel;
-      cand_gen_q     <= entry_q[lowest(cand_vec)].gen;
-    end
-  end
-
   // EVENTS
-  logic               evt_valid_q;
-  evt_t               evt_q;
-  logic               evt_load;
-  logic               evict_go;
-  logic [        2:0] evict_wait_q;
   logic               loss_take;
   logic [IdxBits-1:0] loss_index;
 
-  assign evt_load = !evt_valid_q || evt_ready_i;
-  assign evict_go = !free_valid_o && evict_req_i && cand_valid_q && (evict_wait_q == '0) &&
-      !(evt_valid_q && evt_q.kind == GAP_EVT_EVICT);
-  assign loss_index = lowest(loss_pend_q);
-  assign loss_take = evt_load && !evict_go && (|loss_pend_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_valid_q  <= 1'b0;
-      evt_q        <= '0;
-      evict_wait_q <= '0;
-      gap_full_o   <= 1'b0;
-    end else begin
-      gap_full_o <= evt_load && evict_go;
-      if (evt_load && evict_go) begin
-        evt_valid_q   <= 1'b1;
-        evt_q         <= '0;
-        evt_q.kind    <= GAP_EVT_EVICT;
-        evt_q.index   <= cand_index_q;
-        evt_q.channel <= cand_channel_q;
-        evt_q.gen     <= cand_gen_q;
-        evict_wait_q  <= EvictGap;
-      end else begin
-        if (loss_take) begin
-          evt_valid_q   <= 1'b1;
-          evt_q         <= '0;
-          evt_q.kind    <= GAP_EVT_LOST;
-          evt_q.index   <= loss_index;
-          evt_q.channel <= entry_q[loss_index].channel;
-          evt_q.gen     <= entry_q[loss_index].gen;
-        end else if (evt_load) begin
-          evt_valid_q <= 1'b0;
-        end
-        if (!evt_valid_q && evict_wait_q != '0) begin
-          evict_wait_q <= evict_wait_q - 1'b1;
-        end
-      end
-    end
-  end
-
-  assign evt_valid_o = evt_valid_q;
-  assign evt_o = evt_q;
+  bfh_gap_evt #(
+      .Cfg    (Cfg),
+      .entry_t(entry_t),
+      .op_t   (op_t),
+      .evt_t  (evt_t)
+  ) u_evt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .entry_i     (entry_q),
+      .op_i        (op_i),
+      .op_valid_i  (op_valid_i),
+      .loss_pend_i (loss_pend_q),
+      .free_valid_i(free_valid_o),
+      .evict_req_i (evict_req_i),
+      .loss_take_o (loss_take),
+      .loss_index_o(loss_index),
+      .evt_valid_o (evt_valid_o),
+      .evt_ready_i (evt_ready_i),
+      .evt_o       (evt_o),
+      .gap_full_o  (gap_full_o)
+  );
 
   // ENTRY UPDATE
   // The timer service is applied first and an operation from seq_arb on top,
@@ -550,7 +351,9 @@ module bfh_gap_mgr #(
   logic [  Entries-1:0] last_vec;
   logic [  IdxBits-1:0] last_index;
   logic                 peer_stale;
-  logic [DeadlineW-1:0] wait_deadline_q;  // time plus peer wait, a cycle old
+  logic [DeadlineW-1:0] open_time_q;  // time of the cycle before
+  logic [DeadlineW-1:0] peer_wait_q;
+  logic [DeadlineW-1:0] wait_deadline;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -559,16 +362,28 @@ module bfh_gap_mgr #(
     end
   end
 
-  assign last_index = lowest(last_vec);
+  // A channel's entries form one chain, so at most one entry is its last.
+  // The index is encoded from the one-hot vector rather than by priority.
+  always_comb begin
+    last_index = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (last_vec[i]) last_index = last_index | IdxBits'(i);
+    end
+  end
+
   assign peer_stale = line_stale_i[(op_i.line==LINE_B)?0 : 1][op_i.channel];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_deadline_q <= '0;
+      open_time_q <= '0;
+      peer_wait_q <= '0;
     end else begin
-      wait_deadline_q <= now + regs_i.peer_wait;
+      open_time_q <= now;
+      peer_wait_q <= regs_i.peer_wait;
     end
   end
+
+  assign wait_deadline = open_time_q + peer_wait_q;
 
   always_comb begin
     logic [IdxBits-1:0] target;
@@ -584,11 +399,11 @@ module bfh_gap_mgr #(
     // Retry deadlines follow the previous deadline, not the time of the
     // request, so a request held up by retx_if does not delay the loss.
     // A new entry takes the time as its deadline, and the peer wait is
-    // added one cycle later from a register unless the peer is stale. The
-    // adder then starts from registers and not from the op and time inputs.
+    // added one cycle later unless the peer is stale. The adder then starts
+    // from registers of the time and the wait and not from the inputs.
     for (int i = 0; i < Entries; i++) begin
       if (entry_q[i].wait_add) begin
-        entry_d[i].deadline = wait_deadline_q;
+        entry_d[i].deadline = wait_deadline;
         entry_d[i].wait_add = 1'b0;
       end
       if (lose_vec[i]) begin
@@ -604,8 +419,8 @@ module bfh_gap_mgr #(
         req_pend_d[i]       = 1'b1;
       end
     end
-    if (svc_request || (svc_valid_q && !svc_live)) begin
-      req_pend_d[svc_index_q] = 1'b0;
+    if (pend_clear) begin
+      req_pend_d[pend_clear_index] = 1'b0;
     end
     if (loss_take) begin
       loss_pend_d[loss_index] = 1'b0;
@@ -638,9 +453,11 @@ module bfh_gap_mgr #(
           };
           loss_pend_d[target] = 1'b0;
           req_pend_d[target] = 1'b0;
-          if (!op_i.cell_none) begin
-            entry_d[last_index].next_valid = 1'b1;
-            entry_d[last_index].next = target;
+          for (int i = 0; i < Entries; i++) begin
+            if (last_vec[i] && !op_i.cell_none) begin
+              entry_d[i].next_valid = 1'b1;
+              entry_d[i].next       = target;
+            end
           end
         end
         GAP_OP_LO: begin
@@ -734,30 +551,6 @@ module bfh_gap_mgr #(
     end
   end
 
-  // ENTRIES PER CHANNEL
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < Channels; c++) begin
-        chan_count_q[c] <= '0;
-      end
-    end else if (op_valid_i) begin
-      unique case (op_i.op)
-        GAP_OP_OPEN, GAP_OP_SPLIT: begin
-          chan_count_q[op_i.channel] <= chan_count_q[op_i.channel] + 1'b1;
-        end
-        GAP_OP_CLOSE: begin
-          chan_count_q[entry_q[op_i.index].channel] <=
-              chan_count_q[entry_q[op_i.index].channel] - 1'b1;
-        end
-        GAP_OP_FLUSH: begin
-          chan_count_q[op_i.channel] <= '0;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic op_on_entry;
@@ -805,35 +598,22 @@ module bfh_gap_mgr #(
                    free_valid_o |-> entry_q[free_index_o].state == GAP_FREE)
   else $error("bfh_gap_mgr: offered entry in use");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lookup_i.valid && !lookup_by_index_i |-> $onehot0(
-      lookup_match
-  ))
-  else $error("bfh_gap_mgr: lookup matches two entries");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_alloc && free_valid_o |-> free_index_o != op_i.index)
   else $error("bfh_gap_mgr: entry in flight offered again");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   svc_request |-> (SeqBits'(svc_entry.hi - svc_entry.lo) >> OffBits) == '0)
-  else $error("bfh_gap_mgr: requested range wider than the window");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_alloc |-> op_i.index == offered_q)
+  else $error("bfh_gap_mgr: allocation of an entry not offered in the cycle before");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_valid_i && (op_i.op == GAP_OP_LO || op_i.op == GAP_OP_HI) |->
                    entry_q[op_i.index].lo != entry_q[op_i.index].hi &&
                    (SeqBits'(entry_q[op_i.index].hi - entry_q[op_i.index].lo) >> OffBits) == '0)
   else $error("bfh_gap_mgr: end of a one-sequence gap moved, or gap wider than the window");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
-      evt_o
+                   op_valid_i && op_i.op == GAP_OP_OPEN |-> $onehot0(
+      last_vec
   ))
-  else $error("bfh_gap_mgr: event changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_o && !req_ready_i |=> req_valid_o && $stable(
-      req_o
-  ))
-  else $error("bfh_gap_mgr: request changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {op_valid_i, evt_ready_i, req_ready_i, evict_req_i}
-  ))
-  else $error("bfh_gap_mgr: unknown control input");
+  else $error("bfh_gap_mgr: channel has two last entries");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(op_valid_i))
+  else $error("bfh_gap_mgr: unknown operation valid");
 
   // Links stay consistent: a live entry's neighbours are live, on its channel.
   for (genvar i = 0; i < Entries; i++) begin : g_link
