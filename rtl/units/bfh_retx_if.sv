@@ -56,6 +56,26 @@ module bfh_retx_if #(
     return index;
   endfunction
 
+  // TIME
+  // The timers run on the time and settings of the cycle before, so that
+  // their adders and compares start from registers. Every timer of the unit
+  // sees the same delay.
+  logic [DeadlineW-1:0] now_q;
+  logic [DeadlineW-1:0] pacing_q;
+  logic [DeadlineW-1:0] timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q     <= '0;
+      pacing_q  <= '0;
+      timeout_q <= '0;
+    end else begin
+      now_q     <= time_i[DeadlineW-1:0];
+      pacing_q  <= regs_i.req_pacing;
+      timeout_q <= regs_i.reply_timeout;
+    end
+  end
+
   // SLOT TABLE
   // A range [lo, lo + count) with count below 2^16 spans at most two blocks
   // of 2^16 sequences, so a reply is matched with two equality compares on
@@ -66,6 +86,8 @@ module bfh_retx_if #(
   logic [BlockBits-1:0] slot_next_blk_q[Slots];  // lo's block plus one
   logic [         16:0] slot_end_q     [Slots];  // lo[15:0] + count
   logic [         15:0] slot_left_q    [Slots];  // sequences not yet answered
+  logic                 slot_fresh_q   [Slots];  // written last cycle, count not yet loaded
+  logic [         15:0] slot_left_now  [Slots];
   logic                 slot_pend_q    [Slots];  // frame wanted
   logic                 slot_sent_q    [Slots];  // a frame has gone out
   logic                 slot_armed_q   [Slots];  // reply timeout running
@@ -74,6 +96,7 @@ module bfh_retx_if #(
   // REQUEST ACCEPT
   logic [    Slots-1:0] index_hit;
   logic [    Slots-1:0] slot_free;
+  logic [    Slots-1:0] first_free;
   logic                 req_hit;
   logic                 req_blocked;
   logic                 req_take;
@@ -94,10 +117,16 @@ module bfh_retx_if #(
   assign req_take = req_valid_i && req_ready_o;
   assign alloc_slot = req_hit ? lowest(index_hit) : lowest(slot_free);
 
+  // The slot is chosen by one-hot vectors rather than through an encoded
+  // index, which keeps the request's compare close to the slot registers.
+  // The first free slot depends on registers alone.
   always_comb begin
-    alloc = '0;
-    if (req_take) begin
-      alloc[alloc_slot] = 1'b1;
+    first_free = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (slot_free[s]) first_free = Slots'(1) << s;
+    end
+    for (int s = 0; s < Slots; s++) begin
+      alloc[s] = req_valid_i && !req_blocked && (index_hit[s] || (!req_hit && first_free[s]));
     end
   end
 
@@ -133,7 +162,7 @@ module bfh_retx_if #(
       in_next = (reply_blk == slot_next_blk_q[s]) && ({1'b1, reply_low} < slot_end_q[s]);
       match[s] = reply_valid_q && slot_valid_q[s] &&
           (reply_q.channel == slot_req_q[s].channel) && (in_first || in_next);
-      complete[s] = match[s] && (slot_left_q[s] <= 16'd1);
+      complete[s] = match[s] && (slot_left_now[s] <= 16'd1);
     end
   end
 
@@ -162,7 +191,7 @@ module bfh_retx_if #(
     end else begin
       for (int s = 0; s < Slots; s++) begin
         expired_q[s] <= slot_valid_q[s] && slot_armed_q[s] && !touched[s] &&
-            reached(time_i[DeadlineW-1:0], slot_deadline_q[s]);
+            reached(now_q, slot_deadline_q[s]);
       end
     end
   end
@@ -212,10 +241,38 @@ module bfh_retx_if #(
     end else begin
       if (start) begin
         pace_ok_q    <= 1'b0;
-        last_start_q <= time_i[DeadlineW-1:0];
+        last_start_q <= now_q;
         rr_next_q    <= pick + 1'b1;
-      end else if (time_i[DeadlineW-1:0] - last_start_q >= regs_i.req_pacing) begin
+      end else if (now_q - last_start_q >= pacing_q) begin
         pace_ok_q <= 1'b1;
+      end
+    end
+  end
+
+  // ANSWER COUNT
+  // A new slot loads its count in the cycle after it was written, from the
+  // stored request. The count then does not depend on the slot choice, which
+  // synthesis would otherwise place in front of the decrement.
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      slot_left_now[s] = slot_fresh_q[s] ? slot_req_q[s].count : slot_left_q[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < Slots; s++) begin
+        slot_fresh_q[s] <= 1'b0;
+        slot_left_q[s]  <= '0;
+      end
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        slot_fresh_q[s] <= alloc[s];
+        if (slot_fresh_q[s]) begin
+          slot_left_q[s] <= slot_req_q[s].count - 16'(match[s]);
+        end else if (match[s]) begin
+          slot_left_q[s] <= slot_left_q[s] - 1'b1;
+        end
       end
     end
   end
@@ -228,7 +285,6 @@ module bfh_retx_if #(
         slot_req_q[s]      <= '0;
         slot_next_blk_q[s] <= '0;
         slot_end_q[s]      <= '0;
-        slot_left_q[s]     <= '0;
         slot_pend_q[s]     <= 1'b0;
         slot_sent_q[s]     <= 1'b0;
         slot_armed_q[s]    <= 1'b0;
@@ -242,7 +298,6 @@ module bfh_retx_if #(
           slot_req_q[s]      <= req_i;
           slot_next_blk_q[s] <= req_i.lo[SeqBits-1:16] + 1'b1;
           slot_end_q[s]      <= 17'(req_i.lo[15:0]) + 17'(req_i.count);
-          slot_left_q[s]     <= req_i.count;
           slot_pend_q[s]     <= 1'b1;
           slot_sent_q[s]     <= slot_valid_q[s] && slot_sent_q[s];
           slot_armed_q[s]    <= 1'b0;
@@ -252,14 +307,11 @@ module bfh_retx_if #(
           slot_sent_q[s]  <= 1'b0;
           slot_armed_q[s] <= 1'b0;
         end else begin
-          if (match[s]) begin
-            slot_left_q[s] <= slot_left_q[s] - 1'b1;
-          end
           if (start_slot[s]) begin
             slot_pend_q[s]     <= 1'b0;
             slot_sent_q[s]     <= 1'b1;
             slot_armed_q[s]    <= 1'b1;
-            slot_deadline_q[s] <= time_i[DeadlineW-1:0] + regs_i.reply_timeout;
+            slot_deadline_q[s] <= now_q + timeout_q;
           end
         end
       end
@@ -358,6 +410,10 @@ module bfh_retx_if #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    req_take |-> req_hit || !slot_valid_q[alloc_slot])
   else $error("bfh_retx_if: request takes an owned slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      alloc
+  ) && ((alloc != '0) == req_take) && (!req_take || alloc[alloc_slot]))
+  else $error("bfh_retx_if: slot choice disagrees with the accepted request");
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> pend_vec[pick])
   else $error("bfh_retx_if: frame for a slot without a request");
   assert property (@(posedge clk_i) disable iff (!rst_ni) {1'b0, partial_pend_q} + {1'b0, partial_new} < {1'b1, PendBits'(0)})
@@ -366,7 +422,7 @@ module bfh_retx_if #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) release_slot[s] |-> slot_valid_q[s])
     else $error("bfh_retx_if: slot %0d freed while free", s);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     slot_valid_q[s] |-> slot_left_q[s] != '0)
+                     slot_valid_q[s] |-> slot_left_now[s] != '0)
     else $error("bfh_retx_if: slot %0d held with its range answered", s);
     for (genvar t = s + 1; t < Slots; t++) begin : g_pair
       assert property (@(posedge clk_i) disable iff (!rst_ni)
