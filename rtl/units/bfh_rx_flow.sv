@@ -16,25 +16,48 @@ module bfh_rx_flow #(
   import bfh_pkg::*;
 
   localparam int unsigned Entries = Cfg.FlowEntries;
-
-  logic [Entries-1:0] match_q;
-  logic [Entries-1:0] channel_eq_q;
-  logic [Entries-1:0] lowest_match;
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned Groups = (Entries + GroupSize - 1) / GroupSize;
 
   // COMPARE
+  // The lowest match wins. Each group of eight entries finds its own lowest
+  // match in the address cycle, so the cycle after only chooses among the
+  // groups, which keeps the header decision short.
+  logic [Groups-1:0] group_hit_q;
+  logic [Groups-1:0] group_ok_q;  // channel of the group's lowest match agrees
+
   always_ff @(posedge clk_i) begin
     if (capture_i) begin
-      for (int unsigned i = 0; i < Entries; i++) begin
-        match_q[i] <= flows_i[i].valid && (flows_i[i].group == group_i) &&
-            (flows_i[i].port == port_i);
-        channel_eq_q[i] <= ({{(8 - ChanW) {1'b0}}, flows_i[i].channel} == channel_i);
+      for (int unsigned g = 0; g < Groups; g++) begin
+        logic hit;
+        logic ok;
+        hit = 1'b0;
+        ok  = 1'b0;
+        for (int k = GroupSize - 1; k >= 0; k--) begin
+          int unsigned i;
+          i = g * GroupSize + k;
+          if (i < Entries) begin
+            if (flows_i[i].valid && (flows_i[i].group == group_i) && (flows_i[i].port == port_i))
+            begin
+              hit = 1'b1;
+              ok  = ({{(8 - ChanW) {1'b0}}, flows_i[i].channel} == channel_i);
+            end
+          end
+        end
+        group_hit_q[g] <= hit;
+        group_ok_q[g]  <= ok;
       end
     end
   end
 
   // FIRST MATCH
-  assign lowest_match = match_q & (~match_q + 1'b1);
-  assign hit_o        = |match_q;
-  assign channel_ok_o = |(lowest_match & channel_eq_q);
+  always_comb begin
+    channel_ok_o = 1'b0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (group_hit_q[g]) channel_ok_o = group_ok_q[g];
+    end
+  end
+
+  assign hit_o = |group_hit_q;
 
 endmodule
