@@ -18,6 +18,7 @@ rtl/units/bfh_gf_serial.sv
 rtl/units/bfh_ghash.sv
 rtl/units/bfh_key_aes.sv
 rtl/units/bfh_key_store.sv
+rtl/units/bfh_verdict_report.sv
 rtl/units/bfh_verdict_buf.sv
 rtl/units/bfh_seq_argmax.sv
 rtl/units/bfh_seq_stale.sv

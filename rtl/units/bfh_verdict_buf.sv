@@ -78,15 +78,6 @@ module bfh_verdict_buf #(
     logic [TimeW-1:0]   time_stamp;
   } held_t;
 
-  // Descriptor fields of a verdict report
-  typedef struct packed {
-    line_e              line;
-    logic [ChanW-1:0]   channel;
-    logic [SeqW-1:0]    seq;
-    logic [MsgCntW-1:0] msg_count;
-    logic [LenW-1:0]    text_bytes;
-  } report_t;
-
   function automatic logic [BlkCntW-1:0] blocks_of(input logic [LenW-1:0] text_bytes);
     return BlkCntW'((32'(text_bytes) + 15) >> 4);
   endfunction
@@ -127,8 +118,6 @@ module bfh_verdict_buf #(
   // for the report, and the head packet. A beat's slot is released, and its
   // credit returned, once it has left, before the rest of its packet.
   logic [ PktPtrW-1:0] start_ptr_q;
-  logic [ PktPtrW-1:0] verdict_ptr_q;
-  logic [ PktPtrW-1:0] report_ptr_q;
   logic [ PktPtrW-1:0] head_ptr_q;
   logic [BeatPtrW-1:0] write_ptr_q;
   logic [BeatPtrW-1:0] head_beat_q;  // first beat of the head packet
@@ -145,7 +134,6 @@ module bfh_verdict_buf #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_ptr_q   <= '0;
-      verdict_ptr_q <= '0;
       write_ptr_q   <= '0;
       head_ptr_q    <= '0;
       head_beat_q   <= '0;
@@ -154,22 +142,12 @@ module bfh_verdict_buf #(
       if (drop_go) release_ptr_q <= release_ptr_q + BeatPtrW'(head_blocks_q);
       else if (beat_pop) release_ptr_q <= release_ptr_q + 1'b1;
       if (start_in) start_ptr_q <= start_ptr_q + 1'b1;
-      if (verdict_in) verdict_ptr_q <= verdict_ptr_q + 1'b1;
       if (beat_in) write_ptr_q <= write_ptr_q + 1'b1;
       if (head_done) begin
         head_ptr_q  <= head_ptr_q + 1'b1;
         head_beat_q <= head_beat_q + BeatPtrW'(head_blocks_q);
       end
     end
-  end
-
-  // PER-PACKET FLAGS
-  logic pass_q[Cfg.HoldPackets];
-  logic hit_q [Cfg.HoldPackets];
-
-  always_ff @(posedge clk_i) begin
-    if (start_in) hit_q[start_ptr_q[PktAddrW-1:0]] <= hit_in;
-    if (verdict_in) pass_q[verdict_ptr_q[PktAddrW-1:0]] <= pass_in;
   end
 
   // PLAINTEXT RAM
@@ -201,7 +179,7 @@ module bfh_verdict_buf #(
   logic                 head_want;
   logic  [PktAddrW-1:0] desc_raddr;
   logic  [ PktPtrW-1:0] head_read_ptr;
-  logic  [ PktPtrW-1:0] report_read_ptr;
+  logic  [PktAddrW-1:0] report_read_addr;
 
   always_comb begin
     held_in.line       = desc_i.line;
@@ -212,7 +190,7 @@ module bfh_verdict_buf #(
     held_in.time_stamp = desc_i.time_stamp;
   end
 
-  assign desc_raddr = report_issue ? report_read_ptr[PktAddrW-1:0] : head_read_ptr[PktAddrW-1:0];
+  assign desc_raddr = report_issue ? report_read_addr : head_read_ptr[PktAddrW-1:0];
 
   bfh_ram_1r1w #(
       .Words(Cfg.HoldPackets),
@@ -229,121 +207,36 @@ module bfh_verdict_buf #(
   );
 
   // VERDICT REPORT
-  // The descriptor of the next packet to report is read as soon as it is
-  // written, so the report goes out in the cycle its verdict arrives. After
-  // a handshake the following descriptor is read at once and shown straight
-  // from the RAM output, then from the holding register.
-  // When GHASH announces the verdict one cycle ahead, the report goes out in
-  // that cycle marked early, and seq_arb takes the pass bit one cycle after
-  // the handshake. An early report that waits becomes an ordinary one.
-  logic                  report_fresh_q;  // RAM output holds the report descriptor
-  logic                  report_loaded_q;  // holding register holds it
-  report_t               report_desc_q;
-  report_t               report_desc;
-  report_t               report_read;
-  logic                  report_done;
-  logic                  report_want;
-  logic                  desc_shared;
-  logic                  report_known;
-  logic                  report_verdict;
-  logic                  report_early;
-  logic                  report_pass;
-  logic                  report_ahead_q;  // early report taken, its verdict arrives now
-  logic    [PktPtrW-1:0] report_next;
-  logic    [PktPtrW-1:0] verdict_ptr_next;
-  logic                  report_apart_q;  // report pointer differs from the verdict pointer
-  logic                  report_pass_q;  // stored pass flag of the report packet
-  logic                  report_hit_q;  // stored key hit flag of the report packet
-  logic                  apart_done;
-  logic                  apart_held;
-  logic                  pass_done;
-  logic                  pass_held;
-  logic                  hit_done;
-  logic                  hit_held;
+  logic [PktPtrW-1:0] report_ptr;
+  logic               desc_shared;
 
-  always_comb begin
-    report_read.line       = held_out.line;
-    report_read.channel    = held_out.channel;
-    report_read.seq        = held_out.seq;
-    report_read.msg_count  = held_out.msg_count;
-    report_read.text_bytes = held_out.text_bytes;
-  end
-
-  assign report_desc = report_fresh_q ? report_read : report_desc_q;
-  assign report_known = report_fresh_q || report_loaded_q;
-  assign report_verdict = !report_ahead_q && (report_apart_q || verdict_in);
-  assign report_early = EarlyReport && verdict_soon_i && !report_verdict;
-  assign report_done = arb_valid_o && arb_ready_i;
-  assign report_next = report_ptr_q + 1'b1;
-  assign report_read_ptr = report_done ? report_next : report_ptr_q;
-  assign report_want = (report_done || !report_known) && (report_read_ptr != start_ptr_q);
-
-  // The head read goes first while the report still waits for its verdict,
-  // and one read serves both when they want the same descriptor.
-  assign desc_shared = report_want && head_want && (report_read_ptr == head_read_ptr);
-  assign report_issue = report_want && (report_verdict || !head_want || desc_shared);
-
-  // A verdict that arrives this cycle bypasses its flag
-  assign report_pass = report_early || (report_apart_q ? report_pass_q : pass_in);
-
-  // Report flags for the next cycle
-  // The pointer compare and the flag reads are registered to keep them off
-  // the verdict-to-decision path. Both outcomes of the handshake are formed,
-  // so the late ready only selects.
-  assign verdict_ptr_next = verdict_in ? verdict_ptr_q + 1'b1 : verdict_ptr_q;
-  assign apart_done = report_next != verdict_ptr_next;
-  assign apart_held = report_ptr_q != verdict_ptr_next;
-  assign pass_done = (verdict_in && verdict_ptr_q == report_next) ? pass_in :
-      pass_q[report_next[PktAddrW-1:0]];
-  assign pass_held = (verdict_in && verdict_ptr_q == report_ptr_q) ? pass_in :
-      pass_q[report_ptr_q[PktAddrW-1:0]];
-  assign hit_done = (start_in && start_ptr_q == report_next) ? hit_in :
-      hit_q[report_next[PktAddrW-1:0]];
-  assign hit_held = (start_in && start_ptr_q == report_ptr_q) ? hit_in :
-      hit_q[report_ptr_q[PktAddrW-1:0]];
-
-  always_comb begin
-    arb_o            = '0;
-    arb_o.line       = report_desc.line;
-    arb_o.pass       = report_pass;
-    arb_o.key_miss   = !report_hit_q;
-    arb_o.channel    = report_desc.channel;
-    arb_o.seq        = report_desc.seq;
-    arb_o.msg_count  = report_desc.msg_count;
-    arb_o.text_bytes = report_desc.text_bytes;
-  end
-
-  assign arb_valid_o = report_known && (report_verdict || report_early);
-  assign arb_early_o = report_known && report_early;
-  assign arb_late_pass_o = pass_in;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_ptr_q    <= '0;
-      report_fresh_q  <= 1'b0;
-      report_loaded_q <= 1'b0;
-      report_ahead_q  <= 1'b0;
-      report_apart_q  <= 1'b0;
-      report_pass_q   <= 1'b0;
-      report_hit_q    <= 1'b0;
-    end else begin
-      report_fresh_q <= report_issue;
-      report_ahead_q <= report_done && arb_early_o;
-      report_apart_q <= report_done ? apart_done : apart_held;
-      report_pass_q  <= report_done ? pass_done : pass_held;
-      report_hit_q   <= report_done ? hit_done : hit_held;
-      if (report_done) begin
-        report_ptr_q    <= report_next;
-        report_loaded_q <= 1'b0;
-      end else if (report_fresh_q) begin
-        report_loaded_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (report_fresh_q && !report_done) report_desc_q <= report_read;
-  end
+  bfh_verdict_report #(
+      .Cfg        (Cfg),
+      .held_t     (held_t),
+      .verdict_t  (verdict_t),
+      .EarlyReport(EarlyReport)
+  ) u_report (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (start_in),
+      .hit_i             (hit_in),
+      .start_ptr_i       (start_ptr_q),
+      .verdict_i         (verdict_in),
+      .pass_i            (pass_in),
+      .verdict_soon_i    (verdict_soon_i),
+      .report_ptr_o      (report_ptr),
+      .head_want_i       (head_want),
+      .head_read_ptr_i   (head_read_ptr),
+      .report_issue_o    (report_issue),
+      .report_read_addr_o(report_read_addr),
+      .desc_shared_o     (desc_shared),
+      .held_i            (held_out),
+      .arb_valid_o       (arb_valid_o),
+      .arb_ready_i       (arb_ready_i),
+      .arb_o             (arb_o),
+      .arb_early_o       (arb_early_o),
+      .arb_late_pass_o   (arb_late_pass_o)
+  );
 
   // DISPOSITIONS
   // A disposition that finds the queue empty acts in its arrival cycle. It
@@ -617,24 +510,10 @@ module bfh_verdict_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start_in |-> held_pkts < PktPtrW'(Cfg.HoldPackets))
   else $error("bfh_verdict_buf: START without a packet credit");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   verdict_in |-> verdict_ptr_q != start_ptr_q)
-  else $error("bfh_verdict_buf: verdict without a packet");
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_i |-> undecided_q != '0)
   else $error("bfh_verdict_buf: disposition without a reported verdict");
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_push |-> disp_in_ready)
   else $error("bfh_verdict_buf: disposition queue full");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   arb_valid_o && !arb_ready_i && !arb_early_o |=> arb_valid_o && $stable(
-      arb_o
-  ))
-  else $error("bfh_verdict_buf: verdict report changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   arb_early_o && !arb_ready_i |=> arb_valid_o && !arb_early_o && verdict_in &&
-                   $stable(
-      {arb_o.line, arb_o.channel, arb_o.seq}
-  ))
-  else $error("bfh_verdict_buf: early report without its verdict");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    src_valid_o && !src_ready_i |=> src_valid_o && $stable(
       src_o
@@ -663,24 +542,11 @@ module bfh_verdict_buf #(
   else $error("bfh_verdict_buf: next descriptor without a head");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(drop_go && out_take))
   else $error("bfh_verdict_buf: drop and send in one cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   report_ahead_q |-> verdict_in && (verdict_ptr_q + 1'b1 == report_ptr_q))
-  else $error("bfh_verdict_buf: early report without its verdict in the next cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_done |-> report_ptr_q != head_ptr_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_done |-> report_ptr != head_ptr_q)
   else $error("bfh_verdict_buf: packet left before its verdict was read");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    disp_valid_i |-> disp_i.action inside {DISP_DROP, DISP_DELIVER, DISP_STORE})
   else $error("bfh_verdict_buf: unknown disposition");
-  // Registered report flags
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   report_apart_q == (report_ptr_q != verdict_ptr_q))
-  else $error("bfh_verdict_buf: report pointer flag out of step");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   report_apart_q |-> report_pass_q == pass_q[report_ptr_q[PktAddrW-1:0]])
-  else $error("bfh_verdict_buf: report pass flag out of step");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   report_known |-> report_hit_q == hit_q[report_ptr_q[PktAddrW-1:0]])
-  else $error("bfh_verdict_buf: report key hit flag out of step");
 `endif
 
 endmodule
