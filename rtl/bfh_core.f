@@ -7,6 +7,7 @@ rtl/common/bfh_fifo.sv
 rtl/common/bfh_skid.sv
 rtl/units/bfh_rx_merge.sv
 rtl/units/bfh_rx_flow.sv
+rtl/units/bfh_rx_header.sv
 rtl/units/bfh_rx_parse.sv
 rtl/units/bfh_aes_sbox.sv
 rtl/units/bfh_aes_mix.sv

@@ -58,15 +58,8 @@ module bfh_rx_parse #(
 
   localparam int unsigned PktCreditW = $clog2(Cfg.HoldPackets + 1);
   localparam int unsigned BeatIdxW = 7;
-  localparam int unsigned CsumW = 20;
   localparam int unsigned ByteCntW = 5;
-  localparam int unsigned OverheadBytes = 8 + ClearHdrBytes + (Cfg.Encrypted != 0 ? TagBytes : 0);
-  localparam logic [7:0] HdrVersion = (Cfg.Encrypted != 0) ? HdrVersionEnc : HdrVersionClear;
   localparam logic [BeatIdxW-1:0] HdrBeat = BeatIdxW'(3);  // beat that ends the clear header
-  localparam logic [7:0] IpVersionIhl = 8'h45;
-  localparam logic [15:0] FragMask = 16'h3fff;  // MF and fragment offset
-  localparam logic [15:0] IpHdrBytes = 16'd20;
-  localparam logic [15:0] PktEndBase = 16'd33;  // last byte of a packet is base + UDP length
   localparam int unsigned TextOffset = 10;  // text start within a beat, untagged frames
   localparam int unsigned TextOffsetVlan = 14;
 
@@ -84,14 +77,6 @@ module bfh_rx_parse #(
     PH_TAIL = 2'd2,  // padding after the packet end
     PH_DROP = 2'd3   // rest of a refused frame
   } phase_e;
-
-  function automatic logic [7:0] byte_at(input logic [BeatW-1:0] beat, input int unsigned index);
-    return beat[BeatW-1-8*index-:8];
-  endfunction
-
-  function automatic logic [15:0] word_at(input logic [BeatW-1:0] beat, input int unsigned index);
-    return {byte_at(beat, index), byte_at(beat, index + 1)};
-  endfunction
 
   function automatic logic [ByteCntW-1:0] keep_bytes(input logic [KeepW-1:0] keep);
     keep_bytes = '0;
@@ -169,30 +154,6 @@ module bfh_rx_parse #(
   logic   [     BeatW-1:0] tag_q;
   logic   [     BeatW-1:0] hist_q;  // previous beat of the frame
 
-  // Header fields, written by the beat that carries them
-  logic                    vlan_q;
-  logic                    format_err_q;
-  logic   [     CsumW-1:0] csum_acc_q;
-  logic   [          16:0] csum_fold_q;
-  logic   [          15:0] total_len_q;
-  logic   [          15:0] group_hi_q;
-  logic                    reply_q;
-  line_e                   line_q;
-  logic   [           7:0] channel_q;
-  logic                    channel_range_q;
-  logic                    channel_enabled_q;
-  logic                    version_ok_q;
-  logic                    length_err_q;
-  logic                    length_mismatch_q;
-  logic   [    EpochW-1:0] epoch_q;
-  logic   [   MsgCntW-1:0] msg_count_q;
-  logic   [      LenW-1:0] text_bytes_q;
-  logic   [   BlkCntW-1:0] text_blocks_q;
-  logic   [  ByteCntW-1:0] last_keep_q;
-  logic   [  BeatIdxW-1:0] end_beat_q;
-  logic   [  ByteCntW-1:0] end_bytes_q;
-  logic   [     TimeW-1:0] time_q;
-
   logic                    head_beat;
   logic                    head_last_beat;
   logic                    body_beat;
@@ -204,182 +165,61 @@ module bfh_rx_parse #(
   assign tail_beat      = take && (phase_q == PH_TAIL);
   assign drop_beat      = take && (phase_q == PH_DROP);
 
-  // BEAT 0 FIELDS
-  logic        vlan_now;
-  logic        format_err0;
-  logic [15:0] csum_word0;
+  // HEADER
+  logic                     hdr_vlan;
+  line_e                    hdr_line;
+  logic      [   ChanW-1:0] hdr_channel;
+  logic      [    LenW-1:0] hdr_text_bytes;
+  logic      [ BlkCntW-1:0] hdr_text_blocks;
+  logic      [ByteCntW-1:0] hdr_last_keep;
+  logic      [BeatIdxW-1:0] hdr_end_beat;
+  logic      [ByteCntW-1:0] hdr_end_bytes;
+  logic      [   TimeW-1:0] hdr_time;
+  logic      [  EpochW-1:0] epoch3;
+  logic      [ MsgCntW-1:0] msg_count3;
+  logic      [    SeqW-1:0] seq3;
+  logic                     head_err;
+  line_err_e                head_cause;
 
-  assign vlan_now = (word_at(din, 12) == EtherTypeVlan);
-  assign format_err0 = !vlan_now && ((word_at(
-      din, 12
-  ) != EtherTypeIpv4) || (byte_at(
-      din, 14
-  ) != IpVersionIhl));
-  assign csum_word0 = vlan_now ? 16'h0000 : word_at(din, 14);
+  logic                     start_go;
+  logic                     start_short;  // accepted frame already ended short
+  logic                     start_complete;  // accepted frame ended at its packet end
 
-  // BEAT 1 FIELDS
-  logic [     15:0] total_len1;
-  logic [     15:0] frag1;
-  logic [      7:0] proto1;
-  logic             format_err1;
-  logic [CsumW-1:0] csum_sum1;
-
-  assign total_len1 = vlan_q ? word_at(din, 4) : word_at(din, 0);
-  assign frag1 = vlan_q ? word_at(din, 8) : word_at(din, 4);
-  assign proto1 = vlan_q ? byte_at(din, 11) : byte_at(din, 7);
-  assign format_err1 = (vlan_q && ((word_at(
-      din, 0
-  ) != EtherTypeIpv4) || (byte_at(
-      din, 2
-  ) != IpVersionIhl))) || ((frag1 & FragMask) != 16'h0000) || (proto1 != IpProtoUdp);
-
-  always_comb begin
-    csum_sum1 = csum_acc_q;
-    for (int unsigned w = 0; w < KeepW / 2; w++) begin
-      if (w != 0 || !vlan_q) csum_sum1 = csum_sum1 + CsumW'(word_at(din, 2 * w));
-    end
-  end
-
-  // BEAT 2 FIELDS
-  logic [     31:0] group2;
-  logic [     15:0] port2;
-  logic [     15:0] udp_len2;
-  logic [      7:0] version2;
-  logic [      7:0] channel2;
-  logic             reply2;
-  logic             channel_range2;
-  logic             channel_enabled2;
-  logic             length_err2;
-  logic             length_mismatch2;
-  logic [     15:0] text_bytes2;
-  logic [     15:0] last_byte2;
-  logic [      3:0] last_rem2;  // bytes in the last text block, less one
-  logic [CsumW-1:0] csum_sum2;
-
-  assign group2 = vlan_q ? {word_at(din, 2), word_at(din, 4)} : {group_hi_q, word_at(din, 0)};
-  assign port2 = vlan_q ? word_at(din, 8) : word_at(din, 4);
-  assign udp_len2 = vlan_q ? word_at(din, 10) : word_at(din, 6);
-  assign version2 = vlan_q ? byte_at(din, 14) : byte_at(din, 10);
-  assign channel2 = vlan_q ? byte_at(din, 15) : byte_at(din, 11);
-  assign reply2 = ReplyMerge && (group2 == local_ep_i.ip) && (port2 == local_ep_i.port);
-  assign channel_range2 = (channel2 < 8'(Cfg.Channels));
-
-  always_comb begin
-    channel_enabled2 = 1'b0;
-    for (int unsigned c = 0; c < Cfg.Channels; c++) begin
-      if (channel2 == 8'(c)) channel_enabled2 = chan_enable_i[c];
-    end
-  end
-
-  assign length_mismatch2 = (udp_len2 != total_len_q - IpHdrBytes);
-  assign length_err2 = (udp_len2 < 16'(OverheadBytes)) ||
-      (udp_len2 > 16'(OverheadBytes + MaxTextBytes));
-  assign text_bytes2 = udp_len2 - 16'(OverheadBytes);
-  assign last_rem2 = text_bytes2[3:0] - 4'd1;
-  assign last_byte2 = udp_len2 + PktEndBase + (vlan_q ? 16'd4 : 16'd0);
-  assign csum_sum2 = csum_acc_q + CsumW'(word_at(
-      din, 0
-  )) + (vlan_q ? CsumW'(word_at(
-      din, 2
-  )) + CsumW'(word_at(
-      din, 4
-  )) : CsumW'(0));
-
-  logic flow_hit;
-  logic flow_channel_ok;
-
-  bfh_rx_flow #(
-      .Cfg   (Cfg),
-      .flow_t(flow_t)
-  ) u_flow (
-      .clk_i       (clk_i),
-      .capture_i   (head_beat && (beat_idx_q == BeatIdxW'(2))),
-      .group_i     (group2),
-      .port_i      (port2),
-      .channel_i   (channel2),
-      .flows_i     (flows_i),
-      .hit_o       (flow_hit),
-      .channel_ok_o(flow_channel_ok)
+  bfh_rx_header #(
+      .Cfg       (Cfg),
+      .Line      (Line),
+      .ReplyMerge(ReplyMerge),
+      .beat_t    (beat_t),
+      .flow_t    (flow_t),
+      .endpoint_t(endpoint_t)
+  ) u_header (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .head_beat_i  (head_beat),
+      .beat_idx_i   (beat_idx_q),
+      .beat_i       (in_beat),
+      .bytes_i      (in_bytes),
+      .flows_i      (flows_i),
+      .chan_enable_i(chan_enable_i),
+      .local_ep_i   (local_ep_i),
+      .vlan_o       (hdr_vlan),
+      .line_o       (hdr_line),
+      .channel_o    (hdr_channel),
+      .text_bytes_o (hdr_text_bytes),
+      .text_blocks_o(hdr_text_blocks),
+      .last_keep_o  (hdr_last_keep),
+      .end_beat_o   (hdr_end_beat),
+      .end_bytes_o  (hdr_end_bytes),
+      .time_o       (hdr_time),
+      .epoch_o      (epoch3),
+      .msg_count_o  (msg_count3),
+      .seq_o        (seq3),
+      .head_err_o   (head_err),
+      .head_cause_o (head_cause)
   );
 
-  // HEADER REGISTERS
-  always_ff @(posedge clk_i) begin
-    if (head_beat) begin
-      unique case (beat_idx_q[1:0])
-        2'd0: begin
-          vlan_q       <= vlan_now;
-          format_err_q <= format_err0;
-          csum_acc_q   <= CsumW'(csum_word0);
-          time_q       <= in_beat.time_stamp;
-        end
-        2'd1: begin
-          format_err_q <= format_err_q || format_err1;
-          csum_acc_q   <= csum_sum1;
-          total_len_q  <= total_len1;
-          group_hi_q   <= word_at(din, 14);
-        end
-        default: begin
-          csum_fold_q       <= {1'b0, csum_sum2[15:0]} + 17'(csum_sum2[CsumW-1:16]);
-          reply_q           <= reply2;
-          line_q            <= reply2 ? LINE_R : Line;
-          channel_q         <= channel2;
-          channel_range_q   <= channel_range2;
-          channel_enabled_q <= channel_range2 && channel_enabled2;
-          version_ok_q      <= (version2 == HdrVersion);
-          length_err_q      <= length_err2;
-          length_mismatch_q <= length_mismatch2;
-          epoch_q           <= byte_at(din, 12);
-          msg_count_q       <= word_at(din, 14);
-          text_bytes_q      <= LenW'(text_bytes2);
-          text_blocks_q     <= BlkCntW'((text_bytes2 + 16'd15) >> 4);
-          last_keep_q       <= ByteCntW'(last_rem2) + ByteCntW'(1);
-          end_beat_q        <= BeatIdxW'(last_byte2 >> 4);
-          end_bytes_q       <= ByteCntW'(last_byte2[3:0]) + ByteCntW'(1);
-        end
-      endcase
-    end
-  end
-
-  // HEADER DECISION
-  logic                    head_err;
-  line_err_e               head_cause;
-  logic      [ EpochW-1:0] epoch3;
-  logic      [MsgCntW-1:0] msg_count3;
-  logic      [   SeqW-1:0] seq3;
-  logic                    start_go;
-  logic                    start_short;  // accepted frame already ended short
-  logic                    start_complete;  // accepted frame ended at its packet end
-
-  always_comb begin
-    head_err   = 1'b1;
-    head_cause = LERR_RUNT;
-    if (in_beat.last && in_beat.user) begin
-      head_cause = LERR_MAC_ERROR;
-    end else if (in_beat.last && (in_bytes < (vlan_q ? ByteCntW'(TextOffsetVlan) :
-                                                       ByteCntW'(TextOffset)))) begin
-      head_cause = LERR_RUNT;
-    end else if (format_err_q || length_mismatch_q) begin
-      head_cause = LERR_IP_FORMAT;
-    end else if (csum_fold_q != 17'h0ffff) begin
-      head_cause = LERR_CHECKSUM;
-    end else if (length_err_q) begin
-      head_cause = LERR_TOO_LONG;
-    end else if (!channel_range_q || (!reply_q && !(flow_hit && flow_channel_ok))) begin
-      head_cause = LERR_NO_FLOW;
-    end else if (!channel_enabled_q) begin
-      head_cause = LERR_DISABLED;
-    end else if (!version_ok_q) begin
-      head_cause = LERR_VERSION;
-    end else begin
-      head_err = 1'b0;
-    end
-  end
-
-  assign epoch3 = vlan_q ? byte_at(din, 0) : epoch_q;
-  assign msg_count3 = vlan_q ? word_at(din, 2) : msg_count_q;
-  assign seq3 = vlan_q ? din[BeatW-1-8*6-:SeqW] : din[BeatW-1-8*2-:SeqW];
   assign start_go = head_last_beat && !head_err;
-  assign start_complete = in_beat.last && (end_beat_q == HdrBeat) && (in_bytes >= end_bytes_q);
+  assign start_complete = in_beat.last && (hdr_end_beat == HdrBeat) && (in_bytes >= hdr_end_bytes);
   assign start_short = in_beat.last && !start_complete;
 
   // BODY BEATS
@@ -387,8 +227,8 @@ module bfh_rx_parse #(
   logic body_short;
   logic body_text;
 
-  assign body_at_end = (beat_idx_q == end_beat_q);
-  assign body_short  = in_beat.last && (!body_at_end || (in_bytes < end_bytes_q));
+  assign body_at_end = (beat_idx_q == hdr_end_beat);
+  assign body_short  = in_beat.last && (!body_at_end || (in_bytes < hdr_end_bytes));
   assign body_text   = body_beat && !body_short && (text_left_q != '0);
 
   // OWED BLOCKS AND TAG
@@ -432,11 +272,11 @@ module bfh_rx_parse #(
           beat_idx_q <= '0;
         end else if (in_beat.last) begin
           beat_idx_q <= '0;
-        end else if (end_beat_q == HdrBeat) begin
+        end else if (hdr_end_beat == HdrBeat) begin
           phase_q <= PH_TAIL;
         end else begin
           phase_q <= PH_BODY;
-          text_left_q <= text_blocks_q;
+          text_left_q <= hdr_text_blocks;
         end
       end
       if (body_beat) begin
@@ -474,13 +314,13 @@ module bfh_rx_parse #(
         fin_armed_q <= 1'b0;
       end
       if (start_go && in_beat.last) begin
-        fin_text_q  <= text_blocks_q;
+        fin_text_q  <= hdr_text_blocks;
         fin_zero_q  <= start_short;
         fin_tag_q   <= 1'b1;
         fin_armed_q <= 1'b1;
         fin_bad_q   <= start_short;
-      end else if (start_go && (end_beat_q == HdrBeat)) begin
-        fin_text_q  <= text_blocks_q;
+      end else if (start_go && (hdr_end_beat == HdrBeat)) begin
+        fin_text_q  <= hdr_text_blocks;
         fin_zero_q  <= 1'b0;
         fin_tag_q   <= 1'b1;
         fin_armed_q <= 1'b0;
@@ -512,7 +352,7 @@ module bfh_rx_parse #(
       hist_q <= din;
     end
     if (body_beat && body_at_end) begin
-      tag_q <= (Cfg.Encrypted != 0) ? window_at({hist_q, din}, end_bytes_q) : '0;
+      tag_q <= (Cfg.Encrypted != 0) ? window_at({hist_q, din}, hdr_end_bytes) : '0;
     end
   end
 
@@ -549,7 +389,7 @@ module bfh_rx_parse #(
       {
         hist_q, (fin_text_go ? {BeatW{1'b0}} : din)
       },
-      vlan_q ? ByteCntW'(TextOffsetVlan) : ByteCntW'(TextOffset)
+      hdr_vlan ? ByteCntW'(TextOffsetVlan) : ByteCntW'(TextOffset)
     );
     rec = '0;
     if (start_go) begin
@@ -561,11 +401,11 @@ module bfh_rx_parse #(
       rec.bad  = fin_bad_q;
     end else if (fin_text_go) begin
       rec.kind = BLK_TEXT;
-      rec.data = fin_zero_q ? '0 : keep_first(rec_block, last_keep_q);
+      rec.data = fin_zero_q ? '0 : keep_first(rec_block, hdr_last_keep);
     end else begin
       rec.kind = BLK_TEXT;
       rec.data =
-          keep_first(rec_block, (text_left_q == BlkCntW'(1)) ? last_keep_q : ByteCntW'(KeepW));
+          keep_first(rec_block, (text_left_q == BlkCntW'(1)) ? hdr_last_keep : ByteCntW'(KeepW));
     end
   end
 
@@ -587,25 +427,21 @@ module bfh_rx_parse #(
   // DESCRIPTOR AND KEY REQUEST
   always_ff @(posedge clk_i) begin
     if (start_go) begin
-      desc_q.line       <= line_q;
-      desc_q.channel    <= channel_q[ChanW-1:0];
+      desc_q.line       <= hdr_line;
+      desc_q.channel    <= hdr_channel;
       desc_q.epoch      <= epoch3;
       desc_q.seq        <= seq3;
       desc_q.msg_count  <= msg_count3;
-      desc_q.text_bytes <= text_bytes_q;
-      desc_q.time_stamp <= time_q;
+      desc_q.text_bytes <= hdr_text_bytes;
+      desc_q.time_stamp <= hdr_time;
     end
   end
 
   always_comb begin
     key_req_o = '0;
-    key_req_o.channel = channel_q[ChanW-1:0];
+    key_req_o.channel = hdr_channel;
     key_req_o.epoch = epoch3;
   end
-
-  // Only the address and port of the local endpoint are compared
-  logic unused_config;
-  assign unused_config = ^{local_ep_i, channel_q};
 
   assign key_req_valid_o = start_go && (Cfg.Encrypted != 0);
   assign blk_valid_o = blk_valid_q;
@@ -622,7 +458,7 @@ module bfh_rx_parse #(
   always_comb begin
     err_now   = 1'b0;
     err_cause = LERR_RUNT;
-    err_line  = line_q;
+    err_line  = hdr_line;
     if (head_beat && in_beat.last) begin
       err_now   = 1'b1;
       err_cause = in_beat.user ? LERR_MAC_ERROR : LERR_RUNT;
@@ -699,7 +535,7 @@ module bfh_rx_parse #(
                    blk_valid_o && blk_o.kind == BLK_TAG |->
                    assert_text_q == (BlkCntW + 1)'((32'(desc_o.text_bytes) + 15) >> 4))
   else $error("bfh_rx_parse: TEXT count differs from the descriptor");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) body_beat |-> beat_idx_q <= end_beat_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_beat |-> beat_idx_q <= hdr_end_beat)
   else $error("bfh_rx_parse: body beat past the packet end");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    body_beat && body_at_end && !body_short |-> body_left_next <= BlkCntW'(1))
