@@ -12,7 +12,7 @@ progress: abc bmc3
 [script]
 # Bounded to depth 14. A gap opened right after reset runs its whole life
 # within that depth when its age limit is at most 11 cycles.
-read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_mgr.sv bfh_seq_props.sv bfh_gap_fv.sv --top bfh_gap_fv
+read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_props.sv bfh_gap_fv.sv --top bfh_gap_fv
 prep -flatten -top bfh_gap_fv
 chformal -assert -remove t:$check c:u_props.g_progress* %d
 opt_clean
@@ -25,6 +25,7 @@ bfh_small_pkg.sv
 ../rtl/units/bfh_gap_lookup.sv
 ../rtl/units/bfh_gap_req.sv
 ../rtl/units/bfh_gap_evt.sv
+../rtl/units/bfh_gap_free.sv
 ../rtl/units/bfh_gap_mgr.sv
 bfh_seq_props.sv
 bfh_gap_fv.sv

@@ -24,7 +24,7 @@ event_wait: smtbmc yices
 # The hold-off compare, the line-stale sweep and the gap due flags are cut to
 # free values, so these runs cover any time input. The bounded run reaches
 # depth 10 within the time budget. Depth 11 ran past seven minutes.
-read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
+read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
 prep -flatten -top bfh_seq_fv
 cutpoint w:u_core.u_seq.u_read.hold_live w:u_core.u_seq.hold_clear w:u_core.u_seq.u_stale.expire
 cutpoint w:u_core.u_gap.due_q
@@ -50,6 +50,7 @@ bfh_small_pkg.sv
 ../rtl/units/bfh_gap_lookup.sv
 ../rtl/units/bfh_gap_req.sv
 ../rtl/units/bfh_gap_evt.sv
+../rtl/units/bfh_gap_free.sv
 ../rtl/units/bfh_gap_mgr.sv
 bfh_seq_core_fv.sv
 bfh_seq_props.sv

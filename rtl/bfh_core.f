@@ -32,6 +32,7 @@ rtl/units/bfh_gap_rr.sv
 rtl/units/bfh_gap_lookup.sv
 rtl/units/bfh_gap_req.sv
 rtl/units/bfh_gap_evt.sv
+rtl/units/bfh_gap_free.sv
 rtl/units/bfh_gap_mgr.sv
 rtl/units/bfh_reorder_alloc.sv
 rtl/units/bfh_reorder_queue.sv

@@ -92,15 +92,6 @@ module bfh_gap_mgr #(
 
   assign now = time_i[DeadlineW-1:0];
 
-  function automatic logic [IdxBits-1:0] lowest(input logic [Entries-1:0] vec);
-    logic [IdxBits-1:0] index;
-    index = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (vec[i]) index = IdxBits'(i);
-    end
-    return index;
-  endfunction
-
   function automatic logic is_open(input gap_state_e state);
     return (state == GAP_WAIT_PEER) || (state == GAP_REQUESTED);
   endfunction
@@ -158,15 +149,6 @@ module bfh_gap_mgr #(
     return (((hi[OffBits-1:0] == '0) ? lo : hi) & UpperMask) | SeqBits'(low);
   endfunction
 
-  function automatic logic [IdxBits-1:0] highest(input logic [Entries-1:0] vec);
-    logic [IdxBits-1:0] index;
-    index = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (vec[i]) index = IdxBits'(i);
-    end
-    return index;
-  endfunction
-
   // LOOKUP
   bfh_gap_lookup #(
       .Cfg     (Cfg),
@@ -190,57 +172,28 @@ module bfh_gap_mgr #(
   );
 
   // FREE ENTRY
-  // Two free entries are picked a cycle ahead, the lowest and the highest.
-  // seq_arb allocates the entry it was offered in the cycle before, so when
-  // the operation in flight takes the low pick the high one is offered. For
-  // the same reason an allocation can only take the entry offered then, and
-  // the picks are worked out from registers both with and without it. The
-  // operation only selects between the two, which keeps it off the encoders.
   logic               op_alloc;
-  logic [IdxBits-1:0] offered_q;  // entry offered in the cycle before
-  logic [Entries-1:0] free_all;
-  logic [Entries-1:0] free_rest;  // free entries but the offered one
-  logic               free_low_valid_q;
-  logic [IdxBits-1:0] free_low_q;
-  logic               free_high_valid_q;  // a second free entry
-  logic [IdxBits-1:0] free_high_q;
-  logic               free_low_taken;
+  logic [Entries-1:0] free_vec;
 
   assign op_alloc = op_valid_i && (op_i.op == GAP_OP_OPEN || op_i.op == GAP_OP_SPLIT);
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      free_all[i]  = (entry_q[i].state == GAP_FREE) && !cancel_pend_q[i];
-      free_rest[i] = free_all[i] && (offered_q != IdxBits'(i));
+      free_vec[i] = (entry_q[i].state == GAP_FREE) && !cancel_pend_q[i];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offered_q         <= '0;
-      free_low_valid_q  <= 1'b0;
-      free_low_q        <= '0;
-      free_high_valid_q <= 1'b0;
-      free_high_q       <= '0;
-    end else begin
-      offered_q <= free_index_o;
-      if (op_alloc) begin
-        free_low_valid_q  <= |free_rest;
-        free_low_q        <= lowest(free_rest);
-        free_high_valid_q <= lowest(free_rest) != highest(free_rest);
-        free_high_q       <= highest(free_rest);
-      end else begin
-        free_low_valid_q  <= |free_all;
-        free_low_q        <= lowest(free_all);
-        free_high_valid_q <= lowest(free_all) != highest(free_all);
-        free_high_q       <= highest(free_all);
-      end
-    end
-  end
-
-  assign free_low_taken = op_alloc && op_i.index == free_low_q;
-  assign free_valid_o   = free_low_taken ? free_high_valid_q : free_low_valid_q;
-  assign free_index_o   = free_low_taken ? free_high_q : free_low_q;
+  bfh_gap_free #(
+      .Entries(Entries)
+  ) u_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .free_i      (free_vec),
+      .op_alloc_i  (op_alloc),
+      .op_index_i  (op_i.index),
+      .free_valid_o(free_valid_o),
+      .free_index_o(free_index_o)
+  );
 
   // TIMERS
   logic [Entries-1:0] kill_vec;
@@ -597,11 +550,6 @@ module bfh_gap_mgr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    free_valid_o |-> entry_q[free_index_o].state == GAP_FREE)
   else $error("bfh_gap_mgr: offered entry in use");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   op_alloc && free_valid_o |-> free_index_o != op_i.index)
-  else $error("bfh_gap_mgr: entry in flight offered again");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_alloc |-> op_i.index == offered_q)
-  else $error("bfh_gap_mgr: allocation of an entry not offered in the cycle before");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_valid_i && (op_i.op == GAP_OP_LO || op_i.op == GAP_OP_HI) |->
                    entry_q[op_i.index].lo != entry_q[op_i.index].hi &&

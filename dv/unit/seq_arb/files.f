@@ -6,6 +6,7 @@ rtl/units/bfh_seq_stale.sv
 rtl/units/bfh_gap_lookup.sv
 rtl/units/bfh_gap_req.sv
 rtl/units/bfh_gap_evt.sv
+rtl/units/bfh_gap_free.sv
 rtl/units/bfh_gap_mgr.sv
 rtl/units/bfh_seq_select.sv
 rtl/units/bfh_seq_classify.sv
