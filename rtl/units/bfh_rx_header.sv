@@ -83,7 +83,7 @@ module bfh_rx_header #(
   logic                 vlan_q;
   logic                 format_err_q;
   logic  [   CsumW-1:0] csum_acc_q;
-  logic  [        16:0] csum_fold_q;
+  logic  [   CsumW-1:0] csum_total_q;
   logic  [        15:0] total_len_q;
   logic  [        15:0] group_hi_q;
   logic                 reply_q;
@@ -218,7 +218,7 @@ module bfh_rx_header #(
           group_hi_q   <= word_at(din, 14);
         end
         default: begin
-          csum_fold_q       <= {1'b0, csum_sum2[15:0]} + 17'(csum_sum2[CsumW-1:16]);
+          csum_total_q      <= csum_sum2;
           reply_q           <= reply2;
           line_q            <= reply2 ? LINE_R : Line;
           channel_q         <= channel2;
@@ -246,6 +246,11 @@ module bfh_rx_header #(
   logic      [MsgCntW-1:0] msg_count3;
   logic      [   SeqW-1:0] seq3;
 
+  // The folded sum low + high is 0xffff exactly when low is the complement
+  // of high, so the fold needs no adder.
+  logic                    csum_ok;
+  assign csum_ok = csum_total_q[15:0] == ~16'(csum_total_q[CsumW-1:16]);
+
   always_comb begin
     head_err   = 1'b1;
     head_cause = LERR_RUNT;
@@ -256,7 +261,7 @@ module bfh_rx_header #(
       head_cause = LERR_RUNT;
     end else if (format_err_q || length_mismatch_q) begin
       head_cause = LERR_IP_FORMAT;
-    end else if (csum_fold_q != 17'h0ffff) begin
+    end else if (!csum_ok) begin
       head_cause = LERR_CHECKSUM;
     end else if (length_err_q) begin
       head_cause = LERR_TOO_LONG;
