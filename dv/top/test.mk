@@ -13,7 +13,7 @@ TOP_DIR = $(BUILD)/top
 # Tests that fail on the current design. Each is listed with its reason in the
 # README's known issues. It still runs and prints its result, but does not fail
 # the target.
-TOP_KNOWN_FAIL := req_pacing
+TOP_KNOWN_FAIL :=
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3

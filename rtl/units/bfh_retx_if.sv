@@ -208,6 +208,7 @@ module bfh_retx_if #(
 
   // PACING AND FRAME START
   logic                 pace_ok_q;
+  logic                 first_wait_q;  // frame started, first beat not yet taken
   logic [DeadlineW-1:0] last_start_q;
   logic                 frame_busy;
   logic                 frame_sent;
@@ -233,16 +234,25 @@ module bfh_retx_if #(
     end
   end
 
+  // A request leaves when its first beat is taken, so the interval counts
+  // from that handshake. A port that holds the first beat back then delays
+  // the next request as well.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pace_ok_q    <= 1'b1;
+      first_wait_q <= 1'b0;
       last_start_q <= '0;
       rr_next_q    <= '0;
     end else begin
       if (start) begin
         pace_ok_q    <= 1'b0;
-        last_start_q <= now_q;
+        first_wait_q <= 1'b1;
         rr_next_q    <= pick + 1'b1;
+      end else if (first_wait_q) begin
+        if (tx_tvalid_o && tx_tready_i) begin
+          first_wait_q <= 1'b0;
+          last_start_q <= now_q;
+        end
       end else if (now_q - last_start_q >= pacing_q) begin
         pace_ok_q <= 1'b1;
       end
