@@ -214,7 +214,8 @@ destination port equal the block's own unicast address and port (``LOCAL_IP`` an
 from its Ethernet, IPv4 and UDP headers. Its channel comes from the clear header,
 and it is tagged line R. Replies are merged into line B's path between frames, line
 B first, so a reply waits while line B carries traffic, and a reply that has started
-runs to its end.
+runs to its end. A frame on the reply port that is not a reply is handled as a line
+B frame. It goes through the flow lookup, and its errors count on line B.
 
 Request frame
 ~~~~~~~~~~~~~
@@ -500,10 +501,13 @@ channel holding the most cells above its gaps (released cells not counted) is
 declared lost, which releases that channel's held data.
 
 Up to 16 requests are outstanding. A gap whose wait has ended while every request
-slot is busy waits for a slot, counted once per wait in ``SLOTS_FULL``. A slot
-frees when its whole range has been answered, when its gap is filled, closed or
-declared lost, or ``REPLY_TIMEOUT`` after the request. Requests leave at least
-``REQ_PACING`` time units apart.
+slot is busy waits for a slot, counted once per wait in ``SLOTS_FULL``. Waiting gaps
+queue for the slots one at a time, and a wait is counted when its gap reaches the
+head of that queue and finds every slot busy. A slot frees when its whole range has
+been answered, when its gap is filled, closed or declared lost, or
+``REPLY_TIMEOUT`` after the request. A request leaves when the first beat of its
+frame is taken on the request port, and requests leave at least ``REQ_PACING``
+time units apart.
 
 Message output
 --------------
