@@ -322,6 +322,13 @@ Specification
        and each gap is either filled or declared lost, never both
      - ``meet_timer``
      - ``c_cnt_fill_peer``, ``c_msg_loss_marker``
+   * - meetings
+     - a gap's timer acting in the exact cycle a fill closes the gap, at the end
+       of the peer wait (with a request to follow, and with ``RETRY_LIMIT`` 0), of
+       a retry interval and of the last interval: no request, retry or loss
+       follows for that gap
+     - gap manager unit test (``make unit-gap_mgr``)
+     -
    * - registers
      - a write and a read of one register in one cycle
      - ``udp_length``, ``clear``
@@ -487,11 +494,11 @@ Not covered
 
 These rules have no test yet:
 
-* the exact meeting cycle of a flush and a verdict, and of a gap's expiry and
-  its fill. The verdict is not visible at the ports and its latency varies with
-  the frame, so ``meet_flush`` and ``meet_timer`` sweep the offset across the
-  meeting rather than force it. The sequencing and gap manager unit tests are
-  the place to force it.
+* the exact meeting cycle of a flush and a verdict at the top level. The
+  verdict is not visible at the ports and its latency varies with the frame, so
+  ``meet_flush`` and ``meet_timer`` sweep the offset across the meeting rather
+  than force it. The gap manager unit test forces the meeting of a gap's timer
+  and its fill, and the sequencing unit test is the place to force the flush.
 * the meeting of lines A and B in the verdict cycle. ``meet_lines`` forces equal
   last input beats, and the verdicts meet only if both lines have the same
   verdict latency for the same frame, which the specification does not state.

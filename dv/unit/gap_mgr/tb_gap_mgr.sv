@@ -1,0 +1,267 @@
+// Gap timers of the gap manager against fills that close the gap in the cycle the timer acts.
+module tb_gap_mgr;
+
+  import bfh_pkg::*;
+
+  localparam bfh_cfg_t Cfg = BfhCfgEnc;
+  localparam int unsigned IdxW = $clog2(Cfg.GapEntries);
+  localparam int unsigned ChanBits = $clog2(Cfg.Channels);
+  localparam int unsigned PeerWait = 20;
+  localparam int unsigned Interval = 16;
+  localparam int Offsets[8] = '{-3, -2, -1, 0, 1, 2, 3, 4};
+
+  // The four timer events that a fill can meet
+  typedef enum int {
+    MEET_WAIT_REQUEST,  // peer wait ends and asks for a request
+    MEET_WAIT_LOSS,     // peer wait ends with a retry limit of 0
+    MEET_RETRY,         // a retry interval ends and asks again
+    MEET_LAST           // the last interval ends and declares the loss
+  } meet_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic         [   TimeW-1:0]                   now_time;
+  bfh_regs_t                                     regs;
+  gap_lookup_t                                   lookup;
+  logic                                          lookup_by_index;
+  logic         [    IdxW-1:0]                   lookup_index;
+  gap_hit_t                                      hit;
+  logic         [    GenW-1:0]                   hit_gen;
+  logic         [ChanBits-1:0]                   hit_channel;
+  logic                                          hit_next_valid;
+  logic         [    IdxW-1:0]                   hit_next;
+  gap_hit_t                                      read;
+  logic                                          op_valid;
+  gap_op_t                                       op;
+  logic                                          free_valid;
+  logic         [    IdxW-1:0]                   free_index;
+  logic                                          evt_valid;
+  gap_evt_t                                      evt;
+  logic                                          gap_full;
+  logic                                          req_valid;
+  retx_req_t                                     req;
+  logic                                          cancel_valid;
+  retx_cancel_t                                  cancel;
+
+  bfh_gap_mgr #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .time_i           (now_time),
+      .regs_i           (regs),
+      .line_stale_i     ('0),
+      .lookup_i         (lookup),
+      .lookup_by_index_i(lookup_by_index),
+      .lookup_index_i   (lookup_index),
+      .hit_o            (hit),
+      .hit_gen_o        (hit_gen),
+      .hit_channel_o    (hit_channel),
+      .hit_next_valid_o (hit_next_valid),
+      .hit_next_index_o (hit_next),
+      .read_index_i     ('0),
+      .read_o           (read),
+      .op_valid_i       (op_valid),
+      .op_i             (op),
+      .op_link_i        ('0),
+      .free_valid_o     (free_valid),
+      .free_index_o     (free_index),
+      .evict_req_i      (1'b0),
+      .evt_valid_o      (evt_valid),
+      .evt_ready_i      (1'b1),
+      .evt_o            (evt),
+      .gap_full_o       (gap_full),
+      .req_valid_o      (req_valid),
+      .req_ready_i      (1'b1),
+      .req_o            (req),
+      .cancel_valid_o   (cancel_valid),
+      .cancel_o         (cancel)
+  );
+
+  // TIME AND MONITORS
+  // Time advances one unit a cycle. Every request and loss event is kept
+  // with its cycle.
+  typedef struct {
+    longint     cycle;
+    int         index;
+    int         gen;
+  } seen_t;
+
+  longint cycle = 0;
+  seen_t  requests[$];
+  seen_t  losses  [$];
+  int     errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      now_time <= '0;
+    end else begin
+      now_time <= now_time + 1'b1;
+      if (req_valid) requests.push_back('{cycle: cycle, index: int'(req.index), gen: int'(req.gen)});
+      if (evt_valid && evt.kind == GAP_EVT_LOST) begin
+        losses.push_back('{cycle: cycle, index: int'(evt.index), gen: int'(evt.gen)});
+      end
+    end
+  end
+
+  initial begin
+    #200000;
+    $fatal(1, "tb_gap_mgr: watchdog, still running after %0d cycles", cycle);
+  end
+
+  // DRIVERS
+  // Inputs change one unit after the rising edge.
+  task automatic step(input int cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  function automatic int count_after(input seen_t seen[$], input int index, input int gen,
+                                     input longint after);
+    int found = 0;
+    foreach (seen[k]) begin
+      if (seen[k].index == index && seen[k].gen == gen && seen[k].cycle > after) found++;
+    end
+    return found;
+  endfunction
+
+  // Opens a one-entry gap on the entry offered in the cycle before and
+  // returns its index, generation and opening cycle.
+  task automatic open_gap(input int channel, input int round, output int index, output int gen,
+                          output longint opened);
+    while (!free_valid) step(1);
+    index = int'(free_index);
+    step(1);
+    op_valid     = 1'b1;
+    op           = '0;
+    op.op        = GAP_OP_OPEN;
+    op.index     = IdxW'(index);
+    op.channel   = ChanW'(channel);
+    op.lo        = SeqW'(64'd1000 * round + 5);
+    op.hi        = SeqW'(64'd1000 * round + 7);
+    op.cell_none = 1'b1;
+    op.line      = LINE_A;
+    opened       = cycle;
+    step(1);
+    op_valid              = 1'b0;
+    op                    = '0;
+    lookup                = '0;
+    lookup.valid          = 1'b1;
+    lookup_by_index       = 1'b1;
+    lookup_index          = IdxW'(index);
+    #1;
+    gen                   = int'(hit_gen);
+    lookup                = '0;
+    lookup_by_index       = 1'b0;
+  endtask
+
+  // Closes the gap in the current cycle and reports whether its timer acts
+  // in that cycle, which the testbench reads from the timer flags.
+  task automatic close_gap(input int channel, input int index, output bit met,
+                           output longint closed);
+    met         = u_dut.step_vec[index] || u_dut.lose_vec[index];
+    op_valid    = 1'b1;
+    op          = '0;
+    op.op       = GAP_OP_CLOSE;
+    op.index    = IdxW'(index);
+    op.channel  = ChanW'(channel);
+    closed      = cycle;
+    step(1);
+    op_valid = 1'b0;
+    op       = '0;
+  endtask
+
+  // ROUNDS
+  // One gap per offset: the fill closes the gap at the nominal time of the
+  // timer event plus the offset. A round whose close meets the timer must see
+  // no request, retry or loss for that gap afterwards.
+  int met_count[4];
+  int round = 0;
+
+  task automatic run_meet(input meet_e kind);
+    foreach (Offsets[o]) begin
+      int     index;
+      int     gen;
+      int     channel;
+      longint opened;
+      longint closed;
+      longint target;
+      bit     met;
+      channel = round % Cfg.Channels;
+      regs.peer_wait      = DeadlineW'(PeerWait);
+      regs.retry_interval = DeadlineW'(Interval);
+      regs.retry_limit    = (kind == MEET_WAIT_LOSS) ? 4'd0 : (kind == MEET_LAST) ? 4'd1 : 4'd3;
+      step(2);
+      open_gap(channel, round, index, gen, opened);
+      target = opened + PeerWait + ((kind == MEET_RETRY || kind == MEET_LAST) ? Interval : 0);
+      while (cycle < target + Offsets[o]) step(1);
+      close_gap(channel, index, met, closed);
+      step(Interval + 8);
+      if (met) begin
+        met_count[kind]++;
+        if (count_after(requests, index, gen, closed) != 0) begin
+          $error("tb_gap_mgr: %s round %0d: request after a fill met the timer", kind.name(),
+                 round);
+          errors++;
+        end
+        if (count_after(losses, index, gen, closed) != 0) begin
+          $error("tb_gap_mgr: %s round %0d: loss after a fill met the timer", kind.name(), round);
+          errors++;
+        end
+      end
+      if (!met && closed < target - 2) begin
+        // A fill well before the timer: nothing follows at all.
+        if (count_after(requests, index, gen, opened + PeerWait - 1) != 0 &&
+            kind inside {MEET_WAIT_REQUEST, MEET_WAIT_LOSS}) begin
+          $error("tb_gap_mgr: %s round %0d: request after an early fill", kind.name(), round);
+          errors++;
+        end
+      end
+      if (kind == MEET_RETRY && count_after(requests, index, gen, opened) == 0) begin
+        $error("tb_gap_mgr: %s round %0d: no first request before the retry", kind.name(),
+               round);
+        errors++;
+      end
+      round++;
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    regs            = '0;
+    lookup          = '0;
+    lookup_by_index = 1'b0;
+    lookup_index    = '0;
+    op_valid        = 1'b0;
+    op              = '0;
+    step(4);
+    rst_n = 1'b1;
+    step(4);
+
+    run_meet(MEET_WAIT_REQUEST);
+    run_meet(MEET_WAIT_LOSS);
+    run_meet(MEET_RETRY);
+    run_meet(MEET_LAST);
+
+    for (int k = 0; k < 4; k++) begin
+      meet_e kind;
+      kind = meet_e'(k);
+      if (met_count[k] == 0) begin
+        $error("tb_gap_mgr: %s: no round met the timer", kind.name());
+        errors++;
+      end
+    end
+    if (errors == 0) begin
+      $display("PASS tb_gap_mgr rounds %0d met %0d %0d %0d %0d requests %0d losses %0d", round,
+               met_count[0], met_count[1], met_count[2], met_count[3], requests.size(),
+               losses.size());
+    end else begin
+      $error("tb_gap_mgr: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
