@@ -3,9 +3,10 @@ module bfh_lat_probe (
     input logic                                    clk_i,
     input logic                                    rst_ni,
     input logic               [bfh_pkg::TimeW-1:0] time_i,
-    input logic                                    drain_valid_i,
-    input logic                                    drain_ready_i,
-    input bfh_pkg::src_beat_t                      drain_beat_i,
+    // the drain's two lanes
+    input logic               [               1:0] drain_valid_i,
+    input logic               [               1:0] drain_ready_i,
+    input bfh_pkg::src_beat_t                      drain_beat_i [2],
     input logic                                    msg_tvalid_i,
     input logic                                    msg_tready_i,
     input bfh_pkg::msg_user_t                      msg_tuser_i
@@ -25,7 +26,7 @@ module bfh_lat_probe (
   endtask
 
   // SEQUENCING, DRAIN AND OUTPUT
-  bit                   drain_seen;
+  bit                   drain_seen [2];
   bit                   out_open   [32];
   logic      [SeqW-1:0] out_seq    [32];
   rec_kind_e            out_kind   [32];
@@ -46,13 +47,15 @@ module bfh_lat_probe (
         key = '{channel: u_seq.list_op_o.channel, seq: u_seq.list_op_o.seq};
         event_at("LO", time_i, 0, key, int'(u_seq.list_op_o.op));
       end
-      if (drain_valid_i && drain_beat_i.first) begin
-        key = '{channel: drain_beat_i.hdr.channel, seq: drain_beat_i.hdr.seq};
-        if (!drain_seen) event_at("DV", time_i, int'(drain_beat_i.hdr.kind), key, 0);
-        drain_seen = 1;
-        if (drain_ready_i) begin
-          event_at("DH", time_i, int'(drain_beat_i.hdr.kind), key, 0);
-          drain_seen = 0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (drain_valid_i[lane] && drain_beat_i[lane].first) begin
+          key = '{channel: drain_beat_i[lane].hdr.channel, seq: drain_beat_i[lane].hdr.seq};
+          if (!drain_seen[lane]) event_at("DV", time_i, int'(drain_beat_i[lane].hdr.kind), key, 0);
+          drain_seen[lane] = 1;
+          if (drain_ready_i[lane]) begin
+            event_at("DH", time_i, int'(drain_beat_i[lane].hdr.kind), key, 0);
+            drain_seen[lane] = 0;
+          end
         end
       end
       if (msg_tvalid_i && msg_tready_i) begin
@@ -74,9 +77,9 @@ bind bfh_core bfh_lat_probe u_lat_probe (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .time_i(time_i),
-    .drain_valid_i(drain_valid),
-    .drain_ready_i(drain_ready),
-    .drain_beat_i(drain_beat),
+    .drain_valid_i({long_valid, short_valid}),
+    .drain_ready_i({long_ready, short_ready}),
+    .drain_beat_i('{short_beat, long_beat}),
     .msg_tvalid_i(msg_tvalid_o),
     .msg_tready_i(msg_tready_i),
     .msg_tuser_i(msg_tuser_o)
