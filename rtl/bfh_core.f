@@ -7,6 +7,7 @@ rtl/common/bfh_fifo.sv
 rtl/common/bfh_skid.sv
 rtl/units/bfh_rx_merge.sv
 rtl/units/bfh_rx_flow.sv
+rtl/units/bfh_rx_header.sv
 rtl/units/bfh_rx_parse.sv
 rtl/units/bfh_aes_sbox.sv
 rtl/units/bfh_aes_mix.sv
@@ -18,6 +19,7 @@ rtl/units/bfh_gf_serial.sv
 rtl/units/bfh_ghash.sv
 rtl/units/bfh_key_aes.sv
 rtl/units/bfh_key_store.sv
+rtl/units/bfh_verdict_report.sv
 rtl/units/bfh_verdict_buf.sv
 rtl/units/bfh_seq_argmax.sv
 rtl/units/bfh_seq_stale.sv
@@ -27,6 +29,10 @@ rtl/units/bfh_seq_read.sv
 rtl/units/bfh_seq_decide.sv
 rtl/units/bfh_seq_arb.sv
 rtl/units/bfh_gap_rr.sv
+rtl/units/bfh_gap_lookup.sv
+rtl/units/bfh_gap_req.sv
+rtl/units/bfh_gap_evt.sv
+rtl/units/bfh_gap_free.sv
 rtl/units/bfh_gap_mgr.sv
 rtl/units/bfh_reorder_alloc.sv
 rtl/units/bfh_reorder_queue.sv
