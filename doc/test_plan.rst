@@ -26,6 +26,16 @@ We check these on every test:
 * the per-channel, per-line and global counters at the end of the run, exactly
   where the test allows it
 
+The model keeps each channel's key slots as a timeline of commits, retires,
+grace windows and resets, built from the host commands and the copies it has
+seen. A copy is expected to verify when its key read (the beat that ends the
+clear header, plus 8 cycles) surely lies in the life of a slot with its epoch,
+and to be a key miss when it surely lies outside every such life. Where the
+specification gives an edge only as a bound (load done, window start within
+24 cycles of the last beat, slot closed within 4 cycles of the expiry), a copy
+on the edge may do either. ``KEY_SLOTc`` and ``KEY_GRACEc`` are read against
+the same timeline.
+
 Tests run with ``make top``. Every register of the block starts from a random
 value drawn from the seed. Cover points sit in ``dv/top/tb_cover.sv``, which is
 instantiated beside the block, and the coverage run counts them. A cover point
@@ -360,6 +370,69 @@ Specification
        read-only and unmapped in the clear build
      - csr unit test
      -
+   * - keys
+     - rotation under traffic on four channels, line B 500 cycles behind line A
+       so that it still carries the older epoch after line A switched, gaps
+       across the switch filled by the peer line and by the server under both
+       epochs, AES-128 to AES-256 and back: nothing lost, no key miss, the
+       grace bits and ``KEY_GRACE`` as the model expects
+     - ``key_rotation``
+     - ``c_model_key_window_start``, ``c_model_key_old_in_grace``,
+       ``c_key_grace_bit``, ``c_key_grace_expiry``
+   * - keys
+     - a reply under the older epoch inside the window decrypts and fills its
+       gap, and after the window it is a key miss on line R, so its gap is
+       retried and declared lost within its bound (``LOST`` read 200 cycles
+       before the bound and 300 cycles after it)
+     - ``key_grace_reply``
+     - ``c_model_key_miss_after_grace``, ``c_cnt_key_miss``
+   * - keys
+     - older epoch during the window from lines A and B, and after it from
+       lines A and B as key misses whose gaps wait for the peer and are
+       declared lost
+     - ``key_grace_rules``
+     - ``c_model_key_old_in_grace``, ``c_model_key_miss_after_grace``
+   * - keys
+     - a commit into the older or the newer slot while the window runs is
+       refused, and the next rotation goes into the older slot after expiry
+     - ``key_grace_rules``
+     - ``c_key_commit_refused``
+   * - keys
+     - a retire of the older slot during the window ends it at once, later
+       older-epoch copies miss, and a commit into that slot is accepted as the
+       newer one
+     - ``key_grace_rules``
+     - ``c_model_key_miss_retired``
+   * - keys
+     - a retire of the newer slot during the window stops it, the older slot
+       stays valid with no timer past the expiry, and a commit into the empty
+       slot starts the next rotation
+     - ``key_grace_rules``
+     - ``c_model_key_old_no_timer``
+   * - keys
+     - a newer epoch that never verifies (publisher not switched for twice
+       ``GRACE``, and a wrong key) starts no window and both slots stay valid;
+       a retire and a commit of the right key recover, the failed sequences
+       come back from the server and the first verify starts the window
+     - ``key_grace_rules``
+     - ``c_key_retire``, ``c_cnt_fill_retx``
+   * - keys
+     - the first commit, and a rotation while the other slot is empty, start
+       no window; the first verify under the newer slot on both lines in one
+       cycle starts one window
+     - ``key_grace_rules``
+     - ``c_model_key_window_start``
+   * - keys
+     - ``GRACE`` of 0: the older slot closes right after the first verify
+       under the newer slot, and line B's older-epoch copies miss
+     - ``key_grace_rules``
+     - ``c_key_grace_zero``, ``c_model_key_zero_grace``
+   * - keys
+     - block reset during the window: both slots and the window are empty,
+       the host loads the newer key alone, older-epoch copies miss and no
+       window starts
+     - ``key_grace_reset``
+     - ``c_model_key_miss_reset``
    * - registers
      - reset values, SLVERR on unmapped, read-only and refused accesses, ``wstrb``
      - ``basic``, ``clear``
@@ -421,6 +494,21 @@ Specification
        packet of another channel on the same line, 40 rounds on both lines
      - ``latency_mixed`` (known failure)
      -
+   * - targets
+     - 40 us server delay (13,333 cycles) on a burst of 11 sequences lost on
+       both lines of a channel that takes 14 of every 16 back-to-back 128-byte
+       slots of both lines: nothing dropped, no MAC FIFO overflow, the other
+       channels' in-order latency within 24 cycles and their peer fills (from
+       both lines, denser while the backlog drains) within 8, and the
+       backlog's peak in cells
+     - ``drain_backlog``
+     - ``c_cnt_fill_retx``, ``c_cnt_fill_peer``
+   * - session reset
+     - session reset on a channel holding 400 one-cell packets above a gap
+       while two other channels carry in-order packets on the same lines:
+       their latency stays within 24 cycles, nothing overflows
+     - ``drain_reset``
+     - ``c_msg_reset_marker``
    * - clear build
      - version 0x02 header, no tag, no key registers, loss, peer and reply fills
      - ``clear``
@@ -624,7 +712,10 @@ These rules have no test yet:
 * a counter read while it carries into its high word, which needs 2^32
   increments at the top level. ``meet_lines`` only reads a counter while it
   increments, and the csr unit test is the place for the carry.
-* ``GRACE`` and key rotation with a grace window outside the random test
+* a grace expiry in the cycle of a key read, a commit in the cycle of an
+  expiry, and a first verify under the newer slot in the cycle of a retire of
+  the older one (not forced; the model accepts either outcome for a copy whose
+  key read lies within the bounds of an edge)
 
 The ``clear`` test runs only under ``make top``. The coverage run builds the
 encrypted testbench alone, so the clear build's own lines are not counted.

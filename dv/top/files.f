@@ -1,4 +1,5 @@
 -f rtl/bfh_top_enc.f
++incdir+dv/top
 dv/top/tb_top_pkg.sv
 dv/top/tb_mac.sv
 dv/top/tb_server.sv

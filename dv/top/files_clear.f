@@ -1,5 +1,6 @@
 +define+BFH_CLEAR
 -f rtl/bfh_top_clear.f
++incdir+dv/top
 dv/top/tb_top_pkg.sv
 dv/top/tb_mac.sv
 dv/top/tb_server.sv

@@ -55,6 +55,9 @@ module tb_cover #(
   localparam logic [15:0] KeyStatus = 16'h012C;
   localparam logic [15:0] IrqStatus = 16'h000C;
   localparam logic [15:0] ChanFlush = 16'h0018;
+  localparam logic [15:0] Grace = 16'h0060;
+  localparam logic [15:0] KeySlot = 16'h0140;
+  localparam logic [15:0] KeyGrace = 16'h0600;
 
   // RECEIVE FRAMES
   logic a_vlan, a_heartbeat, a_max_text, a_idle_in_frame;
@@ -339,6 +342,13 @@ module tb_cover #(
         write_done && bresp_i == RespOkay && write_addr == KeyCtrl && write_data[24]);
     c_key_busy: cover property (@(posedge clk_i) disable iff (!rst_ni)
         read_done && read_addr == KeyStatus && rdata_i[0]);
+    c_key_grace_bit: cover property (@(posedge clk_i) disable iff (!rst_ni)
+        read_done && read_addr >= KeySlot && read_addr < KeySlot + 16'h80 &&
+        (rdata_i[1] || rdata_i[17]));
+    c_key_grace_expiry: cover property (@(posedge clk_i) disable iff (!rst_ni)
+        read_nonzero && read_addr >= KeyGrace && read_addr < KeyGrace + 16'h80);
+    c_key_grace_zero: cover property (@(posedge clk_i) disable iff (!rst_ni)
+        write_done && bresp_i == RespOkay && write_addr == Grace && write_data == '0);
   end
 
   // RESET
@@ -367,5 +377,31 @@ module tb_cover #(
       event_step[EvHeldAfterLoss]);
   c_model_flush_resync: cover property (@(posedge clk_i) disable iff (!rst_ni)
       event_step[EvFlushResync]);
+
+  // KEY MODEL EVENTS
+  int unsigned          key_seen[KeyEvents];
+  logic [KeyEvents-1:0] key_step;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < KeyEvents; i++) begin
+      key_step[i] <= key_events[i] != key_seen[i];
+      key_seen[i] <= key_events[i];
+    end
+  end
+
+  c_model_key_old_in_grace: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      key_step[KevOldInGrace]);
+  c_model_key_miss_after_grace: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      key_step[KevMissAfterGrace]);
+  c_model_key_window_start: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      key_step[KevWindowStart]);
+  c_model_key_old_no_timer: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      key_step[KevOldNoTimer]);
+  c_model_key_miss_retired: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      key_step[KevMissRetired]);
+  c_model_key_zero_grace: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      key_step[KevZeroGrace]);
+  c_model_key_miss_reset: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      key_step[KevMissReset]);
 
 endmodule

@@ -123,6 +123,7 @@ module tb_mac #(
         head.frame.live = model.live;
         out_started = 1;
       end
+      if (head.index == 3) head.frame.t_hdr = time_i;
       if (tlast_o) begin
         head.frame.t_last = time_i;
         frames_out++;

@@ -469,6 +469,8 @@ module tb_top;
   int          key_aes256[$];
   logic [31:0] key_salt[$];
   logic [255:0] key_value[$];
+  int          ctrl_ch;
+  int          ctrl_slot;
 
   task automatic load_keys(string path);
     int fd;
@@ -497,6 +499,8 @@ module tb_top;
   endtask
 
   task automatic key_write(int idx);
+    ctrl_ch = key_ch[idx];
+    ctrl_slot = key_slot[idx];
     for (int w = 0; w < 8; w++) write_reg(16'h0100 + 16'(4 * w), key_value[idx][255-32*w-:32]);
     write_reg(16'h0120, key_salt[idx]);
     write_reg(16'h0124, 32'(key_ch[idx]) | (32'(key_slot[idx]) << 8) |
@@ -633,12 +637,14 @@ module tb_top;
     logic [1:0] resp;
     int idx, ch, slot, n;
     longint unsigned seq;
+    longint unsigned t_cmd;
     finished = 0;
     void'($sscanf(text, "%s", cmd));
     case (cmd)
       "W": begin
         void'($sscanf(text, "%s %h %h", cmd, a, d));
         write_reg(a[15:0], d);
+        if (a[15:0] == 16'h0060) model.keys.set_grace(d);
       end
       "WS": begin
         void'($sscanf(text, "%s %h %h %h", cmd, a, d, strb));
@@ -668,10 +674,15 @@ module tb_top;
       "KEY", "KEYNOWAIT": begin
         void'($sscanf(text, "%s %d", cmd, idx));
         key_write(idx);
+        t_cmd = time_now;
         write_reg(16'h0128, 32'h1);
         if (cmd == "KEY") begin
           key_wait();
           key_check(idx);
+          model.keys.commit(key_ch[idx], key_slot[idx], key_epoch[idx], t_cmd, time_now);
+        end else begin
+          model.keys.commit(key_ch[idx], key_slot[idx], key_epoch[idx], t_cmd,
+                            time_now + KeyLoadCycles + 8);
         end
       end
       "KEYWAIT": key_wait(0);
@@ -686,8 +697,25 @@ module tb_top;
       "KEYCTRL": begin
         void'($sscanf(text, "%s %d %d", cmd, ch, slot));
         write_reg(16'h0124, 32'(ch) | (32'(slot) << 8));
+        ctrl_ch = ch;
+        ctrl_slot = slot;
       end
-      "RETIRE": write_reg(16'h0128, 32'h2);
+      "RETIRE": begin
+        t_cmd = time_now;
+        write_reg(16'h0128, 32'h2);
+        model.keys.retire(ctrl_ch, ctrl_slot, t_cmd, time_now);
+      end
+      "KEYSTATE": begin
+        string why;
+        void'($sscanf(text, "%s %d", cmd, ch));
+        t_cmd = time_now;
+        read_reg(16'h0140 + 16'(4 * ch), got);
+        read_reg(16'h0600 + 16'(4 * ch), d);
+        why = model.keys.check_status(ch, t_cmd, time_now, got, d);
+        if (why != "")
+          model.error($sformatf("ch %0d: KEY_SLOT %h KEY_GRACE %0d at %0d:%s", ch, got, d,
+                                t_cmd, why));
+      end
       "FLUSH": begin
         void'($sscanf(text, "%s %d", cmd, ch));
         write_reg(16'h0018, 32'(ch));
@@ -888,6 +916,13 @@ module tb_top;
       if (mac_a.stall_cycles + mac_b.stall_cycles != 0)
         model.error("a line's tready went low while the output was ready");
     end
+    if (model.k("backlog_ch", -1) >= 0)
+      $display("MEASURE %s backlog_peak %0d cells of channel %0d at cycle %0d, reorder buffer 2048 (packets whose first good copy had arrived and that had not left the output, one cell per 64 bytes of text)",
+               test_name, model.backlog_peak, model.k("backlog_ch"),
+               model.backlog_peak_at - time_start);
+    if (model.k("backlog_ch", -1) >= 0 && model.backlog_left_at > model.backlog_peak_at)
+      $display("MEASURE %s backlog_drain %0d cycles from the peak to below 16 cells", test_name,
+               model.backlog_left_at - model.backlog_peak_at);
     if (model.k("measure") == 0) return;
 
     // TARGETS
@@ -954,6 +989,7 @@ module tb_top;
     // The models' own initial blocks have run by now.
     #0.1;
     time_start = model.k("time_start");
+    model.keys.enabled = model.k("key_model") != 0;
     sink_ready_pct = model.k("sink_ready_pct", 100);
     mac_a.rate = model.k("mac_rate_a", 75);
     mac_b.rate = model.k("mac_rate_b", 75);

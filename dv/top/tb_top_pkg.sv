@@ -58,6 +58,7 @@ package tb_top_pkg;
     logic [127:0] beats[$];
     int line;
     longint unsigned t_first;
+    longint unsigned t_hdr;      // beat that completes the clear header
     longint unsigned t_last;
     bit live;
     bit late;
@@ -84,6 +85,8 @@ package tb_top_pkg;
       return nbytes - 16 * (beats.size() - 1);
     endfunction
   endclass
+
+`include "tb_key_model.svh"
 
   // EXPECTED PLAINTEXT OF ONE PACKET
   class tb_expect;
@@ -145,6 +148,7 @@ package tb_top_pkg;
     tb_info info[key_t];
     int errors;
     bit quiet;    // self-test: faults are planted, so they are only listed
+    tb_key_model keys;
     bit live;
     longint unsigned now;
 
@@ -222,6 +226,11 @@ package tb_top_pkg;
     int run_n;
     string run_worst;
     longint after_fill_max;        // arrival to first beat, packets arriving after a fill
+    int backlog_cells[key_t];      // cells of the backlog channel's packets not yet out
+    int backlog_now;
+    int backlog_peak;
+    longint unsigned backlog_peak_at;
+    longint unsigned backlog_left_at;  // first time below 16 cells after the peak
 
     function new();
       errors = 0;
@@ -238,6 +247,7 @@ package tb_top_pkg;
       late_margin_min = 0;
       late_markers = 0;
       late_fills = 0;
+      keys = new();
       clear_state();
     endfunction
 
@@ -353,6 +363,7 @@ package tb_top_pkg;
       tb_info inf;
       bit is_live = f.live && live;
       f.live = is_live;
+      keys.classify(f, f.t_last);
       if (f.ch < 32) begin
         inf = get(f.ch, f.seq);
         inf.copies.push_back(f);
@@ -362,6 +373,7 @@ package tb_top_pkg;
         else unlive_seen = 1;
         return;
       end
+      if (f.ch < 32 && f.ch == k("backlog_ch", -1)) backlog_in(f.ch, f.seq, f.cls);
       if (f.ch < 32 && f.cls == ClsGood && f.line != LineR) openers[f.ch].push_back(f);
       if (f.ch < 32) begin
         if (f.cls == ClsGood) n_good[f.ch]++;
@@ -410,6 +422,7 @@ package tb_top_pkg;
         flush_times[c].delete();
       end
       clear_state();
+      keys.reset(now);
       live = 0;
       after_reset = 1;
       reset_time = now;
@@ -439,6 +452,33 @@ package tb_top_pkg;
       flushed[ch] = 1;
       flushed_ever[ch] = 1;
       openers[ch].delete();
+    endfunction
+
+    // BACKLOG OF ONE CHANNEL
+    // The cells of packets whose first good copy has arrived and that have not
+    // left the output, one per 64 bytes of text and at least one. This bounds
+    // the channel's reorder occupancy from the ports.
+    function void backlog_in(int ch, longint unsigned seq, int cls);
+      key_t key = make_key(ch, seq);
+      tb_info inf = find(ch, seq);
+      int text = 0;
+      if (cls != ClsGood || inf == null || inf.exp == null || inf.delivered || inf.lost ||
+          backlog_cells.exists(key))
+        return;
+      foreach (inf.exp.len[m]) text += inf.exp.len[m] + 2;
+      backlog_cells[key] = text == 0 ? 1 : (text + 63) / 64;
+      backlog_now += backlog_cells[key];
+      if (backlog_now > backlog_peak) begin
+        backlog_peak = backlog_now;
+        backlog_peak_at = now;
+      end
+    endfunction
+
+    function void backlog_out(key_t key);
+      if (!backlog_cells.exists(key)) return;
+      backlog_now -= backlog_cells[key];
+      backlog_cells.delete(key);
+      if (backlog_now < 16 && backlog_left_at <= backlog_peak_at) backlog_left_at = now;
     endfunction
 
     // OUTPUT BEATS
@@ -491,6 +531,7 @@ package tb_top_pkg;
         if (inf == null || inf.exp == null || inf.exp.nmsg != 0 || inf.delivered ||
             inf.lost || !has_copy(inf, 1)) break;
         inf.delivered = 1;
+        backlog_out(make_key(ch, next_seq[ch]));
         inf.invisible = 1;
         model_events[EvHeartbeat]++;
         inf.out_time = now;
@@ -541,6 +582,7 @@ package tb_top_pkg;
             earliest_good(inf) >= first_arrival)
           break;
         inf.delivered = 1;
+        backlog_out(make_key(ch, s));
         inf.invisible = 1;
         model_events[EvHeartbeat]++;
         inf.out_time = now;
@@ -678,6 +720,7 @@ package tb_top_pkg;
         model_events[EvHeldAfterLoss]++;
       if (win != null && held_above(ch, seq, win.t_last)) model_events[EvFillRelease]++;
       inf.delivered = 1;
+      backlog_out(make_key(ch, seq));
       inf.out_time = now;
       delivered_total[ch]++;
       if (line <= 2) visible_line[ch][line]++;
@@ -1139,6 +1182,7 @@ package tb_top_pkg;
                delivered, markers, resets, requests, held_back);
       $display("NOTE loss bound %0d: %0d loss markers checked, the latest %0d cycles before its bound ended, at most %0d free output cycles past it (slack %0d), %0d packets delivered behind a later copy checked",
                loss_bound(), late_markers, late_margin_min, late_wait_max, MarkerSlack, late_fills);
+      keys.report();
     endfunction
 
     // The packets a fill releases follow it out. Between two of them only the
@@ -1181,6 +1225,7 @@ package tb_top_pkg;
       for (int c = 0; c < 32; c++) begin
         any = 0;
         if (k("measure_ch", -1) >= 0 && c != k("measure_ch", -1)) continue;
+        if (k("measure_skip_ch", -1) == c) continue;
         for (int i = 0; i < recs[c].size(); i++) begin
           r = recs[c][i];
           if (r.kind == KindData && (!any || r.ready > ready_max)) begin
