@@ -496,7 +496,7 @@ Specification
      -
    * - targets
      - 40 us server delay (13,333 cycles) on a burst of 11 sequences lost on
-       both lines of a channel that takes 14 of every 16 back-to-back 128-byte
+       both lines of a channel that takes 15 of every 16 back-to-back 128-byte
        slots of both lines: nothing dropped, no MAC FIFO overflow, the other
        channels' in-order latency within 24 cycles and their peer fills (from
        both lines, denser while the backlog drains) within 8, and the

@@ -414,13 +414,14 @@ def t_drain_backlog(sc):
     x = chans[24]
     others = [25, 26, 27]
 
-    # Both lines carry back-to-back 128-byte frames. Channel 24 takes 14 slots
-    # of every 16 and the other channels share the rest. A burst of 11 of
-    # channel 24's sequences is lost on both lines, and the server answers
-    # the request 40 us later, so the channel holds everything it receives
-    # meanwhile. Every tenth packet of the other channels is lost on one line
-    # and its copy on the other line comes 30 slots late, after the gap opened,
-    # and every third one while the backlog drains (from slot 1000 on).
+    # Both lines carry back-to-back 128-byte frames. Channel 24 takes 15 slots
+    # of every 16 and the other channels share the rest, one packet each in
+    # 48 slots. A burst of 11 of channel 24's sequences is lost on both lines,
+    # and the server answers the request 40 us later, so the channel holds
+    # everything it receives meanwhile, more than the 845 packets of 40 us at
+    # full line rate. Every tenth packet of the other channels is lost on one
+    # line and its copy on the other line comes 60 slots late, after the gap
+    # opened, and every third one while the backlog drains (slots 1000 to 1800).
     period = line_cycles(128, 25)
     slots = 2100
     burst_at, burst = 60, 11
@@ -429,12 +430,12 @@ def t_drain_backlog(sc):
     nth = 0
     x_count = 0
     for slot in range(slots):
-        if slot % 16 in (7, 15):
+        if slot % 16 == 15:
             ch = others[nth % 3]
             pkt = chans[ch].packet(feed.random_msgs(sc.rng, 54, 32, 4))
             late = None
-            if nth % 10 == 4 or (1000 <= slot < 1800 and nth % 3 == 1):
-                late = 'b' if nth % 2 == 0 else 'a'
+            if nth % 10 == 4 or (1000 <= slot < 1800 and nth % 4 == 1):
+                late = 'b' if (nth // 4) % 2 == 0 else 'a'
             nth += 1
         else:
             pkt = x.packet(feed.random_msgs(sc.rng, 54, 32, 4))
@@ -448,7 +449,7 @@ def t_drain_backlog(sc):
             if late is not None and line != late:
                 continue
             if late == line:
-                pending[line].setdefault(slot + 30, []).append(pkt)
+                pending[line].setdefault(slot + 60, []).append(pkt)
                 continue
             sc.emit(line, pkt, int(100 + slot * period))
     end = int(100 + slots * period)
