@@ -273,6 +273,14 @@ Specification
      - every request slot busy (``SLOTS_FULL``)
      - ``gap_table``
      - ``c_cnt_slots_full``
+   * - flush
+     - a flush while the channel's released run waits behind a stalled output
+       with every reorder cell taken: the run still leaves whole, the next packet
+       finds too few cells, is dropped (``REORDER_FULL``) and leaves the channel
+       unsynchronised, and the packets after it synchronise the channel behind
+       the run
+     - ``flush_full``
+     - ``c_cnt_reorder_full``, ``c_model_flush_resync``
    * - resources
      - ``REPLY_TIMEOUT`` frees a slot: twenty gaps against sixteen slots and a
        silent server, ``REQ_SENT`` read as 16 before the first timeout and 20

@@ -667,7 +667,56 @@ def t_reset_full(sc):
     sc.knob('end_cycle', int(t))
 
 
+def t_flush_full(sc):
+    chans, keys = make_channels(sc, [5, 7])
+    timers = {'PEER_WAIT': 100000, 'RETRY_INTERVAL': 100000, 'RETRY_LIMIT': 1,
+              'LOW_WATER': 0}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    x = chans[5]
+    t = 100.0
+    both_lines(sc, x.packet(feed.random_msgs(sc.rng, 40)), t)
+    t += 60
+    # X takes every cell above its gap. With the output stalled, LOW_WATER is
+    # raised, which declares the gap lost and releases X's run, and X is then
+    # flushed. The run still leaves, and X's next packet, which must wait
+    # behind it, finds too few cells (it needs 22, and only what the drain
+    # has read ahead is free), so it is dropped and X stays unsynchronised
+    # (the model may take or ignore that packet). The packets after the stall
+    # synchronise X again behind the run.
+    start = t
+    x.packet(feed.random_msgs(sc.rng, 40))
+    run = x.seq
+    for _ in range(93):
+        sc.emit('a', cells_packet(sc, x), int(t))
+        t += 200
+    sc.emit('a', cells_packet(sc, x, 100), int(t))
+    t += 300
+    stall_at = int(t)
+    sc.at(stall_at + 14000, 'DELIVERED', 5, run, 94)
+    sc.at(stall_at, 'STALL', 3000)
+    sc.write(stall_at + 100, 'LOW_WATER', 100)
+    sc.at(stall_at + 300, 'FLUSH', 5)
+    sc.emit('a', cells_packet(sc, x), stall_at + 500, cls=MAYBE)
+    sc.read(stall_at + 900, feed.global_reg(feed.GLOBAL_CNT['REORDER_FULL']), 1)
+    sc.read(stall_at + 900, feed.chan_reg(5, feed.CHAN_CNT['LOST']), 1)
+    t = stall_at + 3500
+    for _ in range(20):
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 100))), t)
+        t += 80
+    u = start
+    while u < t:
+        if not stall_at - 200 < u < stall_at + 3200:
+            both_lines(sc, chans[7].packet(feed.random_msgs(sc.rng, 40)), u)
+        u += 120
+    sc.chan_counter(5, 'LOST', 'eq', 1)
+    sc.global_counter('REORDER_FULL', 'eq', 1)
+    sc.knob('drain_idle', 4000)
+    sc.knob('end_cycle', max(int(t), stall_at + 14000))
+
+
 TESTS = {
+    'flush_full': t_flush_full,
     'reset_full': t_reset_full,
     'latency_mixed': t_latency_mixed,
     'throughput_round_trip': t_throughput_round_trip,

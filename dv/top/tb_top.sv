@@ -763,6 +763,14 @@ module tb_top;
           $display("MEASURE %s loss_bound ch %0d declared lost at most %0d cycles after the last input beat above the gap, bound %0d plus 64 cycles",
                    test_name, ch, cycle - go_cycle - opened_at, bound);
       end
+      "DELIVERED": begin
+        void'($sscanf(text, "%s %d %d %d", cmd, ch, seq, n));
+        for (int i = 0; i < n; i++) begin
+          tb_info inf = model.find(ch, seq + i);
+          if (inf == null || !inf.delivered)
+            model.error($sformatf("ch %0d seq %0d: not delivered by now", ch, seq + i));
+        end
+      end
       "TXSTALL": begin
         void'($sscanf(text, "%s %d", cmd, n));
         server.stall_until = cycle + n;

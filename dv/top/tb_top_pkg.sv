@@ -583,6 +583,20 @@ package tb_top_pkg;
       return best;
     endfunction
 
+    // Records released before a flush still leave after it, in order, and
+    // the channel synchronises again only at a packet decided after the flush.
+    function bit released_before_flush(int ch, longint unsigned seq, int line,
+                                       longint unsigned ts);
+      tb_info inf = find(ch, seq);
+      if (inf == null || seq != next_seq[ch] || flush_times[ch].size() == 0) return 0;
+      foreach (inf.copies[i]) begin
+        if (inf.copies[i].line == line && inf.copies[i].t_first == ts &&
+            inf.copies[i].t_last + VerdictMargin < flush_times[ch][$])
+          return 1;
+      end
+      return 0;
+    endfunction
+
     function void on_data(int ch, longint unsigned seq, int idx, int line,
                           longint unsigned ts);
       tb_info inf;
@@ -617,7 +631,7 @@ package tb_top_pkg;
       if (inf.lost) error($sformatf("ch %0d seq %0d: delivered after its loss marker", ch, seq));
       if (inf.nodeliver) error($sformatf("ch %0d seq %0d: held packet delivered after a flush",
                                          ch, seq));
-      if (!synced[ch] || flushed[ch]) begin
+      if (!synced[ch] || (flushed[ch] && !released_before_flush(ch, seq, line, ts))) begin
         if (flushed[ch]) model_events[EvFlushResync]++;
         if (synced[ch] && sdiff(seq, next_seq[ch]) < 0)
           error($sformatf("ch %0d seq %0d: below %0d after a flush", ch, seq, next_seq[ch]));
@@ -786,7 +800,6 @@ package tb_top_pkg;
           inf.out_time = now;
         end
         loss_markers[ch]++;
-        flushed[ch] = 0;
         next_seq[ch] = hi + 1;
         inf = get(ch, lo);
         note_loss(ch, lo, hi, inf.exp != null ? inf.exp.session : session[ch], 0);

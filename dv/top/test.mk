@@ -3,7 +3,7 @@ TOP_TESTS := basic loss_peer retx auth throughput throughput_short timing restar
 	heartbeat_gap heartbeat_flood drain_queue gap_table lost_uncovered \
 	verdict_fill framing reorder_low_water reorder_full reset_gaps \
 	retx_timeout retx_split req_pacing meet_lines meet_flush meet_timer loss_bound \
-	throughput_round_trip latency_mixed reset_full
+	throughput_round_trip latency_mixed reset_full flush_full
 
 # Tests of the clear build, which has its own file list
 TOP_CLEAR_TESTS := clear
