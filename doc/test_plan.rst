@@ -361,6 +361,12 @@ Specification
      - csr unit test
      -
    * - registers
+     - a counter read across the carry into its high word, with one increment
+       swept over the low-word read, and high-word reads that do not follow a
+       low-word read (a carry needs 2^32 increments at the top level)
+     - csr unit test
+     -
+   * - registers
      - reset values, SLVERR on unmapped, read-only and refused accesses, ``wstrb``
      - ``basic``, ``clear``
      - ``c_axi_write_slverr``, ``c_axi_read_slverr``, ``c_axi_write_strobe``
@@ -621,9 +627,6 @@ These rules have no test yet:
   last input beats, and the verdicts meet only if both lines have the same
   verdict latency for the same frame, which the specification does not state.
   The sequencing unit test is the place to force the verdicts together.
-* a counter read while it carries into its high word, which needs 2^32
-  increments at the top level. ``meet_lines`` only reads a counter while it
-  increments, and the csr unit test is the place for the carry.
 * ``GRACE`` and key rotation with a grace window outside the random test
 
 The ``clear`` test runs only under ``make top``. The coverage run builds the
