@@ -442,6 +442,12 @@ Specification
      - ``key_grace_reset``
      - ``c_model_key_miss_reset``
    * - registers
+     - a counter read across the carry into its high word, with one increment
+       swept over the low-word read, and high-word reads that do not follow a
+       low-word read (a carry needs 2^32 increments at the top level)
+     - csr unit test
+     -
+   * - registers
      - reset values, SLVERR on unmapped, read-only and refused accesses, ``wstrb``
      - ``basic``, ``clear``
      - ``c_axi_write_slverr``, ``c_axi_read_slverr``, ``c_axi_write_strobe``
