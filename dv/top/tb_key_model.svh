@@ -237,7 +237,12 @@
         logic [15:0] half = s ? slots[31:16] : slots[15:0];
         foreach (lives[ch][i]) if (lives[ch][i].slot == s) l = lives[ch][i];
         if (l == null || hi < l.from_lo || lo >= l.until_hi) begin
+          // An invalid slot shows the epoch it last held, and 0 after a reset.
+          int last_epoch = (l == null || l.cleared) ? 0 : l.epoch;
+          if (l != null && hi < l.from_lo) last_epoch = -1;
           if (half[1:0] !== 2'b00) why = {why, $sformatf(" slot %0d should be empty", s)};
+          if (last_epoch >= 0 && half[15:8] !== 8'(last_epoch))
+            why = {why, $sformatf(" empty slot %0d should show epoch %0d", s, last_epoch)};
         end else if (l.from_hi <= lo && hi < l.until_lo) begin
           if (half[0] !== 1'b1 || half[15:8] !== 8'(l.epoch))
             why = {why, $sformatf(" slot %0d should hold epoch %0d", s, l.epoch)};
