@@ -374,8 +374,9 @@ Specification
      - rotation under traffic on four channels, line B 500 cycles behind line A
        so that it still carries the older epoch after line A switched, gaps
        across the switch filled by the peer line and by the server under both
-       epochs, AES-128 to AES-256 and back: nothing lost, no key miss, the
-       grace bits and ``KEY_GRACE`` as the model expects
+       epochs, AES-128 to AES-256 and back, and a write to ``GRACE`` while
+       the windows run, which only the later window takes: nothing lost, no
+       key miss, the grace bits and ``KEY_GRACE`` as the model expects
      - ``key_rotation``
      - ``c_model_key_window_start``, ``c_model_key_old_in_grace``,
        ``c_key_grace_bit``, ``c_key_grace_expiry``

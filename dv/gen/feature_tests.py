@@ -129,6 +129,11 @@ def t_key_rotation(sc):
     for k, ch in enumerate(sorted(chans)):
         host.state(switch[ch] + 2000 + 100 * k, ch)
     host.key(back, 2, 0, info)
+    # GRACE drops to 4000 while every first window runs. Those keep 6000
+    # (channel 4's is read 4500 cycles after its start), and channel 2's
+    # second window takes 4000.
+    host.write(6000, 'GRACE', 4000)
+    host.state(switch[4] + 4500, 4)
     for k, ch in enumerate(sorted(chans)):
         host.state(switch[ch] + grace + 600 + 100 * k, ch)
     host.state(back + 2000, 2)
