@@ -596,6 +596,17 @@ On top of the traffic, the test forces these events at times drawn from the seed
      - ``c_flush``, ``c_model_flush_resync``
    * - the longest text with the longest message, and one-byte messages
      - ``c_rx_max_text``, ``c_msg_max_length``, ``c_msg_one_byte``
+   * - a copy lost on the leading line and filled by the other line's late copy
+     - ``c_cnt_fill_peer``, ``c_cnt_gap_open``
+   * - every receive error once on a random line after the reset, and frames of a
+       channel that has flows but is not enabled
+     - ``c_cnt_runt``, ``c_cnt_mac_error``, ``c_cnt_checksum``,
+       ``c_cnt_ip_format``, ``c_cnt_no_flow``, ``c_cnt_disabled``,
+       ``c_cnt_version``, ``c_cnt_too_long``, ``c_cnt_truncated``
+   * - refused register accesses, a strobed write, a read in the cycle of a write
+       to the same register, a refused commit and a retire
+     - ``c_axi_write_slverr``, ``c_axi_read_slverr``, ``c_axi_write_strobe``,
+       ``c_axi_same_register``, ``c_key_commit_refused``, ``c_key_retire``
 
 Frames that the MACs hold at the block reset reach the block before the host has
 configured it, so the model allows each of them in ``NO_FLOW``, ``DISABLED`` or
@@ -605,7 +616,12 @@ entries or cells (``GAP_FULL`` and ``REORDER_FULL`` are 0 before the reset and a
 the end), because the loss checks assume it.
 
 ``make test`` runs seeds 1 to 3 (``random.1`` to ``random.3``). ``make
-random-seeds SEEDS="4 5 6"`` runs further seeds outside CI.
+random-seeds SEEDS="4 5 6"`` runs further seeds outside CI. Built for the
+coverage run and run alone, seeds 1 to 3 hit 68, 61 and 68 of the 76 cover
+points of the top-level testbench, 69 together. They leave out ``c_cnt_framing``,
+``c_cnt_reply_partial``, ``c_cnt_gap_full``, ``c_cnt_slots_full``,
+``c_cnt_reorder_full`` and ``c_tx_backpressure``, and ``c_rx_a_vlan`` when no seed
+draws a VLAN tag on line A. The random test is not yet part of the coverage run.
 
 Not covered
 -----------

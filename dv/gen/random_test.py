@@ -7,6 +7,9 @@ FULL, HALF, SILENT, SKIP_FIRST, LATE = 0, 1, 2, 3, 4
 
 CORRUPTIONS = ('tag', 'ct', 'aad')
 RX_ERRORS = ('trunc', 'macerr', 'runt', 'checksum', 'no_flow', 'protocol', 'version')
+EVERY_RX_ERROR = ('trunc', 'macerr', 'runt', 'runt_macerr', 'checksum', 'ethertype', 'protocol',
+                  'fragment', 'total_length', 'no_flow', 'channel', 'version', 'udp_length',
+                  'udp_ip_length')
 LOST = ('lose', 'lose')
 CLEAN = (None, None)
 
@@ -89,6 +92,8 @@ def t_random(sc):
         info = sc.new_key(rng.randint(0, 254), ch in aes256)
         chans[ch] = Channel(sc, ch, seq, {info.epoch: info}, info.epoch)
         keys.append((ch, 0, info))
+    disabled_ch = rng.choice([ch for ch in range(32) if ch not in order])
+    disabled_key = sc.new_key(rng.randint(0, 255))
     old_key = keys[order.index(key_ch)][2]
     new_key = sc.new_key(old_key.epoch + 1, rng.random() < 0.5)
 
@@ -117,7 +122,8 @@ def t_random(sc):
     sc.knob('expect_no_overflow', 0)
     sc.knob('time_start', (rng.randint(1, 1000) << 32) - rng.randint(0, 60000))
     load = rng.uniform(0.25, 0.45)
-    sc.configure(order, keys, timers, req_vlan=req_vlan, irq_enable=irq_enable)
+    sc.configure(order + [disabled_ch], keys, timers, enable=order, req_vlan=req_vlan,
+                 irq_enable=irq_enable)
     sc.go()
 
     # TIMELINE
@@ -139,9 +145,13 @@ def t_random(sc):
     stall_len = rng.randint(1500, 3000)
     end = stall_at + stall_len + bound + 3000
 
+    peer_fill = live_at + 400
+
     # SCHEDULE of publish times and channels
-    pins = [(300, beat_ch), (beat_at, beat_ch), (live_at + 100, key_ch),
-            (switch - 400, key_ch), (switch, key_ch), (after + 200, key_ch)]
+    pins = sorted([(300, beat_ch), (beat_at, beat_ch), (live_at + 100, key_ch),
+                   (live_at + 150, beat_ch),
+                   (peer_fill, beat_ch), (peer_fill + 60, beat_ch),
+                   (switch - 400, key_ch), (switch, key_ch), (after + 200, key_ch)])
     schedule = []
     t = 100.0
     while t < end:
@@ -179,6 +189,7 @@ def t_random(sc):
     # Each forced gap's channel is synchronised by a clean packet before it.
     forced[first_at(beat_ch, 300)] = CLEAN
     forced[first_at(key_ch, live_at + 100)] = CLEAN
+    forced[first_at(beat_ch, live_at + 150)] = CLEAN
     # a heartbeat lost on both lines and filled by its reply
     beat = first_at(beat_ch, beat_at)
     beat_next = first_at(beat_ch, schedule[beat][0] + 1)
@@ -198,6 +209,17 @@ def t_random(sc):
     # the flush channel loses a sequence on both lines in its peer wait
     flush_gap = last_before(flush_ch, flush_at - peer_wait + 500)
     forced[flush_gap] = LOST
+    # a copy lost on the leading line and filled late by the other one
+    lead = min('ab', key=lambda name: lines[name].delay)
+    lag = 'b' if lead == 'a' else 'a'
+    peer_lost = first_at(beat_ch, peer_fill)
+    forced[peer_lost] = ('lose', None) if lead == 'a' else (None, 'lose')
+    forced[first_at(beat_ch, schedule[peer_lost][0] + 1)] = CLEAN
+    # every receive error once, after the reset so the counters show them
+    free = [i for i in range(len(schedule)) if i not in forced and i not in text_of and
+            schedule[i][0] > live_at + 3000]
+    for i, kind in zip(rng.sample(free, len(EVERY_RX_ERROR)), EVERY_RX_ERROR):
+        forced[i] = (kind, None) if rng.random() < 0.5 else (None, kind)
     # the longest text with the longest message, and one-byte messages
     free = [i for i in range(len(schedule)) if i not in forced and i not in text_of]
     big, tiny = rng.sample(free, 2)
@@ -211,6 +233,7 @@ def t_random(sc):
     # PACKETS
     sent = []
     restart_from = None
+    both_lost = 0
     for i, (t, ch) in enumerate(schedule):
         c = chans[ch]
         if ch == key_ch and t >= switch and c.epoch == old_key.epoch:
@@ -226,11 +249,17 @@ def t_random(sc):
         pkt = c.packet(msgs)
         sent.append(pkt)
         how = forced.get(i)
-        if how is None:
+        if how is None and both_lost:
+            both_lost -= 1
+            how = LOST
+        elif how is None:
             roll = rng.random()
             if roll < 0.004:
+                both_lost = rng.randint(1, 5)
                 how = LOST
-            elif roll < 0.008:
+            elif roll < 0.014:
+                how = LOST
+            elif roll < 0.018:
                 how = (rng.choice(CORRUPTIONS), rng.choice(CORRUPTIONS))
             else:
                 how = (lines['a'].impair(), lines['b'].impair())
@@ -238,6 +267,8 @@ def t_random(sc):
             how = CLEAN
         for name, impair in zip('ab', how):
             at = int(t) if i in burst else lines[name].arrival(t)
+            if i == peer_lost and name == lag:
+                at += 400
             sc.emit(name, pkt, at, impair, pad=rng.choice((0, 0, 0, 5)))
 
     # reordering on each line, between neighbours close in time
@@ -278,9 +309,35 @@ def t_random(sc):
         if frames and max(f.not_before for f in frames) < flush_at - 300:
             sc.at(0, 'NODELIVER', flush_ch, pkt.seq, len(frames))
 
+    # frames of a channel that has flows but is not enabled
+    for k in range(3):
+        t = rng.randint(live_at + 3000, end - 3000)
+        pkt = feed.Packet(disabled_ch, rng.randint(1, 1 << 40), disabled_key.epoch,
+                          feed.random_msgs(rng, rng.randint(10, 200)), 0)
+        pkt.payload = feed.seal(pkt, disabled_key)
+        name = rng.choice('ab')
+        data = feed.build_frame(pkt.payload, feed.group_ip(name, disabled_ch),
+                                feed.group_port(name, disabled_ch), vlan=lines[name].vlan)
+        sc.add_frame(name, feed.Frame(data, disabled_ch, pkt.seq, 0, feed.RX_DROP,
+                                      LERR['DISABLED'], t))
+
+    # REGISTER ACCESSES: refused ones, a strobed write, and a read in its write's cycle
+    at = live_at + 300
+    sc.at(at, 'WE', '%x' % feed.REG['ID'], '0')
+    sc.at(at, 'RE', '3000')
+    sc.at(at, 'WS', '%x' % feed.REG['STALE_DIST'], '12340000', '1')
+    sc.read(at, 'STALE_DIST', feed.REG_RESET['STALE_DIST'])
+    pacing = timers['REQ_PACING']
+    sc.at(at, 'WRSAME', '%x' % feed.REG['REQ_PACING'], '%x' % pacing, '%x' % pacing)
+    sc.at(after + 300, 'KEYREF', sc.key_index(key_ch, 1, new_key))
+    sc.at(end + 500, 'KEYCTRL', key_ch, 1)
+    sc.at(end + 500, 'RETIRE')
+    sc.read(end + 500, feed.key_slot_reg(key_ch), 0, 0x00030003)
+
     # OUTPUT STALLS: two long ones hold the inputs back while a reply waits
     sc.at(early_stall, 'STALL', early_stall_len)
-    sc.at(early_stall + 300, 'INJECT', sent[0].ch, sent[0].seq)
+    first = next(pkt for pkt in sent if pkt.ch != wrap_ch)
+    sc.at(early_stall + 300, 'INJECT', first.ch, first.seq)
     sc.at(stall_at, 'STALL', stall_len)
     sc.at(stall_at + 300, 'INJECT', beat_ch, sent[beat_next].seq)
     for _ in range(rng.randint(3, 8)):
@@ -296,8 +353,8 @@ def t_random(sc):
     sc.read(reset_at, 'CHAN_ENABLE', 0)
     sc.read(reset_at, 'LOCAL_IP', 0)
     sc.read(reset_at, feed.key_slot_reg(key_ch), 0)
-    sc.configure(order, keys, timers, req_vlan=req_vlan, irq_enable=irq_enable,
-                 cycle=config_at)
+    sc.configure(order + [disabled_ch], keys, timers, enable=order, req_vlan=req_vlan,
+                 irq_enable=irq_enable, cycle=config_at)
     sc.at(config_at, 'LIVE')
     sc.knob('reset_maybe', 1)
 
@@ -306,7 +363,12 @@ def t_random(sc):
     sc.global_counter('REORDER_FULL', 'eq', 0)
     sc.chan_counter(key_ch, 'FILL_RETX', 'ge', 1)
     sc.chan_counter(key_ch, 'LOST', 'ge', 1)
+    sc.chan_counter(key_ch, 'GAP_OPEN', 'ge', 2)
+    sc.chan_counter(beat_ch, 'FILL_PEER', 'ge', 1)
     sc.line_counter('r', 'KEY_MISS', 'ge', 1)
+    sc.line_counter('r', 'LATE_REPLY', 'ge', 1)
+    if abs(lines['a'].delay - lines['b'].delay) > 100:
+        sc.line_counter(lag, 'STALE', 'ge', 1)
     sc.knob('drain_idle', 4000)
     sc.knob('max_cycles', end + 40000)
     sc.knob('end_cycle', end)
