@@ -318,7 +318,7 @@ Specification
        ``REQ_PACING`` 150 while the port is held low for 500, 149 and 1200 cycles
        and ready on half the cycles, first beats taken at least ``REQ_PACING``
        apart (the model times a request from its first beat taken)
-     - ``req_pacing`` (known failure)
+     - ``req_pacing``
      - ``c_tx_backpressure``
    * - message output
      - messages split into beats, last beat partial
