@@ -304,9 +304,7 @@ module bfh_gap_mgr #(
   logic [  Entries-1:0] last_vec;
   logic [  IdxBits-1:0] last_index;
   logic                 peer_stale;
-  logic [DeadlineW-1:0] open_time_q;  // time of the cycle before
-  logic [DeadlineW-1:0] peer_wait_q;
-  logic [DeadlineW-1:0] wait_deadline;
+  logic [DeadlineW-1:0] wait_deadline_q;  // time plus peer wait, a cycle old
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -328,15 +326,11 @@ module bfh_gap_mgr #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_time_q <= '0;
-      peer_wait_q <= '0;
+      wait_deadline_q <= '0;
     end else begin
-      open_time_q <= now;
-      peer_wait_q <= regs_i.peer_wait;
+      wait_deadline_q <= now + regs_i.peer_wait;
     end
   end
-
-  assign wait_deadline = open_time_q + peer_wait_q;
 
   always_comb begin
     logic [IdxBits-1:0] target;
@@ -352,11 +346,11 @@ module bfh_gap_mgr #(
     // Retry deadlines follow the previous deadline, not the time of the
     // request, so a request held up by retx_if does not delay the loss.
     // A new entry takes the time as its deadline, and the peer wait is
-    // added one cycle later unless the peer is stale. The adder then starts
-    // from registers of the time and the wait and not from the inputs.
+    // added one cycle later from a register unless the peer is stale. The
+    // sum is registered before it fans out to every entry.
     for (int i = 0; i < Entries; i++) begin
       if (entry_q[i].wait_add) begin
-        entry_d[i].deadline = wait_deadline;
+        entry_d[i].deadline = wait_deadline_q;
         entry_d[i].wait_add = 1'b0;
       end
       if (lose_vec[i]) begin
