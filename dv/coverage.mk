@@ -29,9 +29,12 @@ COV_KNOWN := $(filter $(TOP_KNOWN_FAIL),$(COV_TOPS))
 # REPORT
 # Only runs that passed reach the merge, and the report fails on any run
 # that did not, known failures aside.
-coverage:
+# Run alone, the target starts COV_JOBS runs at a time; under make -j it
+# shares make's job slots. Asked for with other checks, it waits for them.
+coverage: | $(filter lint test elab,$(MAKECMDGOALS))
 	@rm -rf $(COV_BUILD); mkdir -p $(COV_BUILD)/merged
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(COV_JOBS) cov-runs
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(if $(filter -j%,$(MAKEFLAGS)),,-j$(COV_JOBS)) cov-runs
 	@data=$$(ls $(COV_BUILD)/unit/*/cov_*.dat $(COV_BUILD)/top/*/cov.dat 2>/dev/null); \
 	  if [ -n "$$data" ]; then \
 	    $(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged/coverage.dat $$data && \

@@ -1,8 +1,11 @@
 # FORMAL
 # Each run is an sby task. A failed, undecided or erroring proof, or an
 # unreached cover, ends sby with a non-zero status and stops the target.
-# Run with -j2, the tasks are independent.
+# The tasks are independent. Run alone, the target starts FORMAL_JOBS of them
+# at a time; under make -j they share make's job slots. Asked for with other
+# checks, it waits for them.
 FORMAL_DIR := $(abspath $(BUILD))/formal
+FORMAL_JOBS ?= $(shell nproc)
 FORMAL_SEQ_TASKS := generation bounded cover
 FORMAL_GAP_TASKS := progress
 
@@ -11,8 +14,12 @@ FORMAL_GAP_TASKS := progress
 FORMAL_KNOWN := seq-event_wait
 FORMAL_REASON_seq-event_wait := a loss event still waits 28 cycles or more in the seq_arb arbiter: each low-priority source now ages on its own and holds verdicts back after 16 cycles, but follow-up chains of other events still go first, and the longer bound that this gives has not been proved
 
-.PHONY: formal formal-known
-formal: $(FORMAL_SEQ_TASKS:%=formal-seq-%) $(FORMAL_GAP_TASKS:%=formal-gap-%)
+.PHONY: formal formal-runs formal-known
+formal: | $(filter lint test elab coverage,$(MAKECMDGOALS))
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(if $(filter -j%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) formal-runs
+
+formal-runs: $(FORMAL_SEQ_TASKS:%=formal-seq-%) $(FORMAL_GAP_TASKS:%=formal-gap-%)
 
 formal-known: $(FORMAL_KNOWN:%=formal-known-%)
 
