@@ -8,6 +8,6 @@ MUTANT_UNITS ?= $(UNIT_TESTS) core
 # have wall-clock limits.
 .PHONY: mutants
 mutants: | $(filter lint test elab coverage formal,$(MAKECMDGOALS))
-	$(PYTHON) dv/mutants/run.py --table dv/mutants/table.csv --out $(BUILD)/mutants \
+	PYTHON=$(PYTHON) $(PYTHON) dv/mutants/run.py --table dv/mutants/table.csv --out $(BUILD)/mutants \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --proof-timeout $(MUTANT_PROOF_TIMEOUT) --units $(MUTANT_UNITS)

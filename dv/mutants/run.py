@@ -67,24 +67,29 @@ def copy_tree(root, tree):
 
 
 def apply(row, tree):
-    """Change the row's line in the copy; False when its text is gone."""
+    """Change the row's line in the copy and return None, or say why it cannot.
+
+    A line that moved is followed only when its text is unique in the file.
+    """
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
-        return False
+        return "line gone"
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
     drawn = int(row["line"]) - 1
     found = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
     if drawn < len(lines) and drawn in found:
         target = drawn
+    elif len(found) == 1:
+        target = found[0]
     elif found:
-        target = min(found, key=lambda i: abs(i - drawn))
+        return "line moved"
     else:
-        return False
+        return "line gone"
     lines[target] = lines[target].replace(row["old"], row["new"], 1)
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
-    return True
+    return None
 
 
 def descendants(pid):
@@ -192,11 +197,10 @@ def run_row(row, root, out, timeout, proof_timeout):
     tree = os.path.join(out, f"m{int(row['id']):03d}")
     copy_tree(root, tree)
     proof = EQUIVALENT.match(row["note"])
-    if not apply(row, tree):
-        result = "line gone"
-    elif proof:
+    result = apply(row, tree)
+    if result is None and proof:
         result = run_proof(root, tree, proof.group(1), proof_timeout)
-    else:
+    elif result is None:
         result = run_test(tree, row["test"], timeout)
     if result in ("killed", "survived", "equivalent"):
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
