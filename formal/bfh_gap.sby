@@ -15,6 +15,8 @@ progress: abc bmc3
 read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_props.sv bfh_gap_fv.sv --top bfh_gap_fv
 prep -flatten -top bfh_gap_fv
 chformal -assert -remove t:$check c:u_props.g_progress* %d
+# A task that lost its properties to a renamed check must not pass.
+select -assert-min 1 t:$check r:FLAVOR=assert %i
 opt_clean
 
 [files]

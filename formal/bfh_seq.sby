@@ -33,6 +33,11 @@ bounded: chformal -assert -remove c:u_props.generation_* c:u_props.g_progress* c
 cover: chformal -assert -remove c:u_props.g_event_wait*
 cover: chformal -cover -remove c:u_props.cover_gap_event_starved
 event_wait: chformal -assert -remove t:$check c:u_props.g_event_wait* %d
+# A task that lost its properties to a renamed check must not pass.
+generation: select -assert-min 1 t:$check r:FLAVOR=assert %i
+bounded: select -assert-min 1 t:$check r:FLAVOR=assert %i
+cover: select -assert-min 1 t:$check r:FLAVOR=cover %i
+event_wait: select -assert-min 1 t:$check r:FLAVOR=assert %i
 opt_clean
 
 [files]
