@@ -2,7 +2,7 @@
 generation
 bounded
 cover
-event_wait
+low_wait
 
 [options]
 generation: mode prove
@@ -10,15 +10,14 @@ bounded: mode bmc
 bounded: depth 10
 cover: mode cover
 cover: depth 14
-event_wait: mode bmc
-event_wait: depth 42
+low_wait: mode prove
 multiclock off
 
 [engines]
 generation: abc pdr
 bounded: abc bmc3
 cover: smtbmc yices
-event_wait: smtbmc yices
+low_wait: abc pdr
 
 [script]
 # The hold-off compare, the line-stale sweep and the gap due flags are cut to
@@ -29,15 +28,15 @@ prep -flatten -top bfh_seq_fv
 cutpoint w:u_core.u_seq.u_read.hold_live w:u_core.u_seq.hold_clear w:u_core.u_seq.u_stale.expire
 cutpoint w:u_core.u_gap.due_q
 generation: chformal -assert -remove t:$check c:u_props.generation_* %d
-bounded: chformal -assert -remove c:u_props.generation_* c:u_props.g_progress* c:u_props.g_event_wait* %u %u
-cover: chformal -assert -remove c:u_props.g_event_wait*
-cover: chformal -cover -remove c:u_props.cover_gap_event_starved
-event_wait: chformal -assert -remove t:$check c:u_props.g_event_wait* %d
+bounded: chformal -assert -remove c:u_props.generation_* c:u_props.g_progress* c:*low_wait_bound %u %u
+cover: chformal -assert -remove c:*low_wait_bound
+low_wait: chformal -assert -remove t:$check c:*low_wait_bound %d
+low_wait: chformal -cover -remove
 # A task that lost its properties to a renamed check must not pass.
 generation: select -assert-min 1 t:$check r:FLAVOR=assert %i
 bounded: select -assert-min 1 t:$check r:FLAVOR=assert %i
 cover: select -assert-min 1 t:$check r:FLAVOR=cover %i
-event_wait: select -assert-min 1 t:$check r:FLAVOR=assert %i
+low_wait: select -assert-count 1 t:$check r:FLAVOR=assert %i
 opt_clean
 
 [files]

@@ -245,8 +245,7 @@ module bfh_seq_fv
       .disp_t   (disp_t),
       .list_op_t(list_op_t),
       .gap_op_t (gap_op_t),
-      .gap_evt_t(gap_evt_t),
-      .EventWait(1'b1)
+      .gap_evt_t(gap_evt_t)
   ) u_props (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

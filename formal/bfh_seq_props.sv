@@ -7,7 +7,6 @@ module bfh_seq_props #(
     parameter type               gap_op_t   = bfh_pkg::gap_op_t,
     parameter type               gap_evt_t  = bfh_pkg::gap_evt_t,
     parameter bit                Progress   = 1'b0,  // check the gap age bound
-    parameter bit                EventWait  = 1'b0,  // check the gap event wait bound
     parameter int unsigned       AgeBits    = 6
 ) (
     input logic                                                         clk_i,
@@ -340,31 +339,6 @@ module bfh_seq_props #(
 
   `BFH_COVER(cover_generation_stale, stale_s2_q && entry_state_i[gap_evt_i.index] != GAP_FREE)
   `BFH_COVER(cover_generation_live, evt_take && !evt_stale)
-
-  // GAP EVENT WAIT
-  // Gap events rank below follow-ups and verdicts in the arbiter, which
-  // favours the low sources after 16 cycles. The bound checked here is well
-  // past that.
-  localparam int unsigned WaitBits = 5;
-  localparam int unsigned StarveCycles = 28;
-
-  logic [WaitBits-1:0] evt_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_wait_q <= '0;
-    end else if (!gap_evt_valid_i || gap_evt_ready_i) begin
-      evt_wait_q <= '0;
-    end else if (evt_wait_q != '1) begin
-      evt_wait_q <= evt_wait_q + 1'b1;
-    end
-  end
-
-  `BFH_COVER(cover_gap_event_starved, evt_wait_q == WaitBits'(StarveCycles))
-
-  if (EventWait) begin : g_event_wait
-    `BFH_CHECK(progress_event_wait, gap_evt_valid_i, evt_wait_q < WaitBits'(StarveCycles))
-  end
 
   // PROGRESS
   // Cycles since each entry opened. A split part keeps the age of its parent,

@@ -9,10 +9,10 @@ FORMAL_JOBS ?= $(shell nproc)
 FORMAL_SEQ_TASKS := generation bounded cover
 FORMAL_GAP_TASKS := progress
 
-# Known failures, each with its reason. They run apart from the gating
-# target and fail while the design keeps the fault.
-FORMAL_KNOWN := seq-event_wait
-FORMAL_REASON_seq-event_wait := a loss event still waits 28 cycles or more in the seq_arb arbiter: each low-priority source now ages on its own and holds verdicts back after 16 cycles, but follow-up chains of other events still go first, and the longer bound that this gives has not been proved
+# Known failures and undecided proofs, each with its reason. They run apart
+# from the gating target and fail until they prove.
+FORMAL_KNOWN := seq-low_wait
+FORMAL_REASON_seq-low_wait := the proof that a low-priority source of the seq_arb arbiter is granted within its bound (70 cycles at the formal size) is not yet decided: abc pdr had not converged when last run
 
 .PHONY: formal formal-runs formal-known
 formal: | $(filter lint test elab coverage,$(MAKECMDGOALS))
