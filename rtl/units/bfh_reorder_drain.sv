@@ -76,6 +76,7 @@ module bfh_reorder_drain #(
   item_t                                       push_item_q;
   logic                                        push_short_q;
   logic      [Channels-1:0]                    waiting;  // queued, or on its way to the lists
+  logic      [Channels-1:0]                    pushing;  // pushed onto the lists this cycle
 
   // OWNERSHIP
   logic      [Channels-1:0][OwnW-1:0]          owned;
@@ -175,7 +176,8 @@ module bfh_reorder_drain #(
       !slot_active[release_channel_i] && !pop_busy[release_channel_i];
   assign short_free = lane_idle[LaneShort] && !(pop_valid && pop_short_q);
   assign turn_free = lane_idle[LaneLong] && !turn_q;
-  assign fast_short = release_valid_i && release_free && release_short && short_free;
+  assign fast_short = release_valid_i && release_free && release_short && short_free &&
+      !short_any;
   assign fast_long = release_valid_i && release_free && !fast_short &&
       (!release_short || turn_free);
   assign fast_turn = fast_long && turn_free;
@@ -201,11 +203,13 @@ module bfh_reorder_drain #(
   end
 
   always_comb begin
-    waiting = queued;
+    pushing = '0;
     if (push_q) begin
-      waiting[push_item_q.channel] = 1'b1;
+      pushing[push_item_q.channel] = 1'b1;
     end
   end
+
+  assign waiting = queued | pushing;
 
   bfh_reorder_items #(
       .Cfg(Cfg),
@@ -274,7 +278,8 @@ module bfh_reorder_drain #(
   // lane. The popped item starts a cycle later, when the pool returns it.
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
-      short_request[c] = head_valid[c] && head_short[c] && own_short_ok[c] && !slot_active[c];
+      short_request[c] = head_valid[c] && head_short[c] && own_short_ok[c] && !slot_active[c] &&
+          !pushing[c];
     end
   end
 
@@ -289,7 +294,9 @@ module bfh_reorder_drain #(
       .index_o(short_pick)
   );
 
-  assign short_pop = short_free && !fast_short && short_any;
+  // A queued item goes ahead of a release that would start at once, which
+  // keeps the release off the lists' updates.
+  assign short_pop = short_free && short_any;
 
   assign short_start = fast_short || (pop_valid && pop_short_q);
   assign short_item  = fast_short ? release_item : pop_item;
@@ -300,7 +307,7 @@ module bfh_reorder_drain #(
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
       activate_request[c] = head_valid[c] && !head_short[c] && !slot_active[c] &&
-          own_long_ok[c] && !pop_busy[c];
+          own_long_ok[c] && !pop_busy[c] && !pushing[c];
     end
   end
 
@@ -448,6 +455,8 @@ module bfh_reorder_drain #(
       .start_known_i(fast_short),
       .start_written_i(release_written_i),
       .start_steal_i(fast_short),
+      .lookup_i(pop_valid && pop_short_q),
+      .lookup_cell_i(pop_item.first),
       .idle_o(lane_idle[LaneShort]),
       .end_valid_o(lane_end[LaneShort]),
       .end_item_o(lane_end_item[LaneShort]),
@@ -487,6 +496,8 @@ module bfh_reorder_drain #(
       .start_known_i(long_known),
       .start_written_i(release_written_i),
       .start_steal_i(fast_turn),
+      .lookup_i(turn_q),
+      .lookup_cell_i(slot_next[turn_channel_q]),
       .idle_o(lane_idle[LaneLong]),
       .end_valid_o(lane_end[LaneLong]),
       .end_item_o(lane_end_item[LaneLong]),

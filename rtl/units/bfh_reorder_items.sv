@@ -64,8 +64,13 @@ module bfh_reorder_items #(
   ref_t                               push_ref;
   logic    [ ChanW-1:0]               push_channel;
   logic                               push_link;  // list not empty, link the tail
-  logic                               push_after_pop;  // onto the entry being popped
   link_t                              push_link_data;
+  logic                               link_we_q;  // tail link written a cycle after its push
+  logic                               link_marker_q;
+  logic    [ CellW-1:0]               link_addr_q;
+  link_t                              link_data_q;
+  logic                               pop_bypass_q;  // popped link written in the pop cycle
+  link_t                              pop_bypass_data_q;
 
   // POP
   ref_t                               pop_ref;
@@ -97,8 +102,7 @@ module bfh_reorder_items #(
   assign push_channel = push_item_i.channel;
   assign push_ref.marker = push_marker;
   assign push_ref.index = push_marker ? CellW'(free_index) : push_item_i.first;
-  assign push_after_pop = pop_i && (pop_channel_i == push_channel) && pop_last;
-  assign push_link = push_i && (count[push_channel] != '0) && !push_after_pop;
+  assign push_link = push_i && (count[push_channel] != '0);
   assign push_link_data.next = push_ref;
   assign push_link_data.short_item = push_short_i;
 
@@ -181,17 +185,37 @@ module bfh_reorder_items #(
   );
 
   // ITEM LINKS
-  // The link of the channel's tail is written when the next item arrives,
-  // and the head's link is read when the head leaves.
+  // The link of the channel's tail is written a cycle after the next item
+  // arrives, which keeps the list decode off the RAM's write decode. A head
+  // that leaves in the cycle of that write takes the written link.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_we_q <= 1'b0;
+    end else begin
+      link_we_q <= push_link;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_link) begin
+      link_marker_q <= tail[push_channel].marker;
+      link_addr_q   <= tail[push_channel].index;
+      link_data_q   <= push_link_data;
+    end
+    pop_bypass_q      <= link_we_q && (link_marker_q == pop_ref.marker) &&
+        (link_addr_q == pop_ref.index);
+    pop_bypass_data_q <= link_data_q;
+  end
+
   bfh_ram_1r1w #(
       .Words(Cells),
       .Width($bits(link_t))
   ) run_link_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(push_link && !tail[push_channel].marker),
-      .waddr_i(tail[push_channel].index),
-      .wdata_i(push_link_data),
+      .we_i(link_we_q && !link_marker_q),
+      .waddr_i(link_addr_q),
+      .wdata_i(link_data_q),
       .re_i(pop_i && !pop_ref.marker),
       .raddr_i(pop_ref.index),
       .rdata_o(run_link_rdata)
@@ -203,9 +227,9 @@ module bfh_reorder_items #(
   ) mark_link_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(push_link && tail[push_channel].marker),
-      .waddr_i(tail[push_channel].index[MarkerW-1:0]),
-      .wdata_i(push_link_data),
+      .we_i(link_we_q && link_marker_q),
+      .waddr_i(link_addr_q[MarkerW-1:0]),
+      .wdata_i(link_data_q),
       .re_i(pop_i && pop_ref.marker),
       .raddr_i(pop_ref.index[MarkerW-1:0]),
       .rdata_o(mark_link_rdata)
@@ -214,7 +238,8 @@ module bfh_reorder_items #(
   // POP
   assign pop_ref = head[pop_channel_i];
   assign pop_last = (count[pop_channel_i] == CountW'(1));
-  assign pop_link = pop_ref_q.marker ? mark_link_rdata : run_link_rdata;
+  assign pop_link = pop_bypass_q ? pop_bypass_data_q :
+      pop_ref_q.marker ? mark_link_rdata : run_link_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,8 +298,7 @@ module bfh_reorder_items #(
           head[push_channel]       <= push_ref;
           head_short[push_channel] <= push_short_i;
         end
-        count[push_channel] <= count[push_channel] + 1'b1 -
-            CountW'(pop_i && (pop_channel_i == push_channel));
+        count[push_channel] <= count[push_channel] + 1'b1;
       end
     end
   end
@@ -299,10 +323,11 @@ module bfh_reorder_items #(
   else $error("bfh_reorder_items: push of an op that is not an item");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({push_i, pop_i}))
   else $error("bfh_reorder_items: unknown handshake");
+  // The drain never pops a channel in the cycle it pushes onto it, which
+  // keeps the pop decision off the list updates.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   push_i && push_link && pop_i && pop_channel_i == push_channel |->
-                   tail[push_channel] != head[push_channel])
-  else $error("bfh_reorder_items: tail link written while its head leaves");
+                   push_i && pop_i |-> pop_channel_i != push_channel)
+  else $error("bfh_reorder_items: push and pop of one channel in one cycle");
 `endif
 
 endmodule

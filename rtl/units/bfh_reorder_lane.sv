@@ -13,6 +13,8 @@ module bfh_reorder_lane #(
     input  logic                                          start_known_i,    // flag given
     input  logic                                          start_written_i,
     input  logic                                          start_steal_i,
+    input  logic                                          lookup_i,         // start needs a flag lookup
+    input  logic               [      bfh_pkg::CellW-1:0] lookup_cell_i,
     output logic                                          idle_o,
     output logic                                          end_valid_o,
     output logic                                          end_item_o,       // item ended
@@ -131,10 +133,10 @@ module bfh_reorder_lane #(
   assign link_read_o = read && walk_first;
   assign link_handle_o = walk_handle;
 
-  // A marker leaves at its start when the cell queue has room, and waits in
-  // the walk registers otherwise.
-  assign marker_go = credit && ((start && start_marker) || (busy && item_marker));
-  assign marker_item = busy ? item : start_item;
+  // A marker leaves from the walk registers, a cycle after its start, which
+  // keeps the release decision off the output.
+  assign marker_go = credit && busy && item_marker;
+  assign marker_item = item;
 
   // READ RESULT
   // The descriptor arrives with a packet's first cell. Every cell holds four
@@ -178,10 +180,12 @@ module bfh_reorder_lane #(
     end
   end
 
+  // A start that brings no flag is known a cycle ahead, so the lookup does
+  // not wait for the start decision.
   always_comb begin
     flag_cell_o = walk_cell;
-    if (start) begin
-      flag_cell_o = start_item.first;
+    if (lookup_i) begin
+      flag_cell_o = lookup_cell_i;
     end else if (pending) begin
       flag_cell_o = link_cell;
     end
@@ -198,7 +202,7 @@ module bfh_reorder_lane #(
       pending      <= read;
       walk_written <= (start && start_known_i) ? start_written_i : flag_written_i;
       walk_steal   <= start && start_steal_i && !start_marker;
-      if (start && !(start_marker && credit)) begin
+      if (start) begin
         busy       <= 1'b1;
         walk_first <= 1'b1;
       end
@@ -352,6 +356,11 @@ module bfh_reorder_lane #(
   else $error("bfh_reorder_lane: cell index past the buffer");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending |-> busy)
   else $error("bfh_reorder_lane: read result without a run");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lookup_i |-> start && !start_known_i && lookup_cell_i == start_item.first)
+  else $error("bfh_reorder_lane: flag lookup that does not match the start");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start && !start_known_i |-> lookup_i)
+  else $error("bfh_reorder_lane: start without its flag lookup");
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !busy)
   else $error("bfh_reorder_lane: run started during another");
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_steal_o |-> busy && walk_first)
