@@ -718,11 +718,16 @@ consumes an input, a decision, a write, an event or an output.
 Runs
 ~~~~
 
-The figures below are from one run of ``make model`` (four threads) on an
-8-core machine shared with other jobs, at a load average between 55 and 105.
-The protocol run took 762 s there, over the five-minute aim, with exactly the
-state count of an earlier run that took 131 s at a load average near 3. The
-key run and the pipeline run stayed under five minutes.
+The protocol figures below are from one run of ``make model`` (four threads)
+on an 8-core machine shared with other jobs, at a load average between 55 and
+105. The protocol run took 762 s there, over the five-minute aim, with exactly
+the state count of an earlier run that took 131 s at a load average near 3.
+The key run stayed under five minutes. The two pipeline runs were made
+separately, one after the other, with ``make -C model run-pipeline`` and
+``run-pipeline_reset`` at a load average near 90. Their times are the
+verifiers' own. With the compile of the generated C, which took up to three
+and a half minutes at that load, the pipeline target took 7 minutes 40 seconds
+of wall time and pipeline_reset 4 minutes 26 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -748,22 +753,34 @@ key run and the pipeline run stayed under five minutes.
      - 112 s
      - no error
    * - pipeline
-     - channel 0 with sequences 0 to 3 on both lines, channel 1 with 0 to 1
-       on line A only and a heartbeat at 1, 2 gap entries, 2 generations, 3
-       cells, 2 decided packets per verdict buffer, 2 drain records, one host
-       flush of channel 1
-     - 1,053,738
-     - 160 s
+     - channel 0 with sequences 0 to 2 on both lines, channel 1 with 0 to 1
+       on line A only and a heartbeat at 1, 2 gap entries, 2 generations, 2
+       cells, 2 decided packets per verdict buffer, a marker pool of 1 entry
+       with a reserve of 1, one host flush of channel 1, no session reset
+     - 244,335
+     - 220 s
+     - no error
+   * - pipeline_reset
+     - as pipeline, with a marker pool of 4 entries and a reserve of 3, one
+       session reset of channel 0 on either line at any point, and no flush
+     - 689,073
+     - 243 s
      - no error
 
 Every scenario that the models must reach was reached: table-full eviction,
 a split, a LOST event whose entry was freed or reused before it was taken,
 a late reply under the previous epoch arriving within the grace window and one
-arriving after its epoch expired, a d = 0 fill at
-the chain head during a drain (second review case S1), a held heartbeat
-completed by its writer (S3), a drain waiting on an unwritten cell, the single
-drain queue holding up another channel (S5), a discard run waiting on a decided
-store, and both lines presenting in one cycle.
+arriving after its epoch expired, a held heartbeat completed by its writer
+(S3), a drain waiting on an unwritten cell in either lane, two channels
+draining at once, a short lane head waiting for a direct delivery of its
+channel, an item waiting for its channel's record in the other lane, a
+discard run waiting on a decided store, the marker room flag clear, a
+session-reset packet held behind its channel's drain while both verdict
+buffers are empty, and both lines presenting in one cycle. A d = 0 fill at
+the chain head during a drain (second review case S1) needs gaps at 0 and 2
+with 1 and 3 held, which the cut sizes cannot reach. The earlier full size
+with one drain queue reached it, and the seq_arb unit test and the top-level
+``drain_fill`` test cover it.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -796,8 +813,17 @@ The pipeline model leaves out:
 - authentication failures (a failed copy is a lost copy, as in the protocol
   model),
 - modular ticket compare (tickets are kept relative to the channel's next, and
-  the model asserts that no channel ever has more than five outstanding),
-- session reset, synchronisation and key epochs, as in the protocol model.
+  the model asserts that no channel ever has more than eight outstanding),
+- synchronisation and key epochs, as in the protocol model, and the session
+  reset beyond one restart of channel 0 with one packet of the new session
+  (later copies of the old session are dropped, as in the hold-off),
+- the drain's cell queues and deliver's splitters (an item is finished when its
+  last cell is out, where the RTL counts it until ``drain_done``), and more
+  than one item start a cycle,
+- the round robin of the lanes (any startable item may start, and the long
+  lane may serve any active channel), which covers every service order,
+- the full size of the file's constants (sequences 0 to 3, 3 cells), which
+  runs far past five minutes.
 
 Decisions
 ~~~~~~~~~
@@ -834,9 +860,10 @@ follow them:
   and the RTL counts it until ``drain_done``.
 - The session-reset packet is stored and released after the reset marker. With
   it delivered directly (the constant ``DIRECT_RESET``), the model finds a
-  deadlock: the direct packet waits for its channel's drain items, which sit
-  behind another channel's item in the short lane, and that item waits for a
-  delivery queued behind the reset packet in the same verdict buffer.
+  deadlock after 11,668 states: the direct packet waits for its channel's
+  drain items, which sit behind another channel's run in the short lane, and
+  that run waits for a cell whose store is queued behind the reset packet in
+  the same verdict buffer.
 - A discard run takes no ticket and does not count as a pending drain, because
   deliver never sees it.
 - A flush skips the output from the channel's next expected sequence to its

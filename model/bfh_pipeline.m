@@ -8,10 +8,17 @@ const
   GENS: 2;               -- gap entry generations
   CELLS: 3;              -- reorder cells, one per packet
   HOLD: 2;               -- decided packets per verdict buffer
-  DRAIN_DEPTH: 2;        -- records in the drain queue
-  TICKETS: 6;            -- tickets outstanding per channel
-  PENDING: 3;            -- drain records per channel
+  QUEUE: 7;              -- items a channel list can hold (markers and runs)
+  MARKERS: 4;            -- marker pool
+  MARKER_RESERVE: 3;     -- free markers below which no new event is taken
+  SHORT_CELLS: 1;        -- a run of at most this many cells is short
+  TICKETS: 9;            -- tickets outstanding per channel
+  PENDING: 7;            -- drain records per channel
+  FLUSHES: 1;            -- host flushes in the run, 0 or 1
   FLUSH_CHANNEL: 1;      -- the host flushes this channel once
+  RESTARTS: 1;           -- session resets in the run, 0 or 1
+  RESTART_CHANNEL: 0;    -- the publisher restarts this channel
+  DIRECT_RESET: false;   -- deliver the restart packet directly (old design)
 
 type
   chan_t: 0..CHANNELS-1;
@@ -26,12 +33,13 @@ type
   cell_opt_t: -1..CELLS-1;
   ticket_t: 0..TICKETS-1;  -- tickets count from the channel's next to deliver
   line_t: enum { LINE_A, LINE_B };
-  source_t: enum { SRC_A, SRC_B, SRC_DRAIN };
+  source_t: enum { SRC_A, SRC_B, SRC_SHORT, SRC_LONG };
 
   verdict_t: record
     valid: boolean;
     channel: chan_t;
     seq: seq_t;
+    restart: boolean;      -- first packet of a new session
   end;
 
   action_t: enum { DISP_DROP, DISP_DELIVER, DISP_STORE };
@@ -42,6 +50,7 @@ type
     seq: seq_t;
     ticket: ticket_t;
     cell: cell_t;
+    restart: boolean;
   end;
 
   buffer_t: record
@@ -70,20 +79,32 @@ type
   cell_state_t: record
     owner: chan_opt_t;     -- -1 when free
     seq: seq_t;
+    restart: boolean;      -- holds the new session's packet
     written: boolean;
     link: cell_opt_t;
   end;
 
-  record_kind_t: enum { REC_RUN, REC_MARKER, REC_DISCARD };
+  record_kind_t: enum { REC_RUN, REC_MARKER, REC_RESET, REC_DISCARD };
 
   drain_rec_t: record
     kind: record_kind_t;
+    short: boolean;        -- read by the short lane
     channel: chan_t;
     cursor: cell_t;        -- RUN, DISCARD: next cell to read
     last: cell_t;
     ticket: ticket_t;      -- RUN, MARKER
     lo: seq_t;             -- MARKER
     hi: seq_t;
+  end;
+
+  item_queue_t: record   -- one channel's items, in release order
+    count: 0..QUEUE;
+    item: array [0..QUEUE - 1] of drain_rec_t;
+  end;
+
+  lane_slot_t: record    -- an item a lane has started
+    valid: boolean;
+    rec: drain_rec_t;
   end;
 
   channel_t: record
@@ -93,6 +114,7 @@ type
     tail: cell_opt_t;
     pending: 0..PENDING;   -- drain records not yet output
     ticket: ticket_t;      -- tickets issued and not yet delivered
+    restarted: boolean;    -- the old session has ended
   end;
 
 var
@@ -106,16 +128,20 @@ var
   gap: array [entry_t] of gap_entry_t;
   event: gap_evt_t;
   flushed: boolean;
+  restart_sent: boolean;
   idle_phase: boolean;   -- toggles only once everything is done
 
   -- REORDER
   cell: array [cell_t] of cell_state_t;
-  drain_count: 0..DRAIN_DEPTH;
-  drain: array [0..DRAIN_DEPTH-1] of drain_rec_t;
+  items: array [chan_t] of item_queue_t;
+  short_lane: lane_slot_t;                  -- the short lane reads one item
+  long_slot: array [chan_t] of lane_slot_t; -- the long lane, one item a channel
 
   -- DELIVER AND CHECKER
   out_next: array [chan_t] of count_t;
   skipped: array [chan_t] of boolean;   -- a flush may skip sequences
+  out_reset: array [chan_t] of boolean; -- reset marker output
+  out_new: array [chan_t] of boolean;   -- new session's packet output
 
 -- HELPERS
 
@@ -195,6 +221,19 @@ begin
   out_next[c] := hi + 1;
 end;
 
+procedure emit_reset(c: chan_t);
+begin
+  assert chan[c].restarted & out_next[c] = chan[c].next & !out_reset[c]
+    "reset marker before the old session has left, or repeated";
+  out_reset[c] := true;
+end;
+
+procedure emit_new(c: chan_t);
+begin
+  assert out_reset[c] & !out_new[c] "new session's packet before the reset marker, or repeated";
+  out_new[c] := true;
+end;
+
 -- TICKETS
 -- Tickets are held relative to the channel's next ticket to deliver, so the
 -- item whose ticket is 0 may go. Delivering an item moves every other ticket
@@ -221,12 +260,24 @@ begin
       end;
     end;
   end;
-  for i: 0..DRAIN_DEPTH-1 do
-    if i < drain_count then
-      if drain[i].kind != REC_DISCARD & drain[i].channel = c then
-        assert drain[i].ticket > 0 "two items with one ticket";
-        drain[i].ticket := drain[i].ticket - 1;
+  for i: 0..QUEUE - 1 do
+    if i < items[c].count then
+      if items[c].item[i].kind != REC_DISCARD then
+        assert items[c].item[i].ticket > 0 "two items with one ticket";
+        items[c].item[i].ticket := items[c].item[i].ticket - 1;
       end;
+    end;
+  end;
+  if short_lane.valid then
+    if short_lane.rec.kind != REC_DISCARD & short_lane.rec.channel = c then
+      assert short_lane.rec.ticket > 0 "two items with one ticket";
+      short_lane.rec.ticket := short_lane.rec.ticket - 1;
+    end;
+  end;
+  if long_slot[c].valid then
+    if long_slot[c].rec.kind != REC_DISCARD then
+      assert long_slot[c].rec.ticket > 0 "two items with one ticket";
+      long_slot[c].rec.ticket := long_slot[c].rec.ticket - 1;
     end;
   end;
 end;
@@ -238,6 +289,7 @@ begin
   assert cell[x].owner = -1 "cell given twice";
   cell[x].owner := c;
   cell[x].seq := s;
+  cell[x].restart := false;
   cell[x].written := false;
   undefine cell[x].link;
 end;
@@ -246,6 +298,7 @@ procedure give_back(x: cell_t);
 begin
   cell[x].owner := -1;
   undefine cell[x].seq;
+  undefine cell[x].restart;
   undefine cell[x].written;
   undefine cell[x].link;
 end;
@@ -270,11 +323,67 @@ begin
   end;
 end;
 
-procedure queue(r: drain_rec_t);
+-- ITEM LISTS
+-- Runs sit at their first cell and need no entry. Markers take an entry of
+-- the marker pool from their release until their item starts.
+function markers_used(): 0..QUEUE * CHANNELS;
+var n: 0..QUEUE * CHANNELS;
 begin
-  assert drain_count < DRAIN_DEPTH "drain queue overflow";
-  drain[drain_count] := r;
-  drain_count := drain_count + 1;
+  n := 0;
+  for c: chan_t do
+    for i: 0..QUEUE - 1 do
+      if i < items[c].count then
+        if items[c].item[i].kind = REC_MARKER | items[c].item[i].kind = REC_RESET then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- The room flag: no new event is taken while fewer than MARKER_RESERVE
+-- marker entries are free. The releases of an event taken come from the rest.
+function room(): boolean;
+begin
+  return markers_used() + MARKER_RESERVE <= MARKERS;
+end;
+
+procedure queue(r: drain_rec_t);
+var c: chan_t;
+begin
+  c := r.channel;
+  assert items[c].count < QUEUE "channel item list overflow";
+  if r.kind = REC_MARKER | r.kind = REC_RESET then
+    assert markers_used() < MARKERS "marker pool overflow";
+  end;
+  items[c].item[items[c].count] := r;
+  items[c].count := items[c].count + 1;
+end;
+
+procedure unqueue(c: chan_t);
+begin
+  for i: 0..QUEUE - 1 do
+    if i + 1 < items[c].count then
+      items[c].item[i] := items[c].item[i + 1];
+    end;
+  end;
+  undefine items[c].item[items[c].count - 1];
+  items[c].count := items[c].count - 1;
+end;
+
+-- Cells of a chain piece from cell x up to cell last
+function run_cells(x: cell_t; last: cell_t): 1..CELLS;
+var n: 1..CELLS;
+var y: cell_t;
+begin
+  n := 1;
+  y := x;
+  while y != last do
+    y := cell[y].link;
+    n := n + 1;
+  end;
+  return n;
 end;
 
 -- Detach the run from the chain head up to cell 'last' with a ticket
@@ -285,6 +394,7 @@ begin
   r.channel := c;
   r.cursor := chan[c].head;
   r.last := last;
+  r.short := run_cells(chan[c].head, last) <= SHORT_CELLS;
   r.ticket := issue(c);
   undefine r.lo;
   undefine r.hi;
@@ -301,12 +411,28 @@ procedure marker(c: chan_t; lo: seq_t; hi: seq_t);
 var r: drain_rec_t;
 begin
   r.kind := REC_MARKER;
+  r.short := true;
   r.channel := c;
   undefine r.cursor;
   undefine r.last;
   r.ticket := issue(c);
   r.lo := lo;
   r.hi := hi;
+  queue(r);
+  chan[c].pending := chan[c].pending + 1;
+end;
+
+procedure reset_marker(c: chan_t);
+var r: drain_rec_t;
+begin
+  r.kind := REC_RESET;
+  r.short := true;
+  r.channel := c;
+  undefine r.cursor;
+  undefine r.last;
+  r.ticket := issue(c);
+  undefine r.lo;
+  undefine r.hi;
   queue(r);
   chan[c].pending := chan[c].pending + 1;
 end;
@@ -337,13 +463,53 @@ begin
   end;
 end;
 
--- Records that the decision for a verdict can release, for the stall check
-function needs_records(c: chan_t; s: seq_t): 0..2;
+-- SESSION RESET
+-- Every gap is declared lost in place, the held packets leave with their
+-- markers, then the reset marker, then the new packet. The new packet is
+-- stored and released as a run of its own, or dropped when no cell is free,
+-- in which case the session is not reset.
+procedure decide_restart(line: line_t; c: chan_t);
+var g: entry_opt_t;
+var x: cell_opt_t;
+var h: held_t;
 begin
-  if s = chan[c].next then
-    return 1;
+  h.channel := c;
+  h.seq := 0;
+  h.restart := true;
+  h.action := DISP_DROP;
+  undefine h.ticket;
+  undefine h.cell;
+  x := free_cell();
+  if DIRECT_RESET | x != -1 then
+    for i: 0..ENTRIES do
+      if chan[c].next <= chan[c].highest then
+        g := lookup(c, chan[c].next);
+        if g != -1 then
+          marker(c, gap[g].lo, gap[g].hi);
+          chan[c].next := gap[g].hi + 1;
+          free_gap(g);
+        end;
+        release(c);
+      end;
+    end;
+    assert chan[c].head = -1 "held packets left behind by a session reset";
+    reset_marker(c);
+    chan[c].restarted := true;
+    if DIRECT_RESET then
+      h.action := DISP_DELIVER;
+      h.ticket := issue(c);
+    else
+      h.action := DISP_STORE;
+      h.cell := x;
+      take_cell(x, c, 0);
+      cell[x].restart := true;
+      link_after(c, x, -1);
+      detach(c, x);
+    end;
   end;
-  return 0;
+  assert buffer[line].count < HOLD "verdict buffer overflow";
+  buffer[line].entry[buffer[line].count] := h;
+  buffer[line].count := buffer[line].count + 1;
 end;
 
 -- SEQ_ARB DECISION
@@ -355,11 +521,15 @@ var h: held_t;
 begin
   h.channel := c;
   h.seq := s;
+  h.restart := false;
   h.action := DISP_DROP;
   undefine h.ticket;
   undefine h.cell;
 
-  if s < chan[c].next then
+  if chan[c].restarted then
+    -- a copy of the old session, stale within the hold-off
+
+  elsif s < chan[c].next then
     -- stale or duplicate
 
   elsif s = chan[c].next & lookup(c, s) != -1 & gap[lookup(c, s)].state = GAP_LOST then
@@ -509,6 +679,7 @@ begin
     r.channel := c;
     r.cursor := chan[c].head;
     r.last := chan[c].tail;
+    r.short := run_cells(chan[c].head, chan[c].tail) <= SHORT_CELLS;
     undefine r.ticket;
     undefine r.lo;
     undefine r.hi;
@@ -538,17 +709,6 @@ begin
   buffer[line].count := buffer[line].count - 1;
 end;
 
-procedure pop_drain();
-begin
-  for i: 0..DRAIN_DEPTH-1 do
-    if i + 1 < drain_count then
-      drain[i] := drain[i + 1];
-    end;
-  end;
-  undefine drain[drain_count - 1];
-  drain_count := drain_count - 1;
-end;
-
 function line_ready(line: line_t): boolean;
 begin
   if buffer[line].count = 0 then
@@ -558,15 +718,14 @@ begin
        & buffer[line].entry[0].ticket = 0;
 end;
 
-function drain_ready(): boolean;
+-- A started item may output when its ticket is the channel's next, and a
+-- run only once its next cell is written.
+function item_ready(r: drain_rec_t): boolean;
 begin
-  if drain_count = 0 then
-    return false;
-  end;
-  if drain[0].kind = REC_MARKER then
-    return drain[0].ticket = 0;
-  elsif drain[0].kind = REC_RUN then
-    return drain[0].ticket = 0 & cell[drain[0].cursor].written;
+  if r.kind = REC_MARKER | r.kind = REC_RESET then
+    return r.ticket = 0;
+  elsif r.kind = REC_RUN then
+    return r.ticket = 0 & cell[r.cursor].written;
   end;
   return false;
 end;
@@ -575,52 +734,102 @@ procedure deliver_line(line: line_t);
 var c: chan_t;
 begin
   c := buffer[line].entry[0].channel;
-  emit(c, buffer[line].entry[0].seq, buffer[line].entry[0].seq);
+  if buffer[line].entry[0].restart then
+    emit_new(c);
+  else
+    emit(c, buffer[line].entry[0].seq, buffer[line].entry[0].seq);
+  end;
   pop(line);
   advance(c);
 end;
 
--- One drain step of a run: read the cursor cell, output it, free it.
-procedure drain_step();
+-- One step of a started item: a marker, or one cell (one packet) of a run.
+-- Returns true when the item has ended, and the caller then frees the lane
+-- and moves the channel's tickets on.
+function lane_step(var r: drain_rec_t): boolean;
 var x: cell_t;
 var c: chan_t;
 begin
-  c := drain[0].channel;
-  if drain[0].kind = REC_MARKER then
-    emit(c, drain[0].lo, drain[0].hi);
+  c := r.channel;
+  if r.kind = REC_MARKER then
+    emit(c, r.lo, r.hi);
     chan[c].pending := chan[c].pending - 1;
-    pop_drain();
-    advance(c);
-  else
-    x := drain[0].cursor;
-    assert cell[x].owner = c "drain reads a cell of another owner";
-    assert cell[x].written "drain outputs a cell before its write lands";
-    emit(c, cell[x].seq, cell[x].seq);
-    if x = drain[0].last then
-      chan[c].pending := chan[c].pending - 1;
-      pop_drain();
-      give_back(x);
-      advance(c);
-    else
-      drain[0].cursor := cell[x].link;
-      give_back(x);
-    end;
+    return true;
   end;
+  if r.kind = REC_RESET then
+    emit_reset(c);
+    chan[c].pending := chan[c].pending - 1;
+    return true;
+  end;
+  x := r.cursor;
+  assert cell[x].owner = c "drain reads a cell of another owner";
+  assert cell[x].written "drain outputs a cell before its write lands";
+  if cell[x].restart then
+    emit_new(c);
+  else
+    emit(c, cell[x].seq, cell[x].seq);
+  end;
+  if x = r.last then
+    give_back(x);
+    chan[c].pending := chan[c].pending - 1;
+    return true;
+  end;
+  r.cursor := cell[x].link;
+  give_back(x);
+  return false;
 end;
 
 -- A discard run frees each cell once it is written, and outputs nothing.
-procedure discard_step();
+function discard_step(var r: drain_rec_t): boolean;
 var x: cell_t;
 begin
-  x := drain[0].cursor;
+  x := r.cursor;
   if cell[x].written then
-    if x = drain[0].last then
-      pop_drain();
-    else
-      drain[0].cursor := cell[x].link;
-    end;
     give_back(x);
+    if x = r.last then
+      return true;
+    end;
+    r.cursor := cell[x].link;
   end;
+  return false;
+end;
+
+procedure end_short();
+begin
+  undefine short_lane.rec;
+  short_lane.valid := false;
+end;
+
+procedure end_long(c: chan_t);
+begin
+  undefine long_slot[c].rec;
+  long_slot[c].valid := false;
+end;
+
+-- A channel's head item may start in its lane when the other lane holds no
+-- unfinished item of the channel. The short lane reads one item at a time,
+-- and the long lane holds one item per channel.
+function can_start(c: chan_t): boolean;
+begin
+  if items[c].count = 0 then
+    return false;
+  end;
+  if items[c].item[0].short then
+    return !short_lane.valid & !long_slot[c].valid;
+  end;
+  return !long_slot[c].valid & !(short_lane.valid & short_lane.rec.channel = c);
+end;
+
+procedure start_item(c: chan_t);
+begin
+  if items[c].item[0].short then
+    short_lane.valid := true;
+    short_lane.rec := items[c].item[0];
+  else
+    long_slot[c].valid := true;
+    long_slot[c].rec := items[c].item[0];
+  end;
+  unqueue(c);
 end;
 
 -- Writer of one line: the head STORE lands in its cell.
@@ -639,10 +848,12 @@ function quiet(): boolean;
 begin
   return (forall l: line_t do forall c: chan_t do carried(l, c) -> sent[l][c] = length(c) end end)
        & (forall l: line_t do !verdict[l].valid & buffer[l].count = 0 end)
-       & drain_count = 0 & !event.valid
+       & (forall c: chan_t do items[c].count = 0 & !long_slot[c].valid end)
+       & !short_lane.valid & !event.valid
        & (forall g: entry_t do gap[g].state = GAP_FREE end)
        & (forall c: chan_t do chan[c].next = chan[c].highest + 1
-                                      & (skipped[c] | out_next[c] = chan[c].next) end)
+                                      & (skipped[c] | out_next[c] = chan[c].next)
+                                      & out_new[c] = chan[c].restarted end)
        & (forall x: cell_t do cell[x].owner = -1 end);
 end;
 
@@ -666,8 +877,11 @@ begin
     chan[c].tail := -1;
     chan[c].pending := 0;
     chan[c].ticket := 0;
+    chan[c].restarted := false;
     out_next[c] := 0;
     skipped[c] := false;
+    out_reset[c] := false;
+    out_new[c] := false;
   end;
   for g: entry_t do
     gap[g].state := GAP_FREE;
@@ -680,15 +894,23 @@ begin
   undefine event;
   event.valid := false;
   flushed := false;
+  restart_sent := false;
   idle_phase := false;
   for x: cell_t do
     cell[x].owner := -1;
     undefine cell[x].seq;
+    undefine cell[x].restart;
     undefine cell[x].written;
     undefine cell[x].link;
   end;
-  drain_count := 0;
-  undefine drain;
+  for c: chan_t do
+    items[c].count := 0;
+    undefine items[c].item;
+    long_slot[c].valid := false;
+    undefine long_slot[c].rec;
+  end;
+  short_lane.valid := false;
+  undefine short_lane.rec;
 end;
 
 -- LINES
@@ -704,7 +926,23 @@ ruleset l: line_t; c: chan_t; s: seq_t do
     verdict[l].valid := true;
     verdict[l].channel := c;
     verdict[l].seq := s;
+    verdict[l].restart := false;
     sent[l][c] := s + 1;
+  end;
+endruleset;
+
+-- The publisher restarts one channel once. Its first new packet may come on
+-- either line, after any part of the old session.
+ruleset l: line_t do
+  rule "restart"
+    RESTARTS > 0 & !restart_sent & !verdict[l].valid & buffer[l].count < HOLD
+  ==>
+  begin
+    verdict[l].valid := true;
+    verdict[l].channel := RESTART_CHANNEL;
+    verdict[l].seq := 0;
+    verdict[l].restart := true;
+    restart_sent := true;
   end;
 endruleset;
 
@@ -723,25 +961,61 @@ endruleset;
 -- seq_arb updates its state in the cycle of the decision, which is the
 -- forwarding assumption for back-to-back events on one channel.
 
-ruleset write_a: boolean; write_b: boolean; pick: source_t; expire: entry_opt_t; host_flush: -1..1 do
+ruleset write_a: boolean; write_b: boolean; pick: source_t; lc: chan_t; start: chan_opt_t;
+        expire: entry_opt_t; host_flush: -1..1 do
   rule "cycle"
-    (host_flush = -1 | (host_flush = FLUSH_CHANNEL & !flushed)) & (expire = -1 | gap[expire].state = GAP_WAIT)
+    (host_flush = -1 | (FLUSHES > 0 & host_flush = FLUSH_CHANNEL & !flushed)) & (expire = -1 | gap[expire].state = GAP_WAIT)
+    & (long_slot[lc].valid | !(exists c: chan_t do long_slot[c].valid end) & lc = 0)
+    & (pick != SRC_SHORT | short_lane.valid) & (pick != SRC_LONG | long_slot[lc].valid)
+    & (start = -1 & !(exists c: chan_t do can_start(c) end) | start != -1 & can_start(start))
   ==>
   var took: boolean;
   var stall: boolean;
+  var done_channel: chan_t;
   begin
-    -- DELIVER ARBITER AND DRAIN
-    if drain_count > 0 then
-      if drain[0].kind = REC_DISCARD then
-        discard_step();
+    -- DRAIN LANES AND DELIVER ARBITER
+    -- The short lane reads its item, and the long lane reads one packet of
+    -- the channel whose turn it is. A discard run reads without the output.
+    if short_lane.valid then
+      if short_lane.rec.kind = REC_DISCARD then
+        if discard_step(short_lane.rec) then
+          end_short();
+        end;
+      end;
+    end;
+    if long_slot[lc].valid then
+      if long_slot[lc].rec.kind = REC_DISCARD then
+        if discard_step(long_slot[lc].rec) then
+          end_long(lc);
+        end;
       end;
     end;
     if pick = SRC_A & line_ready(LINE_A) then
       deliver_line(LINE_A);
     elsif pick = SRC_B & line_ready(LINE_B) then
       deliver_line(LINE_B);
-    elsif pick = SRC_DRAIN & drain_ready() then
-      drain_step();
+    elsif pick = SRC_SHORT & short_lane.valid then
+      if item_ready(short_lane.rec) then
+        done_channel := short_lane.rec.channel;
+        if lane_step(short_lane.rec) then
+          end_short();
+          advance(done_channel);
+        end;
+      end;
+    elsif pick = SRC_LONG & long_slot[lc].valid then
+      if item_ready(long_slot[lc].rec) then
+        if lane_step(long_slot[lc].rec) then
+          end_long(lc);
+          advance(lc);
+        end;
+      end;
+    end;
+
+    -- ITEM START, ONE A CYCLE
+    if start != -1 then
+      if can_start(start) then
+        start_item(start);
+      end;
     end;
 
     -- VERDICT BUFFER HEADS
@@ -756,13 +1030,16 @@ ruleset write_a: boolean; write_b: boolean; pick: source_t; expire: entry_opt_t;
     end;
 
     -- SEQ_ARB, ONE EVENT, LINE A FIRST
-    -- An event that could release records waits while the drain queue
-    -- lacks room for them.
+    -- Every event waits while the marker room flag is clear.
     took := false;
     for l: line_t do
       if !took & verdict[l].valid then
-        stall := drain_count + needs_records(verdict[l].channel, verdict[l].seq) > DRAIN_DEPTH;
-        if !stall & buffer[l].count < HOLD then
+        stall := !room();
+        if !stall & buffer[l].count < HOLD & verdict[l].restart then
+          decide_restart(l, verdict[l].channel);
+          undefine verdict[l];
+          verdict[l].valid := false;
+        elsif !stall & buffer[l].count < HOLD then
           decide(l, verdict[l].channel, verdict[l].seq);
           undefine verdict[l];
           verdict[l].valid := false;
@@ -770,12 +1047,16 @@ ruleset write_a: boolean; write_b: boolean; pick: source_t; expire: entry_opt_t;
         took := true;
       end;
     end;
-    if !took & event.valid & drain_count + 2 <= DRAIN_DEPTH then
-      take_event();
-      took := true;
+    if !took & event.valid then
+      if room() then
+        take_event();
+        took := true;
+      end;
     end;
-    if !took & host_flush != -1 & drain_count < DRAIN_DEPTH then
-      flush(host_flush);
+    if !took & host_flush != -1 then
+      if room() then
+        flush(host_flush);
+      end;
     end;
 
     -- GAP TIMERS
@@ -835,16 +1116,17 @@ begin
   idle_phase := !idle_phase;
 end;
 
-cover "fill at the head during a drain" drain_count = DRAIN_DEPTH
-    & drain[DRAIN_DEPTH-1].kind = REC_RUN & drain[DRAIN_DEPTH-1].channel = 0
-    & cell[drain[DRAIN_DEPTH-1].cursor].seq = 2 & drain[DRAIN_DEPTH-1].cursor != drain[DRAIN_DEPTH-1].last;
-cover "held heartbeat written" exists x: cell_t do
-    cell[x].owner = HEARTBEAT_CHANNEL & cell[x].seq = HEARTBEAT_SEQ & cell[x].written end;
-cover "drain waits on an unwritten cell" drain_count > 0 & drain[0].kind = REC_RUN
-    & !cell[drain[0].cursor].written;
-cover "one drain queue holds up another channel" drain_count > 1 & drain[0].kind != REC_MARKER
-    & !cell[drain[0].cursor].written & drain[1].channel != drain[0].channel;
-cover "discard run waits on a decided store" drain_count > 0 & drain[0].kind = REC_DISCARD
-    & !cell[drain[0].cursor].written;
-cover "LOST marker released" drain_count > 0 & drain[0].kind = REC_MARKER;
+-- Covers. A cover ending in "-- reset" belongs to the session-reset run and one
+-- ending in "-- plain" to the run without it, and make model drops the other's.
+cover "held heartbeat written" exists x: cell_t do cell[x].owner = HEARTBEAT_CHANNEL & cell[x].seq = HEARTBEAT_SEQ & cell[x].written end;
+cover "drain waits on an unwritten cell" short_lane.valid & short_lane.rec.kind = REC_RUN & !cell[short_lane.rec.cursor].written;
+cover "long lane waits on an unwritten cell" exists c: chan_t do long_slot[c].valid & long_slot[c].rec.kind = REC_RUN & !cell[long_slot[c].rec.cursor].written end;
+cover "two channels draining at once" long_slot[0].valid & short_lane.valid & short_lane.rec.channel = 1;
+cover "short lane head waits for a direct delivery" short_lane.valid & short_lane.rec.kind != REC_DISCARD & short_lane.rec.ticket > 0;
+cover "discard run waits on a decided store" (short_lane.valid & short_lane.rec.kind = REC_DISCARD & !cell[short_lane.rec.cursor].written) | exists c: chan_t do long_slot[c].valid & long_slot[c].rec.kind = REC_DISCARD & !cell[long_slot[c].rec.cursor].written end; -- plain
+cover "LOST marker released" exists c: chan_t do items[c].count > 0 & items[c].item[0].kind = REC_MARKER end;
+cover "marker room clear" !room(); -- plain
 cover "both lines in one cycle" verdict[LINE_A].valid & verdict[LINE_B].valid;
+cover "item waits for its channel in the other lane" exists c: chan_t do items[c].count > 0 & !can_start(c) & (long_slot[c].valid | short_lane.valid & short_lane.rec.channel = c) end;
+cover "restart behind held packets" exists c: chan_t do items[c].count > 2 & items[c].item[items[c].count-1].kind = REC_RUN & cell[items[c].item[items[c].count-1].cursor].restart end; -- reset
+cover "restart packet held behind its drain while the line moves on" exists x: cell_t do cell[x].owner != -1 & cell[x].restart & buffer[LINE_A].count = 0 & buffer[LINE_B].count = 0 & chan[cell[x].owner].pending > 1 end; -- reset
