@@ -419,9 +419,14 @@ an item at its output that waits for the other lane.
 
 A released item whose channel has nothing queued and no undelivered record in
 either lane starts straight from the list pipeline. It takes the short lane
-when it is short and that lane is idle, and otherwise the long lane when that
-lane is idle. Its first read goes out in the cycle of the release decision, in
-any slot. The lanes share the drain's two slots, the short lane first. A cell
+when it is short, that lane is idle and no queued short item waits for it, and
+otherwise the long lane when that lane is idle. Its first read goes out in the
+cycle of the release decision, in any slot, and a marker leaves a cycle after
+its start. A long run released while the long lane is busy takes its channel's
+slot at once. Items pushed onto the lists are written a cycle later, and the
+drain pops no channel in the cycle it pushes onto it, which keeps the release
+decision off the list updates. The lanes share the drain's two slots, the
+short lane first. A cell
 read returns its data, its cell link and, for a packet's first cell, its
 descriptor and packet link to the lane that issued it.
 

@@ -384,7 +384,7 @@ boundaries.
 * A channel's records leave in order. A record starts only after the
   channel's records in the other lane have left.
 * A record released while its channel has no record waiting in the drain
-  starts at once in a lane that is idle.
+  starts at once in a lane that is idle and that no queued record waits for.
 * At the output the lines go first, and the drain gets a message after every
   two line messages. That turn goes to the short lane, unless the long lane
   has let two short-lane messages pass.
