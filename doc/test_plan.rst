@@ -731,13 +731,11 @@ These rules have no test yet:
   last input beats, and the verdicts meet only if both lines have the same
   verdict latency for the same frame, which the specification does not state.
   The sequencing unit test is the place to force the verdicts together.
-* a counter read while it carries into its high word, which needs 2^32
-  increments at the top level. ``meet_lines`` only reads a counter while it
-  increments, and the csr unit test is the place for the carry.
 * a grace expiry in the cycle of a key read, a commit in the cycle of an
   expiry, and a first verify under the newer slot in the cycle of a retire of
   the older one (not forced; the model accepts either outcome for a copy whose
-  key read lies within the bounds of an edge)
+  key read lies within the bounds of an edge, and the key_store unit test does
+  not force them either)
 
 The ``clear`` test runs only under ``make top``. The coverage run builds the
 encrypted testbench alone, so the clear build's own lines are not counted.
