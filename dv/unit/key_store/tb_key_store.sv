@@ -400,6 +400,10 @@ module tb_key_store;
         pick = $urandom_range(used_channel.size() - 1);
         req[line].channel = ChanW'(used_channel[pick]);
         req[line].epoch = used_epoch[pick];
+        // the focus channel is read only under its focus epochs
+        if (focus_on && used_channel[pick] == focus_channel) begin
+          req[line].epoch = focus_epoch[$urandom_range(1)];
+        end
       end else begin
         req[line].channel = ChanW'($urandom);
         req[line].epoch   = 8'($urandom);
