@@ -275,11 +275,13 @@ module bfh_reorder_drain #(
 
   // SHORT LANE START
   // A short head goes round robin when its channel has nothing in the long
-  // lane. The popped item starts a cycle later, when the pool returns it.
+  // lane. The popped item starts a cycle later, when the pool returns it, so
+  // a channel with a pop in flight waits: its popped item may be a long one
+  // that is not yet in its slot.
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
       short_request[c] = head_valid[c] && head_short[c] && own_short_ok[c] && !slot_active[c] &&
-          !pushing[c];
+          !pushing[c] && !pop_busy[c];
     end
   end
 
