@@ -425,7 +425,8 @@ cycle of the release decision, in any slot, and a marker leaves a cycle after
 its start. A long run released while the long lane is busy takes its channel's
 slot at once. Items pushed onto the lists are written a cycle later, and the
 drain pops no channel in the cycle it pushes onto it, which keeps the release
-decision off the list updates. The lanes share the drain's two slots, the
+decision off the list updates. A channel with a pop in flight is not popped
+again until its popped item has reached its lane. The lanes share the drain's two slots, the
 short lane first. A cell
 read returns its data, its cell link and, for a packet's first cell, its
 descriptor and packet link to the lane that issued it.

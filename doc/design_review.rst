@@ -345,3 +345,13 @@ Protocol models.
        cell is left.
      - reorder unit test (seed 2 stopped before the fix), top-level
        ``reorder_full``
+   * - D16
+     - A pop of a channel's last item for the long lane met a push onto the
+       same channel. In the next cycle, before the popped item reached its
+       slot, the channel's new short head went to the short lane and left
+       ahead of the older long record. Found by the random top-level test
+       (seed 7), not by the review.
+     - high
+     - No pop of a channel in the cycle of a push onto it, and no pop of a
+       channel while a pop of it is in flight.
+     - random top-level test, seed 7, and the reorder's ticket-order assertion
