@@ -74,9 +74,10 @@ def parse_points(path):
 
     A branch point is one outcome of an if or ?: as Verilator counts it. The
     instances of a module share a point, so it is hit when any instance hit it.
+    The same holds for a cover point.
     """
     branches = {}
-    points = []
+    covers = {}
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.strip()
@@ -93,9 +94,12 @@ def parse_points(path):
                 per_file = branches.setdefault(fields["f"], {})
                 per_file[key] = per_file.get(key, 0) + count
             elif kind not in ("line", "toggle", "expr"):
-                name = "%s:%s %s %s" % (fields.get("f", "?"), fields.get("l", "?"),
-                                         fields.get("h", ""), fields.get("o", ""))
-                points.append((name.strip(), count))
+                key = "%s:%s %s" % (fields.get("f", "?"), fields.get("l", "?"), fields.get("o", ""))
+                entry = covers.setdefault(key.strip(), [0, []])
+                entry[0] += count
+                entry[1].append(fields.get("h", "?"))
+    points = [("%s (%s)" % (key, ", ".join(sorted(set(places)))), count)
+              for key, (count, places) in covers.items()]
     return branches, points
 
 
