@@ -26,8 +26,8 @@ low_wait: abc pdr
 # the bounded task's properties had reached frame 8 after 11 minutes of solver
 # time without a result. The low_wait task is an unbounded proof of the
 # arbiter's wait bound, 70 cycles at this size, and is kept out of the gating
-# run until it proves (on an earlier revision of the arbiter abc pdr was at
-# frame 34 after 45 minutes).
+# run until it proves. abc pdr on it was at frame 37 after an hour, with
+# 15 minutes of solver time, when last run.
 read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
 prep -flatten -top bfh_seq_fv
 cutpoint w:u_core.u_seq.u_read.hold_live w:u_core.u_seq.hold_clear w:u_core.u_seq.u_stale.expire

@@ -12,7 +12,7 @@ FORMAL_GAP_TASKS := progress
 # Known failures and undecided proofs, each with its reason. They run apart
 # from the gating target and fail until they prove.
 FORMAL_KNOWN := seq-low_wait
-FORMAL_REASON_seq-low_wait := the proof that a low-priority source of the seq_arb arbiter is granted within its bound (70 cycles at the formal size) is not yet decided: abc pdr had not converged when last run
+FORMAL_REASON_seq-low_wait := the proof that a low-priority source of the seq_arb arbiter is granted within its bound (70 cycles at the formal size) is not yet decided: abc pdr was at frame 37 after an hour when last run
 
 .PHONY: formal formal-runs formal-known
 formal: | $(filter lint test elab coverage,$(MAKECMDGOALS))
