@@ -16,9 +16,10 @@ TOP_DIR = $(BUILD)/top
 # the target.
 TOP_KNOWN_FAIL :=
 TOP_KNOWN_FAIL += latency_mixed
+TOP_KNOWN_FAIL += random.7
 
 # Further fixed seeds of some tests, named TEST.SEED
-TOP_RERUNS := throughput.3 random.1 random.2 random.3
+TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7
 
 .PHONY: top top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) \
 	$(TOP_CLEAR_TESTS:%=top-%)
