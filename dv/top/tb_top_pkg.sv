@@ -545,9 +545,30 @@ package tb_top_pkg;
         r.frame_bytes = inf.copies.size() != 0 ? inf.copies[0].nbytes : 0;
         r.line = -1;
         recs[ch].push_back(r);
+        if (reset_pending[ch]) reset_by_heartbeat(ch, inf);
         next_seq[ch]++;
         steps++;
       end
+    endfunction
+
+    // A heartbeat can be the new session's first packet. Its earliest copy's
+    // line counts the reset.
+    function void reset_by_heartbeat(int ch, tb_info inf);
+      longint unsigned best = '1;
+      int line = -1;
+      foreach (inf.copies[i]) begin
+        if ((inf.copies[i].cls == ClsGood || inf.copies[i].cls == ClsMaybe) &&
+            inf.copies[i].live && inf.copies[i].line != LineR && inf.copies[i].t_last < best) begin
+          best = inf.copies[i].t_last;
+          line = inf.copies[i].line;
+        end
+      end
+      reset_pending[ch] = 0;
+      session[ch] = inf.exp.session;
+      s0[ch] = next_seq[ch];
+      if (line >= 0) reset_markers_by_line[line]++;
+      for (int i = openers[ch].size() - 1; i >= 0; i--)
+        if (openers[ch][i].session != session[ch]) openers[ch].delete(i);
     endfunction
 
     // A heartbeat that arrived ahead of the first visible packet synchronised
@@ -1098,8 +1119,8 @@ package tb_top_pkg;
       for (int c = 0; c < 32; c++) begin
         if (rec_open[c]) error($sformatf("ch %0d: packet %0d ended after message %0d of %0d", c,
                                          rec_seq[c], rec_idx[c], rec_nmsg[c]));
-        if (reset_pending[c]) error($sformatf("ch %0d: reset marker without its packet", c));
         if (synced[c]) skip_invisible(c, next_seq[c] - 1);
+        if (reset_pending[c]) error($sformatf("ch %0d: reset marker without its packet", c));
         rec_open[c] = 0;
         open_gap_check(c);
       end
