@@ -573,8 +573,39 @@ package tb_top_pkg;
 
     // A heartbeat that arrived ahead of the first visible packet synchronised
     // the channel without a beat, so it is counted as delivered.
+    // The channel synchronised on its earliest copy, so the heartbeats between
+    // that copy's sequence and the first visible packet were all delivered,
+    // whichever order they arrived in.
     function void sync_heartbeats(int ch, longint unsigned seq, tb_info first);
-      sync_heartbeats_before(ch, seq, earliest_good(first));
+      tb_info inf;
+      longint unsigned earliest = earliest_good(first);
+      longint unsigned s = seq - 1;
+      int below = 0;
+      int count = 0;
+      for (int steps = 0; steps < 1000; steps++) begin
+        inf = find(ch, s);
+        if (inf == null || inf.exp == null || inf.exp.nmsg != 0 || inf.delivered ||
+            !has_copy(inf, 1))
+          break;
+        below++;
+        if (earliest_good(inf) < earliest) begin
+          earliest = earliest_good(inf);
+          count = below;
+        end
+        s--;
+      end
+      s = seq - 1;
+      for (int i = 0; i < count; i++) begin
+        inf = find(ch, s);
+        inf.delivered = 1;
+        backlog_out(make_key(ch, s));
+        inf.invisible = 1;
+        model_events[EvHeartbeat]++;
+        inf.out_time = now;
+        delivered_total[ch]++;
+        s0[ch] = s;
+        s--;
+      end
     endfunction
 
     // A marker can be a channel's first visible record when a heartbeat just
