@@ -726,7 +726,8 @@ entries or cells (``GAP_FULL`` and ``REORDER_FULL`` are 0 before the reset and a
 the end), because the loss checks assume it.
 
 ``make test`` runs seeds 1 to 3 (``random.1`` to ``random.3``), and seed 7, which
-trips the drain's own order assertions and runs as a known failure. ``make
+tripped the drain's own order assertions before the per-channel drain was fixed.
+``make
 random-seeds SEEDS="4 5 6"`` runs further seeds outside CI. Built for the
 coverage run and run alone, seeds 1 to 3 hit 68, 61 and 68 of the 76 cover
 points of the top-level testbench, 69 together. They leave out ``c_cnt_framing``,

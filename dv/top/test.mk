@@ -16,7 +16,6 @@ TOP_DIR = $(BUILD)/top
 # the target.
 TOP_KNOWN_FAIL :=
 TOP_KNOWN_FAIL += latency_mixed
-TOP_KNOWN_FAIL += random.7
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7
