@@ -545,15 +545,67 @@ package tb_top_pkg;
         r.frame_bytes = inf.copies.size() != 0 ? inf.copies[0].nbytes : 0;
         r.line = -1;
         recs[ch].push_back(r);
+        if (reset_pending[ch]) reset_by_heartbeat(ch, inf);
         next_seq[ch]++;
         steps++;
       end
     endfunction
 
+    // A heartbeat can be the new session's first packet. Its earliest copy's
+    // line counts the reset.
+    function void reset_by_heartbeat(int ch, tb_info inf);
+      longint unsigned best = '1;
+      int line = -1;
+      foreach (inf.copies[i]) begin
+        if ((inf.copies[i].cls == ClsGood || inf.copies[i].cls == ClsMaybe) &&
+            inf.copies[i].live && inf.copies[i].line != LineR && inf.copies[i].t_last < best) begin
+          best = inf.copies[i].t_last;
+          line = inf.copies[i].line;
+        end
+      end
+      reset_pending[ch] = 0;
+      session[ch] = inf.exp.session;
+      s0[ch] = next_seq[ch];
+      if (line >= 0) reset_markers_by_line[line]++;
+      for (int i = openers[ch].size() - 1; i >= 0; i--)
+        if (openers[ch][i].session != session[ch]) openers[ch].delete(i);
+    endfunction
+
     // A heartbeat that arrived ahead of the first visible packet synchronised
     // the channel without a beat, so it is counted as delivered.
+    // The channel synchronised on its earliest copy, so the heartbeats between
+    // that copy's sequence and the first visible packet were all delivered,
+    // whichever order they arrived in.
     function void sync_heartbeats(int ch, longint unsigned seq, tb_info first);
-      sync_heartbeats_before(ch, seq, earliest_good(first));
+      tb_info inf;
+      longint unsigned earliest = earliest_good(first);
+      longint unsigned s = seq - 1;
+      int below = 0;
+      int count = 0;
+      for (int steps = 0; steps < 1000; steps++) begin
+        inf = find(ch, s);
+        if (inf == null || inf.exp == null || inf.exp.nmsg != 0 || inf.delivered ||
+            !has_copy(inf, 1))
+          break;
+        below++;
+        if (earliest_good(inf) < earliest) begin
+          earliest = earliest_good(inf);
+          count = below;
+        end
+        s--;
+      end
+      s = seq - 1;
+      for (int i = 0; i < count; i++) begin
+        inf = find(ch, s);
+        inf.delivered = 1;
+        backlog_out(make_key(ch, s));
+        inf.invisible = 1;
+        model_events[EvHeartbeat]++;
+        inf.out_time = now;
+        delivered_total[ch]++;
+        s0[ch] = s;
+        s--;
+      end
     endfunction
 
     // A marker can be a channel's first visible record when a heartbeat just
@@ -1098,8 +1150,8 @@ package tb_top_pkg;
       for (int c = 0; c < 32; c++) begin
         if (rec_open[c]) error($sformatf("ch %0d: packet %0d ended after message %0d of %0d", c,
                                          rec_seq[c], rec_idx[c], rec_nmsg[c]));
-        if (reset_pending[c]) error($sformatf("ch %0d: reset marker without its packet", c));
         if (synced[c]) skip_invisible(c, next_seq[c] - 1);
+        if (reset_pending[c]) error($sformatf("ch %0d: reset marker without its packet", c));
         rec_open[c] = 0;
         open_gap_check(c);
       end
