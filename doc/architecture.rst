@@ -72,8 +72,8 @@ Units
        drain.
    * - ``bfh_deliver``
      - 1
-     - Three sources with their own message splitters, ticket check per
-       channel, output tagging.
+     - Four sources (two lines, two drain lanes) with their own message
+       splitters, ticket check per channel, output tagging.
    * - ``bfh_csr``
      - 1
      - AXI4-Lite registers, flow table, counters, interrupts, key staging.
