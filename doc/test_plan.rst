@@ -744,11 +744,13 @@ These rules have no test yet:
   verdict is not visible at the ports and its latency varies with the frame, so
   ``meet_flush`` and ``meet_timer`` sweep the offset across the meeting rather
   than force it. The gap manager unit test forces the meeting of a gap's timer
-  and its fill, and the sequencing unit test is the place to force the flush.
+  and its fill, and the seq_arb unit test forces a flush in the cycle of a line A
+  verdict of its channel, for a direct delivery and for a gap fill.
 * the meeting of lines A and B in the verdict cycle. ``meet_lines`` forces equal
   last input beats, and the verdicts meet only if both lines have the same
   verdict latency for the same frame, which the specification does not state.
-  The sequencing unit test is the place to force the verdicts together.
+  The seq_arb unit test offers the same sequence on lines A and B in one cycle,
+  as a direct delivery, as the fill of the lowest gap and as a split.
 * a grace expiry in the cycle of a key read, a commit in the cycle of an
   expiry, and a first verify under the newer slot in the cycle of a retire of
   the older one (not forced; the model accepts either outcome for a copy whose
