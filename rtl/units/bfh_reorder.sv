@@ -395,14 +395,13 @@ module bfh_reorder #(
     end
   end
 
-  // Written flags for the drain and for a new chain head, as they stand
-  // after this cycle
+  // Written flags for the drain as they stand after this cycle, and for the
+  // last new chain head as it stands now
   for (genvar l = 0; l < 2; l++) begin : gen_flag
     assign flag_written[l] = (written[flag_cell[l]] && !(clear_valid && clear_cell == flag_cell[l])) ||
         (land_any && land_addr == flag_cell[l]);
   end
-  assign head_written = (written[head_cell] && !(clear_valid && clear_cell == head_cell)) ||
-      (land_any && land_addr == head_cell);
+  assign head_written = written[head_cell];
 
   // EXHAUSTION
   // A request is repeated at most once per interval while the free cells stay

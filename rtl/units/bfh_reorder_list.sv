@@ -132,29 +132,46 @@ module bfh_reorder_list #(
 
   // HEAD WRITTEN FLAGS
   // Each chain keeps the written flag of its head cell, so a run that starts
-  // straight from stage 1 needs no lookup of the cell flags. A new head takes
-  // its flag from the lookup outside, and a landing write sets the flag of
-  // the head it hits. A head that stage 2 sets in this cycle is passed on as
-  // not written: a new packet's cell cannot have landed yet, and after a
-  // partial detach the drain is busy with that run, so no run starts on the
-  // new head straight from stage 1.
+  // straight from stage 1 needs no lookup of the cell flags. A landing write
+  // sets the flag of the head it hits. A head that stage 2 sets in this cycle
+  // is passed on as not written: a new packet's cell cannot have landed yet,
+  // and after a partial detach the drain is busy with that run, so no run
+  // starts on the new head straight from stage 1.
+  // The flag of a new head is looked up outside a cycle later, at the
+  // registered cell, to keep the head choice out of the cell flag lookup.
+  // Until then the chain reads the looked-up flag in place of its own.
+  logic [Channels-1:0] head_flag;  // stored flag, stale while its head is pending
   logic [Channels-1:0] head_written;
   logic [Channels-1:0] head_seen;  // with this cycle's landing
-  logic [Channels-1:0] head_written_next;
+  logic                head_pending;
+  logic [   ChanW-1:0] head_pending_channel;
+  logic [   CellW-1:0] head_pending_cell;
+  logic                pending_seen;
+  logic                pending_same;
 
-  assign head_cell_o = new_head;
+  assign head_cell_o = head_pending_cell;
 
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
+      head_written[c] = head_flag[c];
+      if (head_pending && head_pending_channel == ChanW'(c)) begin
+        head_written[c] = head_written_i;
+      end
       head_seen[c] = head_written[c] || (land_valid_i && land_cell_i == chain_head[c]);
-    end
-    head_written_next = head_seen;
-    if (set_head) begin
-      head_written_next[stage_op.channel] = head_written_i;
     end
   end
 
-  assign release_written_o = head_seen[op_i.channel] && !(fwd_same && set_head);
+  // The looked-up flag joins late, so it goes to the release past the channel select.
+  assign pending_seen = head_written_i || (land_valid_i && land_cell_i == head_pending_cell);
+  assign pending_same = head_pending && (head_pending_channel == op_i.channel);
+
+  always_comb begin
+    release_written_o = pending_same ? pending_seen : (head_flag[op_i.channel] ||
+        (land_valid_i && land_cell_i == chain_head[op_i.channel]));
+    if (fwd_same && set_head) begin
+      release_written_o = 1'b0;
+    end
+  end
 
   assign release_op_o      = op_i.op;
   assign release_cells_o   = op_i.cells;
@@ -329,16 +346,19 @@ module bfh_reorder_list #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chain_busy   <= '0;
-      chain_head   <= '0;
-      chain_tail   <= '0;
-      head_written <= '0;
-      last0        <= 1'b0;
-      last1        <= 1'b0;
-      last0_addr   <= '0;
-      last0_data   <= '0;
-      last1_addr   <= '0;
-      last1_data   <= '0;
+      chain_busy           <= '0;
+      chain_head           <= '0;
+      chain_tail           <= '0;
+      head_flag            <= '0;
+      head_pending         <= 1'b0;
+      head_pending_channel <= '0;
+      head_pending_cell    <= '0;
+      last0                <= 1'b0;
+      last1                <= 1'b0;
+      last0_addr           <= '0;
+      last0_data           <= '0;
+      last1_addr           <= '0;
+      last1_data           <= '0;
     end else begin
       if (set_busy) begin
         chain_busy[stage_op.channel] <= 1'b1;
@@ -352,13 +372,16 @@ module bfh_reorder_list #(
       if (set_tail) begin
         chain_tail[stage_op.channel] <= new_tail;
       end
-      head_written <= head_written_next;
-      last0        <= write0;
-      last0_addr   <= write0_addr;
-      last0_data   <= write0_data;
-      last1        <= write1;
-      last1_addr   <= write1_addr;
-      last1_data   <= write1_data;
+      head_flag            <= head_seen;
+      head_pending         <= set_head;
+      head_pending_channel <= stage_op.channel;
+      head_pending_cell    <= new_head;
+      last0                <= write0;
+      last0_addr           <= write0_addr;
+      last0_data           <= write0_data;
+      last1                <= write1;
+      last1_addr           <= write1_addr;
+      last1_data           <= write1_data;
     end
   end
 
@@ -381,6 +404,9 @@ module bfh_reorder_list #(
   else $error("bfh_reorder_list: unknown list op");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write0 && write1 && write0_addr == write1_addr))
   else $error("bfh_reorder_list: both banks written at one packet");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_pending |-> chain_head[head_pending_channel] == head_pending_cell)
+  else $error("bfh_reorder_list: pending head flag looked up at a cell that is not the head");
 `endif
 
 endmodule
