@@ -155,7 +155,7 @@ alone with the port delays of `syn/bfh.sdc`.
 
 | run | cells | registers | macros | estimate | static |
 |---|---|---|---|---|---|
-| `bfh_top_enc` | 780,608 | 117,781 | 82 | +3.4 | -56.6 (2 endpoints) |
+| `bfh_top_enc` | 780,739 | 117,809 | 82 | +3.4 | -104.4 (44 endpoints) |
 | `bfh_rx_parse` | 11,138 | 1,383 | 0 | +738.8 | +769.6 |
 | `bfh_key_store` | 25,236 | 5,252 | 10 | +632.7 | +504.0 |
 | `bfh_aes_ctr` | 127,938 | 8,203 | 0 | +581.5 | +294.2 |
@@ -164,7 +164,7 @@ alone with the port delays of `syn/bfh.sdc`.
 | `bfh_seq_arb` | 62,264 | 14,121 | 0 | +7.7 | +167.3 |
 | `bfh_gap_mgr` | 96,737 | 15,786 | 0 | +2.9 | +133.7 |
 | `bfh_retx_if` | 16,974 | 3,895 | 0 | +449.9 | +245.7 |
-| `bfh_reorder` | 85,079 | 19,932 | 58 | +44.8 | -247.3 (32 endpoints) |
+| `bfh_reorder` | 85,783 | 19,949 | 58 | +75.1 | +135.6 |
 | `bfh_deliver` | 25,711 | 5,411 | 0 | +31.3 | +234.7 |
 | `bfh_csr` | 87,007 | 20,956 | 0 | +314.4 | +386.1 |
 
@@ -218,12 +218,14 @@ boxed, row 7 at the two-channel size. The top-level test `verdict_fill` kills ro
   specification's Targets state this condition, and no test measures the overlap.
 - The peer-fill target is met for a fill of a channel whose earlier records had
   left the output. The specification's Targets give the conditions.
-- Synthesis misses 333 MHz in the static figure of `bfh_reorder` alone (-247.3 ps
-  at 32 endpoints, from the list stage to its head written flags) and of the full
-  top (-56.6 ps at 2 endpoints in the sequencing core, a path that meets in the unit
-  alone). The layout-aware estimates of the full top (+3.4 ps), `bfh_gap_mgr`
-  (+2.9 ps) and `bfh_seq_arb` (+7.7 ps) leave little margin. For `bfh_gap_mgr` the
-  limiting path is the same-cycle gap lookup from input to output.
+- Synthesis misses 333 MHz in the static figure of the full top (-104.4 ps at
+  44 endpoints). The worst path runs in the reorder's drain from the pushed item
+  to the marker link RAM, and the sequencing core misses by 8.6 ps. Both meet in
+  their units alone. The drain path moved by more than 250 ps in the unit between
+  runs of equivalent forms of the list stage, so it is sensitive to mapping. The
+  layout-aware estimates of the full top (+3.4 ps), `bfh_gap_mgr` (+2.9 ps) and
+  `bfh_seq_arb` (+7.7 ps) leave little margin. For `bfh_gap_mgr` the limiting
+  path is the same-cycle gap lookup from input to output.
 - The reorder's low-water check counts unallocated cells, which runs ahead of the
   reservation count by the cells of decided stores not yet written.
 - A low-priority event of the sequencing core waits at most A + 6E + 30 cycles
