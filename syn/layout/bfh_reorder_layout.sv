@@ -1,0 +1,79 @@
+// Reorder store with fewer cells, channels and markers, as laid out.
+module bfh_reorder_layout #(
+    parameter bfh_pkg::bfh_cfg_t Cfg             = bfh_layout_pkg::ReorderCfg,
+    parameter type               store_t         = bfh_pkg::store_beat_t,
+    parameter type               list_op_t       = bfh_pkg::list_op_t,
+    parameter type               src_beat_t      = bfh_pkg::src_beat_t,
+    parameter type               hdr_t           = bfh_pkg::item_hdr_t,
+    parameter int unsigned       Markers         = 32,
+    parameter int unsigned       MarkerReserve   = 10,
+    parameter int unsigned       ExhaustInterval = 1024
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic      [bfh_pkg::CellCntW-1:0] low_water_i,
+    output logic                              alloc_valid_o,
+    output logic      [   bfh_pkg::CellW-1:0] alloc_handle_o,
+    input  logic                              alloc_pop_i,
+    output logic      [                  1:0] cells_freed_o,
+    input  logic                              store_a_valid_i,
+    output logic                              store_a_ready_o,
+    input  store_t                            store_a_i,
+    input  logic                              store_b_valid_i,
+    output logic                              store_b_ready_o,
+    input  store_t                            store_b_i,
+    input  logic                              list_valid_i,
+    input  list_op_t                          list_op_i,
+    output logic                              short_valid_o,
+    input  logic                              short_ready_i,
+    output src_beat_t                         short_beat_o,
+    output logic                              long_valid_o,
+    input  logic                              long_ready_i,
+    output src_beat_t                         long_beat_o,
+    input  logic                              drain_done_valid_i,
+    input  logic      [   bfh_pkg::ChanW-1:0] drain_done_channel_i,
+    output logic                              exhaust_valid_o,
+    input  logic                              exhaust_ready_i,
+    output logic                              drain_room_o
+);
+
+  bfh_reorder #(
+      .Cfg            (Cfg),
+      .store_t        (store_t),
+      .list_op_t      (list_op_t),
+      .src_beat_t     (src_beat_t),
+      .hdr_t          (hdr_t),
+      .Markers        (Markers),
+      .MarkerReserve  (MarkerReserve),
+      .ExhaustInterval(ExhaustInterval)
+  ) u_reorder (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .low_water_i         (low_water_i),
+      .alloc_valid_o       (alloc_valid_o),
+      .alloc_handle_o      (alloc_handle_o),
+      .alloc_pop_i         (alloc_pop_i),
+      .cells_freed_o       (cells_freed_o),
+      .store_a_valid_i     (store_a_valid_i),
+      .store_a_ready_o     (store_a_ready_o),
+      .store_a_i           (store_a_i),
+      .store_b_valid_i     (store_b_valid_i),
+      .store_b_ready_o     (store_b_ready_o),
+      .store_b_i           (store_b_i),
+      .list_valid_i        (list_valid_i),
+      .list_op_i           (list_op_i),
+      .short_valid_o       (short_valid_o),
+      .short_ready_i       (short_ready_i),
+      .short_beat_o        (short_beat_o),
+      .long_valid_o        (long_valid_o),
+      .long_ready_i        (long_ready_i),
+      .long_beat_o         (long_beat_o),
+      .drain_done_valid_i  (drain_done_valid_i),
+      .drain_done_channel_i(drain_done_channel_i),
+      .exhaust_valid_o     (exhaust_valid_o),
+      .exhaust_ready_i     (exhaust_ready_i),
+      .drain_room_o        (drain_room_o)
+  );
+
+endmodule
+

@@ -1,0 +1,44 @@
+# Stock flow settings of one layout run. The make include that starts the flow
+# sets PNR_NAME, PNR_TOP, PNR_NETLIST and PNR_MACROS for each run.
+LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_NAME)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(LAYOUT_DIR)/../bfh.sdc
+
+# CORNERS
+# Repair works at the slow corner, and both corners are timed at the end.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# The RAM macros have one Liberty file, used at both corners.
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# PINS
+# The units have several thousand port bits, so pins take every track on two
+# layers in each direction.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# REPAIR
+export HOLD_SLACK_MARGIN ?= 5
+export SETUP_SLACK_MARGIN ?= 0
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/figures.tcl
