@@ -37,3 +37,5 @@ $(SYNTH_RUNS:%=synth-%): synth-%:
 	  { echo "FAIL synth $*: no timed path in estimate.txt"; exit 1; }
 	@test -s $(SYNTH_DIR)/$*/summary.txt || \
 	  { echo "FAIL synth $*: no summary"; exit 1; }
+
+-include tools/pnr.mk

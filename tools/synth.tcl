@@ -1,6 +1,6 @@
-lassign $argv top file_list out_dir
+lassign $argv top file_list out_dir stages_dir
 if {$out_dir eq ""} {
-  error "usage: gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR"
+  error "usage: gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR ?STAGES_DIR?"
 }
 file mkdir $out_dir
 
@@ -66,7 +66,14 @@ set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc_file
 
-synthesize
+# The stage files let the equivalence checker pair a layout's netlist with the
+# RTL.
+if {$stages_dir eq ""} {
+  synthesize
+} else {
+  file delete -force $stages_dir
+  synthesize -stages $stages_dir
+}
 write_netlist $out_dir/netlist.v
 
 # REPORTS
