@@ -17,10 +17,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-# The RAM macros have one Liberty file, used at both corners.
+# The RAM macros have one Liberty file, used at both corners. The register
+# files bring about two hundred pins out on one edge at a pitch of 0.144 um, and
+# with a halo of 2 or 5 um the router left shorts and spacing faults in the
+# channel beside that edge, so the halo is the platform's 10 um.
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
