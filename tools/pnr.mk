@@ -18,6 +18,8 @@ pnr:
 	  cat $(PNR_DIR)/$$run/summary.txt 2>/dev/null || echo "FAIL $$run: no summary"; \
 	done | tee $(PNR_DIR)/summary.txt; exit $$status
 
+# The flow's own Makefile must run its steps in order and stop at the first
+# error, whatever -j and -k make pnr was given.
 $(PNR_RUNS:%=pnr-%): pnr-%:
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*/synth
@@ -31,7 +33,7 @@ $(PNR_RUNS:%=pnr-%): pnr-%:
 	echo "FAIL $*: layout flow" > $(PNR_DIR)/$*/summary.txt; \
 	macros=$$(grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(PNR_DIR)/$*/synth/netlist.v | sort -u | xargs); \
 	echo "pnr $* layout, macros: $${macros:-none}"; \
-	if ! $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	if ! $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/layout/config.mk) \
 	    OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
 	    PNR_NAME=$* PNR_TOP=$(call pnr_top,$*) PNR_MACROS="$$macros" \
@@ -42,7 +44,7 @@ $(PNR_RUNS:%=pnr-%): pnr-%:
 	    LOG_DIR=$(abspath $(PNR_DIR)/$*/logs) \
 	    OBJECTS_DIR=$(abspath $(PNR_DIR)/$*/objects) \
 	    $(PNR_FLOW_TARGET) > $(PNR_DIR)/$*/flow.log 2>&1; then \
-	  tail -30 $(PNR_DIR)/$*/flow.log; cat $(PNR_DIR)/$*/summary.txt; exit 1; fi; \
+	  grep -E '^\[ERROR|^Error|\*\*\*' $(PNR_DIR)/$*/flow.log | tail -5; cat $(PNR_DIR)/$*/summary.txt; exit 1; fi; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/run_seconds.txt
 	@$(PYTHON) syn/layout/check.py $* "$(call pnr_how,$*)" $(PNR_DIR)/$* syn/bfh.sdc \
 	  > $(PNR_DIR)/$*/summary.txt; status=$$?; cat $(PNR_DIR)/$*/summary.txt; exit $$status
