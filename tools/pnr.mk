@@ -45,6 +45,8 @@ $(PNR_RUNS:%=pnr-%): pnr-%:
 	    OBJECTS_DIR=$(abspath $(PNR_DIR)/$*/objects) \
 	    $(PNR_FLOW_TARGET) > $(PNR_DIR)/$*/flow.log 2>&1; then \
 	  grep -E '^\[ERROR|^Error|\*\*\*' $(PNR_DIR)/$*/flow.log | tail -5; cat $(PNR_DIR)/$*/summary.txt; exit 1; fi; \
+	RESULTS_DIR=$(PNR_DIR)/$*/results REPORTS_DIR=$(PNR_DIR)/$*/reports \
+	  laypnr -exit tools/pnr_wiring.tcl > $(PNR_DIR)/$*/logs/6_wiring.log 2>&1; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/run_seconds.txt
 	@$(PYTHON) syn/layout/check.py $* "$(call pnr_how,$*)" $(PNR_DIR)/$* syn/bfh.sdc \
 	  > $(PNR_DIR)/$*/summary.txt; status=$$?; cat $(PNR_DIR)/$*/summary.txt; exit $$status
