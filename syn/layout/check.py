@@ -4,8 +4,9 @@
 usage: check.py NAME HOW RUN_DIR SDC_FILE
 
 Fails, naming the figure, on a missing report or figure, a line of the figures
-file that cannot be parsed, an unrouted net, a DRC violation of the router,
-negative setup or hold slack at either corner, or a clock other than the SDC's.
+files that cannot be parsed, an unrouted net, an open in the wiring, a DRC
+violation of the router, negative setup or hold slack at either corner, or a
+clock other than the SDC's.
 """
 
 import re
@@ -30,7 +31,7 @@ def read_figures(path):
     for line in read(path).splitlines():
         words = line.split()
         try:
-            if words[0] in ("cells", "macros", "unrouted_nets"):
+            if words[0] in ("cells", "macros", "unrouted_nets", "wiring_faults"):
                 figures[words[0]] = int(words[1])
             elif words[0] == "core_area_um2":
                 figures[words[0]] = float(words[1])
@@ -65,7 +66,8 @@ def drc_count(run_dir):
 
 def check(name, how, run_dir, sdc_file):
     figures = read_figures(run_dir / "reports" / "6_figures.txt")
-    for key in ["cells", "macros", "core_area_um2", "unrouted_nets"] + [
+    figures.update(read_figures(run_dir / "reports" / "6_wiring.txt"))
+    for key in ["cells", "macros", "core_area_um2", "unrouted_nets", "wiring_faults"] + [
         (kind, corner) for kind in ("setup_wns_ps", "hold_wns_ps") for corner in CORNERS
     ]:
         if key not in figures:
@@ -83,6 +85,8 @@ def check(name, how, run_dir, sdc_file):
         faults.append(f"clock periods {clocks} differ from the SDC's {period}")
     if figures["unrouted_nets"]:
         faults.append(f"{figures['unrouted_nets']} unrouted nets")
+    if figures["wiring_faults"]:
+        faults.append(f"{figures['wiring_faults']} opens or dead ends in the wiring")
     if drc:
         faults.append(f"{drc} DRC violations")
     for kind in ("setup_wns_ps", "hold_wns_ps"):
@@ -95,7 +99,8 @@ def check(name, how, run_dir, sdc_file):
         f"core {figures['core_area_um2']:>8.0f} um2 "
         f"setup WC {figures[('setup_wns_ps', 'WC')]:>7.1f} BC {figures[('setup_wns_ps', 'BC')]:>7.1f} ps "
         f"hold WC {figures[('hold_wns_ps', 'WC')]:>6.1f} BC {figures[('hold_wns_ps', 'BC')]:>6.1f} ps "
-        f"DRC {drc} unrouted {figures['unrouted_nets']} time {seconds} s"
+        f"DRC {drc} unrouted {figures['unrouted_nets']} wiring {figures['wiring_faults']} "
+        f"time {seconds} s"
     )
     return line, faults
 
