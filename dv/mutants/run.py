@@ -17,7 +17,7 @@ import subprocess
 import sys
 import time
 
-COPIED = ["rtl", "dv", "formal", "tools", "Makefile"]
+COPIED = ["rtl", "dv", "formal", "syn", "tools", "Makefile"]
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
 EQUIVALENT = re.compile(r"^equivalent(?: from reset)?: proof in "
                         r"(dv/mutants/(?:eqy/[\w.-]+\.eqy|sby/[\w.-]+\.sby))$")
