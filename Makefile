@@ -13,6 +13,7 @@ UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 -include dv/coverage.mk
 -include dv/mutants/mutants.mk
 -include tools/synth.mk
+-include dv/gates/gates.mk
 
 .PHONY: all lint test elab model unit top clean
 all: lint test elab

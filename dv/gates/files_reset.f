@@ -1,0 +1,2 @@
+-f rtl/common/macros/macros.f
+dv/gates/tb_gates_reset.sv
