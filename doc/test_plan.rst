@@ -735,6 +735,36 @@ points of the top-level testbench, 69 together. They leave out ``c_cnt_framing``
 ``c_cnt_reorder_full`` and ``c_tx_backpressure``, and ``c_rx_a_vlan`` when no seed
 draws a VLAN tag on line A. The random test is not yet part of the coverage run.
 
+Netlists
+--------
+
+These checks run outside CI, beside the layout, on netlists rather than on the
+RTL.
+
+* ``make gates-top`` runs one top-level test on the synthesized netlist of
+  ``bfh_top_enc`` (``make synth-bfh_top_enc`` first), with the platform's cell
+  models and the RAM macro models, through the top-level testbench and the
+  reference model. It passes only on the testbench's PASS line. The default test
+  is ``timing``: traffic on both lines, seven copies lost on line A and filled
+  from line B, and three sequences lost on both lines and filled by
+  retransmission. ``GATES_TEST`` picks another test. The netlist runs with zero
+  delays and starts from unknown values, not from random ones.
+* ``make gates-reset`` starts the same netlist from unknown values with idle
+  inputs, holds reset for 16 cycles and releases it. In the second half of reset
+  every valid, ready and AXI4-Lite handshake output must be low (section Reset),
+  and ``irq_o`` known. For 4,000 cycles after release all eleven of them must be
+  known (``rx_a_tready_o``, ``rx_b_tready_o``, ``rx_r_tready_o``,
+  ``tx_r_tvalid_o``, ``msg_tvalid_o``, ``s_axil_awready_o``, ``s_axil_wready_o``,
+  ``s_axil_bvalid_o``, ``s_axil_arready_o``, ``s_axil_rvalid_o``, ``irq_o``). The
+  run then reads ``ID``, which must return 0x42464801 with OKAY. The testbench
+  (``dv/gates``) fails naming the first output that is unknown.
+* ``make eqcheck`` proves the routed netlist of every layout run equal to its
+  RTL, and ``make eqcheck-NAME`` one run. The layout runs are units, reduced
+  units and the AES round stage, so the full top is proved only through them.
+
+The gate-level runs drive the data inputs to zero while their valid is low, so
+an unknown data input is not tried. They carry no delays of the layout.
+
 Not covered
 -----------
 
