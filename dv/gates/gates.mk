@@ -4,17 +4,23 @@
 # top-level test through the top-level testbench, checked by the reference
 # model. gates-reset starts the netlist from unknown values, holds and
 # releases reset, and checks that every control output is known.
-# Synthesize first: make synth-bfh_top_enc.
+# Synthesize first: make synth-bfh_top_enc. A netlist older than any file of
+# rtl/ is refused, so a pass always belongs to the RTL in the tree.
 GATES_NETLIST ?= $(BUILD)/synth/bfh_top_enc/netlist.v
 GATES_TEST ?= timing
 GATES_DIR = $(BUILD)/gates
 
 .PHONY: gates gates-top gates-reset
 
+gates_netlist_check = test -s $(GATES_NETLIST) || \
+	  { echo "FAIL $(1): no netlist $(GATES_NETLIST)"; exit 1; }; \
+	newer=$$(find rtl -newer $(GATES_NETLIST) -type f | head -1); \
+	test -z "$$newer" || { echo "FAIL $(1): $$newer is newer than $(GATES_NETLIST)"; exit 1; }
+
 gates: gates-top gates-reset
 
 gates-top:
-	@test -s $(GATES_NETLIST) || { echo "FAIL gates-top: no netlist $(GATES_NETLIST)"; exit 1; }
+	@$(call gates_netlist_check,gates-top)
 	@rm -rf $(GATES_DIR)/$(GATES_TEST); mkdir -p $(GATES_DIR)/$(GATES_TEST)
 	@echo "gates-top $(GATES_TEST) seed $(TOP_SEED) on $(GATES_NETLIST)"
 	@$(PYTHON) dv/gen/gen.py --test $(GATES_TEST) --seed $(TOP_SEED) --out $(GATES_DIR)/$(GATES_TEST) \
@@ -32,7 +38,7 @@ gates-top:
 	echo "PASS gates-top $(GATES_TEST) in $$seconds s"
 
 gates-reset:
-	@test -s $(GATES_NETLIST) || { echo "FAIL gates-reset: no netlist $(GATES_NETLIST)"; exit 1; }
+	@$(call gates_netlist_check,gates-reset)
 	@rm -rf $(GATES_DIR)/reset; mkdir -p $(GATES_DIR)/reset
 	@echo "gates-reset on $(GATES_NETLIST)"
 	@start=$$(date +%s); \
