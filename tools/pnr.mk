@@ -1,8 +1,9 @@
 # PLACE AND ROUTE (outside CI)
 # gatesyn writes the netlist and its stage files, then laypnr runs the stock
-# flow on it with the config in syn/layout. Each run lives in $(BUILD)/pnr/NAME.
+# flow on it with the config in syn/layout, and eqcheck proves the routed
+# netlist equal to the RTL. Each run lives in $(BUILD)/pnr/NAME.
 include syn/layout/runs.mk
--include tools/eqcheck.mk
+include tools/eqcheck.mk
 
 PNR_DIR = $(BUILD)/pnr
 PNR_CORES ?= 4
@@ -49,8 +50,7 @@ $(PNR_RUNS:%=pnr-%): pnr-%:
 	  laypnr -exit tools/pnr_wiring.tcl > $(PNR_DIR)/$*/logs/6_wiring.log 2>&1; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/run_seconds.txt
 	@$(PYTHON) syn/layout/check.py $* "$(call pnr_how,$*)" $(PNR_DIR)/$* syn/bfh.sdc \
-	  > $(PNR_DIR)/$*/summary.txt; status=$$?; cat $(PNR_DIR)/$*/summary.txt; exit $$status
-ifeq ($(PNR_EQCHECK),1)
-	@$(MAKE) --no-print-directory eqcheck-$* || \
-	  { sed -i '1s/^PASS/FAIL/; 1s/$$/: equivalence check/' $(PNR_DIR)/$*/summary.txt; exit 1; }
-endif
+	  > $(PNR_DIR)/$*/summary.txt; layout=$$?; cat $(PNR_DIR)/$*/summary.txt; \
+	$(MAKE) --no-print-directory eqcheck-$*; equal=$$?; \
+	cat $(PNR_DIR)/$*/eqcheck/result.txt >> $(PNR_DIR)/$*/summary.txt; \
+	test $$layout -eq 0 -a $$equal -eq 0
