@@ -3,6 +3,10 @@
 # by the stage files that synthesis wrote for that run. eqcheck-synth-NAME
 # proves the synthesized netlist of the same run, to tell synthesis from layout
 # when a proof fails. Only exit 0 with an EQUIVALENT verdict passes.
+# Where the reference's findings name x (a case without a default, a read past
+# the end of an array), the job takes an x of the RTL as don't care, as
+# synthesis does, and the result line says so. Without such findings an x may
+# excuse no value.
 EQ_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 EQ_LIBS = $(addprefix $(EQ_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
@@ -44,6 +48,9 @@ eq_run = \
 	    -f $(PNR_LIST) +define+BFH_RAM_MACROS > $$work/ref.log 2>&1 || \
 	    grep -q '^stop' $$work/in/ref.found; then \
 	  tail -20 $$work/ref.log; echo "FAIL $(1): reference" | tee $$work/result.txt; exit 1; fi; \
+	xs=$$(grep -cE '^(x|undriven|full_case|parallel_case) ' $$work/in/ref.found); \
+	if [ $$xs -gt 0 ]; then golden_x=dont_care; how=", x of the RTL as don't care (findings of x: $$xs)"; \
+	else golden_x=free; how=""; fi; \
 	cp $(2) $$work/in/netlist.v; \
 	cp -al $$(realpath $(PNR_DIR)/$(1)/synth/stages) $$work/in/stages; \
 	{ echo "input_paths:"; \
@@ -53,7 +60,7 @@ eq_run = \
 	  echo "verilog_design2_top: '$(call eq_top,$(1))'"; \
 	  echo "liberty_files: [$(subst $(eq_space),$(eq_comma) ,$(strip $(EQ_LIBS:%='%')))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \
@@ -65,10 +72,10 @@ eq_run = \
 	seconds=$$(( $$(date +%s) - start )); \
 	verdict=$$(grep -o 'Verdict: .*' $$work/eqcheck.out | tail -1); \
 	if [ $$rc -eq 0 ] && echo "$$verdict" | grep -q '^Verdict: EQUIVALENT'; then \
-	  echo "PROVED $(1): $(4) netlist equal to the RTL in $$seconds s" > $$work/result.txt; \
+	  echo "PROVED $(1): $(4) netlist equal to the RTL in $$seconds s$$how" > $$work/result.txt; \
 	else \
 	  tail -20 $$work/eqcheck.out; \
-	  echo "FAIL $(1): $(4) netlist not proved, eqcheck exit $$rc after $$seconds s: $${verdict:-no verdict}" \
+	  echo "FAIL $(1): $(4) netlist not proved$$how, eqcheck exit $$rc after $$seconds s: $${verdict:-no verdict}" \
 	    > $$work/result.txt; fi; \
 	cat $$work/result.txt; grep -q '^PROVED' $$work/result.txt
 
