@@ -1,6 +1,7 @@
 # EQUIVALENCE (outside CI)
 # eqcheck proves the routed netlist of each layout run equal to its RTL, guided
-# by the stage files that synthesis wrote for that run. eqcheck-synth-NAME
+# by the stage files that synthesis wrote for that run. Each pnr-NAME ends with
+# eqcheck-NAME unless PNR_EQCHECK is 0. eqcheck-synth-NAME
 # proves the synthesized netlist of the same run, to tell synthesis from layout
 # when a proof fails. Only exit 0 with an EQUIVALENT verdict passes.
 # Where the reference's findings name x (a case without a default, a read past
@@ -13,6 +14,7 @@ EQ_LIBS = $(addprefix $(EQ_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz) \
 	$(sort $(wildcard $(EQ_LIB_DIR)/fakeram*.lib $(EQ_LIB_DIR)/fakeregfile*.lib))
 PNR_DIR ?= $(BUILD)/pnr
+PNR_EQCHECK ?= 1
 EQ_BUDGET_S ?= 1800
 EQ_RUNS ?= $(PNR_RUNS)
 
