@@ -428,6 +428,7 @@ def t_drain_backlog(sc):
     # line and its copy on the other line comes 60 slots late, after the gap
     # opened, and every third one while the backlog drains (slots 1000 to 1800).
     period = line_cycles(128, 25)
+    text = 128 - sc.overhead()
     slots = 2100
     burst_at, burst = 60, 11
     pending = {'a': {}, 'b': {}}
@@ -437,13 +438,13 @@ def t_drain_backlog(sc):
     for slot in range(slots):
         if slot % 16 == 15:
             ch = others[nth % 3]
-            pkt = chans[ch].packet(feed.random_msgs(sc.rng, 54, 32, 4))
+            pkt = chans[ch].packet(feed.random_msgs(sc.rng, text, 32, 4))
             late = None
             if nth % 10 == 4 or (1000 <= slot < 1800 and nth % 4 == 1):
                 late = 'b' if (nth // 4) % 2 == 0 else 'a'
             nth += 1
         else:
-            pkt = x.packet(feed.random_msgs(sc.rng, 54, 32, 4))
+            pkt = x.packet(feed.random_msgs(sc.rng, text, 32, 4))
             late = 'lost' if burst_at <= x_count < burst_at + burst else None
             x_count += 1
         for line in 'ab':

@@ -159,12 +159,12 @@ def seal(pkt, keyinfo, count=None, version=HDR_VERSION, plaintext=None):
     return hdr + AESGCM(keyinfo.key).encrypt(nonce, text, hdr)
 
 
-def seal_clear(pkt, count=None):
+def seal_clear(pkt, count=None, plaintext=None):
     """UDP payload of the clear build: the header and the plaintext, no tag."""
     hdr = clear_header(pkt.ch, pkt.epoch,
                        len(pkt.msgs) if count is None else count,
                        pkt.seq, HDR_VERSION_CLEAR)
-    return hdr + pkt.plaintext()
+    return hdr + (pkt.plaintext() if plaintext is None else plaintext)
 
 
 def build_frame(payload, dst_ip, dport, vlan=None, df=True, pad=0,

@@ -68,13 +68,22 @@ def reorder(sc, line, swaps):
 
 
 def reset_value_checks(sc):
+    key_regs = ('KEY_CTRL', 'KEY_STATUS')
     for name, value in feed.REG_RESET.items():
-        sc.read(0, name, value)
-    for c in (0, 17, 31):
-        sc.read(0, feed.key_slot_reg(c), 0)
-    sc.read(0, feed.key_word(0), 0)
+        if not (sc.clear and name in key_regs):
+            sc.read(0, name, value)
+    if sc.clear:
+        # the key registers are unmapped in the clear build
+        for addr in [REG[name] for name in key_regs + ('KEY_CMD', 'KEY_SALT')] + \
+                [feed.key_slot_reg(c) for c in (0, 17, 31)] + [feed.key_word(0)]:
+            sc.at(0, 'RE', '%x' % addr)
+    else:
+        for c in (0, 17, 31):
+            sc.read(0, feed.key_slot_reg(c), 0)
+        sc.read(0, feed.key_word(0), 0)
     sc.read(0, 'CHAN_FLUSH', 0)
-    sc.read(0, 'KEY_CMD', 0)
+    if not sc.clear:
+        sc.read(0, 'KEY_CMD', 0)
     sc.read(0, feed.chan_reg(3, 0), 0)
     sc.at(0, 'WE', '%x' % REG['ID'], '0')
     sc.at(0, 'WE', '%x' % REG['IRQ_STATUS'], '1')
@@ -101,7 +110,7 @@ def t_basic(sc):
     sc.vlan['b'] = 0x2064
     reset_value_checks(sc)
     sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
-    for ch, slot, info in keys:
+    for ch, slot, info in ([] if sc.clear else keys):
         sc.read(0, feed.key_slot_reg(ch), 1 | (info.epoch << 8), 0xFFFF)
     sc.go()
     sc.knob('sink_ready_pct', 70)
@@ -250,11 +259,12 @@ def t_throughput(sc, delay=1500, every=66):
     # Each line sends its surviving frames back to back, so the lines stay
     # at 25 Gb/s and the replies come on top of them.
     period = line_cycles(128, 25)
+    text = 128 - sc.overhead()
     count = 1540
     slot = {'a': 0, 'b': 1}
     for i in range(count):
         ch = order[i % len(order)]
-        pkt = chans[ch].packet(feed.random_msgs(sc.rng, 54, 32, 4))
+        pkt = chans[ch].packet(feed.random_msgs(sc.rng, text, 32, 4))
         for line in 'ab':
             fr = sc.emit(line, pkt, int(100 + slot[line] * period), impair(line, pkt, i))
             if fr is not None:
@@ -430,10 +440,15 @@ def t_truncation(sc):
     # Frames that fail the length checks or hit a disabled channel. They take
     # the sequence of the next packet, which then follows on both lines.
     tt = t + 100
-    for ch, text, how in ((16, 40, 'DISABLED'), (14, 1441, 'TOO_LONG'), (15, 0, 'SHORT')):
+    cases = [(16, 40, 'DISABLED'), (14, 1441, 'TOO_LONG'), (15, 0, 'SHORT')]
+    if sc.clear:
+        # A UDP length below 24 leaves the clear header outside the UDP
+        # payload, and whether that is a runt or too short is not specified.
+        cases.pop()
+    for ch, text, how in cases:
         c = chans[ch]
         pkt = feed.Packet(ch, c.seq, c.epoch, feed.random_msgs(sc.rng, text), c.session)
-        payload = feed.seal(pkt, c.keys[c.epoch])
+        payload = sc.seal(pkt, c.keys[c.epoch])
         if how == 'SHORT':
             payload = payload[:24]
         lerr = LERR['DISABLED' if how == 'DISABLED' else 'TOO_LONG']
@@ -1016,8 +1031,11 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--out', required=True)
     parser.add_argument('--name', help='name printed by the testbench')
+    parser.add_argument('--clear', action='store_true',
+                        help='frames of the clear build, and no key registers')
     args = parser.parse_args()
     sc = Scenario(args.name or args.test, args.seed)
+    sc.clear = args.clear
     TESTS[args.test](sc)
     sc.save(args.out)
 

@@ -17,8 +17,9 @@ CLEAN = (None, None)
 class Line:
     """Delay, jitter, loss and corruption of one line, drawn from the seed."""
 
-    def __init__(self, rng):
+    def __init__(self, rng, clear=False):
         self.rng = rng
+        self.clear = clear
         self.delay = rng.randint(0, 250)
         self.jitter = rng.randint(0, 30)
         self.loss = rng.uniform(0.002, 0.025)
@@ -41,7 +42,8 @@ class Line:
         if roll < self.loss:
             return 'lose'
         if roll < self.loss + self.bad:
-            return rng.choice(CORRUPTIONS)
+            # the clear build has no tag to fail
+            return None if self.clear else rng.choice(CORRUPTIONS)
         if roll < self.loss + self.bad + self.rx_error:
             return rng.choice(RX_ERRORS)
         return None
@@ -108,7 +110,7 @@ def t_random(sc):
               'HOLDOFF': 20000, 'GRACE': grace}
     req_vlan = rng.choice((0, (1 << 16) | rng.randrange(1 << 16)))
     irq_enable = rng.randint(0, 3)
-    lines = {'a': Line(rng), 'b': Line(rng)}
+    lines = {'a': Line(rng, sc.clear), 'b': Line(rng, sc.clear)}
     for name, line in lines.items():
         sc.vlan[name] = line.vlan
     max_delay = max(line.delay + line.jitter for line in lines.values())
@@ -260,7 +262,7 @@ def t_random(sc):
             elif roll < 0.014:
                 how = LOST
             elif roll < 0.018:
-                how = (rng.choice(CORRUPTIONS), rng.choice(CORRUPTIONS))
+                how = CLEAN if sc.clear else (rng.choice(CORRUPTIONS), rng.choice(CORRUPTIONS))
             else:
                 how = (lines['a'].impair(), lines['b'].impair())
         if i in burst:
@@ -283,20 +285,24 @@ def t_random(sc):
     # REPLIES: the heartbeat, the old epoch in and after the window, an old session
     sc.at(beat_inject, 'INJECT', beat_ch, sent[beat].seq)
     sc.at(inside, 'INJECT', key_ch, sent[old_lost].seq)
-    stale = feed.Packet(key_ch, sent[late_lost].seq, old_key.epoch, sent[late_lost].msgs, 0)
-    stale.payload = feed.seal(stale, old_key)
-    fr = sc.reply_frame(stale)
-    fr.cls, fr.lerr = AUTH_FAIL, LERR['KEY_MISS']
-    sc.replies[(key_ch, stale.seq)] = fr
-    sc.at(late_inject, 'INJECT', key_ch, stale.seq)
+    # In the clear build the epoch byte is ignored and no reply is sent, so
+    # the gap is declared lost.
+    if not sc.clear:
+        stale = feed.Packet(key_ch, sent[late_lost].seq, old_key.epoch, sent[late_lost].msgs, 0)
+        stale.payload = feed.seal(stale, old_key)
+        fr = sc.reply_frame(stale)
+        fr.cls, fr.lerr = AUTH_FAIL, LERR['KEY_MISS']
+        sc.replies[(key_ch, stale.seq)] = fr
+        sc.at(late_inject, 'INJECT', key_ch, stale.seq)
     assert restart_from is not None
     sc.at(restart_at + 1500, 'INJECT', restart_ch, restart_from)
 
     # KEY ROTATION with the grace window
-    sc.load_key(key_commit, key_ch, 1, new_key)
-    both = 1 | (old_key.epoch << 8) | (1 << 16) | (new_key.epoch << 24)
-    sc.read(inside, feed.key_slot_reg(key_ch), both | 2)
-    sc.read(after, feed.key_slot_reg(key_ch), (1 << 16) | (new_key.epoch << 24), 0xFFFF0003)
+    if not sc.clear:
+        sc.load_key(key_commit, key_ch, 1, new_key)
+        both = 1 | (old_key.epoch << 8) | (1 << 16) | (new_key.epoch << 24)
+        sc.read(inside, feed.key_slot_reg(key_ch), both | 2)
+        sc.read(after, feed.key_slot_reg(key_ch), (1 << 16) | (new_key.epoch << 24), 0xFFFF0003)
 
     # FLUSH: packets held above the flush gap never leave
     gap_seq = sent[flush_gap].seq
@@ -314,7 +320,7 @@ def t_random(sc):
         t = rng.randint(live_at + 3000, end - 3000)
         pkt = feed.Packet(disabled_ch, rng.randint(1, 1 << 40), disabled_key.epoch,
                           feed.random_msgs(rng, rng.randint(10, 200)), 0)
-        pkt.payload = feed.seal(pkt, disabled_key)
+        pkt.payload = sc.seal(pkt, disabled_key)
         name = rng.choice('ab')
         data = feed.build_frame(pkt.payload, feed.group_ip(name, disabled_ch),
                                 feed.group_port(name, disabled_ch), vlan=lines[name].vlan)
@@ -329,10 +335,14 @@ def t_random(sc):
     sc.read(at, 'STALE_DIST', feed.REG_RESET['STALE_DIST'])
     pacing = timers['REQ_PACING']
     sc.at(at, 'WRSAME', '%x' % feed.REG['REQ_PACING'], '%x' % pacing, '%x' % pacing)
-    sc.at(after + 300, 'KEYREF', sc.key_index(key_ch, 1, new_key))
-    sc.at(end + 500, 'KEYCTRL', key_ch, 1)
-    sc.at(end + 500, 'RETIRE')
-    sc.read(end + 500, feed.key_slot_reg(key_ch), 0, 0x00030003)
+    if sc.clear:
+        sc.at(after + 300, 'RE', '%x' % feed.key_slot_reg(key_ch))
+        sc.at(end + 500, 'WE', '%x' % feed.REG['KEY_CMD'], '2')
+    else:
+        sc.at(after + 300, 'KEYREF', sc.key_index(key_ch, 1, new_key))
+        sc.at(end + 500, 'KEYCTRL', key_ch, 1)
+        sc.at(end + 500, 'RETIRE')
+        sc.read(end + 500, feed.key_slot_reg(key_ch), 0, 0x00030003)
 
     # OUTPUT STALLS: two long ones hold the inputs back while a reply waits
     sc.at(early_stall, 'STALL', early_stall_len)
@@ -352,7 +362,8 @@ def t_random(sc):
     sc.at(reset_at, 'RESET', rng.randint(12, 60))
     sc.read(reset_at, 'CHAN_ENABLE', 0)
     sc.read(reset_at, 'LOCAL_IP', 0)
-    sc.read(reset_at, feed.key_slot_reg(key_ch), 0)
+    if not sc.clear:
+        sc.read(reset_at, feed.key_slot_reg(key_ch), 0)
     sc.configure(order + [disabled_ch], keys, timers, enable=order, req_vlan=req_vlan,
                  irq_enable=irq_enable, cycle=config_at)
     sc.at(config_at, 'LIVE')
@@ -365,7 +376,8 @@ def t_random(sc):
     sc.chan_counter(key_ch, 'LOST', 'ge', 1)
     sc.chan_counter(key_ch, 'GAP_OPEN', 'ge', 2)
     sc.chan_counter(beat_ch, 'FILL_PEER', 'ge', 1)
-    sc.line_counter('r', 'KEY_MISS', 'ge', 1)
+    if not sc.clear:
+        sc.line_counter('r', 'KEY_MISS', 'ge', 1)
     sc.line_counter('r', 'LATE_REPLY', 'ge', 1)
     if abs(lines['a'].delay - lines['b'].delay) > 100:
         sc.line_counter(lag, 'STALE', 'ge', 1)

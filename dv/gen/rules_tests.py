@@ -15,7 +15,7 @@ def broken_packet(sc, chan, text, count, delivered):
     """A packet whose plaintext and message count are given as they are on the
     wire, expected to deliver only the messages listed."""
     pkt = chan.packet(delivered)
-    pkt.payload = feed.seal(pkt, chan.keys[chan.epoch], count=count, plaintext=text)
+    pkt.payload = sc.seal(pkt, chan.keys[chan.epoch], count=count, plaintext=text)
     sc.replies[(chan.ch, pkt.seq)] = sc.reply_frame(pkt)
     sc.replies[(chan.ch, pkt.seq)].lerr = LERR['FRAMING']
     return pkt
@@ -363,7 +363,7 @@ def t_retx_timeout(sc):
 def reply_beyond_channels(sc, chan, ch):
     """A reply whose clear header names channel ch, which no channel has."""
     pkt = feed.Packet(ch, chan.seq, chan.epoch, feed.random_msgs(sc.rng, 30), 0)
-    pkt.payload = feed.seal(pkt, chan.keys[chan.epoch])
+    pkt.payload = sc.seal(pkt, chan.keys[chan.epoch])
     fr = sc.reply_frame(pkt)
     fr.cls, fr.lerr = feed.RX_DROP, LERR['NO_FLOW']
     sc.replies[(ch, pkt.seq)] = fr

@@ -18,10 +18,7 @@ class Channel:
 
     def packet(self, msgs):
         pkt = Packet(self.ch, self.seq, self.epoch, msgs, self.session)
-        if self.sc.clear:
-            pkt.payload = feed.seal_clear(pkt)
-        else:
-            pkt.payload = feed.seal(pkt, self.keys[self.epoch])
+        pkt.payload = self.sc.seal(pkt, self.keys[self.epoch])
         self.sc.expect[(self.ch, pkt.seq)] = pkt
         self.sc.replies[(self.ch, pkt.seq)] = self.sc.reply_frame(pkt)
         self.seq = (self.seq + 1) % (1 << 64)
@@ -105,6 +102,16 @@ class Scenario:
         idx = self.key_index(ch, slot, info)
         self.at(cycle, 'KEYREF' if refused else 'KEY', idx)
 
+    # PAYLOADS of the build under test
+    def seal(self, pkt, keyinfo, count=None, plaintext=None):
+        if self.clear:
+            return feed.seal_clear(pkt, count, plaintext)
+        return feed.seal(pkt, keyinfo, count, plaintext=plaintext)
+
+    def overhead(self):
+        """Frame bytes around the text, without a VLAN tag."""
+        return 58 if self.clear else 74
+
     # CONFIGURATION
     def configure(self, channels, keys, timers=None, enable=None,
                   req_vlan=0, irq_enable=0, cycle=0):
@@ -127,7 +134,8 @@ class Scenario:
                 self.write(cycle, group, feed.ip_word(feed.group_ip(line, ch)))
                 self.write(cycle, port, feed.group_port(line, ch))
                 self.write(cycle, chan, (1 << 31) | ch)
-        for ch, slot, info in keys:
+        # the clear build has no key registers
+        for ch, slot, info in ([] if self.clear else keys):
             self.load_key(cycle, ch, slot, info)
         mask = 0
         for ch in (channels if enable is None else enable):
@@ -176,6 +184,10 @@ class Scenario:
         fr = Frame(b'', pkt.ch, pkt.seq, pkt.session, GOOD, -1, int(t))
         tag = 0 if self.clear else feed.TAG
         text_len = len(payload) - 16 - tag
+        assert not (self.clear and impair in ('tag', 'ct', 'aad')), impair
+        if self.clear and impair == 'trunc' and text_len == 0:
+            # a clear heartbeat ends with its header, so nothing can be cut
+            impair = None
         if impair == 'tag':
             payload[-1 - self.rng.randrange(16)] ^= 1 << self.rng.randrange(8)
             fr.cls = AUTH_FAIL
