@@ -6,8 +6,18 @@ TOP_TESTS := basic loss_peer retx auth throughput throughput_short timing restar
 	throughput_round_trip latency_mixed reset_full flush_full \
 	key_rotation key_grace_reply key_grace_reset key_grace_rules drain_backlog drain_reset
 
-# Tests of the clear build, which has its own file list
-TOP_CLEAR_TESTS := clear
+# Tests of the clear build, which has its own file list. NAME_clear runs the
+# scenario NAME with clear frames and no key registers, and NAME_clear.SEED
+# runs it on a fixed seed.
+TOP_CLEAR_TESTS := clear basic_clear loss_peer_clear retx_clear throughput_clear \
+	throughput_short_clear timing_clear restart_clear heartbeat_clear silent_line_clear \
+	truncation_clear flush_clear tiny_clear reset_clear drain_fill_clear udp_length_clear \
+	heartbeat_gap_clear heartbeat_flood_clear drain_queue_clear gap_table_clear \
+	lost_uncovered_clear verdict_fill_clear framing_clear reorder_low_water_clear \
+	reorder_full_clear reset_gaps_clear retx_timeout_clear retx_split_clear \
+	req_pacing_clear meet_lines_clear meet_flush_clear meet_timer_clear loss_bound_clear \
+	throughput_round_trip_clear latency_mixed_clear reset_full_clear flush_full_clear \
+	drain_backlog_clear drain_reset_clear random_clear.1 random_clear.2
 TOP_SEED ?= 1
 TOP_DIR = $(BUILD)/top
 
@@ -16,6 +26,7 @@ TOP_DIR = $(BUILD)/top
 # the target.
 TOP_KNOWN_FAIL :=
 TOP_KNOWN_FAIL += latency_mixed
+TOP_KNOWN_FAIL += latency_mixed_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7
@@ -62,13 +73,16 @@ $(TOP_RERUNS:%=top-%): top-%:
 	$(call sim_run,dv/top/files.f,tb_top,$(subst .,,$(suffix $*)),$(TOP_DIR)/$*,bfh_top_enc) \
 	  > $(TOP_DIR)/$*/sim.log 2>&1; echo $$? > $(TOP_DIR)/$*/rc
 
+clear_seed = $(or $(subst .,,$(suffix $(1))),$(TOP_SEED))
+
 $(TOP_CLEAR_TESTS:%=top-%): top-%:
 	@rm -rf $(TOP_DIR)/$*; mkdir -p $(TOP_DIR)/$*
-	@echo "top $* seed $(TOP_SEED) (clear build)"
-	@$(PYTHON) dv/gen/gen.py --test $* --seed $(TOP_SEED) --out $(TOP_DIR)/$* \
+	@echo "top $* seed $(call clear_seed,$*) (clear build)"
+	@$(PYTHON) dv/gen/gen.py --test $(patsubst %_clear,%,$(basename $*)) --clear \
+	  --seed $(call clear_seed,$*) --name $* --out $(TOP_DIR)/$* \
 	  > $(TOP_DIR)/$*/gen.log 2>&1 && \
 	$(PYTHON) dv/gen/check.py $(TOP_DIR)/$* >> $(TOP_DIR)/$*/gen.log 2>&1 && \
-	$(call sim_run,dv/top/files_clear.f,tb_top,$(TOP_SEED),$(TOP_DIR)/$*,bfh_top_clear) \
+	$(call sim_run,dv/top/files_clear.f,tb_top,$(call clear_seed,$*),$(TOP_DIR)/$*,bfh_top_clear) \
 	  > $(TOP_DIR)/$*/sim.log 2>&1; echo $$? > $(TOP_DIR)/$*/rc
 
 # More seeds of the random test, outside CI: make random-seeds SEEDS="4 5 6"
