@@ -67,6 +67,8 @@ module bfh_verdict_buf #(
   localparam int unsigned PktPtrW = PktAddrW + 1;
   localparam int unsigned FetchDepth = 4;  // plaintext beats fetched ahead
   localparam int unsigned FetchCntW = $clog2(FetchDepth + 1);
+  localparam int unsigned SelectCopies = 4;
+  localparam int unsigned SelectBits = BeatW / SelectCopies;
 
   // Descriptor fields kept per packet
   typedef struct packed {
@@ -386,6 +388,26 @@ module bfh_verdict_buf #(
     end
   end
 
+  // Copies of fetch_pending_q for the queue input select
+  (* keep *)
+  logic [SelectCopies-1:0] fetch_select_q;
+  logic [       BeatW-1:0] fetch_in;
+
+  // The fetch flag also decides whether a written beat goes straight out.
+  // Copies that synthesis keeps apart drive the wide data select, so the
+  // flag itself stays lightly loaded.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_select_q <= '0;
+    end else begin
+      fetch_select_q <= {SelectCopies{fetch_issue}};
+    end
+  end
+
+  for (genvar b = 0; b < BeatW; b++) begin : gen_fetch_bit
+    assign fetch_in[b] = fetch_select_q[b/SelectBits] ? fetch_data[b] : beat_data[b];
+  end
+
   bfh_fifo #(
       .T    (logic [BeatW-1:0]),
       .Depth(FetchDepth)
@@ -395,7 +417,7 @@ module bfh_verdict_buf #(
       .flush_i    (head_done),
       .in_valid_i (fetch_pending_q || through_push),
       .in_ready_o (beat_space),
-      .in_data_i  (fetch_pending_q ? fetch_data : beat_data),
+      .in_data_i  (fetch_in),
       .out_valid_o(beat_valid),
       .out_ready_i(beat_pop),
       .out_data_o (beat_out),
@@ -531,6 +553,9 @@ module bfh_verdict_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fetch_pending_q |-> beat_count < FetchCntW'(FetchDepth))
   else $error("bfh_verdict_buf: fetch queue overrun");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fetch_select_q == {SelectCopies{fetch_pending_q}})
+  else $error("bfh_verdict_buf: fetch select copies differ");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_through && fetch_head))
   else $error("bfh_verdict_buf: beat written through and fetched in one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) through_direct |-> beat_count == '0)

@@ -50,6 +50,10 @@ module bfh_verdict_report #(
     logic [LenW-1:0]    text_bytes;
   } report_t;
 
+  localparam int unsigned ReportW = $bits(report_t);
+  localparam int unsigned SelectCopies = 8;
+  localparam int unsigned SelectBits = (ReportW + SelectCopies - 1) / SelectCopies;
+
   logic               start_in;
   logic               hit_in;
   logic [PktPtrW-1:0] start_ptr_q;
@@ -128,7 +132,17 @@ module bfh_verdict_report #(
     report_read.text_bytes = held_i.text_bytes;
   end
 
-  assign report_desc = report_fresh_q ? report_read : report_desc_q;
+  // Copies of report_fresh_q for the descriptor select
+  (* keep *)
+  logic [SelectCopies-1:0] report_select_q;
+
+  // The descriptor select reaches every report bit on its way to the
+  // decision logic of seq_arb. It is split over copies of report_fresh_q that
+  // synthesis keeps apart, so that no one register drives the whole report.
+  for (genvar b = 0; b < ReportW; b++) begin : gen_report_bit
+    assign report_desc[b] = report_select_q[b/SelectBits] ? report_read[b] : report_desc_q[b];
+  end
+
   assign report_known = report_fresh_q || report_loaded_q;
   assign report_verdict = !report_ahead_q && (report_apart_q || verdict_in);
   assign report_early = EarlyReport && verdict_soon_i && !report_verdict;
@@ -200,8 +214,17 @@ module bfh_verdict_report #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_select_q <= '0;
+    end else begin
+      report_select_q <= {SelectCopies{report_issue}};
+    end
+  end
+
+  // The holding register follows the report, so it needs no load enable
   always_ff @(posedge clk_i) begin
-    if (report_fresh_q && !report_done) report_desc_q <= report_read;
+    report_desc_q <= report_desc;
   end
 
   assign report_ptr_o       = report_ptr_q;
@@ -238,6 +261,9 @@ module bfh_verdict_report #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    report_known |-> report_hit_q == hit_q[report_ptr_q[PktAddrW-1:0]])
   else $error("bfh_verdict_report: report key hit flag out of step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   report_select_q == {SelectCopies{report_fresh_q}})
+  else $error("bfh_verdict_report: descriptor select copies differ");
 `endif
 
 endmodule
