@@ -28,6 +28,8 @@ module bfh_ghash #(
   localparam int unsigned TagDepth = 2;
   localparam int unsigned ResultDepth = 8;
   localparam int unsigned MaskDepth = 2;
+  localparam int unsigned SelectCopies = 4;
+  localparam int unsigned SelectBits = BeatW / SelectCopies;
 
   typedef struct packed {
     logic [LaneW-1:0] lane;
@@ -57,6 +59,7 @@ module bfh_ghash #(
   logic [LenW-1:0] pkt_text_bytes;
   logic [LeftW-1:0] pkt_left;  // blocks still to come
   logic [LaneW-1:0] pkt_lane;
+  logic [Lanes-1:0] pkt_power;  // one-hot power of the next block
   logic pkt_wrapped;  // every lane holds a block of this packet
 
   logic [BeatW-1:0] key_h[Lanes];
@@ -65,7 +68,9 @@ module bfh_ghash #(
   logic [LaneW-1:0] lane_now;
   logic fresh;
   logic final_now;
-  logic [LaneW-1:0] power_index;
+  logic [LeftW-1:0] next_left;
+  logic [Lanes-1:0] next_power;
+  logic [Lanes-1:0] start_power;
   logic [BeatW-1:0] power;
   logic [BeatW-1:0] block;
   logic [BeatW-1:0] operand;
@@ -123,8 +128,31 @@ module bfh_ghash #(
   assign lane_now = is_start ? '0 : pkt_lane;
   assign fresh = is_start || !pkt_wrapped;
   assign final_now = (left_now <= LeftW'(Lanes));
-  assign power_index = final_now ? LaneW'(left_now - 1'b1) : LaneW'(Lanes - 1);
-  assign power = is_start ? key_h[power_index] : pkt_h[power_index];
+
+  // The power select is one-hot and never waits for the block count. The
+  // AAD block takes H^2, H^3 or H^4 by the text length, and the power of
+  // every later block is planned one take ahead.
+  assign start_power[0] = 1'b0;
+  assign start_power[1] = (desc_i.text_bytes == '0);
+  assign start_power[2] = (desc_i.text_bytes != '0) && (desc_i.text_bytes <= LenW'(KeepW));
+  assign start_power[3] = (desc_i.text_bytes > LenW'(KeepW));
+
+  assign next_left = left_now - 1'b1;
+  for (genvar k = 0; k < Lanes; k++) begin : gen_next_power
+    if (k < Lanes - 1) begin : gen_final
+      assign next_power[k] = (next_left == LeftW'(k + 1));
+    end else begin : gen_full
+      assign next_power[k] = (next_left >= LeftW'(k + 1));
+    end
+  end
+
+  always_comb begin
+    power = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      power = power | ({BeatW{is_start && start_power[k]}} & key_h[k]) |
+          ({BeatW{!is_start && pkt_power[k]}} & pkt_h[k]);
+    end
+  end
 
   always_comb begin
     if (is_tag) begin
@@ -149,9 +177,11 @@ module bfh_ghash #(
     if (!rst_ni) begin
       pkt_left    <= '0;
       pkt_lane    <= '0;
+      pkt_power   <= '0;
       pkt_wrapped <= 1'b0;
     end else if (take) begin
-      pkt_left    <= left_now - 1'b1;
+      pkt_left    <= next_left;
+      pkt_power   <= next_power;
       pkt_lane    <= lane_now + 1'b1;
       pkt_wrapped <= (lane_now == LaneW'(Lanes - 1)) || (pkt_wrapped && !is_start);
     end
@@ -248,12 +278,29 @@ module bfh_ghash #(
       .count_o    (result_count)
   );
 
+  // Copies of the queue's valid flag for the mask select
+  // The flag comes from the queue count, and as one net it would carry the
+  // select of all 128 bits on the way to verdict_soon_o. Registers that
+  // synthesis keeps apart hold it for the next cycle instead.
+  (* keep *)
+  logic [SelectCopies-1:0] mask_select_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_select_q <= '0;
+    end else begin
+      mask_select_q <= {SelectCopies{mask_push || (mask_count > 1) || (mask_queued && !decide)}};
+    end
+  end
+
   // E_K(J0) leaves the AES pipeline from a register, so a result that is
   // already waiting takes it in the same cycle and it never enters the queue.
   assign mask_bypass = !mask_queued && ekj0_valid_i;
   assign mask_valid  = mask_queued || ekj0_valid_i;
-  assign mask_head   = mask_queued ? mask_queue_head : ekj0_i;
-  assign mask_push   = ekj0_valid_i && !(mask_bypass && result_valid);
+  for (genvar b = 0; b < BeatW; b++) begin : gen_mask_bit
+    assign mask_head[b] = mask_select_q[b/SelectBits] ? mask_queue_head[b] : ekj0_i[b];
+  end
+  assign mask_push = ekj0_valid_i && !(mask_bypass && result_valid);
 
   bfh_fifo #(
       .T    (logic [BeatW-1:0]),
@@ -290,6 +337,9 @@ module bfh_ghash #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   int unsigned open_packets;
+  logic [LaneW-1:0] power_index;
+
+  assign power_index = final_now ? LaneW'(left_now - 1'b1) : LaneW'(Lanes - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,6 +363,9 @@ module bfh_ghash #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) is_tag |-> pkt_left == LeftW'(1))
   else $error("bfh_ghash: TAG before the last text block");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take |-> power == (is_start ? key_h[power_index] : pkt_h[power_index]))
+  else $error("bfh_ghash: power select differs from the block plan");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    take && !fresh |-> !(side_valid[0] && side[0].lane == lane_now)
                                    && !(side_valid[1] && side[1].lane == lane_now)
                                    && !(side_valid[2] && side[2].lane == lane_now))
@@ -333,6 +386,9 @@ module bfh_ghash #(
   else $error("bfh_ghash: result without its tag, or result queue overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) mask_push |-> mask_ready)
   else $error("bfh_ghash: E_K(J0) queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mask_select_q == {SelectCopies{mask_queued}})
+  else $error("bfh_ghash: mask select copies differ from the queue");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ekj0_valid_i && result_valid && !mask_queued |=> verdict_valid_o)
   else $error("bfh_ghash: waiting result missed the E_K(J0) bypass");
