@@ -222,6 +222,8 @@ module bfh_verdict_buf #(
       .rst_ni            (rst_ni),
       .start_i           (start_in),
       .hit_i             (hit_in),
+      .start_line_i      (desc_i.line),
+      .start_channel_i   (desc_i.channel),
       .start_ptr_i       (start_ptr_q),
       .verdict_i         (verdict_in),
       .pass_i            (pass_in),

@@ -12,13 +12,15 @@ module bfh_verdict_report #(
     input logic rst_ni,
 
     // Packet starts and verdicts
-    input  logic               start_i,
-    input  logic               hit_i,
-    input  logic [PktPtrW-1:0] start_ptr_i,
-    input  logic               verdict_i,
-    input  logic               pass_i,
-    input  logic               verdict_soon_i,
-    output logic [PktPtrW-1:0] report_ptr_o,
+    input  logic                                start_i,
+    input  logic                                hit_i,
+    input  bfh_pkg::line_e                      start_line_i,
+    input  logic           [bfh_pkg::ChanW-1:0] start_channel_i,
+    input  logic           [       PktPtrW-1:0] start_ptr_i,
+    input  logic                                verdict_i,
+    input  logic                                pass_i,
+    input  logic                                verdict_soon_i,
+    output logic           [       PktPtrW-1:0] report_ptr_o,
 
     // Descriptor read port, shared with the head packet
     input  logic                 head_want_i,
@@ -43,12 +45,16 @@ module bfh_verdict_report #(
 
   // Descriptor fields of a verdict report
   typedef struct packed {
-    line_e              line;
-    logic [ChanW-1:0]   channel;
     logic [SeqW-1:0]    seq;
     logic [MsgCntW-1:0] msg_count;
     logic [LenW-1:0]    text_bytes;
   } report_t;
+
+  // Line and channel of a packet, which seq_arb decodes first
+  typedef struct packed {
+    line_e            line;
+    logic [ChanW-1:0] channel;
+  } route_t;
 
   localparam int unsigned ReportW = $bits(report_t);
   localparam int unsigned SelectCopies = 8;
@@ -73,10 +79,14 @@ module bfh_verdict_report #(
   assign head_read_ptr = head_read_ptr_i;
 
   // VERDICT POINTER AND PER-PACKET FLAGS
-  logic [PktPtrW-1:0] verdict_ptr_q;
-  logic [PktPtrW-1:0] report_ptr_q;
-  logic               pass_q        [Cfg.HoldPackets];
-  logic               hit_q         [Cfg.HoldPackets];
+  logic   [PktPtrW-1:0] verdict_ptr_q;
+  logic   [PktPtrW-1:0] report_ptr_q;
+  logic                 pass_q        [Cfg.HoldPackets];
+  logic                 hit_q         [Cfg.HoldPackets];
+  route_t               route_q       [Cfg.HoldPackets];
+  route_t               start_route;
+
+  assign start_route = '{line: start_line_i, channel: start_channel_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,6 +98,7 @@ module bfh_verdict_report #(
 
   always_ff @(posedge clk_i) begin
     if (start_in) hit_q[start_ptr_q[PktAddrW-1:0]] <= hit_in;
+    if (start_in) route_q[start_ptr_q[PktAddrW-1:0]] <= start_route;
     if (verdict_in) pass_q[verdict_ptr_q[PktAddrW-1:0]] <= pass_in;
   end
 
@@ -123,10 +134,11 @@ module bfh_verdict_report #(
   logic                  pass_held;
   logic                  hit_done;
   logic                  hit_held;
+  route_t                report_route_q;  // stored line and channel of the report packet
+  route_t                route_done;
+  route_t                route_held;
 
   always_comb begin
-    report_read.line       = held_i.line;
-    report_read.channel    = held_i.channel;
     report_read.seq        = held_i.seq;
     report_read.msg_count  = held_i.msg_count;
     report_read.text_bytes = held_i.text_bytes;
@@ -175,12 +187,19 @@ module bfh_verdict_report #(
   assign hit_held = (start_in && start_ptr_q == report_ptr_q) ? hit_in :
       hit_q[report_ptr_q[PktAddrW-1:0]];
 
+  // Line and channel leave from a register of their own, so that the
+  // channel decode in seq_arb never waits for the descriptor select.
+  assign route_done = (start_in && start_ptr_q == report_next) ? start_route :
+      route_q[report_next[PktAddrW-1:0]];
+  assign route_held = (start_in && start_ptr_q == report_ptr_q) ? start_route :
+      route_q[report_ptr_q[PktAddrW-1:0]];
+
   always_comb begin
     arb_o            = '0;
-    arb_o.line       = report_desc.line;
+    arb_o.line       = report_route_q.line;
     arb_o.pass       = report_pass;
     arb_o.key_miss   = !report_hit_q;
-    arb_o.channel    = report_desc.channel;
+    arb_o.channel    = report_route_q.channel;
     arb_o.seq        = report_desc.seq;
     arb_o.msg_count  = report_desc.msg_count;
     arb_o.text_bytes = report_desc.text_bytes;
@@ -199,12 +218,14 @@ module bfh_verdict_report #(
       report_apart_q  <= 1'b0;
       report_pass_q   <= 1'b0;
       report_hit_q    <= 1'b0;
+      report_route_q  <= '0;
     end else begin
       report_fresh_q <= report_issue;
       report_ahead_q <= report_done && arb_early_o;
       report_apart_q <= report_done ? apart_done : apart_held;
       report_pass_q  <= report_done ? pass_done : pass_held;
       report_hit_q   <= report_done ? hit_done : hit_held;
+      report_route_q <= report_done ? route_done : route_held;
       if (report_done) begin
         report_ptr_q    <= report_next;
         report_loaded_q <= 1'b0;
@@ -234,6 +255,10 @@ module bfh_verdict_report #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  route_t read_route;
+
+  assign read_route = '{line: held_i.line, channel: held_i.channel};
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    verdict_in |-> verdict_ptr_q != start_ptr_q)
   else $error("bfh_verdict_report: verdict without a packet");
@@ -261,6 +286,12 @@ module bfh_verdict_report #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    report_known |-> report_hit_q == hit_q[report_ptr_q[PktAddrW-1:0]])
   else $error("bfh_verdict_report: report key hit flag out of step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   report_known |-> report_route_q == route_q[report_ptr_q[PktAddrW-1:0]])
+  else $error("bfh_verdict_report: report line and channel out of step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   report_fresh_q |-> report_route_q == read_route)
+  else $error("bfh_verdict_report: report line and channel differ from the descriptor");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    report_select_q == {SelectCopies{report_fresh_q}})
   else $error("bfh_verdict_report: descriptor select copies differ");
