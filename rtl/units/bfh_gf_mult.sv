@@ -18,10 +18,9 @@ module bfh_gf_mult (
 
   // Bit i of a polynomial below is the coefficient of x^i. GCM puts x^0 in
   // the first bit of the block, which is bit 127 of the port.
-  logic [   Width-1:0] poly_a;
-  logic [   Width-1:0] poly_b;
+  logic [   Width-1:0] poly_a_q;
+  logic [   Width-1:0] poly_b_q;
   logic [   PartW-1:0] part      [Digits];
-  logic [   PartW-1:0] part_q    [Digits];
   logic [ProductW-1:0] product;
   logic [   FoldW-1:0] fold;
   logic [   FoldW-1:0] fold_q;
@@ -37,26 +36,24 @@ module bfh_gf_mult (
     return result;
   endfunction
 
-  assign poly_a = reflect(a_i);
-  assign poly_b = reflect(b_i);
-
-  // STAGE 1: DIGIT PRODUCTS
+  // STAGE 2: DIGIT PRODUCTS, FULL PRODUCT AND FIRST FOLD
+  // Stage 1 only registers the operands. The caller selects them late, so
+  // they never reach the product array in the cycle they arrive.
   always_comb begin
     for (int d = 0; d < Digits; d++) begin
       part[d] = '0;
       for (int j = 0; j < DigitW; j++) begin
-        part[d] = part[d] ^ ({PartW{poly_a[d*DigitW+j]}} & (PartW'(poly_b) << j));
+        part[d] = part[d] ^ ({PartW{poly_a_q[d*DigitW+j]}} & (PartW'(poly_b_q) << j));
       end
     end
   end
 
-  // STAGE 2: FULL PRODUCT AND FIRST FOLD
   // x^128 = x^7 + x^2 + x + 1, so the upper half folds in at shifts 0, 1, 2
   // and 7. Its top six bits land above x^127 again and fold once more.
   always_comb begin
     product = '0;
     for (int d = 0; d < Digits; d++) begin
-      product = product ^ (ProductW'(part_q[d]) << (d * DigitW));
+      product = product ^ (ProductW'(part[d]) << (d * DigitW));
     end
   end
 
@@ -84,7 +81,8 @@ module bfh_gf_mult (
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      part_q <= part;
+      poly_a_q <= reflect(a_i);
+      poly_b_q <= reflect(b_i);
     end
     if (valid_q[0]) begin
       fold_q <= fold;
