@@ -28,6 +28,7 @@ module bfh_ghash #(
   localparam int unsigned TagDepth = 2;
   localparam int unsigned ResultDepth = 8;
   localparam int unsigned MaskDepth = 2;
+  localparam int unsigned AesDepth = 15;  // START to E_K(J0) in bfh_aes_ctr
   localparam int unsigned SelectCopies = 4;
   localparam int unsigned SelectBits = BeatW / SelectCopies;
 
@@ -101,6 +102,11 @@ module bfh_ghash #(
   logic mask_bypass;
   logic mask_push;
   logic [$clog2(MaskDepth+1)-1:0] mask_count;
+  logic mask_queued_next;
+  logic result_valid_next;
+  logic [AesDepth-2:0] start_pipe_q;  // bit k: a START k + 1 cycles ago
+  logic ekj0_next;  // E_K(J0) arrives next cycle
+  logic decide_q;  // result and E_K(J0) meet this cycle
   logic decide;
   logic unused_fields;
 
@@ -289,7 +295,7 @@ module bfh_ghash #(
     if (!rst_ni) begin
       mask_select_q <= '0;
     end else begin
-      mask_select_q <= {SelectCopies{mask_push || (mask_count > 1) || (mask_queued && !decide)}};
+      mask_select_q <= {SelectCopies{mask_queued_next}};
     end
   end
 
@@ -318,8 +324,28 @@ module bfh_ghash #(
       .count_o    (mask_count)
   );
 
-  assign decide = result_valid && mask_valid;
-  assign verdict_soon_o = decide;
+  // DECISION
+  // AES never stalls, so E_K(J0) arrives a fixed time after its START. A
+  // shift register of STARTs tells a cycle ahead that it comes, and the
+  // decision of the next cycle is registered from the queue states.
+  // verdict_soon_o then leaves from a register instead of following the
+  // E_K(J0) valid of AES straight through to the verdict buffer.
+  assign mask_queued_next = mask_push || (mask_count > 1) || (mask_queued && !decide);
+  assign result_valid_next = close || (result_count > 1) || (result_valid && !decide);
+  assign ekj0_next = start_pipe_q[AesDepth-2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_pipe_q <= '0;
+      decide_q     <= 1'b0;
+    end else begin
+      start_pipe_q <= {start_pipe_q[AesDepth-3:0], is_start};
+      decide_q     <= result_valid_next && (mask_queued_next || ekj0_next);
+    end
+  end
+
+  assign decide = decide_q;
+  assign verdict_soon_o = decide_q;
 
   // VERDICT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -386,6 +412,12 @@ module bfh_ghash #(
   else $error("bfh_ghash: result without its tag, or result queue overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) mask_push |-> mask_ready)
   else $error("bfh_ghash: E_K(J0) queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ekj0_next |=> ekj0_valid_i)
+  else $error("bfh_ghash: E_K(J0) later than planned");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ekj0_next |=> !ekj0_valid_i)
+  else $error("bfh_ghash: E_K(J0) earlier than planned");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide == (result_valid && mask_valid))
+  else $error("bfh_ghash: registered decision differs from the queues");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    mask_select_q == {SelectCopies{mask_queued}})
   else $error("bfh_ghash: mask select copies differ from the queue");
