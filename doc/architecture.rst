@@ -196,7 +196,10 @@ keystream meets ciphertext exactly one AES depth later through a fixed delay
 FIFO, whatever the MAC pacing. J0 is issued at the header. GHASH runs four lane
 accumulators on one multiplier of at most three stages, multiplies the last four
 blocks by H^4 down to H^1 and folds the lanes. The tag compare is one 128-bit
-equality at a fixed latency.
+equality at a fixed latency. Because AES never stalls, E_K(J0) arrives exactly
+15 cycles after its START, and GHASH counts STARTs to know a cycle ahead that it
+comes. The verdict decision and ``verdict_soon`` are therefore registered, and
+no combinational path runs from AES through GHASH into the verdict buffer.
 
 Line B takes replies from the reply MAC between its own packets, line B first.
 A reply is recognised by the block's unicast address and port and is tagged
