@@ -96,7 +96,7 @@ module bfh_seq_decide #(
   assign seg_succ = stage_i.hit_next_valid ? seg_next_i : stage_i.state.above;
   assign hit_hi_next = plus_one(stage_i.hit.hi);
   assign seq_next = plus_one(stage_i.seq);
-  assign seq_prev = stage_i.seq - 1'b1;
+  assign seq_prev = ~plus_one(~stage_i.seq);
   assign high_next = plus_one(stage_i.state.highest);
   assign ticket = stage_i.state.ticket;
   assign line = stage_i.verdict.line;
