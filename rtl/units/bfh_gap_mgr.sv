@@ -304,7 +304,9 @@ module bfh_gap_mgr #(
   logic [  Entries-1:0] last_vec;
   logic [  IdxBits-1:0] last_index;
   logic                 peer_stale;
-  logic [DeadlineW-1:0] wait_deadline_q;  // time plus peer wait, a cycle old
+  logic [DeadlineW-1:0] now_q;
+  logic [DeadlineW-1:0] peer_wait_q;
+  logic [DeadlineW-1:0] wait_deadline_q;  // time plus peer wait, two cycles old
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -324,11 +326,18 @@ module bfh_gap_mgr #(
 
   assign peer_stale = line_stale_i[(op_i.line==LINE_B)?0 : 1][op_i.channel];
 
+  // The sum is formed from registers, so no adder hangs on the time input.
+  // The deadline then counts from the time of the cycle before the open,
+  // which makes the peer wait end up to one cycle's worth of time early.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      now_q           <= '0;
+      peer_wait_q     <= '0;
       wait_deadline_q <= '0;
     end else begin
-      wait_deadline_q <= now + regs_i.peer_wait;
+      now_q           <= now;
+      peer_wait_q     <= regs_i.peer_wait;
+      wait_deadline_q <= now_q + peer_wait_q;
     end
   end
 
