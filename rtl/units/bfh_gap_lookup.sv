@@ -33,19 +33,42 @@ module bfh_gap_lookup #(
 
   // MATCH
   // A range test on 16-bit offsets is exact because every sequence that is
-  // looked up lies inside the window, which is at most 2^15 wide.
+  // looked up lies inside the window, which is at most 2^15 wide. The sign
+  // of each offset is formed from a prefix compare of the bits below it,
+  // because synthesis built the subtractions as ripple chains on the path
+  // from the lookup to the hit.
+  function automatic logic less_than(input logic [OffBits-2:0] a, input logic [OffBits-2:0] b);
+    logic [OffBits-2:0] lt;
+    logic [OffBits-2:0] eq;
+    lt = ~a & b;
+    eq = ~(a ^ b);
+    for (int span = 1; span < OffBits - 1; span = span * 2) begin
+      for (int i = OffBits - 2; i >= span; i--) begin
+        lt[i] = lt[i] | (eq[i] & lt[i-span]);
+        eq[i] = eq[i] & eq[i-span];
+      end
+    end
+    return lt[OffBits-2];
+  endfunction
+
   logic [Entries-1:0] live;
   logic [Entries-1:0] lookup_match;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      logic [OffBits-1:0] above_lo;
-      logic [OffBits-1:0] below_hi;
-      above_lo = lookup_i.seq[OffBits-1:0] - entry_i[i].lo[OffBits-1:0];
-      below_hi = entry_i[i].hi[OffBits-1:0] - lookup_i.seq[OffBits-1:0];
+      logic [OffBits-1:0] seq;
+      logic [OffBits-1:0] lo;
+      logic [OffBits-1:0] hi;
+      logic               below_lo;
+      logic               above_hi;
+      seq = lookup_i.seq[OffBits-1:0];
+      lo = entry_i[i].lo[OffBits-1:0];
+      hi = entry_i[i].hi[OffBits-1:0];
+      below_lo = seq[OffBits-1] ^ lo[OffBits-1] ^ less_than(seq[OffBits-2:0], lo[OffBits-2:0]);
+      above_hi = hi[OffBits-1] ^ seq[OffBits-1] ^ less_than(hi[OffBits-2:0], seq[OffBits-2:0]);
       live[i] = entry_i[i].state != GAP_FREE;
-      lookup_match[i] = live[i] && (entry_i[i].channel == lookup_i.channel) &&
-          !above_lo[OffBits-1] && !below_hi[OffBits-1];
+      lookup_match[i] = live[i] && (entry_i[i].channel == lookup_i.channel) && !below_lo &&
+          !above_hi;
     end
   end
 
