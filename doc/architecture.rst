@@ -146,8 +146,10 @@ only where the receiver always accepts.
        cycle.
    * - ``gap_lookup_t``, ``gap_hit_t``
      - seq_arb to gap_mgr
-     - query
+     - query, registered answer
      - All 64 entries compared at once on channel and 16-bit window offset.
+       The hit comes from a register of gap_mgr in the next cycle. The read of
+       a neighbour entry by index is answered in the same cycle.
    * - ``gap_op_t``
      - seq_arb to gap_mgr
      - valid
@@ -286,15 +288,17 @@ still open.
 Event arbitration
 ~~~~~~~~~~~~~~~~~
 
-An event is granted and read in one cycle and decided in the next. A
-release that needs more than one list operation (a run behind a pending
-drain, a lost gap and the run above it, a session reset) continues as
-follow-up steps, each decided two cycles after the one before. A channel is
-busy while one of its events is in the decision stage and, when that event
-changes the gap table, for one cycle more. The follow-up step of a release
-is always granted first, so its channel stays busy from the first step to
-the last. Every other source waits while its channel is busy or the marker
-room flag is clear.
+An event is granted and read in one cycle and decided in the next. The read
+includes the gap lookup. gap_mgr holds the hit in a register, and the decision
+stage takes it from there rather than from the stage record, so no path runs
+through gap_mgr from port to port. A release that needs more than one list
+operation (a run behind a pending drain, a lost gap and the run above it, a
+session reset) continues as follow-up steps, each decided two cycles after the
+one before. A channel is busy while one of its events is in the decision stage
+and, when that event changes the gap table, for one cycle more. The follow-up
+step of a release is always granted first, so its channel stays busy from the
+first step to the last. Every other source waits while its channel is busy or
+the marker room flag is clear.
 
 A follow-up step reads from the gap table only the entry it names, which is
 the next gap above the one whose close may still be in flight. That close

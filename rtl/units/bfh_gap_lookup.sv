@@ -106,15 +106,19 @@ module bfh_gap_lookup #(
   assign read_entry = entry_i[read_index_i];
 
   // RESULTS
+  // The hit is registered here and read in the decision stage, so the
+  // lookup is no path from port to port. The read is answered at once.
+  hit_t hit_d;
+
   always_comb begin
-    hit_o           = '0;
-    hit_o.hit       = lookup_i.valid && ((select & live) != '0);
-    hit_o.index     = hit_index;
-    hit_o.state     = hit_entry.state;
-    hit_o.lo        = hit_entry.lo;
-    hit_o.hi        = hit_entry.hi;
-    hit_o.ins       = hit_entry.ins;
-    hit_o.ins_none  = hit_entry.first;
+    hit_d           = '0;
+    hit_d.hit       = lookup_i.valid && ((select & live) != '0);
+    hit_d.index     = hit_index;
+    hit_d.state     = hit_entry.state;
+    hit_d.lo        = hit_entry.lo;
+    hit_d.hi        = hit_entry.hi;
+    hit_d.ins       = hit_entry.ins;
+    hit_d.ins_none  = hit_entry.first;
     read_o          = '0;
     read_o.hit      = read_entry.state != GAP_FREE;
     read_o.index    = read_index_i;
@@ -125,10 +129,21 @@ module bfh_gap_lookup #(
     read_o.ins_none = read_entry.first;
   end
 
-  assign hit_gen_o        = hit_entry.gen;
-  assign hit_channel_o    = hit_entry.channel;
-  assign hit_next_valid_o = hit_entry.next_valid;
-  assign hit_next_index_o = hit_entry.next;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_o            <= '0;
+      hit_gen_o        <= '0;
+      hit_channel_o    <= '0;
+      hit_next_valid_o <= 1'b0;
+      hit_next_index_o <= '0;
+    end else begin
+      hit_o            <= hit_d;
+      hit_gen_o        <= hit_entry.gen;
+      hit_channel_o    <= hit_entry.channel;
+      hit_next_valid_o <= hit_entry.next_valid;
+      hit_next_index_o <= hit_entry.next;
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -17,7 +17,7 @@ module bfh_gap_mgr #(
     input  regs_t                                                  regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [                       1:0][Cfg.Channels-1:0] line_stale_i,
-    // lookup, answered in the same cycle
+    // lookup, with its hit registered for the next cycle
     input  lookup_t                                                lookup_i,
     input  logic                                                   lookup_by_index_i,
     input  logic    [$clog2(Cfg.GapEntries)-1:0]                   lookup_index_i,

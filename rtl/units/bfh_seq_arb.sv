@@ -148,11 +148,6 @@ module bfh_seq_arb #(
     logic [ChanBits-1:0]    channel;
     logic [SeqBits-1:0]     seq;
     chan_state_t            state;
-    hit_t                   hit;
-    logic [GenW-1:0]        hit_gen;
-    logic [ChanBits-1:0]    hit_channel;
-    logic                   hit_next_valid;
-    logic [IdxBits-1:0]     hit_next;
   } stage_t;
 
   chan_state_t chan_q[Channels];
@@ -282,7 +277,6 @@ module bfh_seq_arb #(
       .Cfg      (Cfg),
       .verdict_t(verdict_t),
       .gap_evt_t(gap_evt_t),
-      .hit_t    (hit_t),
       .lookup_t (lookup_t),
       .state_t  (chan_state_t),
       .follow_t (follow_t),
@@ -309,11 +303,6 @@ module bfh_seq_arb #(
       .follow_i             (follow_q),
       .grant_i              (grant),
       .granted_i            (granted),
-      .gap_hit_i            (gap_hit_i),
-      .gap_hit_gen_i        (gap_hit_gen_i),
-      .gap_hit_channel_i    (gap_hit_channel_i),
-      .gap_hit_next_valid_i (gap_hit_next_valid_i),
-      .gap_hit_next_index_i (gap_hit_next_index_i),
       .stage_o              (s1_d),
       .gap_lookup_o         (gap_lookup_o),
       .gap_lookup_by_index_o(gap_lookup_by_index_o),
@@ -360,7 +349,9 @@ module bfh_seq_arb #(
   logic                           seen_valid;
   line_e                          line;
 
-  assign gap_read_index_o = s1_q.hit_next;
+  // The gap table holds the hit of the read stage in its own register, and
+  // the decision takes it from there.
+  assign gap_read_index_o = gap_hit_next_index_i;
   assign line = s1_q.verdict.line;
 
   bfh_seq_decide #(
@@ -373,38 +364,43 @@ module bfh_seq_arb #(
       .list_op_t(list_op_t),
       .gap_op_t (gap_op_t)
   ) u_decide (
-      .stage_i       (s1_q),
-      .hold_end_i    (hold_end_q),
-      .read_i        (gap_read_i),
-      .resv_i        (resv_q),
-      .alloc_valid_i (alloc_valid_i),
-      .alloc_handle_i(alloc_handle_i),
-      .free_valid_i  (gap_free_valid_i),
-      .free_index_i  (gap_free_index_i),
-      .drain_i       (drain_q[s1_q.channel]),
-      .seg_hit_i     (seg_q[s1_q.hit.index]),
-      .seg_next_i    (seg_q[s1_q.hit_next]),
-      .park_o        (park_now_raw),
-      .state_o       (state_d),
-      .state_we_o    (state_we_raw),
-      .disp_valid_o  (disp_valid_d_raw),
-      .disp_o        (disp_d_raw),
-      .list_valid_o  (list_valid_d_raw),
-      .list_o        (list_d),
-      .gap_valid_o   (gap_valid_d_raw),
-      .gap_o         (gap_d),
-      .link_o        (link_d),
-      .cnt_o         (cnt_d_raw),
-      .lerr_o        (lerr_d_raw),
-      .lost_o        (lost_d_raw),
-      .full_o        (full_d_raw),
-      .follow_o      (follow_d_raw),
-      .store_o       (store_raw),
-      .drain_inc_o   (drain_inc_raw),
-      .seg_we_o      (seg_we_raw),
-      .seg_index_o   (seg_index),
-      .seg_value_o   (seg_value),
-      .seen_valid_o  (seen_valid_raw)
+      .stage_i         (s1_q),
+      .hit_i           (gap_hit_i),
+      .hit_gen_i       (gap_hit_gen_i),
+      .hit_channel_i   (gap_hit_channel_i),
+      .hit_next_valid_i(gap_hit_next_valid_i),
+      .hit_next_i      (gap_hit_next_index_i),
+      .hold_end_i      (hold_end_q),
+      .read_i          (gap_read_i),
+      .resv_i          (resv_q),
+      .alloc_valid_i   (alloc_valid_i),
+      .alloc_handle_i  (alloc_handle_i),
+      .free_valid_i    (gap_free_valid_i),
+      .free_index_i    (gap_free_index_i),
+      .drain_i         (drain_q[s1_q.channel]),
+      .seg_hit_i       (seg_q[gap_hit_i.index]),
+      .seg_next_i      (seg_q[gap_hit_next_index_i]),
+      .park_o          (park_now_raw),
+      .state_o         (state_d),
+      .state_we_o      (state_we_raw),
+      .disp_valid_o    (disp_valid_d_raw),
+      .disp_o          (disp_d_raw),
+      .list_valid_o    (list_valid_d_raw),
+      .list_o          (list_d),
+      .gap_valid_o     (gap_valid_d_raw),
+      .gap_o           (gap_d),
+      .link_o          (link_d),
+      .cnt_o           (cnt_d_raw),
+      .lerr_o          (lerr_d_raw),
+      .lost_o          (lost_d_raw),
+      .full_o          (full_d_raw),
+      .follow_o        (follow_d_raw),
+      .store_o         (store_raw),
+      .drain_inc_o     (drain_inc_raw),
+      .seg_we_o        (seg_we_raw),
+      .seg_index_o     (seg_index),
+      .seg_value_o     (seg_value),
+      .seen_valid_o    (seen_valid_raw)
   );
 
   // An early verdict was classified as if it passed. When its pass bit

@@ -15,6 +15,12 @@ module bfh_seq_decide #(
     input  stage_t                                stage_i,
     input  hit_t                                  read_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // entry found by the lookup of the read stage
+    input  hit_t                                  hit_i,
+    input  logic     [         bfh_pkg::GenW-1:0] hit_gen_i,
+    input  logic     [  $clog2(Cfg.Channels)-1:0] hit_channel_i,
+    input  logic                                  hit_next_valid_i,
+    input  logic     [$clog2(Cfg.GapEntries)-1:0] hit_next_i,
     input  logic     [    bfh_pkg::DeadlineW-1:0] hold_end_i,
     input  logic     [       $clog2(Cfg.Cells):0] resv_i,
     input  logic                                  alloc_valid_i,
@@ -87,14 +93,13 @@ module bfh_seq_decide #(
   line_e                   line;
 
   assign store_ok = (resv_i >= stage_i.cells) && alloc_valid_i;
-  assign hit_open = stage_i.hit.hit && (stage_i.hit.state == GAP_WAIT_PEER ||
-      stage_i.hit.state == GAP_REQUESTED);
-  assign at_lo = stage_i.seq[OffBits-1:0] == stage_i.hit.lo[OffBits-1:0];
-  assign at_hi = stage_i.seq[OffBits-1:0] == stage_i.hit.hi[OffBits-1:0];
-  assign evt_live = hit_open && (stage_i.hit_gen == stage_i.evt.gen) &&
-      (stage_i.hit_channel == stage_i.evt.channel);
-  assign seg_succ = stage_i.hit_next_valid ? seg_next_i : stage_i.state.above;
-  assign hit_hi_next = plus_one(stage_i.hit.hi);
+  assign hit_open = hit_i.hit && (hit_i.state == GAP_WAIT_PEER || hit_i.state == GAP_REQUESTED);
+  assign at_lo = stage_i.seq[OffBits-1:0] == hit_i.lo[OffBits-1:0];
+  assign at_hi = stage_i.seq[OffBits-1:0] == hit_i.hi[OffBits-1:0];
+  assign evt_live = hit_open && (hit_gen_i == stage_i.evt.gen) &&
+      (hit_channel_i == stage_i.evt.channel);
+  assign seg_succ = hit_next_valid_i ? seg_next_i : stage_i.state.above;
+  assign hit_hi_next = plus_one(hit_i.hi);
   assign seq_next = plus_one(stage_i.seq);
   assign seq_prev = ~plus_one(~stage_i.seq);
   assign high_next = plus_one(stage_i.state.highest);
@@ -125,7 +130,7 @@ module bfh_seq_decide #(
     store_o          = 1'b0;
     drain_inc_o      = 1'b0;
     seg_we_o         = 1'b0;
-    seg_index_o      = stage_i.hit.index;
+    seg_index_o      = hit_i.index;
     seg_value_o      = '0;
     seen_valid_o     = 1'b0;
     do_loss          = 1'b0;
@@ -134,7 +139,7 @@ module bfh_seq_decide #(
     list_o.handle    = alloc_handle_i;
     list_o.ticket    = ticket;
     gap_o.channel    = stage_i.channel;
-    gap_o.index      = stage_i.hit.index;
+    gap_o.index      = hit_i.index;
     gap_o.line       = line;
     follow_o.channel = stage_i.channel;
     follow_o.reset   = stage_i.follow.reset;
@@ -248,27 +253,27 @@ module bfh_seq_decide #(
                   gap_o.op       = GAP_OP_CLOSE;
                   list_valid_o   = 1'b1;
                   list_o.op      = LIST_DETACH;
-                  list_o.last    = stage_i.hit_next_valid ? read_i.ins : stage_i.state.tail;
+                  list_o.last    = hit_next_valid_i ? read_i.ins : stage_i.state.tail;
                   list_o.cells   = seg_succ;
                   list_o.ticket  = ticket + 1'b1;
                   drain_inc_o    = 1'b1;
                   state_o.ticket = ticket + TicketW'(2);
-                  state_o.next   = stage_i.hit_next_valid ? read_i.lo : high_next;
+                  state_o.next   = hit_next_valid_i ? read_i.lo : high_next;
                   state_o.gaps   = stage_i.state.gaps - 1'b1;
-                  state_o.low    = stage_i.hit_next;
+                  state_o.low    = hit_next_i;
                   state_o.held   = stage_i.state.held - seg_succ;
-                  if (stage_i.hit_next_valid) begin
+                  if (hit_next_valid_i) begin
                     seg_we_o    = 1'b1;
-                    seg_index_o = stage_i.hit_next;
+                    seg_index_o = hit_next_i;
                     seg_value_o = '0;
                   end else begin
                     state_o.above = '0;
                   end
-                  if (stage_i.hit_next_valid && read_i.state == GAP_LOST) begin
+                  if (hit_next_valid_i && read_i.state == GAP_LOST) begin
                     follow_o.valid     = 1'b1;
                     follow_o.kind      = FOLLOW_LOSS;
                     follow_o.gap_valid = 1'b1;
-                    follow_o.gap       = stage_i.hit_next;
+                    follow_o.gap       = hit_next_i;
                   end
                 end else begin
                   gap_o.op       = GAP_OP_LO;
@@ -291,14 +296,14 @@ module bfh_seq_decide #(
                 if (at_hi) begin
                   gap_o.op           = GAP_OP_CLOSE;
                   state_o.gaps       = stage_i.state.gaps - 1'b1;
-                  state_o.low        = stage_i.hit_next;
+                  state_o.low        = hit_next_i;
                   state_o.held       = stage_i.state.held + stage_i.cells;
                   follow_o.kind      = FOLLOW_DETACH;
-                  follow_o.gap_valid = stage_i.hit_next_valid;
-                  follow_o.gap       = stage_i.hit_next;
-                  if (stage_i.hit_next_valid) begin
+                  follow_o.gap_valid = hit_next_valid_i;
+                  follow_o.gap       = hit_next_i;
+                  if (hit_next_valid_i) begin
                     seg_we_o    = 1'b1;
-                    seg_index_o = stage_i.hit_next;
+                    seg_index_o = hit_next_i;
                     seg_value_o = seg_succ + stage_i.cells;
                   end else begin
                     state_o.above = stage_i.state.above + stage_i.cells;
@@ -326,8 +331,8 @@ module bfh_seq_decide #(
                 disp_o.handle = alloc_handle_i;
                 list_valid_o = 1'b1;
                 list_o.op = LIST_INSERT;
-                list_o.after = stage_i.hit.ins;
-                list_o.at_head = stage_i.hit.ins_none;
+                list_o.after = hit_i.ins;
+                list_o.at_head = hit_i.ins_none;
                 gap_valid_o = 1'b1;
                 state_o.held = stage_i.state.held + stage_i.cells;
                 cnt_o[win_counter(line)] = 1'b1;
@@ -335,9 +340,9 @@ module bfh_seq_decide #(
                 if (at_lo && at_hi) begin
                   gap_o.op     = GAP_OP_CLOSE;
                   state_o.gaps = stage_i.state.gaps - 1'b1;
-                  if (stage_i.hit_next_valid) begin
+                  if (hit_next_valid_i) begin
                     seg_we_o    = 1'b1;
-                    seg_index_o = stage_i.hit_next;
+                    seg_index_o = hit_next_i;
                     seg_value_o = seg_succ + seg_hit_i + stage_i.cells;
                   end else begin
                     state_o.above = stage_i.state.above + seg_hit_i + stage_i.cells;
@@ -349,9 +354,9 @@ module bfh_seq_decide #(
                   seg_value_o  = seg_hit_i + stage_i.cells;
                 end else if (at_hi) begin
                   gap_o.op = GAP_OP_HI;
-                  if (stage_i.hit_next_valid) begin
+                  if (hit_next_valid_i) begin
                     seg_we_o    = 1'b1;
-                    seg_index_o = stage_i.hit_next;
+                    seg_index_o = hit_next_i;
                     seg_value_o = seg_succ + stage_i.cells;
                   end else begin
                     state_o.above = stage_i.state.above + stage_i.cells;
@@ -361,7 +366,7 @@ module bfh_seq_decide #(
                   gap_o.index  = free_index_i;
                   gap_o.seq    = stage_i.seq;
                   gap_o.handle = alloc_handle_i;
-                  link_o       = stage_i.hit.index;
+                  link_o       = hit_i.index;
                   state_o.gaps = stage_i.state.gaps + 1'b1;
                   seg_we_o     = 1'b1;
                   seg_index_o  = free_index_i;
@@ -445,7 +450,7 @@ module bfh_seq_decide #(
         // An event whose entry was freed or reused since it was raised is dropped.
         EV_GAP: begin
           if (evt_live) begin
-            if (stage_i.hit.ins_none) begin
+            if (hit_i.ins_none) begin
               do_loss = 1'b1;
             end else begin
               gap_valid_o     = 1'b1;
@@ -457,7 +462,7 @@ module bfh_seq_decide #(
         end
 
         EV_EXHAUST: begin
-          do_loss = (stage_i.state.gaps != '0) && hit_open && stage_i.hit.ins_none;
+          do_loss = (stage_i.state.gaps != '0) && hit_open && hit_i.ins_none;
         end
 
         EV_FLUSH: begin
@@ -487,11 +492,11 @@ module bfh_seq_decide #(
             FOLLOW_DETACH: begin
               list_valid_o   = 1'b1;
               list_o.op      = LIST_DETACH;
-              list_o.last    = stage_i.follow.gap_valid ? stage_i.hit.ins : stage_i.state.tail;
+              list_o.last    = stage_i.follow.gap_valid ? hit_i.ins : stage_i.state.tail;
               list_o.cells   = stage_i.follow.gap_valid ? seg_hit_i : stage_i.state.above;
               drain_inc_o    = 1'b1;
               state_o.ticket = ticket + 1'b1;
-              state_o.next   = stage_i.follow.gap_valid ? stage_i.hit.lo : high_next;
+              state_o.next   = stage_i.follow.gap_valid ? hit_i.lo : high_next;
               if (stage_i.follow.gap_valid) begin
                 state_o.held = stage_i.state.held - seg_hit_i;
                 seg_we_o     = 1'b1;
@@ -500,7 +505,7 @@ module bfh_seq_decide #(
                 state_o.held  = stage_i.state.held - stage_i.state.above;
                 state_o.above = '0;
               end
-              if (stage_i.follow.gap_valid && (stage_i.follow.reset || stage_i.hit.state == GAP_LOST)) begin
+              if (stage_i.follow.gap_valid && (stage_i.follow.reset || hit_i.state == GAP_LOST)) begin
                 follow_o.valid     = 1'b1;
                 follow_o.kind      = FOLLOW_LOSS;
                 follow_o.gap_valid = 1'b1;
@@ -542,22 +547,22 @@ module bfh_seq_decide #(
         list_valid_o       = 1'b1;
         list_o.op          = LIST_MARKER;
         list_o.marker      = KIND_LOSS;
-        list_o.seq         = stage_i.hit.lo;
-        list_o.seq_aux     = stage_i.hit.hi;
+        list_o.seq         = hit_i.lo;
+        list_o.seq_aux     = hit_i.hi;
         drain_inc_o        = 1'b1;
         state_o.ticket     = ticket + 1'b1;
         state_o.next       = hit_hi_next;
         state_o.gaps       = stage_i.state.gaps - 1'b1;
-        state_o.low        = stage_i.hit_next;
+        state_o.low        = hit_next_i;
         gap_valid_o        = 1'b1;
         gap_o.op           = GAP_OP_CLOSE;
         // A gap declared lost while above the lowest was counted then
-        cnt_o[CNT_LOST]    = (stage_i.hit.state != GAP_LOST);
-        lost_o             = (stage_i.hit.state != GAP_LOST);
+        cnt_o[CNT_LOST]    = (hit_i.state != GAP_LOST);
+        lost_o             = (hit_i.state != GAP_LOST);
         follow_o.valid     = 1'b1;
         follow_o.kind      = FOLLOW_DETACH;
-        follow_o.gap_valid = stage_i.hit_next_valid;
-        follow_o.gap       = stage_i.hit_next;
+        follow_o.gap_valid = hit_next_valid_i;
+        follow_o.gap       = hit_next_i;
       end
     end
   end
@@ -576,13 +581,12 @@ module bfh_seq_decide #(
     // the fill's close clears its first flag, so only the sequence is checked
     // there. A marker at next is at the channel's lowest gap in either case.
     if (do_loss) begin
-      assert final (stage_i.hit.lo == stage_i.state.next &&
-                    (stage_i.hit.ins_none || stage_i.kind == EV_FOLLOW))
+      assert final (hit_i.lo == stage_i.state.next && (hit_i.ins_none || stage_i.kind == EV_FOLLOW))
       else $error("bfh_seq_decide: loss marker not at the channel's next sequence");
     end
     if (stage_i.valid && stage_i.kind == EV_VERDICT && stage_i.cls == CLS_IN_ORDER &&
-        stage_i.hit.hit) begin
-      assert final (stage_i.hit.state != GAP_LOST && stage_i.hit.ins_none && at_lo)
+        hit_i.hit) begin
+      assert final (hit_i.state != GAP_LOST && hit_i.ins_none && at_lo)
       else $error("bfh_seq_decide: lowest gap lost or not at next");
     end
     if (gap_valid_o && (gap_o.op == GAP_OP_OPEN || gap_o.op == GAP_OP_SPLIT)) begin

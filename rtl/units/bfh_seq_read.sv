@@ -3,7 +3,6 @@ module bfh_seq_read #(
     parameter bfh_pkg::bfh_cfg_t Cfg       = bfh_pkg::BfhCfgEnc,
     parameter type               verdict_t = bfh_pkg::arb_verdict_t,
     parameter type               gap_evt_t = bfh_pkg::gap_evt_t,
-    parameter type               hit_t     = bfh_pkg::gap_hit_t,
     parameter type               lookup_t  = bfh_pkg::gap_lookup_t,
     // Stage records of bfh_seq_arb, whose widths follow Cfg
     parameter type               state_t   = logic,
@@ -34,12 +33,6 @@ module bfh_seq_read #(
     // grant of this cycle
     input  bfh_seq_pkg::src_e                              grant_i,
     input  logic                                           granted_i,
-    // gap table answer to this cycle's lookup
-    input  hit_t                                           gap_hit_i,
-    input  logic              [         bfh_pkg::GenW-1:0] gap_hit_gen_i,
-    input  logic              [  $clog2(Cfg.Channels)-1:0] gap_hit_channel_i,
-    input  logic                                           gap_hit_next_valid_i,
-    input  logic              [$clog2(Cfg.GapEntries)-1:0] gap_hit_next_index_i,
     output stage_t                                         stage_o,
     output lookup_t                                        gap_lookup_o,
     output logic                                           gap_lookup_by_index_o,
@@ -153,12 +146,6 @@ module bfh_seq_read #(
     stage_o.cls = class_e
         '(({$bits(class_e) {!use_b}} & line_cls[0]) | ({$bits(class_e) {use_b}} & line_cls[1]));
     stage_o.opens = (!use_b && line_opens[0]) || (use_b && line_opens[1]);
-
-    stage_o.hit = gap_hit_i;
-    stage_o.hit_gen = gap_hit_gen_i;
-    stage_o.hit_channel = gap_hit_channel_i;
-    stage_o.hit_next_valid = gap_hit_next_valid_i;
-    stage_o.hit_next = gap_hit_next_index_i;
   end
 
   // GAP LOOKUP

@@ -129,7 +129,8 @@ module tb_gap_mgr;
   endfunction
 
   // Opens a one-entry gap on the entry offered in the cycle before and
-  // returns its index, generation and opening cycle.
+  // returns its index, generation and opening cycle. The generation is read
+  // by index, whose hit comes a cycle after the lookup.
   task automatic open_gap(input int channel, input int round, output int index, output int gen,
                           output longint opened);
     while (!free_valid) step(1);
@@ -152,7 +153,7 @@ module tb_gap_mgr;
     lookup.valid          = 1'b1;
     lookup_by_index       = 1'b1;
     lookup_index          = IdxW'(index);
-    #1;
+    step(1);
     gen                   = int'(hit_gen);
     lookup                = '0;
     lookup_by_index       = 1'b0;
