@@ -289,16 +289,18 @@ Event arbitration
 ~~~~~~~~~~~~~~~~~
 
 An event is granted and read in one cycle and decided in the next. The read
-includes the gap lookup. gap_mgr holds the hit in a register, and the decision
-stage takes it from there rather than from the stage record, so no path runs
-through gap_mgr from port to port. A release that needs more than one list
-operation (a run behind a pending drain, a lost gap and the run above it, a
-session reset) continues as follow-up steps, each decided two cycles after the
-one before. A channel is busy while one of its events is in the decision stage
-and, when that event changes the gap table, for one cycle more. The follow-up
-step of a release is always granted first, so its channel stays busy from the
-first step to the last. Every other source waits while its channel is busy or
-the marker room flag is clear.
+includes the gap lookup. gap_mgr registers the hit, so its range lookup ends in
+a register, and the decision stage takes the hit from there rather than from the
+stage record. The loop from that register through the park decision, the grant
+and the lookup back into it is timed only by the full-top synthesis run. The
+neighbour read and the free-entry pick still pass through gap_mgr in the same
+cycle. A release that needs more than one list operation (a run behind a pending
+drain, a lost gap and the run above it, a session reset) continues as follow-up
+steps, each decided two cycles after the one before. A channel is busy while one
+of its events is in the decision stage and, when that event changes the gap
+table, for one cycle more. The follow-up step of a release is always granted
+first, so its channel stays busy from the first step to the last. Every other
+source waits while its channel is busy or the marker room flag is clear.
 
 A follow-up step reads from the gap table only the entry it names, which is
 the next gap above the one whose close may still be in flight. That close

@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work started, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the sequencing and line
-path added S1 to S6, a review of the per-channel drain added D1 to D14, and a
-review of the sequencing core's event arbitration added A1 to A7.
+path added S1 to S6, a review of the per-channel drain added D1 to D14, a
+review of the sequencing core's event arbitration added A1 to A7, and a review
+of the registered gap lookup added G1 and G2.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -355,3 +356,14 @@ Protocol models.
      - No pop of a channel in the cycle of a push onto it, and no pop of a
        channel while a pop of it is in flight.
      - random top-level test, seed 7, and the reorder's ticket-order assertion
+   * - G1
+     - With the hit of the gap lookup registered in gap_mgr, the architecture
+       said that no path ran through gap_mgr from port to port. The neighbour
+       read and the free-entry pick still do, and the loop from the hit
+       register through the park decision, the grant and the lookup is now cut
+       at seq_arb's ports, so neither unit run times it whole.
+     - low
+     - The architecture names the remaining same-cycle paths and states that
+       only the full-top synthesis run times the loop.
+     - full-top synthesis (``make synth-bfh_top_enc``), unit synthesis of
+       ``bfh_seq_arb`` and ``bfh_gap_mgr``
