@@ -272,13 +272,14 @@ point and neighbour links. A fill at either end shrinks an entry, a fill inside
 splits it, and a last fill closes it. An entry waits the peer time, then asks
 ``bfh_retx_if`` for a request, retries at doubling intervals and becomes LOST at
 the retry limit. The peer wait is added to the time of the cycle before the
-open, so it may end up to one cycle's worth of time early, which the interface
-allows for every timer. The generation is bumped at every allocation and
-travels with every event and request, and ``bfh_seq_arb`` discards an event
-whose channel, generation or state no longer matches. A LOST entry stays until it is the
-channel's lowest, and the release then emits its loss marker and frees it.
-When a new gap finds the table full, the lowest entry of the channel holding the
-most entries is evicted (declared LOST and released at once).
+open, with the ``PEER_WAIT`` value of that cycle, so it may end up to one
+cycle's worth of time early, which the interface allows for every timer. The
+generation is bumped at every allocation and travels with every event and
+request, and ``bfh_seq_arb`` discards an event whose channel, generation or
+state no longer matches. A LOST entry stays until it is the channel's lowest,
+and the release then emits its loss marker and frees it. When a new gap finds
+the table full, the lowest entry of the channel holding the most entries is
+evicted (declared LOST and released at once).
 
 ``bfh_retx_if`` owns 16 request slots, the pacing interval and the frame
 template. A slot frees when its range is fully answered, when its entry leaves

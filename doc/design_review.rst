@@ -367,3 +367,17 @@ Protocol models.
        only the full-top synthesis run times the loop.
      - full-top synthesis (``make synth-bfh_top_enc``), unit synthesis of
        ``bfh_seq_arb`` and ``bfh_gap_mgr``
+   * - G2
+     - The specification did not say which ``PEER_WAIT`` and
+       ``RETRY_INTERVAL`` a gap takes when a register write meets its opening,
+       nor when a ``RETRY_LIMIT`` write acts on open gaps. The peer-wait
+       deadline, formed from registers, takes the ``PEER_WAIT`` of the cycle
+       before the open.
+     - low
+     - Added to the specification's Gaps and Where requests meet: a gap keeps
+       the values it takes at its opening, the order is free for a gap that
+       opens while the write lands, and ``RETRY_LIMIT`` acts at once on open
+       gaps.
+     - gap_mgr unit test (``PEER_WAIT`` written in the cycle before, in and
+       after the open, and ``RETRY_LIMIT`` lowered during the peer wait and
+       after the first request). Not tested at the top level.

@@ -422,6 +422,8 @@ for a retransmission of its whole remaining range, and repeats the request after
 ``RETRY_INTERVAL``, ``2 * RETRY_INTERVAL``, ``4 * RETRY_INTERVAL`` and so on, as long
 as fewer than ``RETRY_LIMIT`` requests have been sent. When the last interval ends,
 or right after the peer wait when ``RETRY_LIMIT`` is 0, the gap is declared lost.
+A gap keeps the ``PEER_WAIT`` and ``RETRY_INTERVAL`` values that it takes when it
+opens, and every open gap reads ``RETRY_LIMIT`` at each of its deadlines.
 
 A lost gap is reported in place. When it becomes the channel's lowest gap, a loss
 marker for its range is delivered, followed by the held packets above it, and
@@ -696,6 +698,13 @@ Where requests meet
      - the order is free: the loss counts in ``LOST``, sets ``LOST_STATUS`` and its
        marker is delivered before the flush, or the flush frees the gap and none of
        these follows
+   * - a write to ``PEER_WAIT`` or ``RETRY_INTERVAL`` while a gap opens
+     - the order is free: the gap takes the old or the new value of each register.
+       Gaps that open later take the new value, and open gaps keep theirs
+   * - a write to ``RETRY_LIMIT`` while gaps are open
+     - the new limit applies at once to every open gap. A gap that has already sent
+       as many requests as the new limit is declared lost at its next deadline
+       instead of asking again
 
 Registers
 ---------

@@ -483,6 +483,13 @@ Specification
        follows for that gap
      - gap manager unit test (``make unit-gap_mgr``)
      -
+   * - meetings
+     - a ``PEER_WAIT`` write in the cycle before, in and after the one that
+       opens a gap gives the first request after the old or the new wait, and a
+       ``RETRY_LIMIT`` lowered on an open gap declares it lost at its next
+       deadline with no further request
+     - gap manager unit test (``make unit-gap_mgr``)
+     -
    * - registers
      - a write and a read of one register in one cycle
      - ``udp_length``, ``clear``

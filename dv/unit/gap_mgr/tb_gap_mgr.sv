@@ -132,10 +132,13 @@ module tb_gap_mgr;
   // returns its index, generation and opening cycle. The generation is read
   // by index, whose hit comes a cycle after the lookup.
   task automatic open_gap(input int channel, input int round, output int index, output int gen,
-                          output longint opened);
+                          output longint opened, input int write_at = 2,
+                          input int unsigned new_wait = 0);
     while (!free_valid) step(1);
     index = int'(free_index);
+    if (write_at == -1) regs.peer_wait = DeadlineW'(new_wait);
     step(1);
+    if (write_at == 0) regs.peer_wait = DeadlineW'(new_wait);
     op_valid     = 1'b1;
     op           = '0;
     op.op        = GAP_OP_OPEN;
@@ -147,6 +150,7 @@ module tb_gap_mgr;
     op.line      = LINE_A;
     opened       = cycle;
     step(1);
+    if (write_at == 1) regs.peer_wait = DeadlineW'(new_wait);
     op_valid              = 1'b0;
     op                    = '0;
     lookup                = '0;
@@ -230,6 +234,108 @@ module tb_gap_mgr;
     end
   endtask
 
+  // REGISTER WRITES
+  // A write to PEER_WAIT in the cycles around an opening gives the gap the old
+  // or the new wait, and a write to RETRY_LIMIT acts on gaps already open.
+  localparam int unsigned PeerWaitNew = 35;
+
+  longint delay_held[2];  // open to first request, each wait held
+  longint write_seen[3];  // the same with a write at -1, 0 and 1
+
+  function automatic longint first_request(input int index, input int gen, input longint after);
+    foreach (requests[k]) begin
+      if (requests[k].index == index && requests[k].gen == gen && requests[k].cycle > after) begin
+        return requests[k].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic run_writes();
+    int     index;
+    int     gen;
+    int     channel;
+    longint opened;
+    longint closed;
+    longint seen;
+    bit     met;
+    regs.retry_interval = DeadlineW'(Interval);
+    regs.retry_limit    = 4'd3;
+
+    // delay from the open to the first request with each value held
+    for (int k = 0; k < 2; k++) begin
+      channel = round % Cfg.Channels;
+      regs.peer_wait = DeadlineW'((k == 0) ? PeerWait : PeerWaitNew);
+      step(2);
+      open_gap(channel, round, index, gen, opened);
+      step(PeerWaitNew + 8);
+      delay_held[k] = first_request(index, gen, opened) - opened;
+      close_gap(channel, index, met, closed);
+      step(4);
+      round++;
+    end
+    if (delay_held[0] <= 0 || delay_held[1] != delay_held[0] + (PeerWaitNew - PeerWait)) begin
+      $error("tb_gap_mgr: request delays %0d and %0d for peer waits %0d and %0d", delay_held[0],
+             delay_held[1], PeerWait, PeerWaitNew);
+      errors++;
+    end
+
+    // a write in the cycle before, in and after the one that presents the open
+    for (int at = -1; at <= 1; at++) begin
+      channel = round % Cfg.Channels;
+      regs.peer_wait = DeadlineW'(PeerWait);
+      step(2);
+      open_gap(channel, round, index, gen, opened, at, PeerWaitNew);
+      step(PeerWaitNew + 8);
+      seen = first_request(index, gen, opened) - opened;
+      if (seen != delay_held[0] && seen != delay_held[1]) begin
+        $error("tb_gap_mgr: write %0d cycles from the open gave a request after %0d cycles", at,
+               seen);
+        errors++;
+      end
+      write_seen[at+1] = seen;
+      close_gap(channel, index, met, closed);
+      step(4);
+      round++;
+    end
+
+    // RETRY_LIMIT down to 0 in the peer wait: loss at its end, no request
+    channel = round % Cfg.Channels;
+    regs.peer_wait = DeadlineW'(PeerWait);
+    step(2);
+    open_gap(channel, round, index, gen, opened);
+    step(PeerWait / 2);
+    regs.retry_limit = 4'd0;
+    step(PeerWait + 8);
+    if (count_after(requests, index, gen, opened) != 0 ||
+        count_after(losses, index, gen, opened) != 1) begin
+      $error("tb_gap_mgr: limit written to 0 in the peer wait: %0d requests, %0d losses",
+             count_after(requests, index, gen, opened), count_after(losses, index, gen, opened));
+      errors++;
+    end
+    close_gap(channel, index, met, closed);
+    step(4);
+    round++;
+
+    // RETRY_LIMIT down to 1 after the first request: loss at the retry deadline
+    channel = round % Cfg.Channels;
+    regs.retry_limit = 4'd3;
+    step(2);
+    open_gap(channel, round, index, gen, opened);
+    step(PeerWait + 8);
+    regs.retry_limit = 4'd1;
+    step(Interval + 8);
+    if (count_after(requests, index, gen, opened) != 1 ||
+        count_after(losses, index, gen, opened) != 1) begin
+      $error("tb_gap_mgr: limit written to 1 after a request: %0d requests, %0d losses",
+             count_after(requests, index, gen, opened), count_after(losses, index, gen, opened));
+      errors++;
+    end
+    close_gap(channel, index, met, closed);
+    step(4);
+    round++;
+  endtask
+
   // MAIN
   initial begin
     regs            = '0;
@@ -246,6 +352,7 @@ module tb_gap_mgr;
     run_meet(MEET_WAIT_LOSS);
     run_meet(MEET_RETRY);
     run_meet(MEET_LAST);
+    run_writes();
 
     for (int k = 0; k < 4; k++) begin
       meet_e kind;
@@ -259,6 +366,8 @@ module tb_gap_mgr;
       $display("PASS tb_gap_mgr rounds %0d met %0d %0d %0d %0d requests %0d losses %0d", round,
                met_count[0], met_count[1], met_count[2], met_count[3], requests.size(),
                losses.size());
+      $display("MEASURE gap_mgr peer_wait_write request delays %0d %0d %0d (waits held: %0d %0d)",
+               write_seen[0], write_seen[1], write_seen[2], delay_held[0], delay_held[1]);
     end else begin
       $error("tb_gap_mgr: %0d errors", errors);
     end
