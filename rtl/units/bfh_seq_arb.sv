@@ -152,6 +152,9 @@ module bfh_seq_arb #(
 
   chan_state_t chan_q[Channels];
   logic [DrainBits-1:0] drain_q[Channels];
+  logic [DrainBits-1:0] drain_d[Channels];
+  logic [Channels-1:0] drain_idle_q;  // no drain record pending
+  logic [Channels-1:0] drain_idle_d;
   logic [CellCntBits-1:0] seg_q[Cfg.GapEntries];
   logic [CellCntBits-1:0] resv_q;
   stage_t s1_q;
@@ -377,7 +380,7 @@ module bfh_seq_arb #(
       .alloc_handle_i  (alloc_handle_i),
       .free_valid_i    (gap_free_valid_i),
       .free_index_i    (gap_free_index_i),
-      .drain_i         (drain_q[s1_q.channel]),
+      .drain_idle_i    (drain_idle_q[s1_q.channel]),
       .seg_hit_i       (seg_q[gap_hit_i.index]),
       .seg_next_i      (seg_q[gap_hit_next_index_i]),
       .park_o          (park_now_raw),
@@ -496,15 +499,35 @@ module bfh_seq_arb #(
     end
   end
 
+  // The idle flag is formed from compares of the count before the step, so
+  // the late increment only selects one of them.
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      logic inc;
+      logic done;
+      inc = drain_inc && s1_q.channel == ChanBits'(c);
+      done = drain_done_valid_i && drain_done_channel_i == ChanBits'(c);
+      drain_d[c] = drain_q[c] + DrainBits'(inc) - DrainBits'(done);
+      if (inc == done) begin
+        drain_idle_d[c] = drain_q[c] == '0;
+      end else if (done) begin
+        drain_idle_d[c] = drain_q[c] == DrainBits'(1);
+      end else begin
+        drain_idle_d[c] = drain_q[c] == '1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      drain_idle_q <= '1;
       for (int c = 0; c < Channels; c++) begin
         drain_q[c] <= '0;
       end
     end else begin
+      drain_idle_q <= drain_idle_d;
       for (int c = 0; c < Channels; c++) begin
-        drain_q[c] <= drain_q[c] + DrainBits'(drain_inc && s1_q.channel == ChanBits'(c)) -
-            DrainBits'(drain_done_valid_i && drain_done_channel_i == ChanBits'(c));
+        drain_q[c] <= drain_d[c];
       end
     end
   end
@@ -642,6 +665,10 @@ module bfh_seq_arb #(
                    drain_done_valid_i |-> drain_q[drain_done_channel_i] != '0 ||
                    (drain_inc && s1_q.channel == drain_done_channel_i))
   else $error("bfh_seq_arb: drain done without a pending record");
+  for (genvar c = 0; c < Channels; c++) begin : g_drain
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drain_idle_q[c] == (drain_q[c] == '0))
+    else $error("bfh_seq_arb: idle flag of channel %0d disagrees with its drain count", c);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    verdict_a_valid_i && !verdict_a_ready_o && !early_a |=>
                    verdict_a_valid_i &&

@@ -27,7 +27,7 @@ module bfh_seq_decide #(
     input  logic     [     $clog2(Cfg.Cells)-1:0] alloc_handle_i,
     input  logic                                  free_valid_i,
     input  logic     [$clog2(Cfg.GapEntries)-1:0] free_index_i,
-    input  logic     [        bfh_pkg::TicketW:0] drain_i,
+    input  logic                                  drain_idle_i,
     input  logic     [       $clog2(Cfg.Cells):0] seg_hit_i,
     input  logic     [       $clog2(Cfg.Cells):0] seg_next_i,
     output logic                                  park_o,
@@ -176,7 +176,7 @@ module bfh_seq_decide #(
               // Records released before a flush may still be leaving. The
               // packet then waits in the reorder and leaves after them, so
               // its line never waits for the channel's drain.
-              if (drain_i == '0) begin
+              if (drain_idle_i) begin
                 disp_o.action   = DISP_DELIVER;
                 disp_o.ticket   = ticket;
                 state_o.ticket  = ticket + 1'b1;
@@ -215,7 +215,7 @@ module bfh_seq_decide #(
                 if (line == LINE_R) begin
                   cnt_o[CNT_DUPLICATE]    = 1'b1;
                   lerr_o[LERR_LATE_REPLY] = 1'b1;
-                end else if (drain_i == '0) begin
+                end else if (drain_idle_i) begin
                   disp_o.action   = DISP_DELIVER;
                   disp_o.ticket   = ticket;
                   state_o.ticket  = ticket + 1'b1;
@@ -241,7 +241,7 @@ module bfh_seq_decide #(
                 end else begin
                   full_o = 1'b1;
                 end
-              end else if (drain_i == '0) begin
+              end else if (drain_idle_i) begin
                 // Peer fill of the lowest gap: the packet goes straight out
                 // and the run it uncovers is released in the same cycle.
                 disp_o.action = DISP_DELIVER;
