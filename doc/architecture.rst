@@ -146,8 +146,10 @@ only where the receiver always accepts.
        cycle.
    * - ``gap_lookup_t``, ``gap_hit_t``
      - seq_arb to gap_mgr
-     - query
+     - query, registered answer
      - All 64 entries compared at once on channel and 16-bit window offset.
+       The hit comes from a register of gap_mgr in the next cycle. The read of
+       a neighbour entry by index is answered in the same cycle.
    * - ``gap_op_t``
      - seq_arb to gap_mgr
      - valid
@@ -272,12 +274,15 @@ REQUESTED or LOST), generation, deadline, retry count, request slot, insertion
 point and neighbour links. A fill at either end shrinks an entry, a fill inside
 splits it, and a last fill closes it. An entry waits the peer time, then asks
 ``bfh_retx_if`` for a request, retries at doubling intervals and becomes LOST at
-the retry limit. The generation is bumped at every allocation and travels with
-every event and request, and ``bfh_seq_arb`` discards an event whose channel,
-generation or state no longer matches. A LOST entry stays until it is the
-channel's lowest, and the release then emits its loss marker and frees it.
-When a new gap finds the table full, the lowest entry of the channel holding the
-most entries is evicted (declared LOST and released at once).
+the retry limit. The peer wait is added to the time of the cycle before the
+open, with the ``PEER_WAIT`` value of that cycle, so it may end up to one
+cycle's worth of time early, which the interface allows for every timer. The
+generation is bumped at every allocation and travels with every event and
+request, and ``bfh_seq_arb`` discards an event whose channel, generation or
+state no longer matches. A LOST entry stays until it is the channel's lowest,
+and the release then emits its loss marker and frees it. When a new gap finds
+the table full, the lowest entry of the channel holding the most entries is
+evicted (declared LOST and released at once).
 
 ``bfh_retx_if`` owns 16 request slots, the pacing interval and the frame
 template. A slot frees when its range is fully answered, when its entry leaves
@@ -287,15 +292,19 @@ still open.
 Event arbitration
 ~~~~~~~~~~~~~~~~~
 
-An event is granted and read in one cycle and decided in the next. A
-release that needs more than one list operation (a run behind a pending
-drain, a lost gap and the run above it, a session reset) continues as
-follow-up steps, each decided two cycles after the one before. A channel is
-busy while one of its events is in the decision stage and, when that event
-changes the gap table, for one cycle more. The follow-up step of a release
-is always granted first, so its channel stays busy from the first step to
-the last. Every other source waits while its channel is busy or the marker
-room flag is clear.
+An event is granted and read in one cycle and decided in the next. The read
+includes the gap lookup. gap_mgr registers the hit, so its range lookup ends in
+a register, and the decision stage takes the hit from there rather than from the
+stage record. The loop from that register through the park decision, the grant
+and the lookup back into it is timed only by the full-top synthesis run. The
+neighbour read and the free-entry pick still pass through gap_mgr in the same
+cycle. A release that needs more than one list operation (a run behind a pending
+drain, a lost gap and the run above it, a session reset) continues as follow-up
+steps, each decided two cycles after the one before. A channel is busy while one
+of its events is in the decision stage and, when that event changes the gap
+table, for one cycle more. The follow-up step of a release is always granted
+first, so its channel stays busy from the first step to the last. Every other
+source waits while its channel is busy or the marker room flag is clear.
 
 A follow-up step reads from the gap table only the entry it names, which is
 the next gap above the one whose close may still be in flight. That close

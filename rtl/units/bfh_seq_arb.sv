@@ -148,15 +148,13 @@ module bfh_seq_arb #(
     logic [ChanBits-1:0]    channel;
     logic [SeqBits-1:0]     seq;
     chan_state_t            state;
-    hit_t                   hit;
-    logic [GenW-1:0]        hit_gen;
-    logic [ChanBits-1:0]    hit_channel;
-    logic                   hit_next_valid;
-    logic [IdxBits-1:0]     hit_next;
   } stage_t;
 
   chan_state_t chan_q[Channels];
   logic [DrainBits-1:0] drain_q[Channels];
+  logic [DrainBits-1:0] drain_d[Channels];
+  logic [Channels-1:0] drain_idle_q;  // no drain record pending
+  logic [Channels-1:0] drain_idle_d;
   logic [CellCntBits-1:0] seg_q[Cfg.GapEntries];
   logic [CellCntBits-1:0] resv_q;
   stage_t s1_q;
@@ -282,7 +280,6 @@ module bfh_seq_arb #(
       .Cfg      (Cfg),
       .verdict_t(verdict_t),
       .gap_evt_t(gap_evt_t),
-      .hit_t    (hit_t),
       .lookup_t (lookup_t),
       .state_t  (chan_state_t),
       .follow_t (follow_t),
@@ -309,11 +306,6 @@ module bfh_seq_arb #(
       .follow_i             (follow_q),
       .grant_i              (grant),
       .granted_i            (granted),
-      .gap_hit_i            (gap_hit_i),
-      .gap_hit_gen_i        (gap_hit_gen_i),
-      .gap_hit_channel_i    (gap_hit_channel_i),
-      .gap_hit_next_valid_i (gap_hit_next_valid_i),
-      .gap_hit_next_index_i (gap_hit_next_index_i),
       .stage_o              (s1_d),
       .gap_lookup_o         (gap_lookup_o),
       .gap_lookup_by_index_o(gap_lookup_by_index_o),
@@ -360,7 +352,9 @@ module bfh_seq_arb #(
   logic                           seen_valid;
   line_e                          line;
 
-  assign gap_read_index_o = s1_q.hit_next;
+  // The gap table holds the hit of the read stage in its own register, and
+  // the decision takes it from there.
+  assign gap_read_index_o = gap_hit_next_index_i;
   assign line = s1_q.verdict.line;
 
   bfh_seq_decide #(
@@ -373,38 +367,43 @@ module bfh_seq_arb #(
       .list_op_t(list_op_t),
       .gap_op_t (gap_op_t)
   ) u_decide (
-      .stage_i       (s1_q),
-      .hold_end_i    (hold_end_q),
-      .read_i        (gap_read_i),
-      .resv_i        (resv_q),
-      .alloc_valid_i (alloc_valid_i),
-      .alloc_handle_i(alloc_handle_i),
-      .free_valid_i  (gap_free_valid_i),
-      .free_index_i  (gap_free_index_i),
-      .drain_i       (drain_q[s1_q.channel]),
-      .seg_hit_i     (seg_q[s1_q.hit.index]),
-      .seg_next_i    (seg_q[s1_q.hit_next]),
-      .park_o        (park_now_raw),
-      .state_o       (state_d),
-      .state_we_o    (state_we_raw),
-      .disp_valid_o  (disp_valid_d_raw),
-      .disp_o        (disp_d_raw),
-      .list_valid_o  (list_valid_d_raw),
-      .list_o        (list_d),
-      .gap_valid_o   (gap_valid_d_raw),
-      .gap_o         (gap_d),
-      .link_o        (link_d),
-      .cnt_o         (cnt_d_raw),
-      .lerr_o        (lerr_d_raw),
-      .lost_o        (lost_d_raw),
-      .full_o        (full_d_raw),
-      .follow_o      (follow_d_raw),
-      .store_o       (store_raw),
-      .drain_inc_o   (drain_inc_raw),
-      .seg_we_o      (seg_we_raw),
-      .seg_index_o   (seg_index),
-      .seg_value_o   (seg_value),
-      .seen_valid_o  (seen_valid_raw)
+      .stage_i         (s1_q),
+      .hit_i           (gap_hit_i),
+      .hit_gen_i       (gap_hit_gen_i),
+      .hit_channel_i   (gap_hit_channel_i),
+      .hit_next_valid_i(gap_hit_next_valid_i),
+      .hit_next_i      (gap_hit_next_index_i),
+      .hold_end_i      (hold_end_q),
+      .read_i          (gap_read_i),
+      .resv_i          (resv_q),
+      .alloc_valid_i   (alloc_valid_i),
+      .alloc_handle_i  (alloc_handle_i),
+      .free_valid_i    (gap_free_valid_i),
+      .free_index_i    (gap_free_index_i),
+      .drain_idle_i    (drain_idle_q[s1_q.channel]),
+      .seg_hit_i       (seg_q[gap_hit_i.index]),
+      .seg_next_i      (seg_q[gap_hit_next_index_i]),
+      .park_o          (park_now_raw),
+      .state_o         (state_d),
+      .state_we_o      (state_we_raw),
+      .disp_valid_o    (disp_valid_d_raw),
+      .disp_o          (disp_d_raw),
+      .list_valid_o    (list_valid_d_raw),
+      .list_o          (list_d),
+      .gap_valid_o     (gap_valid_d_raw),
+      .gap_o           (gap_d),
+      .link_o          (link_d),
+      .cnt_o           (cnt_d_raw),
+      .lerr_o          (lerr_d_raw),
+      .lost_o          (lost_d_raw),
+      .full_o          (full_d_raw),
+      .follow_o        (follow_d_raw),
+      .store_o         (store_raw),
+      .drain_inc_o     (drain_inc_raw),
+      .seg_we_o        (seg_we_raw),
+      .seg_index_o     (seg_index),
+      .seg_value_o     (seg_value),
+      .seen_valid_o    (seen_valid_raw)
   );
 
   // An early verdict was classified as if it passed. When its pass bit
@@ -500,15 +499,35 @@ module bfh_seq_arb #(
     end
   end
 
+  // The idle flag is formed from compares of the count before the step, so
+  // the late increment only selects one of them.
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      logic inc;
+      logic done;
+      inc = drain_inc && s1_q.channel == ChanBits'(c);
+      done = drain_done_valid_i && drain_done_channel_i == ChanBits'(c);
+      drain_d[c] = drain_q[c] + DrainBits'(inc) - DrainBits'(done);
+      if (inc == done) begin
+        drain_idle_d[c] = drain_q[c] == '0;
+      end else if (done) begin
+        drain_idle_d[c] = drain_q[c] == DrainBits'(1);
+      end else begin
+        drain_idle_d[c] = drain_q[c] == '1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      drain_idle_q <= '1;
       for (int c = 0; c < Channels; c++) begin
         drain_q[c] <= '0;
       end
     end else begin
+      drain_idle_q <= drain_idle_d;
       for (int c = 0; c < Channels; c++) begin
-        drain_q[c] <= drain_q[c] + DrainBits'(drain_inc && s1_q.channel == ChanBits'(c)) -
-            DrainBits'(drain_done_valid_i && drain_done_channel_i == ChanBits'(c));
+        drain_q[c] <= drain_d[c];
       end
     end
   end
@@ -646,6 +665,10 @@ module bfh_seq_arb #(
                    drain_done_valid_i |-> drain_q[drain_done_channel_i] != '0 ||
                    (drain_inc && s1_q.channel == drain_done_channel_i))
   else $error("bfh_seq_arb: drain done without a pending record");
+  for (genvar c = 0; c < Channels; c++) begin : g_drain
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drain_idle_q[c] == (drain_q[c] == '0))
+    else $error("bfh_seq_arb: idle flag of channel %0d disagrees with its drain count", c);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    verdict_a_valid_i && !verdict_a_ready_o && !early_a |=>
                    verdict_a_valid_i &&
