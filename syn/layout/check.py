@@ -53,6 +53,14 @@ def sdc_period(path):
     return float(match.group(1))
 
 
+def synth_cells(run_dir):
+    line = read(run_dir / "synth" / "summary.txt").splitlines()[0]
+    match = re.search(r", (\d+) cells,", line)
+    if not match:
+        raise CheckError(f"unparsed line in synth/summary.txt: {line!r}")
+    return int(match.group(1))
+
+
 def drc_count(run_dir):
     # The router's last count, and the report it writes (empty when clean)
     log = read(run_dir / "logs" / "5_2_route.log")
@@ -76,6 +84,7 @@ def check(name, how, run_dir, sdc_file):
         if not (run_dir / "results" / path).is_file():
             raise CheckError(f"missing {path}")
     seconds = int(read(run_dir / "run_seconds.txt").split()[0])
+    synthesized = synth_cells(run_dir)
     drc = drc_count(run_dir)
 
     faults = []
@@ -95,7 +104,8 @@ def check(name, how, run_dir, sdc_file):
                 faults.append(f"{kind.split('_')[0]} slack {figures[(kind, corner)]} ps at {corner}")
 
     line = (
-        f"{name:<16} {how:<38} cells {figures['cells']:>6} macros {figures['macros']:>2} "
+        f"{name:<16} {how:<44} cells {synthesized:>6} synthesized {figures['cells']:>6} routed "
+        f"macros {figures['macros']:>2} "
         f"core {figures['core_area_um2']:>8.0f} um2 "
         f"setup WC {figures[('setup_wns_ps', 'WC')]:>7.1f} BC {figures[('setup_wns_ps', 'BC')]:>7.1f} ps "
         f"hold WC {figures[('hold_wns_ps', 'WC')]:>6.1f} BC {figures[('hold_wns_ps', 'BC')]:>6.1f} ps "
