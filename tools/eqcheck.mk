@@ -1,9 +1,9 @@
 # EQUIVALENCE (outside CI)
 # eqcheck proves the routed netlist of each layout run equal to its RTL, guided
 # by the stage files that synthesis wrote for that run. Each pnr-NAME ends with
-# eqcheck-NAME unless PNR_EQCHECK is 0. eqcheck-synth-NAME
-# proves the synthesized netlist of the same run, to tell synthesis from layout
-# when a proof fails. Only exit 0 with an EQUIVALENT verdict passes.
+# eqcheck-NAME. eqcheck-synth-NAME proves the synthesized netlist of the same
+# run, to tell synthesis from layout when a proof fails. Only exit 0 with an
+# EQUIVALENT verdict passes.
 # Where the reference's findings name x (a case without a default, a read past
 # the end of an array), the job takes an x of the RTL as don't care, as
 # synthesis does, and the result line says so. Without such findings an x may
@@ -14,7 +14,6 @@ EQ_LIBS = $(addprefix $(EQ_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz) \
 	$(sort $(wildcard $(EQ_LIB_DIR)/fakeram*.lib $(EQ_LIB_DIR)/fakeregfile*.lib))
 PNR_DIR ?= $(BUILD)/pnr
-PNR_EQCHECK ?= 1
 EQ_BUDGET_S ?= 1800
 EQ_RUNS ?= $(PNR_RUNS)
 
