@@ -15,4 +15,5 @@ rtl/units/bfh_seq_decide.sv
 rtl/units/bfh_seq_arb.sv
 dv/unit/seq_arb/tb_seq_arb.sv
 formal/bfh_seq_props.sv
+formal/bfh_select_props.sv
 formal/bfh_seq_props_bind.sv
