@@ -2,7 +2,6 @@
 generation
 bounded
 cover
-low_wait
 
 [options]
 generation: mode prove
@@ -10,24 +9,21 @@ bounded: mode bmc
 bounded: depth 10
 cover: mode cover
 cover: depth 14
-low_wait: mode prove
 multiclock off
 
 [engines]
 generation: abc pdr
 bounded: abc bmc3
 cover: smtbmc yices
-low_wait: abc pdr
 
 [script]
 # The hold-off compare, the line-stale sweep and the gap due flags are cut to
 # free values, so these runs cover any time input. The bounded run reaches
 # depth 10 within the time budget. Depth 11 ran past seven minutes. abc pdr on
 # the bounded task's properties had reached frame 8 after 11 minutes of solver
-# time without a result. The low_wait task is an unbounded proof of the
-# arbiter's wait bound, 70 cycles at this size, and is kept out of the gating
-# run until it proves. abc pdr on it was at frame 37 after an hour, with
-# 15 minutes of solver time, when last run.
+# time without a result. The wait bound of the source select is proved on the
+# select alone (bfh_select.sby), because abc pdr on the whole core was at
+# frame 37 after an hour.
 read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
 prep -flatten -top bfh_seq_fv
 cutpoint w:u_core.u_seq.u_read.hold_live w:u_core.u_seq.hold_clear w:u_core.u_seq.u_stale.expire
@@ -35,13 +31,10 @@ cutpoint w:u_core.u_gap.due_q
 generation: chformal -assert -remove t:$check c:u_props.generation_* %d
 bounded: chformal -assert -remove c:u_props.generation_* c:u_props.g_progress* c:*low_wait_bound %u %u
 cover: chformal -assert -remove c:*low_wait_bound
-low_wait: chformal -assert -remove t:$check c:*low_wait_bound %d
-low_wait: chformal -cover -remove
 # A task that lost its properties to a renamed check must not pass.
 generation: select -assert-min 1 t:$check r:FLAVOR=assert %i
 bounded: select -assert-min 1 t:$check r:FLAVOR=assert %i
 cover: select -assert-min 1 t:$check r:FLAVOR=cover %i
-low_wait: select -assert-count 1 t:$check r:FLAVOR=assert %i
 opt_clean
 
 [files]

@@ -8,18 +8,23 @@ FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= $(shell nproc)
 FORMAL_SEQ_TASKS := generation bounded cover
 FORMAL_GAP_TASKS := progress
+FORMAL_SELECT_TASKS := helpers
 
 # Known failures and undecided proofs, each with its reason. They run apart
 # from the gating target and fail until they prove.
-FORMAL_KNOWN := seq-low_wait
-FORMAL_REASON_seq-low_wait := the proof that a low-priority source of the seq_arb arbiter is granted within its bound (70 cycles at the formal size) is not yet decided: abc pdr was at frame 37 after an hour when last run
+FORMAL_KNOWN := select-wait select-gap select-flush select-passes
+FORMAL_REASON_select-wait := the wait bound (70 cycles at the formal size) fails for exhaustion requests: their channel, the fullest two cycles before, can name the busy channel in every cycle without a follow-up
+FORMAL_REASON_select-gap := the wait bound of gap events is not decided: abc pdr ran past 30 minutes without a result
+FORMAL_REASON_select-flush := the wait bound of flushes is not decided: abc pdr ran past 30 minutes without a result
+FORMAL_REASON_select-passes := a ripe source can be passed by other ripe sources more than twice, against the two grants that the wait derivation allows
 
 .PHONY: formal formal-runs formal-known
 formal: | $(filter lint test elab coverage,$(MAKECMDGOALS))
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(if $(filter -j%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) formal-runs
 
-formal-runs: $(FORMAL_SEQ_TASKS:%=formal-seq-%) $(FORMAL_GAP_TASKS:%=formal-gap-%)
+formal-runs: $(FORMAL_SEQ_TASKS:%=formal-seq-%) $(FORMAL_GAP_TASKS:%=formal-gap-%) \
+  $(FORMAL_SELECT_TASKS:%=formal-select-%)
 
 formal-known: $(FORMAL_KNOWN:%=formal-known-%)
 
@@ -30,6 +35,10 @@ formal-seq-%:
 formal-gap-%:
 	@mkdir -p $(FORMAL_DIR)
 	cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/gap_$* bfh_gap.sby $*
+
+formal-select-%:
+	@mkdir -p $(FORMAL_DIR)
+	cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/select_$* bfh_select.sby $*
 
 formal-known-%:
 	@echo "known failure $*: $(FORMAL_REASON_$*)"

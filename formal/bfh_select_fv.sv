@@ -1,0 +1,307 @@
+// Proof top of the seq_arb source select: free requests and the pipeline's rules for follow-ups and gap entries.
+module bfh_select_fv
+  import bfh_seq_pkg::*;
+#(
+    parameter bfh_pkg::bfh_cfg_t Cfg          = bfh_pkg::BfhCfgFormal,
+    // exhaustion requests name any channel, in place of the fullest
+    parameter bit                FreeExhaust  = 1'b0
+) (
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic [Sources-1:0]                                valid_i,
+    input logic [Sources-1:0][      $clog2(Cfg.Channels)-1:0] channel_i,
+    input logic                                              room_i,
+    input logic                                              park_now_i,
+    input logic                                              gap_op_i,   // decision changes the gap table
+    input logic                                              follow_i,   // decision continues as a follow-up
+    input logic                                              loss_i,     // follow-up step frees an entry
+    input logic [  $clog2(Cfg.GapEntries):0]                 gaps_i,     // entries after another decision
+    input logic [       $clog2(Cfg.Cells):0]                 held_i      // cells held after a decision
+);
+
+  localparam int unsigned Channels = Cfg.Channels;
+  localparam int unsigned Entries = Cfg.GapEntries;
+  localparam int unsigned ChanBits = $clog2(Channels);
+  localparam int unsigned GapBits = $clog2(Entries) + 1;
+  // Steps of a release that free no entry, beyond one per entry freed
+  localparam int unsigned ChainExtra = 2;
+  localparam int unsigned CreditBits = $clog2(ChainExtra + Entries + 1);
+  localparam int unsigned CellCntBits = $clog2(Cfg.Cells) + 1;
+  // Ages and waits of the select's low-priority sources
+  localparam int unsigned LowSources = 3;
+  localparam int unsigned AgeLimit = 16;
+  localparam int unsigned AgeBits = $clog2(AgeLimit + 1);
+  localparam int unsigned WaitBound = AgeLimit + 6 * Entries + 30;
+  localparam int unsigned WaitBits = $clog2(WaitBound + 2);
+
+  typedef struct packed {
+    logic                valid;
+    logic [ChanBits-1:0] channel;
+  } request_t;
+
+  // DESIGN
+  request_t             req           [Sources];
+  logic     [Sources-1:0] room;
+  src_e                 grant;
+  logic                 granted;
+  logic                 s1_valid_q;
+  logic [ChanBits-1:0]  s1_channel_q;
+  src_e                 s1_source_q;
+  logic                 s2_gap_q;
+  logic [ChanBits-1:0]  s2_channel_q;
+  logic                 follow_valid_q;
+  logic [ChanBits-1:0]  follow_channel_q;
+
+  // Exhaustion requests name the channel with the most held cells, which
+  // changes only when that channel's state is written.
+  logic [Channels-1:0][CellCntBits-1:0] held_q;
+  logic [ChanBits-1:0]                  exhaust_channel;
+  logic [CellCntBits-1:0]               exhaust_cells;
+
+  bfh_seq_argmax #(
+      .Values(Channels),
+      .Width (CellCntBits)
+  ) u_fullest (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .value_i(held_q),
+      .index_o(exhaust_channel),
+      .max_o  (exhaust_cells)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (s1_valid_q) begin
+      held_q[s1_channel_q] <= held_i;
+    end
+  end
+
+  always_comb begin
+    req[SRC_FOLLOW] = '{valid: follow_valid_q, channel: follow_channel_q};
+    for (int s = 1; s < Sources; s++) begin
+      req[s] = '{valid: valid_i[s], channel: channel_i[s]};
+    end
+    if (!FreeExhaust) begin
+      req[SRC_EXHAUST] = '{
+          valid: valid_i[SRC_EXHAUST] && exhaust_cells != '0,
+          channel: exhaust_channel
+      };
+    end
+  end
+
+  assign room = {{(Sources - 1) {room_i}}, 1'b1};
+
+  bfh_seq_select #(
+      .Cfg      (Cfg),
+      .request_t(request_t)
+  ) u_select (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (req),
+      .room_i      (room),
+      .s1_valid_i  (s1_valid_q),
+      .s1_channel_i(s1_channel_q),
+      .s1_line_b_i (s1_source_q == SRC_B || s1_source_q == SRC_PARK_B),
+      .s2_gap_i    (s2_gap_q),
+      .s2_channel_i(s2_channel_q),
+      .park_now_i  (park_now_i),
+      .grant_o     (grant),
+      .granted_o   (granted)
+  );
+
+  // PIPELINE
+  // The grant is read in its cycle and decided in the next. A decision may
+  // change the gap table, which holds its channel a cycle longer, and may
+  // leave a follow-up step of its channel for the cycle after.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q       <= 1'b0;
+      s1_channel_q     <= '0;
+      s1_source_q      <= SRC_FOLLOW;
+      s2_gap_q         <= 1'b0;
+      s2_channel_q     <= '0;
+      follow_valid_q   <= 1'b0;
+      follow_channel_q <= '0;
+    end else begin
+      s1_valid_q       <= granted;
+      s1_channel_q     <= req[grant].channel;
+      s1_source_q      <= grant;
+      s2_gap_q         <= s1_valid_q && gap_op_i;
+      s2_channel_q     <= s1_channel_q;
+      follow_valid_q   <= s1_valid_q && follow_i;
+      follow_channel_q <= s1_channel_q;
+    end
+  end
+
+  // GAP ENTRIES AND RELEASE LENGTH
+  // Each channel holds some of the table's entries. Only a verdict adds one,
+  // and a follow-up step frees at most one. A release is a chain of
+  // follow-up steps, and the steps that free no entry number at most
+  // ChainExtra more than those that do (credit counts the difference down).
+  logic [GapBits-1:0]    gaps_q  [Channels];
+  logic [CreditBits-1:0] credit_q[Channels];
+  logic                  decide_follow;
+  logic                  decide_verdict;
+  logic [GapBits+ChanBits-1:0] gaps_sum;
+
+  assign decide_follow = s1_valid_q && s1_source_q == SRC_FOLLOW;
+  assign decide_verdict = s1_valid_q && (s1_source_q == SRC_PARK_A || s1_source_q == SRC_PARK_B ||
+      s1_source_q == SRC_A || s1_source_q == SRC_B);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < Channels; c++) begin
+        gaps_q[c]   <= '0;
+        credit_q[c] <= CreditBits'(ChainExtra);
+      end
+    end else if (s1_valid_q) begin
+      if (decide_follow) begin
+        if (loss_i) begin
+          gaps_q[s1_channel_q]   <= gaps_q[s1_channel_q] - 1'b1;
+          credit_q[s1_channel_q] <= credit_q[s1_channel_q] + 1'b1;
+        end else begin
+          credit_q[s1_channel_q] <= credit_q[s1_channel_q] - 1'b1;
+        end
+      end else begin
+        gaps_q[s1_channel_q]   <= gaps_i;
+        credit_q[s1_channel_q] <= CreditBits'(ChainExtra);
+      end
+    end
+  end
+
+  logic [CellCntBits+ChanBits-1:0] held_sum;
+
+  always_comb begin
+    held_sum = '0;
+    for (int c = 0; c < Channels; c++) begin
+      held_sum = held_sum + (CellCntBits + ChanBits)'(held_q[c]);
+    end
+  end
+
+  always_comb begin
+    gaps_sum = '0;
+    for (int c = 0; c < Channels; c++) begin
+      gaps_sum = gaps_sum + (GapBits + ChanBits)'(gaps_q[c]);
+    end
+  end
+
+  // ENVIRONMENT
+  logic started_q = 1'b0;
+  logic gap_wait_q;
+  logic flush_wait_q;
+  logic [ChanBits-1:0] gap_channel_q;
+  logic [ChanBits-1:0] flush_channel_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q       <= 1'b1;
+    gap_wait_q      <= rst_ni && valid_i[SRC_GAP] && !(granted && grant == SRC_GAP);
+    flush_wait_q    <= rst_ni && valid_i[SRC_FLUSH] && !(granted && grant == SRC_FLUSH);
+    gap_channel_q   <= channel_i[SRC_GAP];
+    flush_channel_q <= channel_i[SRC_FLUSH];
+  end
+
+  always @(posedge clk_i) begin
+    // One reset at the start, so every state is reached from reset.
+    if (started_q) begin
+      assume (rst_ni);
+    end else begin
+      assume (!rst_ni);
+    end
+
+    // Gap events and flushes are held with their channel until taken.
+    if (gap_wait_q) begin
+      assume (valid_i[SRC_GAP] && channel_i[SRC_GAP] == gap_channel_q);
+    end
+    if (flush_wait_q) begin
+      assume (valid_i[SRC_FLUSH] && channel_i[SRC_FLUSH] == flush_channel_q);
+    end
+
+    // A follow-up step that frees an entry needs one, and one that frees
+    // none needs credit. A verdict adds at most one entry, other events
+    // none, and the table holds Entries.
+    if (decide_follow && loss_i) begin
+      assume (gaps_q[s1_channel_q] != '0);
+    end
+    if (decide_follow && !loss_i) begin
+      assume (credit_q[s1_channel_q] != '0);
+    end
+    if (s1_valid_q && !decide_follow) begin
+      assume (gaps_i <= gaps_q[s1_channel_q] + GapBits'(decide_verdict));
+    end
+    assume (gaps_sum <= (GapBits + ChanBits)'(Entries));
+
+    // Only a verdict stores cells, and the chains hold no more than the
+    // buffer has.
+    if (!FreeExhaust && s1_valid_q && !decide_verdict) begin
+      assume (held_i <= held_q[s1_channel_q]);
+    end
+    if (!FreeExhaust) begin
+      assume (held_sum <= (CellCntBits + ChanBits)'(Cfg.Cells));
+    end
+  end
+
+  // PROPERTIES
+  // Invariants of the ages, the release credit and the turn, proved first
+  // and then taken as given by the wait proofs.
+  for (genvar i = 0; i < LowSources; i++) begin : g_low
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        if (u_select.low_req[i] && u_select.low_age_q[i] != AgeBits'(AgeLimit)) begin
+          inv_wait_age : assert (u_select.wait_q[i] == WaitBits'(u_select.low_age_q[i]));
+        end
+        inv_age : assert (u_select.low_age_q[i] <= AgeBits'(AgeLimit));
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Channels; c++) begin : g_chan
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        inv_credit : assert (int'(credit_q[c]) + int'(gaps_q[c]) <= ChainExtra + Entries);
+        if (follow_valid_q && follow_channel_q == ChanBits'(c)) begin
+          inv_follow : assert (!(s1_valid_q && s1_channel_q == ChanBits'(c)));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      inv_turn : assert (u_select.low_last_q == 3'b001 || u_select.low_last_q == 3'b010 ||
+                         u_select.low_last_q == 3'b100);
+    end
+  end
+
+  // Grants of other ripe sources while a ripe source could have been taken
+  logic [1:0] passes_q[LowSources];
+
+  for (genvar i = 0; i < LowSources; i++) begin : g_pass
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passes_q[i] <= '0;
+      end else if (!u_select.low_req[i] || u_select.low_taken[i]) begin
+        passes_q[i] <= '0;
+      end else if (u_select.low_ready[i] && granted && !req[SRC_FOLLOW].valid &&
+                   passes_q[i] != '1) begin
+        passes_q[i] <= passes_q[i] + 1'b1;
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        turn_passes : assert (passes_q[i] <= 2'd2);
+      end
+    end
+  end
+
+  // The wait bound of the sources that hold their channel, apart from the
+  // select's own check over all three
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      gap_wait_bound : assert (u_select.wait_q[0] <= WaitBits'(WaitBound));
+      flush_wait_bound : assert (u_select.wait_q[1] <= WaitBits'(WaitBound));
+    end
+  end
+
+endmodule
