@@ -347,10 +347,34 @@ and then only until the shorter ends. Their steps share the E entries too.
 
 The bound is checked as an assertion at the end of ``bfh_seq_select`` in
 every simulation (``low_wait``), and written as one immediate assertion for
-the proof at the formal size (``low_wait_bound``), which has not been run
-yet. The gap table raises the event of a declaration
-within two cycles, and the decision and the output registers take two more,
-so a declaration whose event is raised first is reported within 440 cycles.
+the proof at the formal size (``low_wait_bound``). The gap table raises the
+event of a declaration within two cycles, and the decision and the output
+registers take two more, so a declaration whose event is raised first is
+reported within 440 cycles.
+
+The proof runs on ``bfh_seq_select`` alone, with free requests and a small
+model of the rest of the core. In the model the decision stage holds the
+grant of the cycle before, a decision may leave a gap operation or a
+follow-up step of its channel, a release has at most two steps more than the
+gap entries it frees, only verdicts add entries or held cells, and the table
+holds E entries. The seq_arb unit test checks these rules on the core
+(``bfh_select_props``). The proof does not confirm the derivation above:
+
+* A flush waited 71 cycles at the formal size. A single release of the other
+  channel took every cycle with the room flag set, because the flag was
+  clear in the cycles between its steps, and three grants of ripe sources
+  came ahead of the flush.
+* A ripe source is passed again when a source that it had passed is granted
+  while the waiting source is not eligible, which puts the third source
+  ahead of it once more.
+* An exhaustion request names the fullest channel of two cycles before, which
+  can be the busy channel in every cycle without a follow-up step, so the
+  request is never eligible. Whether the core can keep the held counts
+  falling in turn that long was not decided.
+
+The proof for gap events was not decided. These proofs run apart from the
+gating ones (``make formal-known``) until the bound or the arbitration
+changes, and the model's own invariants are proved in ``make formal``.
 
 Two releases of different channels that interleave take every decision slot
 until the shorter ends, and a verdict waits for them. This needs a session
