@@ -48,9 +48,23 @@ module bfh_seq_props_tap #(
     assign entry_expired[i] = tb_seq_arb.gaps.entry_q[i].expired;
   end
 
+  // Loss bound of an open gap in cycles, one time unit a cycle, as in the
+  // proof: P + I * (2^L - 1) and the slack of L + 1 timer steps
+  localparam int unsigned AgeBits = 12;
+  localparam int unsigned StepSlack = 2 + (Entries - 1);
+
+  logic [AgeBits-1:0] age_limit;
+
+  assign age_limit = AgeBits'(tb_seq_arb.regs.peer_wait) +
+      AgeBits'(tb_seq_arb.regs.retry_interval) *
+      ((AgeBits'(1) << tb_seq_arb.regs.retry_limit) - 1'b1) +
+      AgeBits'(StepSlack) * (AgeBits'(tb_seq_arb.regs.retry_limit) + 1'b1);
+
   // PROPERTIES
   bfh_seq_props #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .Progress(1'b1),
+      .AgeBits (AgeBits)
   ) u_props (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -79,7 +93,7 @@ module bfh_seq_props_tap #(
       .entry_hi_i      (entry_hi),
       .entry_gen_i     (entry_gen),
       .entry_expired_i (entry_expired),
-      .age_limit_i     ('0)
+      .age_limit_i     (age_limit)
   );
 
 endmodule
