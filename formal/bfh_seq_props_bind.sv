@@ -48,9 +48,23 @@ module bfh_seq_props_tap #(
     assign entry_expired[i] = tb_seq_arb.gaps.entry_q[i].expired;
   end
 
+  // Loss bound of an open gap in cycles, one time unit a cycle, as in the
+  // proof: P + I * (2^L - 1) and the slack of L + 1 timer steps
+  localparam int unsigned AgeBits = 12;
+  localparam int unsigned StepSlack = 2 + (Entries - 1);
+
+  logic [AgeBits-1:0] age_limit;
+
+  assign age_limit = AgeBits'(tb_seq_arb.regs.peer_wait) +
+      AgeBits'(tb_seq_arb.regs.retry_interval) *
+      ((AgeBits'(1) << tb_seq_arb.regs.retry_limit) - 1'b1) +
+      AgeBits'(StepSlack) * (AgeBits'(tb_seq_arb.regs.retry_limit) + 1'b1);
+
   // PROPERTIES
   bfh_seq_props #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .Progress(1'b1),
+      .AgeBits (AgeBits)
   ) u_props (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -79,7 +93,7 @@ module bfh_seq_props_tap #(
       .entry_hi_i      (entry_hi),
       .entry_gen_i     (entry_gen),
       .entry_expired_i (entry_expired),
-      .age_limit_i     ('0)
+      .age_limit_i     (age_limit)
   );
 
 endmodule
@@ -117,4 +131,30 @@ bind tb_seq_arb bfh_seq_props_tap #(
 ) u_props_c5 (
     .clk_i (clk),
     .rst_ni(rst_n)
+);
+
+// PIPELINE RULES OF THE SELECT PROOF
+bind bfh_seq_arb bfh_select_props #(
+    .Cfg    (Cfg),
+    .state_t(chan_state_t)
+) u_select_props (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .granted_i       (granted),
+    .grant_i         (grant),
+    .grant_channel_i (req[grant].channel),
+    .s1_valid_i      (s1_q.valid),
+    .s1_kind_i       (s1_q.kind),
+    .s1_channel_i    (s1_q.channel),
+    .state_we_i      (state_we),
+    .state_i         (state_d),
+    .s2_gap_i        (s2_gap_q),
+    .s2_channel_i    (s2_channel_q),
+    .follow_valid_i  (follow_q.valid),
+    .follow_channel_i(follow_q.channel),
+    .chan_i          (chan_q),
+    .low_req_i       (u_select.low_req),
+    .low_age_i       (u_select.low_age_q),
+    .low_wait_i      (u_select.wait_q),
+    .low_last_i      (u_select.low_last_q)
 );
