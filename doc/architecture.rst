@@ -312,17 +312,19 @@ taken by the decision of the cycle before, and the cell reservation is
 updated in the decision cycle, so two verdicts of different channels in
 consecutive cycles never share an entry, a handle or a cell.
 
-The other sources are granted in this order: the parked verdicts, verdicts A
-and B, and then the low-priority sources, which are gap events, host flushes
-and exhaustion requests. Each low-priority source has an age, the number of
-cycles it has requested with the room flag set since it was last granted. At
-age A = 16 it is ripe. A ripe source is eligible in a cycle when its channel
-is not busy and the room flag is set. While a ripe source is eligible, only
-follow-up steps and eligible ripe sources are granted, the ripe sources in
-turn (gap event, flush, exhaustion), starting after the one granted last. A
-ripe source that is not eligible holds nothing back, so verdicts keep the
-slots that it cannot use, and each ripe source granted delays them by one
-cycle.
+The other sources are granted in this order: the parked verdicts, verdicts A and
+B, and then the low-priority sources, which are gap events, host flushes and
+exhaustion requests. Each low-priority source has an age, the number of cycles
+it has requested with the room flag set since it was last granted. At age A = 16
+it is ripe. A ripe source is eligible in a cycle when its channel is not busy
+and the room flag is set. While a ripe source is eligible, only follow-up steps
+and eligible ripe sources are granted, the ripe sources in turn (gap event,
+flush, exhaustion), starting after the one granted last. A ripe source that is
+not eligible holds nothing back, so verdicts keep the slots that it cannot use,
+and each ripe source granted delays them by one cycle. Every low-priority
+request keeps its channel until it is granted. Gap events and flushes name
+theirs in the request, and an exhaustion request keeps the fullest channel that
+it named first, whose decision checks again that the lowest gap is open.
 
 The bound on the wait of a low-priority request counts only cycles in which
 the room flag is set. Once it is ripe, the request waits only for releases

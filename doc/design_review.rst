@@ -6,7 +6,7 @@ the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the sequencing and line
 path added S1 to S6, a review of the per-channel drain added D1 to D14, a
 review of the sequencing core's event arbitration added A1 to A7, and a review
-of the registered gap lookup added G1 and G2.
+of the registered gap lookup added G1 and G2. A proof of the select found A8.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -356,6 +356,16 @@ Protocol models.
      - No pop of a channel in the cycle of a push onto it, and no pop of a
        channel while a pop of it is in flight.
      - random top-level test, seed 7, and the reorder's ticket-order assertion
+   * - A8
+     - An exhaustion request named the fullest channel anew in every cycle.
+       Decisions of two channels in turn could keep the fullest one busy in
+       every cycle, so the ripe request was never eligible and its wait passed
+       the bound. Found by a proof of the select alone, not by the review.
+     - medium
+     - An exhaustion request keeps the channel it named first until it is
+       granted, as gap events and flushes do.
+     - held-channel assertion of the select and ``low_wait`` in every
+       simulation, seq_arb unit test
    * - G1
      - With the hit of the gap lookup registered in gap_mgr, the architecture
        said that no path ran through gap_mgr from port to port. The neighbour

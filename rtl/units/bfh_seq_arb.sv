@@ -195,6 +195,9 @@ module bfh_seq_arb #(
   logic                       exhaust_ok;
   logic     [   ChanBits-1:0] exhaust_channel;
   logic     [CellCntBits-1:0] exhaust_cells;
+  logic                       exhaust_held_q;  // request presented and not yet taken
+  logic     [   ChanBits-1:0] exhaust_held_channel_q;
+  logic     [   ChanBits-1:0] exhaust_request_channel;
   request_t                   req             [Sources];
   logic     [    Sources-1:0] room;
   src_e                       grant;
@@ -221,7 +224,10 @@ module bfh_seq_arb #(
     req[SRC_B] = '{valid: verdict_b_valid_i && !park_b_q.valid, channel: verdict_b_i.channel};
     req[SRC_GAP] = '{valid: gap_evt_valid_i, channel: gap_evt_i.channel};
     req[SRC_FLUSH] = '{valid: flush_valid_i, channel: flush_channel_i};
-    req[SRC_EXHAUST] = '{valid: exhaust_valid_i && exhaust_ok, channel: exhaust_channel};
+    req[SRC_EXHAUST] = '{
+        valid: exhaust_valid_i && (exhaust_held_q || exhaust_ok),
+        channel: exhaust_request_channel
+    };
   end
 
   // A full drain queue admits only the follow-ups of events already taken
@@ -273,6 +279,21 @@ module bfh_seq_arb #(
 
   assign exhaust_ok = exhaust_cells != '0;
 
+  // An exhaustion request keeps the channel it first named until it is taken,
+  // as the wait bound of the select assumes for every low-priority source. The
+  // decision still checks that the channel has an open lowest gap.
+  assign exhaust_request_channel = exhaust_held_q ? exhaust_held_channel_q : exhaust_channel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exhaust_held_q         <= 1'b0;
+      exhaust_held_channel_q <= '0;
+    end else begin
+      exhaust_held_q         <= req[SRC_EXHAUST].valid && !exhaust_ready_o;
+      exhaust_held_channel_q <= exhaust_request_channel;
+    end
+  end
+
   // READ
   stage_t s1_d;
 
@@ -302,7 +323,7 @@ module bfh_seq_arb #(
       .early_b_i            (early_b),
       .gap_evt_i            (gap_evt_i),
       .flush_channel_i      (flush_channel_i),
-      .exhaust_channel_i    (exhaust_channel),
+      .exhaust_channel_i    (exhaust_request_channel),
       .follow_i             (follow_q),
       .grant_i              (grant),
       .granted_i            (granted),

@@ -32,10 +32,10 @@ module bfh_seq_select #(
   localparam int unsigned LowAgeBits = $clog2(LowAgeLimit + 1);
   localparam int unsigned LowSources = 3;
   localparam src_e LowFirst = SRC_GAP;
-  // Gap events and flushes hold their channel until taken, so a ripe one is
+  // Every low-priority source holds its channel until taken, so a ripe one is
   // checked against its channel of the cycle before, which keeps the input
-  // off the hold path. Exhaustion requests name a channel from a register.
-  localparam logic [LowSources-1:0] LowHeld = 3'b011;
+  // off the hold path.
+  localparam logic [LowSources-1:0] LowHeld = 3'b111;
 
   // Cycles a low-priority request may wait with room: the age, releases of
   // its own channel, two interleaved releases of others and three grants.
