@@ -61,6 +61,19 @@ module bfh_csr_layout #(
     output logic                                            irq_o
 );
 
+  // IN-RANGE INDEXES
+  // The records keep the widths of the full build. Their bits above the reduced
+  // sizes are cleared here, so no index from the ports reaches past the end of
+  // the smaller arrays, where the RTL reads x and the netlist any value.
+  localparam int unsigned ChanBits = $clog2(Cfg.Channels);
+
+  cnt_evt_t chan_cnt;
+
+  always_comb begin
+    chan_cnt = chan_cnt_i;
+    chan_cnt.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
+  end
+
   bfh_csr #(
       .Cfg         (Cfg),
       .regs_t      (regs_t),
@@ -105,7 +118,7 @@ module bfh_csr_layout #(
       .key_slots_i        (key_slots_i),
       .key_expiry_i       (key_expiry_i),
       .chan_cnt_valid_i   (chan_cnt_valid_i),
-      .chan_cnt_i         (chan_cnt_i),
+      .chan_cnt_i         (chan_cnt),
       .lerr_valid_i       (lerr_valid_i),
       .lerr_i             (lerr_i),
       .glob_retx_i        (glob_retx_i),

@@ -48,6 +48,24 @@ module bfh_gap_mgr_layout #(
     output cancel_t                                                cancel_o
 );
 
+  // IN-RANGE INDEXES
+  // The records keep the widths of the full build. Their bits above the reduced
+  // sizes are cleared here, so no index from the ports reaches past the end of
+  // the smaller arrays, where the RTL reads x and the netlist any value.
+  localparam int unsigned ChanBits = $clog2(Cfg.Channels);
+  localparam int unsigned IndexBits = $clog2(Cfg.GapEntries);
+
+  lookup_t lookup;
+  op_t     op;
+
+  always_comb begin
+    lookup = lookup_i;
+    op     = op_i;
+    lookup.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
+    op.channel[bfh_pkg::ChanW-1:ChanBits]     = '0;
+    op.index[bfh_pkg::GapIdxW-1:IndexBits]    = '0;
+  end
+
   bfh_gap_mgr #(
       .Cfg     (Cfg),
       .regs_t  (regs_t),
@@ -63,7 +81,7 @@ module bfh_gap_mgr_layout #(
       .time_i           (time_i),
       .regs_i           (regs_i),
       .line_stale_i     (line_stale_i),
-      .lookup_i         (lookup_i),
+      .lookup_i         (lookup),
       .lookup_by_index_i(lookup_by_index_i),
       .lookup_index_i   (lookup_index_i),
       .hit_o            (hit_o),
@@ -74,7 +92,7 @@ module bfh_gap_mgr_layout #(
       .read_index_i     (read_index_i),
       .read_o           (read_o),
       .op_valid_i       (op_valid_i),
-      .op_i             (op_i),
+      .op_i             (op),
       .op_link_i        (op_link_i),
       .free_valid_o     (free_valid_o),
       .free_index_o     (free_index_o),

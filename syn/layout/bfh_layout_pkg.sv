@@ -2,8 +2,9 @@
 package bfh_layout_pkg;
 
   // The records keep the widths of the full build, so their channel and index
-  // fields have high bits that these sizes leave unused, and synthesis warns of
-  // reads past the end of the smaller arrays.
+  // fields have high bits that these sizes leave unused. The layout tops clear
+  // them on their inputs. Synthesis still warns of reads past the end of the
+  // smaller arrays, which no input can now reach.
 
   localparam bfh_pkg::bfh_cfg_t SeqArbCfg = '{
       Channels: 8,

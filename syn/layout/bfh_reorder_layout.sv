@@ -37,6 +37,34 @@ module bfh_reorder_layout #(
     output logic                              drain_room_o
 );
 
+  // IN-RANGE INDEXES
+  // The records keep the widths of the full build. Their bits above the reduced
+  // sizes are cleared here, so no index from the ports reaches past the end of
+  // the smaller arrays, where the RTL reads x and the netlist any value.
+  localparam int unsigned ChanBits = $clog2(Cfg.Channels);
+  localparam int unsigned CellBits = $clog2(Cfg.Cells);
+
+  store_t                    store_a;
+  store_t                    store_b;
+  list_op_t                  list_op;
+  logic [bfh_pkg::ChanW-1:0] drain_done_channel;
+
+  always_comb begin
+    store_a            = store_a_i;
+    store_b            = store_b_i;
+    list_op            = list_op_i;
+    drain_done_channel = drain_done_channel_i;
+    store_a.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
+    store_a.handle[bfh_pkg::CellW-1:CellBits]  = '0;
+    store_b.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
+    store_b.handle[bfh_pkg::CellW-1:CellBits]  = '0;
+    list_op.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
+    list_op.handle[bfh_pkg::CellW-1:CellBits]  = '0;
+    list_op.after[bfh_pkg::CellW-1:CellBits]   = '0;
+    list_op.last[bfh_pkg::CellW-1:CellBits]    = '0;
+    drain_done_channel[bfh_pkg::ChanW-1:ChanBits] = '0;
+  end
+
   bfh_reorder #(
       .Cfg            (Cfg),
       .store_t        (store_t),
@@ -56,12 +84,12 @@ module bfh_reorder_layout #(
       .cells_freed_o       (cells_freed_o),
       .store_a_valid_i     (store_a_valid_i),
       .store_a_ready_o     (store_a_ready_o),
-      .store_a_i           (store_a_i),
+      .store_a_i           (store_a),
       .store_b_valid_i     (store_b_valid_i),
       .store_b_ready_o     (store_b_ready_o),
-      .store_b_i           (store_b_i),
+      .store_b_i           (store_b),
       .list_valid_i        (list_valid_i),
-      .list_op_i           (list_op_i),
+      .list_op_i           (list_op),
       .short_valid_o       (short_valid_o),
       .short_ready_i       (short_ready_i),
       .short_beat_o        (short_beat_o),
@@ -69,7 +97,7 @@ module bfh_reorder_layout #(
       .long_ready_i        (long_ready_i),
       .long_beat_o         (long_beat_o),
       .drain_done_valid_i  (drain_done_valid_i),
-      .drain_done_channel_i(drain_done_channel_i),
+      .drain_done_channel_i(drain_done_channel),
       .exhaust_valid_o     (exhaust_valid_o),
       .exhaust_ready_i     (exhaust_ready_i),
       .drain_room_o        (drain_room_o)

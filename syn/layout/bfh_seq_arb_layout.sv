@@ -89,6 +89,25 @@ module bfh_seq_arb_layout #(
     output logic           [                       1:0][Cfg.Channels-1:0] line_stale_o
 );
 
+  // IN-RANGE INDEXES
+  // The records keep the widths of the full build. Their bits above the reduced
+  // sizes are cleared here, so no index from the ports reaches past the end of
+  // the smaller arrays, where the RTL reads x and the netlist any value.
+  localparam int unsigned ChanBits = $clog2(Cfg.Channels);
+
+  verdict_t verdict_a;
+  verdict_t verdict_b;
+  gap_evt_t gap_evt;
+
+  always_comb begin
+    verdict_a = verdict_a_i;
+    verdict_b = verdict_b_i;
+    gap_evt   = gap_evt_i;
+    verdict_a.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
+    verdict_b.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
+    gap_evt.channel[bfh_pkg::ChanW-1:ChanBits]   = '0;
+  end
+
   bfh_seq_arb #(
       .Cfg        (Cfg),
       .verdict_t  (verdict_t),
@@ -109,17 +128,17 @@ module bfh_seq_arb_layout #(
       .regs_i               (regs_i),
       .verdict_a_valid_i    (verdict_a_valid_i),
       .verdict_a_ready_o    (verdict_a_ready_o),
-      .verdict_a_i          (verdict_a_i),
+      .verdict_a_i          (verdict_a),
       .verdict_a_early_i    (verdict_a_early_i),
       .verdict_a_late_pass_i(verdict_a_late_pass_i),
       .verdict_b_valid_i    (verdict_b_valid_i),
       .verdict_b_ready_o    (verdict_b_ready_o),
-      .verdict_b_i          (verdict_b_i),
+      .verdict_b_i          (verdict_b),
       .verdict_b_early_i    (verdict_b_early_i),
       .verdict_b_late_pass_i(verdict_b_late_pass_i),
       .gap_evt_valid_i      (gap_evt_valid_i),
       .gap_evt_ready_o      (gap_evt_ready_o),
-      .gap_evt_i            (gap_evt_i),
+      .gap_evt_i            (gap_evt),
       .exhaust_valid_i      (exhaust_valid_i),
       .drain_room_i         (drain_room_i),
       .exhaust_ready_o      (exhaust_ready_o),
