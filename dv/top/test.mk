@@ -17,7 +17,8 @@ TOP_CLEAR_TESTS := clear basic_clear loss_peer_clear retx_clear throughput_clear
 	reorder_full_clear reset_gaps_clear retx_timeout_clear retx_split_clear \
 	req_pacing_clear meet_lines_clear meet_flush_clear meet_timer_clear loss_bound_clear \
 	throughput_round_trip_clear latency_mixed_clear reset_full_clear flush_full_clear \
-	drain_backlog_clear drain_reset_clear random_clear.1 random_clear.2
+	drain_backlog_clear drain_reset_clear random_clear.1 random_clear.2 \
+	random_clear.3 random_clear.7
 TOP_SEED ?= 1
 TOP_DIR = $(BUILD)/top
 
