@@ -1,8 +1,7 @@
 Test plan
 =========
 
-The top-level testbench drives ``bfh_top_enc`` (and, in one test, ``bfh_top_clear``)
-through models of the two line MACs, the retransmission MAC and server, a host on
+The top-level testbench drives ``bfh_top_enc`` and ``bfh_top_clear`` through models of the two line MACs, the retransmission MAC and server, a host on
 the AXI4-Lite port and a message sink. A Python generator (``dv/gen``) builds
 every frame before the run with the ``cryptography`` package and scapy, and writes
 the expected plaintext of every packet. The transaction-level reference model in
@@ -540,7 +539,7 @@ Specification
      - ``c_msg_reset_marker``
    * - clear build
      - version 0x02 header, no tag, no key registers, loss, peer and reply fills
-     - ``clear``
+     - ``clear`` and every ``NAME_clear`` test (section Clear build)
      -
 
 Review findings
@@ -776,6 +775,91 @@ RTL.
 The gate-level runs drive the data inputs to zero while their valid is low, so
 an unknown data input is not tried. They carry no delays of the layout.
 
+Clear build
+-----------
+
+The clear build runs the same testbench, reference model and checks as the
+encrypted build, built from its own file list. Given ``--clear``, the generator
+builds clear frames (header version 0x02, the text right after the header, no
+tag) and loads no keys. The test ``NAME_clear`` runs scenario ``NAME`` that way on
+seed 1, and ``random_clear.N`` runs the random test on seed N, for seeds 1, 2, 3
+and 7 as in the encrypted build. Every scenario of
+the encrypted build runs on the clear build except the six that need a tag or a
+key: ``auth``, ``keys``, ``key_rotation``, ``key_grace_reply``,
+``key_grace_rules`` and ``key_grace_reset``. The ``clear`` test is the clear
+build's own scenario.
+
+The scenarios differ from their encrypted runs as follows:
+
+* ``throughput``, ``throughput_short``, ``throughput_round_trip`` and
+  ``drain_backlog`` keep their back-to-back 128-byte frames, so the text grows
+  from 54 to 70 bytes and a packet takes two reorder cells instead of one. The
+  other scenarios keep their texts, so their frames are 16 bytes shorter and
+  the lines carry a little less.
+* ``basic`` and ``random`` check that every key register answers SLVERR
+  (``KEY_CTRL``, ``KEY_STATUS``, ``KEY_CMD``, ``KEY_SALT``, a key word and
+  ``KEY_SLOTc``) where the encrypted runs read or load them.
+* ``random`` has no tag, text or AAD corruption. The channel that rotates its
+  key in the encrypted run only changes the epoch byte of its headers, which the
+  clear build ignores. The gap that a reply under the retired epoch leaves in
+  the encrypted run gets no reply and is declared lost.
+* ``truncation`` sends no frame with a UDP length below 24. Such a frame ends
+  its UDP payload inside the clear header, and the specification does not say
+  whether it is a runt or ``TOO_LONG``. A truncation drawn for a heartbeat sends
+  the frame whole, because nothing follows its header.
+
+Every feature of the requirements that does not need a key or a tag is run on
+both builds at the top level:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - feature
+     - clear build tests
+   * - framing, VLAN tag, padding, sequence wrap, longest text and message
+     - ``basic_clear``, ``udp_length_clear``, ``clear``
+   * - IPv4 and UDP checks, flow lookup, runts, truncation, MAC errors
+     - ``truncation_clear``, ``udp_length_clear``, ``clear``, ``retx_split_clear``
+   * - message framing checks
+     - ``framing_clear``
+   * - reply merging on line B, first copy wins, duplicate and stale drops
+     - ``loss_peer_clear``, ``retx_clear``, ``meet_lines_clear``, ``restart_clear``
+   * - window check and session reset on publisher restart, with hold-off
+     - ``restart_clear``, ``reset_gaps_clear``, ``reset_full_clear``,
+       ``drain_reset_clear``
+   * - line-stale detection by heartbeat timeout
+     - ``silent_line_clear``, ``lost_uncovered_clear``
+   * - zero-message heartbeat closing a gap
+     - ``heartbeat_clear``, ``heartbeat_gap_clear``, ``heartbeat_flood_clear``
+   * - peer wait, fills and gap splits
+     - ``loss_peer_clear``, ``drain_fill_clear``, ``meet_timer_clear``
+   * - requests with retries, backoff, pacing, partial replies, reply timeout
+     - ``retx_clear``, ``retx_split_clear``, ``retx_timeout_clear``,
+       ``req_pacing_clear``, ``gap_table_clear``
+   * - replies after loss, loss within its bound
+     - ``retx_clear``, ``retx_split_clear``, ``loss_bound_clear``
+   * - reorder storage and exhaustion, flush
+     - ``reorder_low_water_clear``, ``reorder_full_clear``, ``flush_clear``,
+       ``flush_full_clear``, ``drain_backlog_clear``
+   * - per-channel drain
+     - ``drain_queue_clear``, ``drain_backlog_clear``, ``drain_reset_clear``
+   * - delivery with arrival stamps, output and input backpressure
+     - every test, ``tiny_clear``, ``verdict_fill_clear``, ``heartbeat_flood_clear``
+   * - counters and interrupts
+     - every test, ``silent_line_clear``, ``retx_clear``
+   * - block reset in mid-traffic, a transfer on every port in the first cycle
+       after it
+     - ``reset_clear``, every ``random_clear`` run
+   * - throughput, latency, peer-fill and retransmission targets
+     - ``throughput_clear``, ``throughput_short_clear``, ``timing_clear``,
+       ``throughput_round_trip_clear``, ``drain_queue_clear``
+   * - everything at once on fixed seeds
+     - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
+
+``latency_mixed_clear`` fails as ``latency_mixed`` does and is listed as a
+known failure.
+
 Not covered
 -----------
 
@@ -798,5 +882,5 @@ These rules have no test yet:
   key read lies within the bounds of an edge, and the key_store unit test does
   not force them either)
 
-The ``clear`` test runs only under ``make top``. The coverage run builds the
+The clear build's tests run only under ``make top``. The coverage run builds the
 encrypted testbench alone, so the clear build's own lines are not counted.
