@@ -102,6 +102,10 @@ module bfh_reorder_drain #(
   logic      [Channels-1:0]                    short_request;
   logic                                        short_any;
   logic      [   ChanW-1:0]                    short_pick;
+  logic                                        short_load;  // candidate taken from the pick
+  logic                                        short_held_q;  // candidate picked last cycle or before
+  logic      [   ChanW-1:0]                    short_cand_q;
+  logic                                        short_go;  // the short candidate has the pop
   logic                                        short_pop;
   logic                                        short_free;
   logic                                        short_start;
@@ -117,6 +121,9 @@ module bfh_reorder_drain #(
   logic      [Channels-1:0]                    activate_request;
   logic                                        activate_any;
   logic      [   ChanW-1:0]                    activate_pick;
+  logic                                        long_load;
+  logic                                        long_held_q;
+  logic      [   ChanW-1:0]                    long_cand_q;
   logic                                        long_pop;
 
   // LONG LANE TURNS
@@ -291,14 +298,28 @@ module bfh_reorder_drain #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(short_request),
-      .take_i(short_pop),
+      .take_i(short_load),
       .valid_o(short_any),
       .index_o(short_pick)
   );
 
-  // A queued item goes ahead of a release that would start at once, which
-  // keeps the release off the lists' updates.
-  assign short_pop = short_free && short_any;
+  // The pick becomes a candidate a cycle ahead of its pop, which keeps the
+  // round-robin search off the list reads. A candidate is held until it pops
+  // or its request drops, and it is checked against its request again in
+  // the cycle of the pop.
+  assign short_go   = short_held_q && short_free;
+  assign short_pop  = short_go && short_request[short_cand_q];
+  assign short_load = !short_held_q || short_pop || !short_request[short_cand_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_held_q <= 1'b0;
+      short_cand_q <= '0;
+    end else if (short_load) begin
+      short_held_q <= short_any;
+      short_cand_q <= short_pick;
+    end
+  end
 
   assign short_start = fast_short || (pop_valid && pop_short_q);
   assign short_item  = fast_short ? release_item : pop_item;
@@ -319,14 +340,28 @@ module bfh_reorder_drain #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(activate_request),
-      .take_i(long_pop),
+      .take_i(long_load),
       .valid_o(activate_any),
       .index_o(activate_pick)
   );
 
-  assign long_pop = !short_pop && activate_any;
+  // The list read takes the channel of whichever candidate may go, so its
+  // address comes from registers.
+  assign long_pop  = !short_go && long_held_q && activate_request[long_cand_q];
+  assign long_load = !long_held_q || long_pop || !activate_request[long_cand_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_held_q <= 1'b0;
+      long_cand_q <= '0;
+    end else if (long_load) begin
+      long_held_q <= activate_any;
+      long_cand_q <= activate_pick;
+    end
+  end
+
   assign pop = short_pop || long_pop;
-  assign pop_channel = short_pop ? short_pick : activate_pick;
+  assign pop_channel = short_go ? short_cand_q : long_cand_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -108,7 +108,9 @@ module bfh_reorder_items #(
 
   // MARKER ENTRIES
   // Entries come from a bump pointer until it reaches the end, then from the
-  // free FIFO, so there is no sweep after reset.
+  // free FIFO, so there is no sweep after reset. A popped entry goes back a
+  // cycle after its pop, from the registered reference, which keeps the pop
+  // decision off the FIFO's counters.
   assign free_valid = (32'(bump) < Markers) || fifo_valid;
   assign free_index = (32'(bump) < Markers) ? MarkerW'(bump) : fifo_index;
   assign fifo_take = push_i && push_marker && !(32'(bump) < Markers);
@@ -119,8 +121,8 @@ module bfh_reorder_items #(
   ) free_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i(pop_i && pop_ref.marker),
-      .push_data_i(pop_ref.index[MarkerW-1:0]),
+      .push_i(pop_q && pop_ref_q.marker),
+      .push_data_i(pop_ref_q.index[MarkerW-1:0]),
       .pop_valid_o(fifo_valid),
       .pop_ready_i(fifo_take),
       .pop_data_o(fifo_index),
