@@ -1,4 +1,4 @@
-// FIFO held in a two-port RAM with a two-entry flop stage at its output.
+// FIFO held in a two-port RAM with a three-entry flop stage at its output.
 module bfh_reorder_queue #(
     parameter type         T     = logic [7:0],
     parameter int unsigned Depth = 64
@@ -22,15 +22,18 @@ module bfh_reorder_queue #(
   logic [ CntW-1:0] stored;  // in the RAM, not yet read
   logic             in_flight;  // RAM read issued last cycle
   logic [      1:0] out_count;
-  T                 out_data                                 [2];
+  T                 out_data                                 [3];
   logic [Width-1:0] ram_rdata;
   logic             pop;
   logic             read;
   logic [      1:0] out_after_pop;
 
+  // A read is issued while the output stage has room even if nothing pops,
+  // which keeps the consumer's pop off the RAM read and the counters. The
+  // third entry keeps one pop per cycle going.
   assign pop = pop_valid_o && pop_ready_i;
   assign out_after_pop = out_count - 2'(pop);
-  assign read = (stored != '0) && ((out_after_pop + 2'(in_flight)) < 2'd2);
+  assign read = (stored != '0) && ((3'(out_count) + 3'(in_flight)) < 3'd3);
 
   assign pop_valid_o = (out_count != '0);
   assign pop_data_o = out_data[0];
@@ -76,9 +79,10 @@ module bfh_reorder_queue #(
   always_ff @(posedge clk_i) begin
     if (pop) begin
       out_data[0] <= out_data[1];
+      out_data[1] <= out_data[2];
     end
     if (in_flight) begin
-      out_data[out_after_pop[0]] <= T'(ram_rdata);
+      out_data[out_after_pop] <= T'(ram_rdata);
     end
   end
 
@@ -86,7 +90,7 @@ module bfh_reorder_queue #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(push_i && count_o == CntW'(Depth)))
   else $error("bfh_reorder_queue: push into a full queue");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_count <= 2'd2)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight |-> out_after_pop < 2'd3)
   else $error("bfh_reorder_queue: output stage overrun");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({push_i, pop_ready_i}))
   else $error("bfh_reorder_queue: unknown handshake");
