@@ -56,6 +56,13 @@ module bfh_deliver_split #(
   logic    [   LenW-1:0]            body_left;
   logic                             discard;
 
+  // INPUT REGISTER
+  logic                             hold_valid;
+  src_beat_t                        hold_beat;
+  logic                             feed_valid;  // next beat after the window
+  src_beat_t                        feed_beat;
+  logic                             win_room;
+
   // OUTPUT REGISTER
   logic                             out_valid;
   logic                             advance;
@@ -85,10 +92,13 @@ module bfh_deliver_split #(
   logic                             emit_error;
   logic                             accept;
 
+  // The cursor and the message index return to zero with the packet state,
+  // so they need no select on started, which would sit ahead of the window
+  // byte select.
   assign hdr = win_hdr[0];
   assign now_remain = started ? remain : hdr.text_bytes;
-  assign now_index = started ? msg_index : '0;
-  assign now_cursor = started ? cursor : '0;
+  assign now_index = msg_index;
+  assign now_cursor = cursor;
   assign advance = !out_valid || out_ready_i;
 
   // WINDOW BYTES
@@ -148,7 +158,7 @@ module bfh_deliver_split #(
         action = ACT_FAULT;
       end else if (reach > (PosW + 1)'(2 * KeepW)) begin
         action = ACT_LENGTH;
-      end else if ((reach <= (PosW + 1)'(KeepW) || win_valid[1]) && (msg_held || in_valid_i)) begin
+      end else if ((reach <= (PosW + 1)'(KeepW) || win_valid[1]) && (msg_held || feed_valid)) begin
         action = ACT_EMIT;
       end
     end
@@ -219,12 +229,16 @@ module bfh_deliver_split #(
       unique case (action)
         ACT_DROP: begin
           if (win_last[0]) begin
-            discard <= 1'b0;
-            started <= 1'b0;
+            discard   <= 1'b0;
+            started   <= 1'b0;
+            msg_index <= '0;
+            cursor    <= '0;
           end
         end
         ACT_MARKER, ACT_END: begin
-          started <= 1'b0;
+          started   <= 1'b0;
+          msg_index <= '0;
+          cursor    <= '0;
         end
         ACT_FAULT: begin
           discard <= 1'b1;
@@ -243,8 +257,8 @@ module bfh_deliver_split #(
           in_body   <= (next_body != '0);
           body_left <= next_body;
           remain    <= next_remain;
-          msg_index <= next_index;
-          cursor    <= PosW'(next_cursor[$clog2(KeepW)-1:0]);
+          msg_index <= packet_end ? '0 : next_index;
+          cursor    <= packet_end ? '0 : PosW'(next_cursor[$clog2(KeepW)-1:0]);
         end
         default: begin
         end
@@ -252,9 +266,32 @@ module bfh_deliver_split #(
     end
   end
 
+  // INPUT REGISTER
+  // A beat that finds the window full waits here, so the source's ready is a
+  // register and not the end of the action select. The window takes this
+  // beat first, and it is the beat after the window that a long message
+  // waits for.
+  assign in_ready_o = !hold_valid;
+  assign feed_valid = hold_valid || in_valid_i;
+  assign feed_beat  = hold_valid ? hold_beat : in_beat_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid <= 1'b0;
+    end else begin
+      hold_valid <= feed_valid && !win_room;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!hold_valid) begin
+      hold_beat <= in_beat_i;
+    end
+  end
+
   // WINDOW UPDATE
-  assign in_ready_o = (32'(win_valid[0]) + 32'(win_valid[1]) - 32'(drop)) < 2;
-  assign accept = in_valid_i && in_ready_o;
+  assign win_room = !win_valid[1] || (drop != 2'd0);
+  assign accept   = feed_valid && win_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,15 +321,15 @@ module bfh_deliver_split #(
     end
     if (accept) begin
       if (drop == 2'd2 || (drop == 2'd1 && !win_valid[1]) || (drop == 2'd0 && !win_valid[0])) begin
-        win_data[0]     <= in_beat_i.data;
-        win_hdr[0]      <= in_beat_i.hdr;
-        win_last[0]     <= in_beat_i.last;
-        win_rec_last[0] <= in_beat_i.rec_last;
+        win_data[0]     <= feed_beat.data;
+        win_hdr[0]      <= feed_beat.hdr;
+        win_last[0]     <= feed_beat.last;
+        win_rec_last[0] <= feed_beat.rec_last;
       end else begin
-        win_data[1]     <= in_beat_i.data;
-        win_hdr[1]      <= in_beat_i.hdr;
-        win_last[1]     <= in_beat_i.last;
-        win_rec_last[1] <= in_beat_i.rec_last;
+        win_data[1]     <= feed_beat.data;
+        win_hdr[1]      <= feed_beat.hdr;
+        win_last[1]     <= feed_beat.last;
+        win_rec_last[1] <= feed_beat.rec_last;
       end
     end
   end
@@ -346,15 +383,20 @@ module bfh_deliver_split #(
   ))
   else $error("bfh_deliver_split: source beat changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   accept && !started && !discard && !win_valid[0] |-> in_beat_i.first)
+                   accept && !started && !discard && !win_valid[0] |-> feed_beat.first)
   else $error("bfh_deliver_split: packet does not start with a first beat");
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_valid[1] |-> win_valid[0])
   else $error("bfh_deliver_split: window hole");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_valid |-> win_valid == 2'b11)
+  else $error("bfh_deliver_split: input register held while the window has room");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    action == ACT_EMIT |-> take != '0 && reach <= (PosW + 1)'(2 * KeepW))
   else $error("bfh_deliver_split: beat outside the window");
   assert property (@(posedge clk_i) disable iff (!rst_ni) started |-> cursor < PosW'(KeepW))
   else $error("bfh_deliver_split: cursor past the window's first beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !started |-> cursor == '0 && msg_index == '0)
+  else $error("bfh_deliver_split: packet state left over between packets");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    win_valid[0] |-> 32'(hdr.channel) < Cfg.Channels)
   else $error("bfh_deliver_split: channel out of range");
