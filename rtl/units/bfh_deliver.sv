@@ -69,6 +69,8 @@ module bfh_deliver #(
 
   // ARBITER
   logic      [       Channels-1:0][TicketW-1:0] next_ticket;
+  logic      [        Sources-1:0][Channels-1:0] item_channel;  // channel of each head item
+  logic      [       Channels-1:0]              ticket_step;  // a record of the channel ends
   logic      [        Sources-1:0]              eligible;
   logic      [        Sources-1:0]              can_go;
   logic      [        Sources-1:0]              grant;
@@ -214,9 +216,24 @@ module bfh_deliver #(
       if (item_beat[grant_index]) begin
         locked <= !item_last[grant_index];
       end
-      if (item_rec_end[grant_index]) begin
-        next_ticket[item_user[grant_index].channel] <=
-            next_ticket[item_user[grant_index].channel] + 1'b1;
+      for (int c = 0; c < Channels; c++) begin
+        if (ticket_step[c]) begin
+          next_ticket[c] <= next_ticket[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The ticket step is decoded per source and then gated by the grant, which
+  // keeps the grant index and its channel select off the ticket counters.
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      item_channel[s] = Channels'(1) << item_user[s].channel;
+    end
+    ticket_step = '0;
+    for (int s = 0; s < Sources; s++) begin
+      if (grant[s] && item_rec_end[s]) begin
+        ticket_step = ticket_step | item_channel[s];
       end
     end
   end
