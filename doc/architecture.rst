@@ -464,8 +464,12 @@ its start. A long run released while the long lane is busy takes its channel's
 slot at once. Items pushed onto the lists are written a cycle later, and the
 drain pops no channel in the cycle it pushes onto it, which keeps the release
 decision off the list updates. A channel with a pop in flight is not popped
-again until its popped item has reached its lane. The lanes share the drain's two slots, the
-short lane first. A cell
+again until its popped item has reached its lane. Each lane's round-robin
+pick is registered as a candidate a cycle ahead of its pop and checked
+against its request again when it pops, which keeps the search off the list
+reads. A queued item that finds its lane idle therefore leaves the lists a
+cycle after its request appears, while a backlog keeps a candidate ready for
+the lane. The lanes share the drain's two slots, the short lane first. A cell
 read returns its data, its cell link and, for a packet's first cell, its
 descriptor and packet link to the lane that issued it.
 
@@ -479,7 +483,9 @@ Deliver and ordering
 
 ``bfh_deliver`` has four sources: verdict buffer A, verdict buffer B and the
 two drain lanes. Each source splits packets into messages, and every message
-starts on a beat boundary and ends with ``tlast``. A zero-message packet
+starts on a beat boundary and ends with ``tlast``. A splitter holds two beats
+of its source in a window, and a beat that finds the window full waits in an
+input register, so the ready to the source is a register. A zero-message packet
 produces no beat. The arbiter switches sources only at message boundaries.
 The lines go first. After the drain has let two line messages pass, it gets
 the next turn. A drain turn goes to the short lane, unless the long lane has
