@@ -99,7 +99,9 @@ module bfh_reorder_drain #(
   logic      [Channels-1:0]                    pop_busy;  // channel with a pop in flight
 
   // SHORT LANE
+  logic      [Channels-1:0]                    short_wait;  // ready but for a push in this cycle
   logic      [Channels-1:0]                    short_request;
+  logic                                        short_now;  // a short head may pop this cycle
   logic                                        short_any;
   logic      [   ChanW-1:0]                    short_pick;
   logic                                        short_load;  // candidate taken from the pick
@@ -118,6 +120,7 @@ module bfh_reorder_drain #(
   logic      [Channels-1:0][TicketW-1:0]       slot_ticket;
   logic      [Channels-1:0][  CellW-1:0]       slot_last;
   logic      [Channels-1:0][  CellW-1:0]       slot_next;
+  logic      [Channels-1:0]                    activate_wait;
   logic      [Channels-1:0]                    activate_request;
   logic                                        activate_any;
   logic      [   ChanW-1:0]                    activate_pick;
@@ -184,7 +187,7 @@ module bfh_reorder_drain #(
   assign short_free = lane_idle[LaneShort] && !(pop_valid && pop_short_q);
   assign turn_free = lane_idle[LaneLong] && !turn_q;
   assign fast_short = release_valid_i && release_free && release_short && short_free &&
-      !short_any;
+      !short_now;
   assign fast_long = release_valid_i && release_free && !fast_short &&
       (!release_short || turn_free);
   assign fast_turn = fast_long && turn_free;
@@ -287,29 +290,33 @@ module bfh_reorder_drain #(
   // that is not yet in its slot.
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
-      short_request[c] = head_valid[c] && head_short[c] && own_short_ok[c] && !slot_active[c] &&
-          !pushing[c] && !pop_busy[c];
+      short_wait[c] = head_valid[c] && head_short[c] && own_short_ok[c] && !slot_active[c] &&
+          !pop_busy[c];
+      short_request[c] = short_wait[c] && !pushing[c];
     end
   end
+
+  assign short_now = (short_request != '0);
 
   bfh_gap_rr #(
       .Requests(Channels)
   ) short_rr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(short_request),
+      .req_i(short_wait),
       .take_i(short_load),
       .valid_o(short_any),
       .index_o(short_pick)
   );
 
   // The pick becomes a candidate a cycle ahead of its pop, which keeps the
-  // round-robin search off the list reads. A candidate is held until it pops
-  // or its request drops, and it is checked against its request again in
-  // the cycle of the pop.
-  assign short_go   = short_held_q && short_free;
+  // round-robin search off the list reads. The pick ignores pushes, and a
+  // candidate is held through a push onto its channel, because a release
+  // chain pushes every second cycle and would otherwise drop it each time.
+  // The pop itself is checked against the full request.
+  assign short_go   = short_held_q && short_free && !pushing[short_cand_q];
   assign short_pop  = short_go && short_request[short_cand_q];
-  assign short_load = !short_held_q || short_pop || !short_request[short_cand_q];
+  assign short_load = !short_held_q || short_pop || !short_wait[short_cand_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,8 +336,9 @@ module bfh_reorder_drain #(
   // channel has nothing in the short lane. It waits while a short pop goes.
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
-      activate_request[c] = head_valid[c] && !head_short[c] && !slot_active[c] &&
-          own_long_ok[c] && !pop_busy[c] && !pushing[c];
+      activate_wait[c] = head_valid[c] && !head_short[c] && !slot_active[c] && own_long_ok[c] &&
+          !pop_busy[c];
+      activate_request[c] = activate_wait[c] && !pushing[c];
     end
   end
 
@@ -339,7 +347,7 @@ module bfh_reorder_drain #(
   ) activate_rr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(activate_request),
+      .req_i(activate_wait),
       .take_i(long_load),
       .valid_o(activate_any),
       .index_o(activate_pick)
@@ -348,7 +356,7 @@ module bfh_reorder_drain #(
   // The list read takes the channel of whichever candidate may go, so its
   // address comes from registers.
   assign long_pop  = !short_go && long_held_q && activate_request[long_cand_q];
-  assign long_load = !long_held_q || long_pop || !activate_request[long_cand_q];
+  assign long_load = !long_held_q || long_pop || !activate_wait[long_cand_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

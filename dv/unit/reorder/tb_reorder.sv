@@ -12,6 +12,7 @@ module tb_reorder;
   localparam int unsigned ShareCells = 300;  // one-cell packets waiting for the drain
   localparam int unsigned ShareWrites = 400;  // one-cell packets held at the writers
   localparam int unsigned ShareStart = 8;  // detach to first read, and one slot round
+  localparam int ChainGapMax = 8;  // cycles between beats of a channel whose items wait
   // Cells kept out of the reservation. The sequencer promises every cell,
   // and a writer that waits for a cell takes one held for another client.
   localparam int HeldCells = 0;
@@ -108,6 +109,9 @@ module tb_reorder;
   int unsigned done_due[$];  // channels of ended records, reported in order
   longint done_at[$];
   longint seen_first[Channels];  // first beat of a channel since the watch was armed
+  bit gap_watch[Channels];  // record the longest wait between beats of the channel
+  longint last_beat_at[Channels];
+  int beat_gap[Channels];
   int unsigned chan_beats[Channels];
   int unsigned lane_beats[2];
   logic [TicketW-1:0] next_ticket[Channels];
@@ -216,6 +220,11 @@ module tb_reorder;
         end
       end
       if (seen_first[c] < 0) seen_first[c] = cycle;
+      if (gap_watch[c]) begin
+        if (last_beat_at[c] >= 0 && int'(cycle - last_beat_at[c]) > beat_gap[c])
+          beat_gap[c] = int'(cycle - last_beat_at[c]);
+        last_beat_at[c] = cycle;
+      end
       chan_beats[c]++;
       lane_beats[l]++;
       checked_beats++;
@@ -644,6 +653,52 @@ module tb_reorder;
     settle();
   endtask
 
+  task automatic watch_gaps(int unsigned channel);
+    gap_watch[channel] = 1'b1;
+    last_beat_at[channel] = -1;
+    beat_gap[channel] = 0;
+  endtask
+
+  // Release chains. Follow-up releases of a channel come every second cycle
+  // and push onto its list while its earlier items wait, which must not keep
+  // those items from leaving. First one chain of markers, then two chains on
+  // alternate cycles while a queued long run waits for its channel's slot.
+  // Returns the longest wait between consecutive beats of the chain channels
+  // and of the long run's channel.
+  task automatic chain_phase(output int one_gap, output int pair_gap, output int long_gap);
+    watch_gaps(3);
+    for (int i = 0; i < 12; i++) begin
+      step();
+      do_marker(3);
+      step();
+      list_valid = 1'b0;
+    end
+    settle();
+    one_gap = beat_gap[3];
+    gap_watch[3] = 1'b0;
+
+    store_written(9, 2, 6 * 64);
+    step();
+    do_detach(9, 1);
+    step();
+    list_valid = 1'b0;
+    step();
+    do_detach(9, 1);
+    watch_gaps(9);
+    watch_gaps(10);
+    watch_gaps(11);
+    for (int i = 0; i < 40; i++) begin
+      step();
+      do_marker((i % 2 == 0) ? 10 : 11);
+    end
+    settle();
+    pair_gap = (beat_gap[10] > beat_gap[11]) ? beat_gap[10] : beat_gap[11];
+    long_gap = beat_gap[9];
+    gap_watch[9] = 1'b0;
+    gap_watch[10] = 1'b0;
+    gap_watch[11] = 1'b0;
+  endtask
+
   // Runs and markers alternate on two channels, and one of them is flushed
   // while its backlog drains with stores still held at a writer.
   task automatic marker_flush_phase();
@@ -942,6 +997,9 @@ module tb_reorder;
       int behind_wait;
       int long_wait;
       int pushed;
+      int one_gap;
+      int pair_gap;
+      int long_gap;
       drain_ready_pct = 100;
       backlog_phase(short_wait, behind_wait, long_wait);
       $display("MEASURE reorder release_to_first_beat cycles %0d (short run during a 300-packet backlog), %0d (behind a marker waiting for that backlog), %0d (long run joining two others)",
@@ -953,6 +1011,14 @@ module tb_reorder;
       end
       if (long_wait > 60) begin
         $error("reorder: a long release waited %0d cycles for its first beat", long_wait);
+        errors++;
+      end
+      chain_phase(one_gap, pair_gap, long_gap);
+      $display("MEASURE reorder chain_beat_gap cycles %0d (one marker chain), %0d (two interleaved chains), %0d (long run queued behind its slot meanwhile)",
+               one_gap, pair_gap, long_gap);
+      if (one_gap > ChainGapMax || pair_gap > 2 * ChainGapMax || long_gap > ChainGapMax) begin
+        $error("reorder: items of release chains waited %0d and %0d cycles, a queued long run %0d",
+               one_gap, pair_gap, long_gap);
         errors++;
       end
       marker_flush_phase();
