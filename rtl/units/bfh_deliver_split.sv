@@ -257,8 +257,12 @@ module bfh_deliver_split #(
           in_body   <= (next_body != '0);
           body_left <= next_body;
           remain    <= next_remain;
-          msg_index <= packet_end ? '0 : next_index;
-          cursor    <= packet_end ? '0 : PosW'(next_cursor[$clog2(KeepW)-1:0]);
+          msg_index <= next_index;
+          cursor    <= PosW'(next_cursor[$clog2(KeepW)-1:0]);
+          if (packet_end) begin
+            msg_index <= '0;
+            cursor    <= '0;
+          end
         end
         default: begin
         end
