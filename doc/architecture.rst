@@ -467,9 +467,11 @@ decision off the list updates. A channel with a pop in flight is not popped
 again until its popped item has reached its lane. Each lane's round-robin
 pick is registered as a candidate a cycle ahead of its pop and checked
 against its request again when it pops, which keeps the search off the list
-reads. A queued item that finds its lane idle therefore leaves the lists a
-cycle after its request appears, while a backlog keeps a candidate ready for
-the lane. The lanes share the drain's two slots, the short lane first. A cell
+reads. The pick ignores pushes, and a candidate is held through a push onto
+its channel, so a release chain that pushes every second cycle does not drop
+it. A queued item that finds its lane idle therefore leaves the lists a cycle
+after its request appears, or two cycles while its channel's release chain is
+still pushing, and a backlog keeps a candidate ready for the lane. The lanes share the drain's two slots, the short lane first. A cell
 read returns its data, its cell link and, for a packet's first cell, its
 descriptor and packet link to the lane that issued it.
 

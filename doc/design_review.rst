@@ -5,8 +5,9 @@ The plan was reviewed before design work started, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the sequencing and line
 path added S1 to S6, a review of the per-channel drain added D1 to D14, a
-review of the sequencing core's event arbitration added A1 to A7, and a review
-of the registered gap lookup added G1 and G2. A proof of the select found A8.
+review of the sequencing core's event arbitration added A1 to A7, a review
+of the registered gap lookup added G1 and G2, and a review of the drain's
+timing changes added D17 and D18. A proof of the select found A8.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -391,3 +392,22 @@ Protocol models.
      - gap_mgr unit test (``PEER_WAIT`` written in the cycle before, in and
        after the open, and ``RETRY_LIMIT`` lowered during the peer wait and
        after the first request). Not tested at the top level.
+   * - D17
+     - The drain's pop picks were registered a cycle ahead of the pop and
+       dropped whenever their channel's request fell. A release chain pushes
+       onto its channel every second cycle, so the candidate fell in each push
+       cycle and the chain's queued items waited until the chain ended. Two
+       interleaved chains also held off every long-lane pop. Found by a review
+       of the timing change, no data fault.
+     - medium
+     - The picks ignore pushes and a candidate is held through a push onto
+       its channel, while the pop itself still waits for the full request.
+     - reorder unit test, release chain phase (beat gaps of one chain, of two
+       interleaved chains and of a queued long run)
+   * - D18
+     - Two drawn mutant rows were rewritten to new text when their lines
+       changed, which made them new faults that no draw had chosen.
+     - low
+     - The rows keep their drawn text. Row 31's line stays in the splitter,
+       and row 23, whose line is gone, leaves the table for a new draw.
+     - mutant table

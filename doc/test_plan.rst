@@ -648,6 +648,13 @@ Review findings
        markers), then released
      - reorder unit test
      -
+   * - D17
+     - a chain of twelve markers of one channel released every second cycle, then
+       two such chains on alternate cycles while a queued long run of a third
+       channel waits for its slot. Consecutive beats of a chain channel come at
+       most 8 cycles apart (16 with two chains), and so do those of the long run
+     - reorder unit test
+     -
    * - D4, D12
      - all four deliver sources saturated with one-beat messages, and records
        without beats on both drain lanes. At most one drain message passes a
