@@ -313,8 +313,10 @@ module bfh_reorder_drain #(
   // round-robin search off the list reads. The pick ignores pushes, and a
   // candidate is held through a push onto its channel, because a release
   // chain pushes every second cycle and would otherwise drop it each time.
-  // The pop itself is checked against the full request.
-  assign short_go   = short_held_q && short_free && !pushing[short_cand_q];
+  // The pop itself is checked against the full request. A held candidate
+  // keeps the list read for a cycle in which a push blocks it, so the read
+  // address stays clear of the push decode.
+  assign short_go   = short_held_q && short_free;
   assign short_pop  = short_go && short_request[short_cand_q];
   assign short_load = !short_held_q || short_pop || !short_wait[short_cand_q];
 
