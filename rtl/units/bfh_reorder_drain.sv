@@ -205,11 +205,10 @@ module bfh_reorder_drain #(
     end
   end
 
+  // The pushed item is taken in every cycle and read only with push_q.
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      push_item_q  <= release_item;
-      push_short_q <= release_short;
-    end
+    push_item_q  <= release_item;
+    push_short_q <= release_short;
   end
 
   always_comb begin
@@ -331,7 +330,9 @@ module bfh_reorder_drain #(
   end
 
   assign short_start = fast_short || (pop_valid && pop_short_q);
-  assign short_item  = fast_short ? release_item : pop_item;
+  // A popped item and a release never start in one cycle, so the item is
+  // chosen by the pop in flight and not by the late release decision.
+  assign short_item  = (pop_valid && pop_short_q) ? pop_item : release_item;
 
   // LONG LANE ACTIVATION
   // A long head takes its channel's slot when the slot is empty and the
@@ -438,7 +439,7 @@ module bfh_reorder_drain #(
 
   always_comb begin
     long_item = release_item;
-    if (!fast_turn) begin
+    if (turn_q) begin
       long_item         = '0;
       long_item.op      = slot_discard[turn_channel_q] ? LIST_FLUSH : LIST_DETACH;
       long_item.channel = turn_channel_q;

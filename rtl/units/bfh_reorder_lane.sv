@@ -222,9 +222,12 @@ module bfh_reorder_lane #(
     end
   end
 
+  // An idle lane loads the offered item in every cycle, so the start
+  // decision does not enable the item registers. A start comes only while
+  // the lane is idle, and nothing reads the item before it.
   always_ff @(posedge clk_i) begin
     walk_cell <= next_cell;
-    if (start) begin
+    if (!busy) begin
       item        <= start_item;
       walk_handle <= start_item.first;
     end
