@@ -349,8 +349,12 @@ module bfh_deliver_split #(
     end
   end
 
+  // The item fields load whenever the register is free, and out_valid says
+  // whether they hold an item. A beat's payload is chosen by the kind in the
+  // window and not by the action, so the action select drives a few bits
+  // instead of the whole beat.
   always_ff @(posedge clk_i) begin
-    if (emit) begin
+    if (advance) begin
       out_beat_o            <= (action == ACT_MARKER) || (action == ACT_EMIT);
       out_last_o            <= (action == ACT_MARKER) || (next_body == '0);
       out_ticket_o          <= hdr.ticket;
@@ -360,9 +364,9 @@ module bfh_deliver_split #(
       out_user_o.line       <= hdr.line;
       out_user_o.channel    <= hdr.channel;
       out_user_o.seq        <= hdr.seq;
-      out_user_o.msg_index  <= (action == ACT_MARKER) ? '0 : now_index;
+      out_user_o.msg_index  <= (hdr.kind != KIND_DATA) ? '0 : now_index;
       out_user_o.time_stamp <= hdr.time_stamp;
-      if (action == ACT_MARKER) begin
+      if (hdr.kind != KIND_DATA) begin
         out_keep_o <= '1;
         out_data_o <= {hdr.seq_aux, hdr.seq};
       end else begin
