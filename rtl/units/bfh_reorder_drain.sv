@@ -99,9 +99,15 @@ module bfh_reorder_drain #(
   logic      [Channels-1:0]                    pop_busy;  // channel with a pop in flight
 
   // SHORT LANE
+  logic      [Channels-1:0]                    short_wait;  // ready but for a push in this cycle
   logic      [Channels-1:0]                    short_request;
+  logic                                        short_now;  // a short head may pop this cycle
   logic                                        short_any;
   logic      [   ChanW-1:0]                    short_pick;
+  logic                                        short_load;  // candidate taken from the pick
+  logic                                        short_held_q;  // candidate picked last cycle or before
+  logic      [   ChanW-1:0]                    short_cand_q;
+  logic                                        short_go;  // the short candidate has the pop
   logic                                        short_pop;
   logic                                        short_free;
   logic                                        short_start;
@@ -114,9 +120,13 @@ module bfh_reorder_drain #(
   logic      [Channels-1:0][TicketW-1:0]       slot_ticket;
   logic      [Channels-1:0][  CellW-1:0]       slot_last;
   logic      [Channels-1:0][  CellW-1:0]       slot_next;
+  logic      [Channels-1:0]                    activate_wait;
   logic      [Channels-1:0]                    activate_request;
   logic                                        activate_any;
   logic      [   ChanW-1:0]                    activate_pick;
+  logic                                        long_load;
+  logic                                        long_held_q;
+  logic      [   ChanW-1:0]                    long_cand_q;
   logic                                        long_pop;
 
   // LONG LANE TURNS
@@ -177,7 +187,7 @@ module bfh_reorder_drain #(
   assign short_free = lane_idle[LaneShort] && !(pop_valid && pop_short_q);
   assign turn_free = lane_idle[LaneLong] && !turn_q;
   assign fast_short = release_valid_i && release_free && release_short && short_free &&
-      !short_any;
+      !short_now;
   assign fast_long = release_valid_i && release_free && !fast_short &&
       (!release_short || turn_free);
   assign fast_turn = fast_long && turn_free;
@@ -195,11 +205,10 @@ module bfh_reorder_drain #(
     end
   end
 
+  // The pushed item is taken in every cycle and read only with push_q.
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      push_item_q  <= release_item;
-      push_short_q <= release_short;
-    end
+    push_item_q  <= release_item;
+    push_short_q <= release_short;
   end
 
   always_comb begin
@@ -280,36 +289,59 @@ module bfh_reorder_drain #(
   // that is not yet in its slot.
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
-      short_request[c] = head_valid[c] && head_short[c] && own_short_ok[c] && !slot_active[c] &&
-          !pushing[c] && !pop_busy[c];
+      short_wait[c] = head_valid[c] && head_short[c] && own_short_ok[c] && !slot_active[c] &&
+          !pop_busy[c];
+      short_request[c] = short_wait[c] && !pushing[c];
     end
   end
+
+  assign short_now = (short_request != '0);
 
   bfh_gap_rr #(
       .Requests(Channels)
   ) short_rr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(short_request),
-      .take_i(short_pop),
+      .req_i(short_wait),
+      .take_i(short_load),
       .valid_o(short_any),
       .index_o(short_pick)
   );
 
-  // A queued item goes ahead of a release that would start at once, which
-  // keeps the release off the lists' updates.
-  assign short_pop = short_free && short_any;
+  // The pick becomes a candidate a cycle ahead of its pop, which keeps the
+  // round-robin search off the list reads. The pick ignores pushes, and a
+  // candidate is held through a push onto its channel, because a release
+  // chain pushes every second cycle and would otherwise drop it each time.
+  // The pop itself is checked against the full request. A held candidate
+  // keeps the list read for a cycle in which a push blocks it, so the read
+  // address stays clear of the push decode.
+  assign short_go   = short_held_q && short_free;
+  assign short_pop  = short_go && short_request[short_cand_q];
+  assign short_load = !short_held_q || short_pop || !short_wait[short_cand_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_held_q <= 1'b0;
+      short_cand_q <= '0;
+    end else if (short_load) begin
+      short_held_q <= short_any;
+      short_cand_q <= short_pick;
+    end
+  end
 
   assign short_start = fast_short || (pop_valid && pop_short_q);
-  assign short_item  = fast_short ? release_item : pop_item;
+  // A popped item and a release never start in one cycle, so the item is
+  // chosen by the pop in flight and not by the late release decision.
+  assign short_item  = (pop_valid && pop_short_q) ? pop_item : release_item;
 
   // LONG LANE ACTIVATION
   // A long head takes its channel's slot when the slot is empty and the
   // channel has nothing in the short lane. It waits while a short pop goes.
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
-      activate_request[c] = head_valid[c] && !head_short[c] && !slot_active[c] &&
-          own_long_ok[c] && !pop_busy[c] && !pushing[c];
+      activate_wait[c] = head_valid[c] && !head_short[c] && !slot_active[c] && own_long_ok[c] &&
+          !pop_busy[c];
+      activate_request[c] = activate_wait[c] && !pushing[c];
     end
   end
 
@@ -318,15 +350,29 @@ module bfh_reorder_drain #(
   ) activate_rr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(activate_request),
-      .take_i(long_pop),
+      .req_i(activate_wait),
+      .take_i(long_load),
       .valid_o(activate_any),
       .index_o(activate_pick)
   );
 
-  assign long_pop = !short_pop && activate_any;
+  // The list read takes the channel of whichever candidate may go, so its
+  // address comes from registers.
+  assign long_pop  = !short_go && long_held_q && activate_request[long_cand_q];
+  assign long_load = !long_held_q || long_pop || !activate_wait[long_cand_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_held_q <= 1'b0;
+      long_cand_q <= '0;
+    end else if (long_load) begin
+      long_held_q <= activate_any;
+      long_cand_q <= activate_pick;
+    end
+  end
+
   assign pop = short_pop || long_pop;
-  assign pop_channel = short_pop ? short_pick : activate_pick;
+  assign pop_channel = short_go ? short_cand_q : long_cand_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,7 +439,7 @@ module bfh_reorder_drain #(
 
   always_comb begin
     long_item = release_item;
-    if (!fast_turn) begin
+    if (turn_q) begin
       long_item         = '0;
       long_item.op      = slot_discard[turn_channel_q] ? LIST_FLUSH : LIST_DETACH;
       long_item.channel = turn_channel_q;
