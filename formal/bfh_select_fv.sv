@@ -138,7 +138,8 @@ module bfh_select_fv
   // Each channel holds some of the table's entries. Only a verdict adds one,
   // and a follow-up step frees at most one. A release is a chain of
   // follow-up steps, and the steps that free no entry number at most
-  // ChainExtra more than those that do (credit counts the difference down).
+  // ChainExtra more than those that do after a verdict, and one more after
+  // any other event (credit counts the difference down).
   logic [GapBits-1:0]    gaps_q  [Channels];
   logic [CreditBits-1:0] credit_q[Channels];
   logic                  decide_follow;
@@ -165,7 +166,7 @@ module bfh_select_fv
         end
       end else begin
         gaps_q[s1_channel_q]   <= gaps_i;
-        credit_q[s1_channel_q] <= CreditBits'(ChainExtra);
+        credit_q[s1_channel_q] <= decide_verdict ? CreditBits'(ChainExtra) : CreditBits'(1);
       end
     end
   end
@@ -218,8 +219,8 @@ module bfh_select_fv
     end
 
     // A follow-up step that frees an entry needs one, and one that frees
-    // none needs credit. A verdict adds at most one entry, other events
-    // none, and the table holds Entries.
+    // none needs credit. A verdict that leaves no follow-up step adds at most
+    // one entry, other decisions none, and the table holds Entries.
     if (decide_follow && loss_i) begin
       assume (gaps_q[s1_channel_q] != '0);
     end
@@ -227,7 +228,12 @@ module bfh_select_fv
       assume (credit_q[s1_channel_q] != '0);
     end
     if (s1_valid_q && !decide_follow) begin
-      assume (gaps_i <= gaps_q[s1_channel_q] + GapBits'(decide_verdict));
+      assume (gaps_i <= gaps_q[s1_channel_q] + GapBits'(decide_verdict && !follow_i));
+    end
+
+    // A flush releases nothing.
+    if (s1_valid_q && s1_source_q == SRC_FLUSH) begin
+      assume (!follow_i);
     end
     assume (gaps_sum <= (GapBits + ChanBits)'(Entries));
 

@@ -18,6 +18,7 @@ module bfh_select_props #(
     input state_t                                                  state_i,    // after the decision
     input logic                                                    s2_gap_i,
     input logic                [  $clog2(Cfg.Channels)-1:0]        s2_channel_i,
+    input logic                                                    follow_next_i,   // the decision leaves a step
     input logic                                                    follow_valid_i,
     input logic                [  $clog2(Cfg.Channels)-1:0]        follow_channel_i,
     input state_t                                                  chan_i      [Cfg.Channels],
@@ -80,7 +81,8 @@ module bfh_select_props #(
   // RELEASE CREDIT
   // A follow-up step that frees no entry spends a unit of its channel's
   // credit, one that frees an entry adds one, and every other decision of
-  // the channel starts a new release with ChainExtra.
+  // the channel starts a new release with ChainExtra after a verdict and one
+  // otherwise.
   logic [CreditBits-1:0] credit_q[Channels];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -88,7 +90,7 @@ module bfh_select_props #(
       for (int c = 0; c < Channels; c++) credit_q[c] <= CreditBits'(ChainExtra);
     end else if (s1_valid_i) begin
       if (!decide_follow) begin
-        credit_q[s1_channel_i] <= CreditBits'(ChainExtra);
+        credit_q[s1_channel_i] <= decide_verdict ? CreditBits'(ChainExtra) : CreditBits'(1);
       end else if (loss_step) begin
         credit_q[s1_channel_i] <= credit_q[s1_channel_i] + 1'b1;
       end else begin
@@ -137,8 +139,12 @@ module bfh_select_props #(
   select_other_gaps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s1_valid_i && !decide_follow && state_we_i |->
-                   state_gaps <= gaps_now + GapBits'(decide_verdict))
+                   state_gaps <= gaps_now + GapBits'(decide_verdict && !follow_next_i))
   else $error("bfh_select_props: decision added more than a verdict's entry");
+  select_flush_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_valid_i && s1_kind_i == EV_FLUSH |-> !follow_next_i)
+  else $error("bfh_select_props: flush left a follow-up step");
   select_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s1_valid_i && !decide_verdict && state_we_i |-> state_held <= held_now)

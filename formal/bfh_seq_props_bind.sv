@@ -150,6 +150,7 @@ bind bfh_seq_arb bfh_select_props #(
     .state_i         (state_d),
     .s2_gap_i        (s2_gap_q),
     .s2_channel_i    (s2_channel_q),
+    .follow_next_i   (follow_d.valid && s1_q.valid),
     .follow_valid_i  (follow_q.valid),
     .follow_channel_i(follow_q.channel),
     .chan_i          (chan_q),
