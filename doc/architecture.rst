@@ -368,27 +368,31 @@ reported within 440 cycles.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests and a small
 model of the rest of the core. In the model the decision stage holds the
-grant of the cycle before, a decision may leave a gap operation or a
-follow-up step of its channel, a release has at most two steps more than the
-gap entries it frees, only verdicts add entries or held cells, and the table
-holds E entries. The seq_arb unit test checks these rules on the core
-(``bfh_select_props``). The proof does not confirm the derivation above:
+grant of the cycle before, and a decision may leave a gap operation or a
+follow-up step of its channel. A release has at most two steps more than the
+gap entries it frees after a verdict and one more after any other event, a
+decision that leaves a follow-up step adds no entry, and only other verdicts
+add an entry or held cells. The table holds E entries. The seq_arb unit test
+checks these rules on the core (``bfh_select_props``). The proof does not
+confirm the derivation above:
 
-* A flush waited 71 cycles at the formal size. A single release of the other
-  channel took every cycle with the room flag set, because the flag was
-  clear in the cycles between its steps, and three grants of ripe sources
-  came ahead of the flush.
 * A ripe source is passed again when a source that it had passed is granted
   while the waiting source is not eligible, which puts the third source
-  ahead of it once more.
+  ahead of it once more. More than two grants of other ripe sources can then
+  come ahead of it.
 * An exhaustion request names the fullest channel of two cycles before, which
   can be the busy channel in every cycle without a follow-up step, so the
   request is never eligible. Whether the core can keep the held counts
   falling in turn that long was not decided.
+* A single release of another channel takes every cycle with the room flag
+  set when the flag is clear in the cycles between its steps. With a looser
+  model, in which a verdict could both add an entry and start a release, a
+  flush waited 71 cycles at the formal size.
 
-The proof for gap events was not decided. These proofs run apart from the
-gating ones (``make formal-known``) until the bound or the arbitration
-changes, and the model's own invariants are proved in ``make formal``.
+The bound for gap events and flushes was not decided with the model above.
+These proofs run apart from the gating ones (``make formal-known``) until
+the bound or the arbitration changes, and the model's own invariants are
+proved in ``make formal``.
 
 Two releases of different channels that interleave take every decision slot
 until the shorter ends, and a verdict waits for them. This needs a session
