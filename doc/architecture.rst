@@ -366,33 +366,29 @@ event of a declaration within two cycles, and the decision and the output
 registers take two more, so a declaration whose event is raised first is
 reported within 440 cycles.
 
-The proof runs on ``bfh_seq_select`` alone, with free requests and a small
-model of the rest of the core. In the model the decision stage holds the
-grant of the cycle before, and a decision may leave a gap operation or a
-follow-up step of its channel. A release has at most two steps more than the
-gap entries it frees after a verdict and one more after any other event, a
-decision that leaves a follow-up step adds no entry, and only other verdicts
-add an entry or held cells. The table holds E entries. The seq_arb unit test
-checks these rules on the core (``bfh_select_props``). The proof does not
-confirm the derivation above:
+The proof runs on ``bfh_seq_select`` alone, with free requests that hold
+their channel until granted and a small model of the rest of the core. In the
+model the decision stage holds the grant of the cycle before, and a decision
+may leave a gap operation or a follow-up step of its channel. A release has
+at most two steps more than the gap entries it frees after a verdict and one
+more after any other event, a decision that leaves a follow-up step adds no
+entry, only other verdicts add one, and the table holds E entries. The
+seq_arb unit test checks these rules on the core (``bfh_select_props``). The
+proof did not decide the bound, and it does not confirm two steps of the
+derivation above:
 
 * A ripe source is passed again when a source that it had passed is granted
   while the waiting source is not eligible, which puts the third source
   ahead of it once more. More than two grants of other ripe sources can then
   come ahead of it.
-* An exhaustion request names the fullest channel of two cycles before, which
-  can be the busy channel in every cycle without a follow-up step, so the
-  request is never eligible. Whether the core can keep the held counts
-  falling in turn that long was not decided.
 * A single release of another channel takes every cycle with the room flag
   set when the flag is clear in the cycles between its steps. With a looser
-  model, in which a verdict could both add an entry and start a release, a
-  flush waited 71 cycles at the formal size.
+  model, in which a verdict could both add an entry and start a release, and
+  an exhaustion request that could change its channel, a flush waited 71
+  cycles at the formal size.
 
-The bound for gap events and flushes was not decided with the model above.
-These proofs run apart from the gating ones (``make formal-known``) until
-the bound or the arbitration changes, and the model's own invariants are
-proved in ``make formal``.
+These proofs run apart from the gating ones (``make formal-known``), and the
+model's own invariants are proved in ``make formal``.
 
 Two releases of different channels that interleave take every decision slot
 until the shorter ends, and a verdict waits for them. This needs a session

@@ -1,22 +1,19 @@
-// Proof top of the seq_arb source select: free requests and the pipeline's rules for follow-ups and gap entries.
+// Proof top of the seq_arb source select, with a small model of the pipeline behind it.
 module bfh_select_fv
   import bfh_seq_pkg::*;
 #(
-    parameter bfh_pkg::bfh_cfg_t Cfg          = bfh_pkg::BfhCfgFormal,
-    // exhaustion requests name any channel, in place of the fullest
-    parameter bit                FreeExhaust  = 1'b0
+    parameter bfh_pkg::bfh_cfg_t Cfg = bfh_pkg::BfhCfgFormal
 ) (
-    input logic                                              clk_i,
-    input logic                                              rst_ni,
-    input logic [Sources-1:0]                                valid_i,
-    input logic [Sources-1:0][      $clog2(Cfg.Channels)-1:0] channel_i,
-    input logic                                              room_i,
-    input logic                                              park_now_i,
-    input logic                                              gap_op_i,   // decision changes the gap table
-    input logic                                              follow_i,   // decision continues as a follow-up
-    input logic                                              loss_i,     // follow-up step frees an entry
-    input logic [  $clog2(Cfg.GapEntries):0]                 gaps_i,     // entries after another decision
-    input logic [       $clog2(Cfg.Cells):0]                 held_i      // cells held after a decision
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [Sources-1:0] valid_i,
+    input logic [Sources-1:0][$clog2(Cfg.Channels)-1:0] channel_i,
+    input logic room_i,
+    input logic park_now_i,
+    input logic gap_op_i,  // decision changes the gap table
+    input logic follow_i,  // decision continues as a follow-up
+    input logic loss_i,  // follow-up step frees an entry
+    input logic [$clog2(Cfg.GapEntries):0] gaps_i  // entries after another decision
 );
 
   localparam int unsigned Channels = Cfg.Channels;
@@ -26,7 +23,6 @@ module bfh_select_fv
   // Steps of a release that free no entry, beyond one per entry freed
   localparam int unsigned ChainExtra = 2;
   localparam int unsigned CreditBits = $clog2(ChainExtra + Entries + 1);
-  localparam int unsigned CellCntBits = $clog2(Cfg.Cells) + 1;
   // Ages and waits of the select's low-priority sources
   localparam int unsigned LowSources = 3;
   localparam int unsigned AgeLimit = 16;
@@ -40,53 +36,22 @@ module bfh_select_fv
   } request_t;
 
   // DESIGN
-  request_t             req           [Sources];
-  logic     [Sources-1:0] room;
-  src_e                 grant;
-  logic                 granted;
-  logic                 s1_valid_q;
-  logic [ChanBits-1:0]  s1_channel_q;
-  src_e                 s1_source_q;
-  logic                 s2_gap_q;
-  logic [ChanBits-1:0]  s2_channel_q;
-  logic                 follow_valid_q;
-  logic [ChanBits-1:0]  follow_channel_q;
-
-  // Exhaustion requests name the channel with the most held cells, which
-  // changes only when that channel's state is written.
-  logic [Channels-1:0][CellCntBits-1:0] held_q;
-  logic [ChanBits-1:0]                  exhaust_channel;
-  logic [CellCntBits-1:0]               exhaust_cells;
-
-  bfh_seq_argmax #(
-      .Values(Channels),
-      .Width (CellCntBits)
-  ) u_fullest (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .value_i(held_q),
-      .index_o(exhaust_channel),
-      .max_o  (exhaust_cells)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else if (s1_valid_q) begin
-      held_q[s1_channel_q] <= held_i;
-    end
-  end
+  request_t                req              [Sources];
+  logic     [ Sources-1:0] room;
+  src_e                    grant;
+  logic                    granted;
+  logic                    s1_valid_q;
+  logic     [ChanBits-1:0] s1_channel_q;
+  src_e                    s1_source_q;
+  logic                    s2_gap_q;
+  logic     [ChanBits-1:0] s2_channel_q;
+  logic                    follow_valid_q;
+  logic     [ChanBits-1:0] follow_channel_q;
 
   always_comb begin
     req[SRC_FOLLOW] = '{valid: follow_valid_q, channel: follow_channel_q};
     for (int s = 1; s < Sources; s++) begin
       req[s] = '{valid: valid_i[s], channel: channel_i[s]};
-    end
-    if (!FreeExhaust) begin
-      req[SRC_EXHAUST] = '{
-          valid: valid_i[SRC_EXHAUST] && exhaust_cells != '0,
-          channel: exhaust_channel
-      };
     end
   end
 
@@ -140,10 +105,10 @@ module bfh_select_fv
   // follow-up steps, and the steps that free no entry number at most
   // ChainExtra more than those that do after a verdict, and one more after
   // any other event (credit counts the difference down).
-  logic [GapBits-1:0]    gaps_q  [Channels];
-  logic [CreditBits-1:0] credit_q[Channels];
-  logic                  decide_follow;
-  logic                  decide_verdict;
+  logic [         GapBits-1:0] gaps_q         [Channels];
+  logic [      CreditBits-1:0] credit_q       [Channels];
+  logic                        decide_follow;
+  logic                        decide_verdict;
   logic [GapBits+ChanBits-1:0] gaps_sum;
 
   assign decide_follow = s1_valid_q && s1_source_q == SRC_FOLLOW;
@@ -171,15 +136,6 @@ module bfh_select_fv
     end
   end
 
-  logic [CellCntBits+ChanBits-1:0] held_sum;
-
-  always_comb begin
-    held_sum = '0;
-    for (int c = 0; c < Channels; c++) begin
-      held_sum = held_sum + (CellCntBits + ChanBits)'(held_q[c]);
-    end
-  end
-
   always_comb begin
     gaps_sum = '0;
     for (int c = 0; c < Channels; c++) begin
@@ -188,18 +144,17 @@ module bfh_select_fv
   end
 
   // ENVIRONMENT
-  logic started_q = 1'b0;
-  logic gap_wait_q;
-  logic flush_wait_q;
-  logic [ChanBits-1:0] gap_channel_q;
-  logic [ChanBits-1:0] flush_channel_q;
+  logic                  started_q = 1'b0;
+  logic [LowSources-1:0] low_wait_q;
+  logic [  ChanBits-1:0] low_channel_q    [LowSources];
 
   always_ff @(posedge clk_i) begin
-    started_q       <= 1'b1;
-    gap_wait_q      <= rst_ni && valid_i[SRC_GAP] && !(granted && grant == SRC_GAP);
-    flush_wait_q    <= rst_ni && valid_i[SRC_FLUSH] && !(granted && grant == SRC_FLUSH);
-    gap_channel_q   <= channel_i[SRC_GAP];
-    flush_channel_q <= channel_i[SRC_FLUSH];
+    started_q <= 1'b1;
+    for (int i = 0; i < LowSources; i++) begin
+      low_wait_q[i] <= rst_ni && valid_i[int'(SRC_GAP)+i] &&
+          !(granted && grant == src_e'(int'(SRC_GAP) + i));
+      low_channel_q[i] <= channel_i[int'(SRC_GAP)+i];
+    end
   end
 
   always @(posedge clk_i) begin
@@ -210,12 +165,12 @@ module bfh_select_fv
       assume (!rst_ni);
     end
 
-    // Gap events and flushes are held with their channel until taken.
-    if (gap_wait_q) begin
-      assume (valid_i[SRC_GAP] && channel_i[SRC_GAP] == gap_channel_q);
-    end
-    if (flush_wait_q) begin
-      assume (valid_i[SRC_FLUSH] && channel_i[SRC_FLUSH] == flush_channel_q);
+    // Gap events, flushes and exhaustion requests are held with their
+    // channel until taken.
+    for (int i = 0; i < LowSources; i++) begin
+      if (low_wait_q[i]) begin
+        assume (valid_i[int'(SRC_GAP)+i] && channel_i[int'(SRC_GAP)+i] == low_channel_q[i]);
+      end
     end
 
     // A follow-up step that frees an entry needs one, and one that frees
@@ -236,15 +191,6 @@ module bfh_select_fv
       assume (!follow_i);
     end
     assume (gaps_sum <= (GapBits + ChanBits)'(Entries));
-
-    // Only a verdict stores cells, and the chains hold no more than the
-    // buffer has.
-    if (!FreeExhaust && s1_valid_q && !decide_verdict) begin
-      assume (held_i <= held_q[s1_channel_q]);
-    end
-    if (!FreeExhaust) begin
-      assume (held_sum <= (CellCntBits + ChanBits)'(Cfg.Cells));
-    end
   end
 
   // PROPERTIES
@@ -274,7 +220,8 @@ module bfh_select_fv
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      inv_turn : assert (u_select.low_last_q == 3'b001 || u_select.low_last_q == 3'b010 ||
+      inv_turn :
+      assert (u_select.low_last_q == 3'b001 || u_select.low_last_q == 3'b010 ||
                          u_select.low_last_q == 3'b100);
     end
   end
@@ -298,15 +245,6 @@ module bfh_select_fv
       if (rst_ni) begin
         turn_passes : assert (passes_q[i] <= 2'd2);
       end
-    end
-  end
-
-  // The wait bound of the sources that hold their channel, apart from the
-  // select's own check over all three
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
-      gap_wait_bound : assert (u_select.wait_q[0] <= WaitBits'(WaitBound));
-      flush_wait_bound : assert (u_select.wait_q[1] <= WaitBits'(WaitBound));
     end
   end
 

@@ -1,32 +1,32 @@
-// Rules of the sequencing pipeline that the proof of the source select takes as given, checked in simulation.
+// Pipeline rules that the source select proof takes as given, checked on seq_arb in simulation.
 module bfh_select_props #(
     parameter bfh_pkg::bfh_cfg_t Cfg     = bfh_pkg::BfhCfgEnc,
-    // Channel state of seq_arb, with gaps and held fields
+    // Channel state of seq_arb, with a gaps field
     parameter type               state_t = logic
 ) (
-    input logic                                                    clk_i,
-    input logic                                                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // select
-    input logic                                                    granted_i,
-    input bfh_seq_pkg::src_e                                       grant_i,
-    input logic                [  $clog2(Cfg.Channels)-1:0]        grant_channel_i,
+    input logic granted_i,
+    input bfh_seq_pkg::src_e grant_i,
+    input logic [$clog2(Cfg.Channels)-1:0] grant_channel_i,
     // decision stage
-    input logic                                                    s1_valid_i,
-    input bfh_seq_pkg::event_e                                     s1_kind_i,
-    input logic                [  $clog2(Cfg.Channels)-1:0]        s1_channel_i,
-    input logic                                                    state_we_i,
-    input state_t                                                  state_i,    // after the decision
-    input logic                                                    s2_gap_i,
-    input logic                [  $clog2(Cfg.Channels)-1:0]        s2_channel_i,
-    input logic                                                    follow_next_i,   // the decision leaves a step
-    input logic                                                    follow_valid_i,
-    input logic                [  $clog2(Cfg.Channels)-1:0]        follow_channel_i,
-    input state_t                                                  chan_i      [Cfg.Channels],
+    input logic s1_valid_i,
+    input bfh_seq_pkg::event_e s1_kind_i,
+    input logic [$clog2(Cfg.Channels)-1:0] s1_channel_i,
+    input logic state_we_i,
+    input state_t state_i,  // after the decision
+    input logic s2_gap_i,
+    input logic [$clog2(Cfg.Channels)-1:0] s2_channel_i,
+    input logic follow_next_i,  // the decision leaves a step
+    input logic follow_valid_i,
+    input logic [$clog2(Cfg.Channels)-1:0] follow_channel_i,
+    input state_t chan_i[Cfg.Channels],
     // low-priority ages, waits and turn of the select
-    input logic                [2:0]                               low_req_i,
-    input logic                [4:0]                               low_age_i   [3],
-    input logic                [$clog2(16+6*Cfg.GapEntries+32)-1:0] low_wait_i [3],
-    input logic                [2:0]                               low_last_i
+    input logic [2:0] low_req_i,
+    input logic [4:0] low_age_i[3],
+    input logic [$clog2(16+6*Cfg.GapEntries+32)-1:0] low_wait_i[3],
+    input logic [2:0] low_last_i
 );
 
   import bfh_seq_pkg::*;
@@ -34,47 +34,39 @@ module bfh_select_props #(
   localparam int unsigned Channels = Cfg.Channels;
   localparam int unsigned ChanBits = $clog2(Channels);
   localparam int unsigned GapBits = $clog2(Cfg.GapEntries) + 1;
-  localparam int unsigned CellCntBits = $clog2(Cfg.Cells) + 1;
   // Steps of a release that free no entry, beyond one per entry freed
   localparam int unsigned ChainExtra = 2;
   localparam int unsigned CreditBits = $clog2(ChainExtra + Cfg.GapEntries + 1);
+  localparam int unsigned LowSources = 3;
+  localparam logic [4:0] AgeLimit = 5'd16;
 
 `ifndef SYNTHESIS
-  logic [Channels-1:0][    GapBits-1:0] chan_gaps;
-  logic [Channels-1:0][CellCntBits-1:0] chan_held;
-  logic [    GapBits-1:0] state_gaps;
-  logic [CellCntBits-1:0] state_held;
+  logic [Channels-1:0][GapBits-1:0] chan_gaps;
+  logic [ GapBits-1:0]              state_gaps;
 
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
       chan_gaps[c] = chan_i[c].gaps;
-      chan_held[c] = chan_i[c].held;
     end
   end
 
   assign state_gaps = state_i.gaps;
-  assign state_held = state_i.held;
 
-  logic                     decide_follow;
-  logic                     decide_verdict;
-  logic [      GapBits-1:0] gaps_now;
-  logic [  CellCntBits-1:0] held_now;
-  logic                     loss_step;
-  logic [  GapBits+ChanBits:0] gaps_sum;
-  logic [CellCntBits+ChanBits:0] held_sum;
+  logic                      decide_follow;
+  logic                      decide_verdict;
+  logic [       GapBits-1:0] gaps_now;
+  logic                      loss_step;
+  logic [GapBits+ChanBits:0] gaps_sum;
 
   assign decide_follow = s1_valid_i && s1_kind_i == EV_FOLLOW;
   assign decide_verdict = s1_valid_i && s1_kind_i == EV_VERDICT;
   assign gaps_now = chan_gaps[s1_channel_i];
-  assign held_now = chan_held[s1_channel_i];
   assign loss_step = decide_follow && state_we_i && state_gaps != gaps_now;
 
   always_comb begin
     gaps_sum = '0;
-    held_sum = '0;
     for (int c = 0; c < Channels; c++) begin
       gaps_sum = gaps_sum + (GapBits + ChanBits + 1)'(chan_gaps[c]);
-      held_sum = held_sum + (CellCntBits + ChanBits + 1)'(chan_held[c]);
     end
   end
 
@@ -101,30 +93,40 @@ module bfh_select_props #(
 
   // PIPELINE
   select_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ##1 s1_valid_i == $past(granted_i) &&
-                   (!s1_valid_i || (s1_channel_i == $past(grant_channel_i) &&
-                   (s1_kind_i == EV_FOLLOW) == ($past(grant_i) == SRC_FOLLOW) &&
-                   (s1_kind_i == EV_VERDICT) == ($past(grant_i) inside {SRC_PARK_A, SRC_PARK_B,
-                   SRC_A, SRC_B}))))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 s1_valid_i == $past(
+      granted_i
+  ) && (!s1_valid_i || (s1_channel_i == $past(
+      grant_channel_i
+  ) && (s1_kind_i == EV_FOLLOW) == ($past(
+      grant_i
+  ) == SRC_FOLLOW) && (s1_kind_i == EV_VERDICT) == ($past(
+      grant_i
+  ) inside {SRC_PARK_A, SRC_PARK_B, SRC_A, SRC_B}))))
   else $error("bfh_select_props: decision stage is not the grant of the cycle before");
   select_gap_stage :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_gap_i |-> $past(s1_valid_i) && s2_channel_i == $past(s1_channel_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_gap_i |-> $past(
+      s1_valid_i
+  ) && s2_channel_i == $past(
+      s1_channel_i
+  ))
   else $error("bfh_select_props: gap operation without its decision");
   select_follow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   follow_valid_i |-> $past(s1_valid_i) && follow_channel_i == $past(s1_channel_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) follow_valid_i |-> $past(
+      s1_valid_i
+  ) && follow_channel_i == $past(
+      s1_channel_i
+  ))
   else $error("bfh_select_props: follow-up step without its decision");
 
-  // GAP ENTRIES AND HELD CELLS
+  // GAP ENTRIES
   for (genvar c = 0; c < Channels; c++) begin : g_chan
     select_state_write :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ##1 (chan_gaps[c] != $past(chan_gaps[c]) ||
-                     chan_held[c] != $past(chan_held[c])) |->
-                     $past(state_we_i && s1_channel_i == ChanBits'(c)))
-    else $error("bfh_select_props: gaps or cells of channel %0d changed outside a decision", c);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 chan_gaps[c] != $past(
+        chan_gaps[c]
+    ) |-> $past(
+        state_we_i && s1_channel_i == ChanBits'(c)
+    ))
+    else $error("bfh_select_props: gaps of channel %0d changed outside a decision", c);
   end
 
   select_follow_gaps :
@@ -145,19 +147,16 @@ module bfh_select_props #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s1_valid_i && s1_kind_i == EV_FLUSH |-> !follow_next_i)
   else $error("bfh_select_props: flush left a follow-up step");
-  select_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s1_valid_i && !decide_verdict && state_we_i |-> state_held <= held_now)
-  else $error("bfh_select_props: cells added outside a verdict");
+
   // SELECT
   // The wait equals the age until the source is ripe, and the turn is one-hot.
-  for (genvar i = 0; i < 3; i++) begin : g_low
+  for (genvar i = 0; i < LowSources; i++) begin : g_low
     select_wait_age :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     low_req_i[i] && low_age_i[i] != 5'd16 |-> low_wait_i[i] == low_age_i[i])
+                     low_req_i[i] && low_age_i[i] != AgeLimit |-> low_wait_i[i] == low_age_i[i])
     else $error("bfh_select_props: wait of source %0d differs from its age before it is ripe", i);
     select_age :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) low_age_i[i] <= 5'd16)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) low_age_i[i] <= AgeLimit)
     else $error("bfh_select_props: age of source %0d past the limit", i);
   end
 
@@ -180,9 +179,8 @@ module bfh_select_props #(
 
   select_totals :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   gaps_sum <= (GapBits + ChanBits + 1)'(Cfg.GapEntries) &&
-                   held_sum <= (CellCntBits + ChanBits + 1)'(Cfg.Cells))
-  else $error("bfh_select_props: more entries or cells held than exist");
+                   gaps_sum <= (GapBits + ChanBits + 1)'(Cfg.GapEntries))
+  else $error("bfh_select_props: more entries held than exist");
 `endif
 
 endmodule

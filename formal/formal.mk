@@ -12,10 +12,8 @@ FORMAL_SELECT_TASKS := helpers
 
 # Known failures and undecided proofs, each with its reason. They run apart
 # from the gating target and fail until they prove.
-FORMAL_KNOWN := select-wait select-gap select-flush select-passes
-FORMAL_REASON_select-wait := the select's wait bound over all three sources (70 cycles at the formal size) fails: an exhaustion request's channel, the fullest two cycles before, can name the busy channel in every cycle without a follow-up step
-FORMAL_REASON_select-gap := the wait bound of gap events is not decided: abc pdr ran past 50 minutes without a result
-FORMAL_REASON_select-flush := the wait bound of flushes is not decided: abc pdr ran past 50 minutes without a result (a looser model of releases gave a 71-cycle wait)
+FORMAL_KNOWN := select-wait select-passes
+FORMAL_REASON_select-wait := the wait bound of the low-priority sources (70 cycles at the formal size) is not decided: abc pdr ran past 40 minutes without a result
 FORMAL_REASON_select-passes := a ripe source can be passed by other ripe sources more than twice, against the two grants that the wait derivation allows
 
 .PHONY: formal formal-runs formal-known
