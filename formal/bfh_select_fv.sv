@@ -144,9 +144,9 @@ module bfh_select_fv
   end
 
   // ENVIRONMENT
-  logic                  started_q = 1'b0;
-  logic [LowSources-1:0] low_wait_q;
-  logic [  ChanBits-1:0] low_channel_q    [LowSources];
+  logic                                started_q = 1'b0;
+  logic [LowSources-1:0]               low_wait_q;
+  logic [LowSources-1:0][ChanBits-1:0] low_channel_q;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
