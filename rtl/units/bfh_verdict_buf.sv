@@ -296,10 +296,17 @@ module bfh_verdict_buf #(
   logic  [PktPtrW-1:0] next_ptr;
   logic  [PktPtrW-1:0] head_ptr_after;
   logic                read_to_head;
+  logic                read_is_head;
+  logic                read_is_next;
 
   assign next_ptr = head_ptr_q + 1'b1;
   assign head_ptr_after = head_ptr_q + PktPtrW'(head_done);
-  assign read_to_head = (read_ptr_q == head_ptr_after);
+
+  // The head leaves on the late ready of deliver or the reorder writer, so
+  // both outcomes are compared ahead and the leave only selects.
+  assign read_is_head = (read_ptr_q == head_ptr_q);
+  assign read_is_next = (read_ptr_q == next_ptr);
+  assign read_to_head = head_done ? read_is_next : read_is_head;
   assign head_read_ptr = head_loaded_q ? next_ptr : head_ptr_q;
   assign head_want = !reading_q &&
       (head_loaded_q ? (!next_loaded_q && (next_ptr != start_ptr_q)) :
@@ -354,6 +361,8 @@ module bfh_verdict_buf #(
   logic                 through_direct;  // written beat is the head's next to leave
   logic                 through_push;
   logic                 fetch_next;
+  logic                 head_fetch_ok;  // a head beat can be fetched if the head stays
+  logic                 next_fetch_ok;  // the next packet's first beat can be fetched
   logic [ BeatPtrW-1:0] next_beat;
   logic [ BeatPtrW-1:0] next_written;
   logic                 beat_valid;
@@ -362,21 +371,23 @@ module bfh_verdict_buf #(
   logic                 beat_space;
 
   assign next_beat = head_beat_q + BeatPtrW'(head_blocks_q);
-  assign fetch_head  = head_loaded_q && !head_done && (fetch_cnt_q != head_blocks_q) &&
+  assign head_fetch_ok = head_loaded_q && (fetch_cnt_q != head_blocks_q) &&
       (BeatPtrW'(fetch_cnt_q) < written) &&
       (32'(beat_count) + 32'(fetch_pending_q) < FetchDepth);
+  assign fetch_head = head_fetch_ok && !head_done;
   // The head can leave in the cycle its last beat is written, so the next
   // packet's first beat counts as written only when the write pointer is past it.
   assign next_written = write_ptr_q - next_beat;
-  assign fetch_next  = head_done && next_loaded_q && (next_blocks_q != '0) &&
+  assign next_fetch_ok = next_loaded_q && (next_blocks_q != '0) &&
       (next_written != '0) && !next_written[BeatPtrW-1];
+  assign fetch_next = head_done && next_fetch_ok;
   assign fetch_through = beat_in && head_loaded_q && !fetch_pending_q &&
       (fetch_cnt_q != head_blocks_q) && (BeatPtrW'(fetch_cnt_q) == written) &&
       (32'(beat_count) < FetchDepth);
   assign through_direct = fetch_through && !beat_valid;
   assign through_push = fetch_through && !(through_direct && beat_pop);
-  assign fetch_issue = fetch_head || fetch_next;
-  assign fetch_addr  = fetch_next ? next_beat[BeatAddrW-1:0] :
+  assign fetch_issue = head_done ? next_fetch_ok : head_fetch_ok;
+  assign fetch_addr = head_done ? next_beat[BeatAddrW-1:0] :
       head_beat_q[BeatAddrW-1:0] + BeatAddrW'(fetch_cnt_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -433,6 +444,8 @@ module bfh_verdict_buf #(
   logic      [  BeatW-1:0] out_beat;
   logic                    out_last;
   logic                    out_take;
+  logic                    leave_src;  // head leaves if deliver takes this beat
+  logic                    leave_store;  // head leaves if the reorder writer takes it
   logic      [BlkCntW-1:0] out_cnt_q;
   item_hdr_t               hdr;
 
@@ -482,7 +495,9 @@ module bfh_verdict_buf #(
   assign store_valid_o = out_avail && (disp.action == DISP_STORE);
   assign out_take      = (src_valid_o && src_ready_i) || (store_valid_o && store_ready_i);
   assign beat_pop      = out_take && !empty_pkt;
-  assign head_done     = drop_go || (out_take && out_last);
+  assign leave_src     = src_valid_o && out_last;
+  assign leave_store   = store_valid_o && out_last;
+  assign head_done     = drop_go || (leave_src && src_ready_i) || (leave_store && store_ready_i);
   assign disp_pop      = head_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
