@@ -49,7 +49,11 @@ module bfh_fifo #(
       if (pop) begin
         rd_ptr <= (rd_ptr == PtrW'(Depth - 1)) ? '0 : rd_ptr + 1'b1;
       end
-      count <= count + CntW'(push) - CntW'(pop);
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
     end
   end
 
