@@ -769,8 +769,7 @@ RTL.
   units and the AES round stage, so the full top is proved only through them.
   Where the RTL of a run leaves a value open (a case without a default, a read
   past the end of an array), the proof takes it as don't care and its result
-  line says so. The reduced seq_arb and gap_mgr layout tops feed full-width
-  channel numbers to arrays of eight channels, which gives such reads.
+  line says so.
 
 The gate-level runs drive the data inputs to zero while their valid is low, so
 an unknown data input is not tried. They carry no delays of the layout.
