@@ -882,5 +882,7 @@ These rules have no test yet:
   key read lies within the bounds of an edge, and the key_store unit test does
   not force them either)
 
-The clear build's tests run only under ``make top``. The coverage run builds the
-encrypted testbench alone, so the clear build's own lines are not counted.
+The coverage run builds the testbench of each build and runs the top-level tests
+of both builds on seed 1, without the runs on further seeds. The clear build's
+top-level tests add no line or branch to the merge, because the rx_parse, csr
+and verdict_buf unit tests already run the clear configuration of their units.

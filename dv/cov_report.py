@@ -16,7 +16,7 @@ def read_status(path):
     return "ok" if text == "0" else text or "empty"
 
 
-def run_results(build, units, tops, known):
+def run_results(build, units, tops, known, clear_tops=()):
     """One row per build, generator and simulation step, with its status.
 
     The run of a known failure has the status 'known' or 'known, passed'.
@@ -36,7 +36,10 @@ def run_results(build, units, tops, known):
             rows.append(("unit " + unit, "seed " + seed, read_status(os.path.join(base, name))))
     if tops:
         rows.append(("top", "build", read_status(os.path.join(build, "top", "build.rc"))))
-    for test in tops:
+    if clear_tops:
+        rows.append(("top, clear build", "build",
+                     read_status(os.path.join(build, "top_clear", "build.rc"))))
+    for test in list(tops) + list(clear_tops):
         base = os.path.join(build, "top", test)
         rows.append(("top " + test, "gen.py", read_status(os.path.join(base, "gen.rc"))))
         status = read_status(os.path.join(base, "run.rc"))
@@ -141,6 +144,7 @@ def main():
     parser.add_argument("--branch-min", type=float, required=True)
     parser.add_argument("--units", default="")
     parser.add_argument("--tops", default="")
+    parser.add_argument("--clear-tops", default="", help="top-level tests of the clear build")
     parser.add_argument("--known", default="", help="top-level tests listed as known failures")
     args = parser.parse_args()
     known = args.known.split()
@@ -149,7 +153,7 @@ def main():
     # RUNS
     print("== runs")
     for name, step, status in run_results(args.build, args.units.split(), args.tops.split(),
-                                          known):
+                                          known, args.clear_tops.split()):
         if status == "known":
             verdict = "KNOWN FAIL (README, known issues), data left out of the merge"
         elif status == "known, passed":

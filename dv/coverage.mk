@@ -19,12 +19,18 @@ COV_RUNFLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # The top-level tests join once the top file list exists. A test listed as a
 # known failure still runs, but its data stays out of the merge.
+# The clear build has a testbench build of its own, and its tests run in the
+# same folders as those of the encrypted build, under their own names. Runs on
+# further seeds (NAME.SEED) stay out, as they do for the encrypted build.
 COV_UNITS := $(UNIT_TESTS)
 COV_TOPS := $(if $(wildcard rtl/bfh_top_enc.f),$(TOP_TESTS))
-COV_KNOWN := $(filter $(TOP_KNOWN_FAIL),$(COV_TOPS))
+COV_CLEAR_TOPS := $(if $(wildcard rtl/bfh_top_clear.f),\
+	$(foreach test,$(TOP_CLEAR_TESTS),$(if $(suffix $(test)),,$(test))))
+COV_KNOWN := $(filter $(TOP_KNOWN_FAIL),$(COV_TOPS) $(COV_CLEAR_TOPS))
 
-.PHONY: coverage cov-runs cov-build-top $(COV_UNITS:%=cov-unit-%) $(COV_TOPS:%=cov-top-%) \
-	$(COV_TOPS:%=cov-gen-%)
+.PHONY: coverage cov-runs cov-build-top cov-build-clear $(COV_UNITS:%=cov-unit-%) \
+	$(COV_TOPS:%=cov-top-%) $(COV_TOPS:%=cov-gen-%) $(COV_CLEAR_TOPS:%=cov-top-%) \
+	$(COV_CLEAR_TOPS:%=cov-gen-%)
 
 # REPORT
 # Only runs that passed reach the merge, and the report fails on any run
@@ -45,9 +51,10 @@ coverage: | $(filter lint test elab,$(MAKECMDGOALS))
 	  fi
 	@$(PYTHON) dv/cov_report.py --build $(COV_BUILD) --line-min $(COV_LINE_MIN) \
 	  --branch-min $(COV_BRANCH_MIN) --units "$(COV_UNITS)" --tops "$(COV_TOPS)" \
-	  --known "$(COV_KNOWN)"
+	  --clear-tops "$(COV_CLEAR_TOPS)" --known "$(COV_KNOWN)"
 
-cov-runs: $(if $(COV_TOPS),cov-build-top) $(COV_UNITS:%=cov-unit-%) $(COV_TOPS:%=cov-top-%)
+cov-runs: $(if $(COV_TOPS),cov-build-top) $(if $(COV_CLEAR_TOPS),cov-build-clear) \
+	$(COV_UNITS:%=cov-unit-%) $(COV_TOPS:%=cov-top-%) $(COV_CLEAR_TOPS:%=cov-top-%)
 
 # UNIT TESTS
 # A run counts when the model exits 0 and printed its PASS line. Each step
@@ -97,6 +104,35 @@ $(COV_TOPS:%=cov-top-%): cov-top-%: cov-build-top cov-gen-%
 	  if [ "$$(cat $(COV_BUILD)/top/build.rc)" != 0 ]; then echo skipped > $$dir/run.rc; exit 0; fi; \
 	  echo "coverage run top $* seed $(TOP_SEED)"; \
 	  timeout $(COV_TIMEOUT) $(COV_BUILD)/top/obj/Vtb_top $(call COV_RUNFLAGS,$(TOP_SEED)) \
+	    +verilator+coverage+file+$$dir/cov.dat +outdir=$$dir > $$dir/sim.log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -eq 0 ] && ! grep -q "^PASS $*$$" $$dir/sim.log; then rc=nopass; fi; \
+	  echo $$rc > $$dir/run.rc; \
+	  if [ $$rc != 0 ] || echo " $(COV_KNOWN) " | grep -q " $* "; then rm -f $$dir/cov.dat; fi
+
+# CLEAR BUILD
+cov-build-clear:
+	@mkdir -p $(COV_BUILD)/top_clear
+	@echo "coverage build top, clear build"
+	@dir=$(COV_BUILD)/top_clear; \
+	  $(VERILATOR) $(COV_VFLAGS) --top-module tb_top -f dv/top/files_clear.f \
+	    -Mdir $$dir/obj > $$dir/build.log 2>&1 && \
+	  $(MAKE) --no-print-directory -C $$dir/obj -f Vtb_top.mk $(COV_CXXFLAGS) \
+	    >> $$dir/build.log 2>&1; \
+	  echo $$? > $$dir/build.rc
+
+$(COV_CLEAR_TOPS:%=cov-gen-%): cov-gen-%:
+	@mkdir -p $(COV_BUILD)/top/$*
+	@dir=$(COV_BUILD)/top/$*; \
+	  $(PYTHON) dv/gen/gen.py --test $(patsubst %_clear,%,$*) --clear --seed $(TOP_SEED) \
+	    --name $* --out $$dir > $$dir/gen.log 2>&1; \
+	  echo $$? > $$dir/gen.rc
+
+$(COV_CLEAR_TOPS:%=cov-top-%): cov-top-%: cov-build-clear cov-gen-%
+	@dir=$(COV_BUILD)/top/$*; \
+	  if [ "$$(cat $(COV_BUILD)/top_clear/build.rc)" != 0 ]; then echo skipped > $$dir/run.rc; exit 0; fi; \
+	  echo "coverage run top $* seed $(TOP_SEED), clear build"; \
+	  timeout $(COV_TIMEOUT) $(COV_BUILD)/top_clear/obj/Vtb_top $(call COV_RUNFLAGS,$(TOP_SEED)) \
 	    +verilator+coverage+file+$$dir/cov.dat +outdir=$$dir > $$dir/sim.log 2>&1; \
 	  rc=$$?; \
 	  if [ $$rc -eq 0 ] && ! grep -q "^PASS $*$$" $$dir/sim.log; then rc=nopass; fi; \
