@@ -69,6 +69,7 @@ module bfh_reorder_list #(
   logic                                stage_valid;
   stage_op_t                           stage_op;
   logic      [   CellW-1:0]            stage_addr;
+  logic                                stage_select;  // bank of the read link
   logic                                last0;  // last cycle's writes, for forwarding
   logic      [   CellW-1:0]            last0_addr;
   logic      [   CellW-1:0]            last0_data;
@@ -199,7 +200,8 @@ module bfh_reorder_list #(
           at_head: op_i.at_head,
           last: op_i.last
       };
-      stage_addr <= read_addr;
+      stage_addr   <= read_addr;
+      stage_select <= bank_select[read_addr];
     end
   end
 
@@ -278,14 +280,16 @@ module bfh_reorder_list #(
 
   // STAGE 2 LINK
   // A read in stage 1 misses the write of the op ahead of it, which lands in
-  // the same cycle, so that write is forwarded.
+  // the same cycle, so that write is forwarded. The bank select is read in
+  // stage 1 with the banks, which keeps its 2048-way select off the link
+  // writes of stage 2, and the same forward covers it.
   always_comb begin
     if (last0 && last0_addr == stage_addr) begin
       next_link = last0_data;
     end else if (last1 && last1_addr == stage_addr) begin
       next_link = last1_data;
     end else begin
-      next_link = bank_select[stage_addr] ? bank1_rdata : bank0_rdata;
+      next_link = stage_select ? bank1_rdata : bank0_rdata;
     end
   end
 
