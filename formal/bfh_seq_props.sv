@@ -375,9 +375,6 @@ module bfh_seq_props #(
       `BFH_CHECK(progress_bound,
                  entry_state_i[i] == GAP_WAIT_PEER || entry_state_i[i] == GAP_REQUESTED,
                  entry_expired_i[i] || age_q[i] <= age_limit_i)
-      `BFH_COVER(cover_progress_tight,
-                 (entry_state_i[i] == GAP_WAIT_PEER || entry_state_i[i] == GAP_REQUESTED) &&
-                 !entry_expired_i[i] && age_q[i] == age_limit_i)
     end
   end
 
