@@ -243,11 +243,15 @@ module bfh_verdict_buf #(
   );
 
   // DISPOSITIONS
-  // A disposition that finds the queue empty acts in its arrival cycle. It
-  // is queued as well unless the head packet leaves in that same cycle.
+  // A disposition that finds the queue empty acts in its arrival cycle.
+  // Every disposition is queued, so the queue's write never waits for the
+  // late ready of the outputs. One whose packet leaves in its arrival cycle
+  // is then stale at the queue head, and it is popped in the next cycle.
   logic disp_valid;
   disp_t disp;
   logic disp_queued;
+  logic disp_stale_q;  // queue head was used up in its arrival cycle
+  logic disp_waiting;  // a queued disposition waits for its packet
   disp_t disp_head;
   logic disp_push;
   logic disp_in_ready;
@@ -255,9 +259,11 @@ module bfh_verdict_buf #(
   logic [PktPtrW-1:0] undecided_q;  // reported packets without a disposition
   logic [PktPtrW-1:0] disp_count;
 
-  assign disp_valid = disp_queued || disp_valid_i;
-  assign disp = disp_queued ? disp_head : disp_i;
-  assign disp_push = disp_valid_i && (disp_queued || !disp_pop);
+  assign disp_waiting = disp_queued && !disp_stale_q;
+  assign disp_valid = disp_waiting || disp_valid_i;
+  assign disp = disp_waiting ? disp_head : disp_i;
+  assign disp_push = disp_valid_i;
+  assign disp_pop = disp_stale_q || (head_done && disp_waiting);
 
   bfh_fifo #(
       .T    (disp_t),
@@ -277,9 +283,11 @@ module bfh_verdict_buf #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      undecided_q <= '0;
+      undecided_q  <= '0;
+      disp_stale_q <= 1'b0;
     end else begin
-      undecided_q <= undecided_q + PktPtrW'(arb_valid_o && arb_ready_i) - PktPtrW'(disp_valid_i);
+      disp_stale_q <= head_done && !disp_waiting;
+      undecided_q  <= undecided_q + PktPtrW'(arb_valid_o && arb_ready_i) - PktPtrW'(disp_valid_i);
     end
   end
 
@@ -498,7 +506,6 @@ module bfh_verdict_buf #(
   assign leave_src     = src_valid_o && out_last;
   assign leave_store   = store_valid_o && out_last;
   assign head_done     = drop_go || (leave_src && src_ready_i) || (leave_store && store_ready_i);
-  assign disp_pop      = head_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -553,6 +560,9 @@ module bfh_verdict_buf #(
   else $error("bfh_verdict_buf: disposition without a reported verdict");
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_push |-> disp_in_ready)
   else $error("bfh_verdict_buf: disposition queue full");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   disp_stale_q |-> disp_count == PktPtrW'(1))
+  else $error("bfh_verdict_buf: stale disposition behind others");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    src_valid_o && !src_ready_i |=> src_valid_o && $stable(
       src_o
