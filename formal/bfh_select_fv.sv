@@ -194,7 +194,7 @@ module bfh_select_fv
   end
 
   // PROPERTIES
-  // Invariants of the ages, the release credit and the turn, proved first
+  // Invariants of the ages, the release credit and the ripening order, proved first
   // and then taken as given by the wait proofs.
   for (genvar i = 0; i < LowSources; i++) begin : g_low
     always @(posedge clk_i) begin
@@ -220,9 +220,13 @@ module bfh_select_fv
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      inv_turn :
-      assert (u_select.low_last_q == 3'b001 || u_select.low_last_q == 3'b010 ||
-                         u_select.low_last_q == 3'b100);
+      inv_order :
+      assert (u_select.low_ahead_q[0][1] != u_select.low_ahead_q[1][0] &&
+              u_select.low_ahead_q[0][2] != u_select.low_ahead_q[2][0] &&
+              u_select.low_ahead_q[1][2] != u_select.low_ahead_q[2][1] &&
+              u_select.low_ripe_q[0] == (u_select.low_age_q[0] == AgeBits'(AgeLimit)) &&
+              u_select.low_ripe_q[1] == (u_select.low_age_q[1] == AgeBits'(AgeLimit)) &&
+              u_select.low_ripe_q[2] == (u_select.low_age_q[2] == AgeBits'(AgeLimit)));
     end
   end
 

@@ -22,11 +22,11 @@ module bfh_select_props #(
     input logic follow_valid_i,
     input logic [$clog2(Cfg.Channels)-1:0] follow_channel_i,
     input state_t chan_i[Cfg.Channels],
-    // low-priority ages, waits and turn of the select
+    // low-priority ages, waits and ripening order of the select
     input logic [2:0] low_req_i,
     input logic [4:0] low_age_i[3],
     input logic [$clog2(16+6*Cfg.GapEntries+32)-1:0] low_wait_i[3],
-    input logic [2:0] low_last_i
+    input logic [2:0] low_ahead_i[3]  // row source goes before column source
 );
 
   import bfh_seq_pkg::*;
@@ -149,7 +149,8 @@ module bfh_select_props #(
   else $error("bfh_select_props: flush left a follow-up step");
 
   // SELECT
-  // The wait equals the age until the source is ripe, and the turn is one-hot.
+  // The wait equals the age until the source is ripe, and of two sources
+  // exactly one goes first.
   for (genvar i = 0; i < LowSources; i++) begin : g_low
     select_wait_age :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -160,9 +161,11 @@ module bfh_select_props #(
     else $error("bfh_select_props: age of source %0d past the limit", i);
   end
 
-  select_turn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(low_last_i))
-  else $error("bfh_select_props: turn not one-hot");
+  select_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   low_ahead_i[0][1] != low_ahead_i[1][0] && low_ahead_i[0][2] != low_ahead_i[2][0] &&
+                   low_ahead_i[1][2] != low_ahead_i[2][1])
+  else $error("bfh_select_props: ripening order not one way for a pair");
 
   // CREDIT AND STAGES
   for (genvar c = 0; c < Channels; c++) begin : g_credit

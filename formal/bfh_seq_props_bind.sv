@@ -157,5 +157,5 @@ bind bfh_seq_arb bfh_select_props #(
     .low_req_i       (u_select.low_req),
     .low_age_i       (u_select.low_age_q),
     .low_wait_i      (u_select.wait_q),
-    .low_last_i      (u_select.low_last_q)
+    .low_ahead_i     (u_select.low_ahead_q)
 );

@@ -46,17 +46,20 @@ module bfh_seq_select #(
   // Channel state is written at the end of the decision cycle, so only a
   // gap operation, which lands a cycle later, holds the channel past it.
   logic [   Sources-1:0] open;  // requests with room and a free channel
-  logic [   Sources-1:0] req;
   logic [LowSources-1:0] low_req;
   logic [LowSources-1:0] low_room;
   logic [LowSources-1:0] low_taken;
-  logic [LowSources-1:0] low_ripe;
-  logic [LowSources-1:0] low_ready;  // ripe and its channel free
+  logic [LowSources-1:0] low_free;  // ripe and its channel free
+  logic [LowSources-1:0] low_ready;  // and room
   logic [  ChanBits-1:0] low_chan_q[LowSources];
   logic [  ChanBits-1:0] low_chan   [LowSources];
   logic [LowSources-1:0] low_turn;
+  src_e                  low_pick;
   logic [LowAgeBits-1:0] low_age_q [LowSources];
-  logic [LowSources-1:0] low_last_q;  // ripe source granted last, one-hot
+  logic [LowSources-1:0] low_ripe_q;  // age at the limit
+  logic [LowSources-1:0] low_ripe_d;
+  logic [LowSources-1:0] low_ripening;  // ripe from the next cycle on
+  logic [LowSources-1:0] low_ahead_q[LowSources];  // row source goes before column source
 
   function automatic logic busy(input logic s1_valid, input logic [ChanBits-1:0] s1_channel,
                                 input logic s2_valid, input logic [ChanBits-1:0] s2_channel,
@@ -69,29 +72,6 @@ module bfh_seq_select #(
     winner = SRC_FOLLOW;
     for (int i = Sources - 1; i >= 0; i--) begin
       if (request[i]) winner = src_e'(i);
-    end
-    return winner;
-  endfunction
-
-  // Round robin over the ripe sources, starting after the one granted last
-  function automatic logic [LowSources-1:0] turn(input logic [LowSources-1:0] ready,
-                                                 input logic [LowSources-1:0] last);
-    int unsigned                          start;
-    logic        [$clog2(LowSources)-1:0] index;
-    logic                                 found;
-    logic        [        LowSources-1:0] winner;
-    start  = 0;
-    found  = 1'b0;
-    winner = '0;
-    for (int i = 0; i < LowSources; i++) begin
-      if (last[i]) start = i;
-    end
-    for (int k = 1; k <= LowSources; k++) begin
-      index = $clog2(LowSources)'((start + k) % LowSources);
-      if (!found && ready[index]) begin
-        winner[index] = 1'b1;
-        found = 1'b1;
-      end
     end
     return winner;
   endfunction
@@ -114,38 +94,47 @@ module bfh_seq_select #(
       low_req[i] = req_i[int'(LowFirst)+i].valid;
       low_room[i] = room_i[int'(LowFirst)+i];
       low_chan[i] = LowHeld[i] ? low_chan_q[i] : req_i[int'(LowFirst)+i].channel;
-      low_ripe[i] = low_req[i] && (low_age_q[i] == LowAgeBits'(LowAgeLimit));
-      low_ready[i] = low_ripe[i] && low_room[i] &&
+      low_free[i] = low_req[i] && low_ripe_q[i] &&
           !busy(s1_valid_i, s1_channel_i, s2_gap_i, s2_channel_i, low_chan[i]);
+      low_ready[i] = low_free[i] && low_room[i];
     end
-    low_turn = turn(low_ready, low_last_q);
 
-    req = open;
-    if (|low_ready) begin
-      req[SRC_EXHAUST:SRC_PARK_A] = '0;
-      for (int i = 0; i < LowSources; i++) begin
-        req[int'(LowFirst)+i] = low_turn[i] && open[int'(LowFirst)+i];
+    // Oldest ripe source first. The order is taken over the sources whose
+    // channel is free, and the room flag, which all three share, gates the
+    // result to keep it at the end of the grant path.
+    for (int i = 0; i < LowSources; i++) begin
+      low_turn[i] = low_free[i] && low_room[i];
+      for (int j = 0; j < LowSources; j++) begin
+        if (j != i && low_free[j] && low_ahead_q[j][i]) low_turn[i] = 1'b0;
       end
+    end
+
+    low_pick = LowFirst;
+    for (int i = 0; i < LowSources; i++) begin
+      if (low_turn[i]) low_pick = src_e'(int'(LowFirst) + i);
     end
   end
 
   // A verdict parked in this cycle holds its line's next verdict back. The
   // park decision comes late, so both grants are formed and it only picks one.
-  logic [Sources-1:0] req_park;
+  logic [Sources-1:0] open_park;
+  logic               low_first;  // a ripe source goes ahead of all but follow-ups
   src_e               grant_keep;
   src_e               grant_park;
 
   always_comb begin
-    req_park = req;
-    if (s1_line_b_i) req_park[SRC_B] = 1'b0;
-    else req_park[SRC_A] = 1'b0;
+    open_park = open;
+    if (s1_line_b_i) open_park[SRC_B] = 1'b0;
+    else open_park[SRC_A] = 1'b0;
 
-    grant_keep = pick(req);
-    grant_park = pick(req_park);
+    low_first  = |low_ready && !open[SRC_FOLLOW];
+    grant_keep = low_first ? low_pick : pick(open);
+    grant_park = low_first ? low_pick : pick(open_park);
   end
 
   assign grant_o   = park_now_i ? grant_park : grant_keep;
-  assign granted_o = park_now_i ? |req_park : |req;
+  assign granted_o = low_first ? |(low_turn & open[SRC_EXHAUST:SRC_GAP]) :
+      park_now_i ? |open_park : |open;
 
   // LOW-PRIORITY AGES
   // An age counts the cycles its source requests with room, whether or not
@@ -153,6 +142,9 @@ module bfh_seq_select #(
   always_comb begin
     for (int i = 0; i < LowSources; i++) begin
       low_taken[i] = granted_o && (grant_o == src_e'(int'(LowFirst) + i));
+      low_ripening[i] = low_req[i] && low_room[i] &&
+          low_age_q[i] == LowAgeBits'(LowAgeLimit - 1);
+      low_ripe_d[i] = low_req[i] && !low_taken[i] && (low_ripe_q[i] || low_ripening[i]);
     end
   end
 
@@ -162,7 +154,10 @@ module bfh_seq_select #(
         low_age_q[i]  <= '0;
         low_chan_q[i] <= '0;
       end
-      low_last_q <= LowSources'(1) << (LowSources - 1);
+      for (int i = 0; i < LowSources; i++) begin
+        for (int j = 0; j < LowSources; j++) low_ahead_q[i][j] <= i < j;
+      end
+      low_ripe_q <= '0;
     end else begin
       for (int i = 0; i < LowSources; i++) begin
         low_chan_q[i] <= req_i[int'(LowFirst)+i].channel;
@@ -174,8 +169,24 @@ module bfh_seq_select #(
           low_age_q[i] <= low_age_q[i] + 1'b1;
         end
       end
-      if (|(low_taken & low_ripe)) begin
-        low_last_q <= low_taken;
+      low_ripe_q <= low_ripe_d;
+
+      // RIPENING ORDER
+      // A source that ripens goes behind those already ripe, and of two that
+      // ripen together the lower goes first. The order is set a cycle before
+      // the source is ripe and does not wait for the grant, which keeps it
+      // off the grant path. A ripening source that is taken instead is
+      // ordered again when it next ripens.
+      for (int i = 0; i < LowSources; i++) begin
+        for (int j = 0; j < LowSources; j++) begin
+          if (low_ripening[i] && low_ripening[j]) begin
+            low_ahead_q[i][j] <= i < j;
+          end else if (low_ripening[i]) begin
+            low_ahead_q[i][j] <= !low_ripe_q[j];
+          end else if (low_ripening[j]) begin
+            low_ahead_q[i][j] <= low_ripe_q[i];
+          end
+        end
       end
     end
   end
@@ -242,6 +253,23 @@ module bfh_seq_select #(
       else $error("bfh_seq_select: held request %0d changed its channel", i);
     end
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &low_room == |low_room)
+  else $error("bfh_seq_select: low-priority sources see different room flags");
+  for (genvar i = 0; i < LowSources; i++) begin : g_order
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     low_ripe_q[i] == (low_age_q[i] == LowAgeBits'(LowAgeLimit)))
+    else $error("bfh_seq_select: ripe flag of source %0d differs from its age", i);
+    for (genvar j = 0; j < LowSources; j++) begin : g_pair
+      if (i != j) begin : g_check
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         low_ahead_q[i][j] != low_ahead_q[j][i])
+        else $error("bfh_seq_select: ripening order of sources %0d and %0d not one way", i, j);
+      end
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $onehot0(low_turn) && (|low_turn == |low_ready))
+  else $error("bfh_seq_select: the ripening order picks no source or two");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    |low_ready && granted_o |-> grant_o == SRC_FOLLOW || low_taken == low_turn)
   else $error("bfh_seq_select: a ready ripe source passed over");
