@@ -321,10 +321,13 @@ exhaustion requests. Each low-priority source has an age, the number of cycles
 it has requested with the room flag set since it was last granted. At age A = 16
 it is ripe. A ripe source is eligible in a cycle when its channel is not busy
 and the room flag is set. While a ripe source is eligible, only follow-up steps
-and eligible ripe sources are granted, the ripe sources in turn (gap event,
-flush, exhaustion), starting after the one granted last. A ripe source that is
-not eligible holds nothing back, so verdicts keep the slots that it cannot use,
-and each ripe source granted delays them by one cycle. Every low-priority
+and eligible ripe sources are granted, the ripe sources in the order in which
+they ripened. Sources that ripen in the same cycle are ordered gap event,
+flush, exhaustion, and a source that is granted goes behind the others when it
+ripens again. The order is set a cycle before a source ripens and does not
+depend on the grant, which keeps it off the grant path. A ripe source that is
+not eligible holds nothing back, so verdicts keep the slots that it cannot
+use, and each ripe source granted delays them by one cycle. Every low-priority
 request keeps its channel until it is granted. Gap events and flushes name
 theirs in the request, and an exhaustion request keeps the fullest channel that
 it named first, whose decision checks again that the lowest gap is open.
@@ -340,6 +343,9 @@ release (a first run, the reset marker and the new packet's run). Each step
 takes two cycles, because the channel is busy in the cycle after it. Other
 channels' releases can take every cycle only when two of them interleave,
 and then only until the shorter ends. Their steps share the E entries too.
+A ripe source that is eligible is passed only by a ripe source that ripened
+before it. That source ripens again at least A cycles after its grant, behind
+the waiting one, so each of the two others passes it at most once.
 
 .. list-table::
    :header-rows: 1
@@ -374,21 +380,18 @@ at most two steps more than the gap entries it frees after a verdict and one
 more after any other event, a decision that leaves a follow-up step adds no
 entry, only other verdicts add one, and the table holds E entries. The
 seq_arb unit test checks these rules on the core (``bfh_select_props``). The
-proof did not decide the bound, and it does not confirm two steps of the
-derivation above:
+proof shows that an eligible ripe source is passed by at most two grants of
+other ripe sources (``turn_passes``). It did not decide the bound, and it
+does not confirm one step of the derivation above. A single release of
+another channel takes every cycle with the room flag set when the flag is
+clear in the cycles between its steps. With a looser model, in which a
+verdict could both add an entry and start a release, and an exhaustion
+request that could change its channel, a flush waited 71 cycles at the
+formal size.
 
-* A ripe source is passed again when a source that it had passed is granted
-  while the waiting source is not eligible, which puts the third source
-  ahead of it once more. More than two grants of other ripe sources can then
-  come ahead of it.
-* A single release of another channel takes every cycle with the room flag
-  set when the flag is clear in the cycles between its steps. With a looser
-  model, in which a verdict could both add an entry and start a release, and
-  an exhaustion request that could change its channel, a flush waited 71
-  cycles at the formal size.
-
-These proofs run apart from the gating ones (``make formal-known``), and the
-model's own invariants are proved in ``make formal``.
+The bound's proof runs apart from the gating ones (``make formal-known``),
+and the model's own invariants and the pass count are proved in ``make
+formal``.
 
 Two releases of different channels that interleave take every decision slot
 until the shorter ends, and a verdict waits for them. This needs a session

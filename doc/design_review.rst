@@ -7,7 +7,7 @@ reported faults they could show. A second review of the sequencing and line
 path added S1 to S6, a review of the per-channel drain added D1 to D14, a
 review of the sequencing core's event arbitration added A1 to A7, a review
 of the registered gap lookup added G1 and G2, and a review of the drain's
-timing changes added D17 and D18. A proof of the select found A8.
+timing changes added D17 and D18. A proof of the select found A8 and A9.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -367,6 +367,17 @@ Protocol models.
        granted, as gap events and flushes do.
      - held-channel assertion of the select and ``low_wait`` in every
        simulation, seq_arb unit test
+   * - A9
+     - Ripe sources were granted in turn after the one granted last. A grant
+       made while a waiting ripe source was not eligible moved the turn back
+       ahead of it, so it could be passed three times against the two that
+       the wait bound allows. Found by a proof of the select alone, not by
+       the review.
+     - medium
+     - Ripe sources are granted in the order in which they ripened, and a
+       granted source goes behind the others when it ripens again.
+     - proof of the select (``turn_passes`` in ``make formal``), ordering
+       assertions of the select, seq_arb unit test
    * - G1
      - With the hit of the gap lookup registered in gap_mgr, the architecture
        said that no path ran through gap_mgr from port to port. The neighbour
