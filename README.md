@@ -33,7 +33,7 @@ Two builds ship with the same ports. `bfh_top_enc` is the encrypted build.
 | `sw/bfh_regs.h` | register header for software |
 | `tools/README.rst` | the tools behind each make target, with versions |
 
-## Layout
+## Folders
 
 | folder | contents |
 |---|---|
@@ -43,9 +43,12 @@ Two builds ship with the same ports. `bfh_top_enc` is the encrypted build.
 | `rtl/gen/` | generator of the one constant table (AES S-box) |
 | `dv/unit/` | unit testbenches, each with its file list and seeds |
 | `dv/top/`, `dv/gen/` | top-level testbench, reference model and frame generator |
+| `dv/gates/` | gate-level testbench of the reset check and the netlist file lists |
+| `dv/mutants/` | mutant table, its draw and its runner |
 | `model/` | Murphi protocol models |
 | `formal/` | formal proofs of the sequencing core |
 | `syn/` | synthesis constraints |
+| `syn/layout/` | layout config, layout tops of the reduced and stage runs, and the report check |
 | `tools/` | tool commands of the flow |
 
 ## Running
@@ -61,7 +64,8 @@ slang, SymbiYosys, eqy and Yosys with the Yices and Bitwuzla solvers, the simula
 and the synthesis tool named in `tools/README.rst`. `.ci/run` installs the compiler
 and the Python packages, runs these targets one at a time with `-j$(nproc)`, and
 ends with a count of passed and failed targets. `make model` runs the protocol
-models (rumur) and `make synth` the synthesis runs, both outside CI.
+models (rumur), `make synth` the synthesis runs, `make pnr` the layouts with their
+equivalence checks and `make gates` the gate-level runs, all outside CI.
 
 | target | what it does |
 |---|---|
@@ -76,6 +80,9 @@ models (rumur) and `make synth` the synthesis runs, both outside CI.
 | `random-seeds SEEDS="..."` | the random top-level test on further seeds |
 | `model` | the protocol models |
 | `synth`, `synth-NAME` | synthesis of the full top and of each unit |
+| `pnr`, `pnr-NAME` | place and route of each layout run, the check of its reports and the equivalence check of its routed netlist |
+| `eqcheck`, `eqcheck-NAME` | the equivalence check of routed netlists alone |
+| `gates`, `gates-top`, `gates-reset` | the synthesized full top in the simulator: one top-level test, and a reset from unknown values (after `make synth-bfh_top_enc`) |
 
 A top-level test listed in `TOP_KNOWN_FAIL` (`dv/top/test.mk`) still runs and
 prints its result but does not fail `make test`. The coverage run also runs it
@@ -83,15 +90,18 @@ and leaves its data out of the merge, and the report names it.
 
 ## Features
 
-Built and tested at the top level:
+Built and tested at the top level on both builds, except the items marked as
+encrypted build only:
 
 - Ethernet with an optional VLAN tag, IPv4 and UDP checks, 64-entry flow lookup,
   runt, truncation and MAC error handling with padding of announced packets
 - AES-128 and AES-256 GCM at one block per cycle per line, four-lane GHASH, key
   store with two slots per channel, background key load, commit and retire
+  (encrypted build only)
 - hitless key rotation: the first packet verified under the newer slot starts a
   per-channel grace window of `GRACE` time units, after which the older slot is
   invalidated, with grace bits in `KEY_SLOTc` and the expiry in `KEY_GRACEc`
+  (encrypted build only)
 - first verified copy wins, duplicate and stale drops, gaps with peer wait,
   retransmission requests with backoff, pacing, reply timeout and loss declaration
 - session reset with hold-off, where the new session's first packet is held and
@@ -102,7 +112,11 @@ Built and tested at the top level:
 - message splitting with per-channel tickets across four sources (two lines and
   two drain lanes), framing checks
 - AXI4-Lite registers, per-channel 48-bit counters, per-line error counters,
-  gap-lost and line-stale interrupts
+  gap-lost and line-stale interrupts; the clear build answers every key register
+  with SLVERR
+
+The clear build runs every top-level scenario that needs no key or tag (38 of the
+44) and the random test on the same seeds as the encrypted build.
 
 ## Measured results
 
@@ -112,9 +126,9 @@ design. Each row names the make target that measured it.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | throughput | both lines at 25 Gb/s of back-to-back 128-byte frames while replies arrive at 5 Gb/s, nothing dropped | 24.88 and 24.84 Gb/s on lines A and B, 4.70 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput` |
-| latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 811 in-order packets (21 with seed 3, 21 with a 100-cycle server delay, 22 with a 40 us server delay); 91 for a short packet behind a 1400-byte packet of another channel (known issue) | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short`, `make top-throughput_round_trip`, `make top-latency_mixed` |
+| latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 811 in-order packets (21 with seed 3, 22 with a 100-cycle server delay, 21 with a 40 us server delay); 91 for a short packet behind a 1400-byte packet of another channel (known issue) | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short`, `make top-throughput_round_trip`, `make top-latency_mixed` |
 | peer fill | within 8 cycles of the fill's verdict | 3 to 4 cycles by the port-side method of the specification, 5 while another channel drains a 40 us backlog, 2 right after another channel released 400 packets | `make top-throughput`, `make top-timing`, `make top-drain_backlog`, `make top-drain_queue` |
-| retransmission request | within 32 cycles of the wait timer expiring | at most 24 cycles, counted from the last input beat of the gap-opening copy plus the peer wait, so the verdict latency is included | `make top-timing` |
+| retransmission request | within 32 cycles of the wait timer expiring | at most 23 cycles, counted from the last input beat of the gap-opening copy plus the peer wait, so the verdict latency is included | `make top-timing` |
 | reorder storage | packets above a gap held for a 40 us round trip at full line rate without stalling other channels | one channel at 15 of 16 line slots with a 40 us server delay: backlog peak 865 of 2048 cells, other channels' latency 16 to 21 cycles, no MAC FIFO overflow | `make top-drain_backlog` |
 
 The loss model of the throughput test drops bursts of 11 sequences on both lines,
@@ -123,6 +137,19 @@ one burst every 66 sequences, with a server delay of 1500 cycles. Messages are 2
 backlog peak is counted from the ports: packets of the busy channel whose first
 good copy had arrived and that had not left the output, one cell per 64 bytes of
 text.
+
+The same targets on the clear build, whose frames are 16 bytes shorter because
+they carry no tag:
+
+| target | measured | make target |
+|---|---|---|
+| throughput | 24.84 and 24.86 Gb/s on lines A and B, 4.69 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput_clear` |
+| latency | minimum 10, maximum 13 over 814 in-order packets (13 with a 100-cycle server delay, 14 with a 40 us server delay); 89 for a short packet behind a 1400-byte packet of another channel (known issue) | `make top-throughput_clear`, `make top-throughput_short_clear`, `make top-throughput_round_trip_clear`, `make top-latency_mixed_clear` |
+| peer fill | 3 cycles, 3 while another channel drains a 40 us backlog, 1 right after another channel released 400 packets | `make top-timing_clear`, `make top-drain_backlog_clear`, `make top-drain_queue_clear` |
+| retransmission request | at most 13 cycles | `make top-throughput_clear`, `make top-timing_clear` |
+| reorder storage | 40 us server delay with texts of two cells: backlog peak 1730 of 2048 cells, other channels' latency 10 to 13 cycles, no MAC FIFO overflow | `make top-drain_backlog_clear` |
+| latency of other channels | 9 to 12 cycles during reorder exhaustion, 9 to 11 with the reorder buffer full, 9 to 12 while a session reset releases a 400-packet backlog | `make top-reorder_low_water_clear`, `make top-reorder_full_clear`, `make top-drain_reset_clear` |
+| loss declaration and request pacing | 430, 830, 1280 and 1990 cycles for retry limits 0, 1, 3 and 5; at least 152 cycles between requests with `REQ_PACING` 150 | `make top-loss_bound_clear`, `make top-req_pacing_clear` |
 
 Further top-level figures:
 
@@ -141,10 +168,12 @@ Unit figures:
 | parser input rate, back-to-back 128-byte frames | 1.000 beat per cycle on each build | `make unit-rx_parse` |
 | AES and GHASH rate | 1.000 record per cycle | `make unit-aes_ghash` |
 | last input beat to verdict, 128-byte frame | 12 to 15 cycles (budget 15) | latency probe, `make -f Makefile -f dv/lat/lat.mk lat-throughput` |
-| key load, commit to slot valid | 143 cycles (AES-128), 158 to 159 (AES-256) | `make unit-key_store` |
+| key load, commit to slot valid | 143 to 145 cycles (AES-128), 158 (AES-256) | `make unit-key_store` |
 | request accepted to first request beat | 2 cycles | `make unit-retx_if` |
 | release to first beat of a short run while another channel drains 300 packets | 2 cycles | `make unit-reorder` |
 | wait of another channel's verdict while a release with due gap events runs | at most 1 cycle | `make unit-seq_arb` |
+| wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 10 for two interleaved chains | `make unit-reorder` |
+| first request after a `PEER_WAIT` write around a gap's opening | after the new wait for a write in the cycle before the opening, after the old wait for a write in or after it | `make unit-gap_mgr` |
 
 ## Synthesis
 
@@ -155,33 +184,75 @@ alone with the port delays of `syn/bfh.sdc`.
 
 | run | cells | registers | macros | estimate | static |
 |---|---|---|---|---|---|
-| `bfh_top_enc` | 780,739 | 117,809 | 82 | +3.4 | -104.4 (44 endpoints) |
+| `bfh_top_enc` | 789,091 | 119,315 | 82 | +0.8 | -146.2 (13 endpoints) |
 | `bfh_rx_parse` | 11,138 | 1,383 | 0 | +738.8 | +769.6 |
-| `bfh_key_store` | 25,236 | 5,252 | 10 | +632.7 | +504.0 |
+| `bfh_key_store` | 25,403 | 5,252 | 10 | +664.6 | +504.0 |
 | `bfh_aes_ctr` | 127,938 | 8,203 | 0 | +581.5 | +294.2 |
-| `bfh_ghash` | 41,515 | 3,665 | 0 | +60.5 | +234.2 |
-| `bfh_verdict_buf` | 11,038 | 2,789 | 7 | +378.8 | +211.8 |
-| `bfh_seq_arb` | 62,264 | 14,121 | 0 | +7.7 | +167.3 |
-| `bfh_gap_mgr` | 96,737 | 15,786 | 0 | +2.9 | +133.7 |
+| `bfh_ghash` | 42,324 | 3,308 | 0 | +527.7 | +543.3 |
+| `bfh_verdict_buf` | 12,591 | 3,250 | 7 | +473.2 | +390.3 |
+| `bfh_seq_arb` | 62,592 | 13,998 | 0 | +28.8 | +54.1 |
+| `bfh_gap_mgr` | 97,091 | 16,015 | 0 | +143.5 | +172.7 |
 | `bfh_retx_if` | 16,974 | 3,895 | 0 | +449.9 | +245.7 |
-| `bfh_reorder` | 85,783 | 19,949 | 58 | +75.1 | +135.6 |
-| `bfh_deliver` | 25,711 | 5,411 | 0 | +31.3 | +234.7 |
+| `bfh_reorder` | 85,136 | 19,981 | 58 | +61.3 | +148.7 |
+| `bfh_deliver` | 30,136 | 6,896 | 0 | +81.7 | +452.3 |
 | `bfh_csr` | 87,007 | 20,956 | 0 | +314.4 | +386.1 |
+
+The full top misses 333 MHz (see Known issues). Each unit meets alone, with at
+least 25 ps in both figures.
+
+## Place and route
+
+Each unit is placed and routed on its own (`make pnr`, outside CI) by the stock
+OpenROAD flow scripts on ASAP7, from one config (`syn/layout/config.mk`) and the
+SDC of synthesis (`syn/bfh.sdc`): 333 MHz, separate minimum and maximum delays on
+every port, timed at the slow (WC) and fast (BC) corners. `syn/layout/check.py`
+fails a run on a missing report or figure, an unrouted net, an open, a router DRC
+violation or negative setup or hold slack, and every run ends with the
+equivalence check of its routed netlist against the RTL.
+
+Units under 40,000 cells are laid out whole, and so is `bfh_ghash`, just above
+the limit. `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are laid out
+at the reduced sizes of `syn/layout/bfh_layout_pkg.sv`, with the full build's
+record widths, and `bfh_aes_ctr` as one round stage. Slack is in ps.
+
+| unit | laid out | cells, synthesized / routed | macros | setup WC / BC | hold WC / BC | DRC | unrouted | equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `bfh_rx_parse` | whole | 11,138 / 16,034 | 0 | +1447.3 / +1698.0 | +43.5 / +29.3 | 0 | 0 | proved |
+| `bfh_key_store` | whole | 25,403 / 33,835 | 10 | +726.5 / +1602.7 | +56.9 / +32.9 | 0 | 0 | proved |
+| `bfh_verdict_buf` | whole | 12,591 / 16,256 | 7 | +1327.6 / +1623.5 | +14.3 / +17.2 | 0 | 0 | proved |
+| `bfh_retx_if` | whole | 16,974 / 19,610 | 0 | +1057.6 / +1521.5 | +29.2 / +39.2 | 0 | 0 | proved |
+| `bfh_deliver` | whole | 30,136 / 37,042 | 0 | +925.0 / +1991.5 | +19.1 / +28.4 | 0 | 0 | proved |
+| `bfh_ghash` | whole | 42,324 / 48,230 | 0 | +1710.0 / +2101.9 | +25.9 / +27.8 | 0 | 0 | proved |
+| `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 8,199 / 9,137 | 0 | +502.1 / +1490.8 | +55.8 / +41.3 | 0 | 0 | proved |
+| `bfh_seq_arb` | reduced: 8 channels | 24,797 / 29,009 | 0 | +585.0 / +1333.9 | +52.4 / +30.2 | 0 | 0 | proved |
+| `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 24,883 / 28,512 | 0 | +770.6 / +1378.4 | +58.4 / +30.7 | 0 | 0 | proved |
+| `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 36,916 / 65,580 | 31 | +821.6 / +1544.8 | +74.3 / +22.4 | 0 | 0 | proved |
+| `bfh_csr` | reduced: 8 channels, 16 flow entries | 31,727 / 37,922 | 0 | +868.8 / +1573.0 | +59.5 / +32.9 | 0 | 0 | proved |
+
+The rows of `bfh_seq_arb`, `bfh_reorder` and `bfh_verdict_buf` were run on the
+committed design. The other rows were run on an earlier commit whose RTL of that
+unit is the same as the committed one.
 
 ## Verification
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests | 44 tests of the encrypted build, one of the clear build and 5 runs on further seeds, each checked by the reference model, with a self-test of the model; one known failure | `make test` |
-| line coverage of rtl/ under Verilator | 99.6 % (3677 of 3690 lines) | `make coverage` |
-| branch coverage of rtl/ under Verilator | 99.1 % (1165 of 1176 branches) | `make coverage` |
+| top-level tests, encrypted build | 44 tests and 5 runs on further seeds, each checked by the reference model, with a self-test of the model; one known failure | `make test` |
+| top-level tests, clear build | its own test, 38 of the encrypted build's scenarios and the random test on seeds 1, 2, 3 and 7; one known failure | `make test` |
+| line coverage of rtl/ under Verilator, both builds | 99.7 % (3816 of 3829 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator, both builds | 98.9 % (1205 of 1218 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
-| protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error | `make model` |
+| protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
 | formal, gap declared lost within its bound | bounded, depth 14 (age limits up to 11 cycles) | `make formal` |
-| formal, low-priority source granted within 70 cycles at the formal size | undecided, abc pdr at frame 37 after an hour | `make formal-known` |
+| formal, invariants of the source select's pipeline model | proved, unbounded (k-induction) | `make formal` |
+| formal, at most two grants of other ripe sources ahead of a ripe low-priority source | proved, unbounded | `make formal` |
+| formal, low-priority source granted within 70 cycles at the formal size | undecided, abc pdr without a result after 40 minutes | `make formal-known` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
+| equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
+| gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 153 s | `make synth-bfh_top_enc`, `make gates-top` |
+| reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 30 s | `make gates-reset` |
 
 The random top-level test turns on every line, server, host, key and reset
 impairment at once, with its parameters drawn from the seed. `make test` runs
@@ -198,47 +269,79 @@ proof instead. Rows that did not build or whose line was gone after later RTL
 changes have left the table, and new draws added rows in their place. A row whose
 line moved verbatim to another file follows it there.
 
-The last full run (`make mutants`, 6 minutes with four jobs) gave 22 killed, 6
-proved equivalent and 2 waived (rows 13 and 32, each with its reason in the table).
-Row 26 changes a reset value and is proved equivalent from reset by an sby miter of
+The last full run (`make mutants` in `.ci/run`) gave 22 killed, 6 proved
+equivalent and 2 waived (rows 13 and 32, each with its reason in the table). Row
+26 changes a reset value and is proved equivalent from reset by an sby miter of
 both trees. Rows 7 and 27 are proved on their unit with its unchanged submodules
 boxed, row 7 at the two-channel size. The top-level test `verdict_fill` kills row
-36.
+36. Row 23 left the table when the splitter's input register removed its line,
+and row 37 was drawn in its place. The gap manager's unit test does not catch row
+37, so the row names the top-level test `gap_table`, which does.
+
+## Release
+
+This is release 1.0 of Balsam-FH. For it we ran on the committed design:
+
+- `.ci/run` on a clean clone with an empty HOME, which ran `make lint test elab
+  coverage formal mutants` and passed all six targets in 16 minutes
+- `make model`, four models with no error
+- `make synth` for the full top and every unit (section Synthesis)
+- `make pnr-NAME` for each of the 11 layout runs, all passing with their
+  equivalence checks (section Place and route)
+- `make gates` on the synthesized full top, passing the `timing` test and the
+  reset check
+
+The missed targets and the proofs not decided are listed below.
 
 ## Known issues
 
-- The `latency_mixed` top-level test fails. A line's plaintext leaves in arrival
-  order, so a short in-order packet right behind a 1400-byte packet of another
-  channel on the same line leaves 88 to 91 cycles after its last input beat,
-  against the 24-cycle target. Meeting it needs a second release stream per line.
-  The test stays in and is reported as a known failure.
+None of these is a data corruption or a hang.
+
+- The `latency_mixed` and `latency_mixed_clear` top-level tests fail. A line's
+  plaintext leaves in arrival order, so a short in-order packet right behind a
+  1400-byte packet of another channel on the same line leaves 88 to 91 cycles
+  after its last input beat (89 on the clear build), against the 24-cycle target.
+  Meeting it needs a second release stream per line. The tests stay in and are
+  reported as known failures.
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
   released), and the latency and peer-fill targets do not hold then. The
   specification's Targets state this condition, and no test measures the overlap.
 - The peer-fill target is met for a fill of a channel whose earlier records had
   left the output. The specification's Targets give the conditions.
-- Synthesis misses 333 MHz in the static figure of the full top (-104.4 ps at
-  44 endpoints). The worst path runs in the reorder's drain from the pushed item
-  to the marker link RAM, and the sequencing core misses by 8.6 ps. Both meet in
-  their units alone. The drain path moved by more than 250 ps in the unit between
-  runs of equivalent forms of the list stage, so it is sensitive to mapping. The
-  layout-aware estimates of the full top (+3.4 ps), `bfh_gap_mgr` (+2.9 ps) and
-  `bfh_seq_arb` (+7.7 ps) leave little margin. For `bfh_gap_mgr` the limiting
-  path is the same-cycle gap lookup from input to output.
-- The reorder's low-water check counts unallocated cells, which runs ahead of the
-  reservation count by the cells of decided stores not yet written.
+- Synthesis misses 333 MHz on the full top (`make synth-bfh_top_enc`). The static
+  figure is -146.2 ps at 13 endpoints, all in the reorder's drain from the short
+  lane's pop register to the marker link RAM's read register, where one gate of
+  the smallest drive feeds 24 loads unbuffered in the static report. The
+  layout-aware estimate is +0.8 ps, on the sequencing core's path from a parked
+  verdict to its stage record. Every unit meets alone in both figures, and the
+  reduced reorder layout meets with +821.6 ps at the slow corner. The best full-top
+  figures seen were +12.1 ps (estimate) and +116.4 ps (static), on an earlier
+  form of the reorder's list stage. The static figure of `bfh_reorder` moved
+  between -564 and +354 ps across equivalent small RTL changes, and the
+  sequencing core's estimate by tens of ps, because synthesis spends spare time
+  on area.
 - A low-priority event of the sequencing core waits at most A + 6E + 30 cycles
   (430 at the shipped size, 70 at the formal size), counting cycles with marker
-  room. Assertions check it in every simulation, and its proof (`make
-  formal-known`) is undecided.
+  room. Assertions check it in every simulation. The proof that a ripe source is
+  passed by at most two grants of other ripe sources holds (`make formal`), but the
+  proof of the bound itself on the source select (`make formal-known`) gave no
+  result after 40 minutes of abc pdr. The proofs have not confirmed the step of
+  the derivation that counts a release of another channel only while two releases
+  interleave: when the marker room flag is clear between its steps, a single
+  release takes every counted cycle.
+- The pipeline rules that the source select proof takes as given, and the gap loss
+  bound, are checked as assertions in the seq_arb unit test only, not in the
+  top-level tests.
 - The proofs of at most once, order and the gap table are bounded at depth 10, and
-  the loss bound at depth 14 for age limits up to 11 cycles. abc pdr reached frame
-  8 after 11 minutes and frame 11 after 24 minutes of solver time without a result.
+  the loss bound at depth 14 for age limits up to 11 cycles. abc pdr and
+  k-induction gave no unbounded result (the induction step fails from unreachable
+  states), and no strengthening invariants were written. The core proofs tie the
+  marker room flag to set.
+- The reorder's low-water check counts unallocated cells, which runs ahead of the
+  reservation count by the cells of decided stores not yet written.
 - The pipeline model runs only at cut sizes (three sequences, two cells), where it
-  cannot reach review case S1. The seq_arb unit test and `drain_fill` cover S1. The
-  protocol model run took 762 s under heavy load, over the five-minute aim, with
-  the same state count as its 131 s run on a quiet machine.
+  cannot reach review case S1. The seq_arb unit test and `drain_fill` cover S1.
 - The reference model's late loss check assumes that a copy is classified within
   64 cycles of its last input beat and that fewer than 177 markers wait. It allows
   a due marker 64 free output cycles, a figure of its own, because the
@@ -249,12 +352,33 @@ boxed, row 7 at the two-channel size. The top-level test `verdict_fill` kills ro
   the meeting, the unit tests force the gap timer and counter meetings, and the key
   tests accept either outcome for a copy on an edge that the specification gives
   only as a bound.
-- The coverage run builds the encrypted testbench alone and runs the top-level
-  tests on seed 1, so the random test and the clear build's own lines are not
-  counted.
+- The coverage run counts both builds' top-level tests on seed 1, but not the
+  random test or further seeds.
 - The specification accepts a frame on the reply port that is not a reply but
   matches a flow as line B data. Whether that is wanted is open.
-- Place and route (`make pnr`), the equivalence check of routed netlists and the
-  gate-level runs have not been built. The full top (about 781,000 cells) is above
-  the 40,000-cell limit for one run, so it is planned unit by unit from one
-  configuration and SDC.
+- On the clear build a frame whose UDP length is below 24 ends its payload inside
+  the clear header. The specification does not say whether that is `RUNT` or
+  `TOO_LONG`, so no test sends one.
+- Some paths run from port to port through a unit by design: the gap manager's
+  neighbour read and free-entry pick, the verdict buffer's report in the cycle its
+  verdict arrives and its disposition and plaintext bypasses, and `req_ready` of
+  the request path. Each starts from a register in the neighbouring unit. The unit
+  layouts budget them with the SDC's port delays, and only the full-top synthesis
+  times them whole.
+- The layouts of `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are of
+  reduced sizes, whose tops clear the unused high bits of channel, gap index and
+  cell handle fields. The full top is not laid out, and the equivalence check
+  covers the layout runs only.
+- The layouts read copies of the `fakeregfile_128x64` and `fakeram7_2048x39`
+  abstracts with their M4 power stripes moved from 0.048 um to 0.096 um off the
+  pin edge. With the platform's own abstracts the router left 300 to 575 shorts
+  and spacing faults at those pins. Only the router's DRC ran, with no KLayout DRC
+  and no LVS.
+- The reduced layout of `bfh_reorder` grows from 36,916 to 65,580 cells. In an
+  earlier run about 20,000 of the added cells were hold buffers, mostly on port and
+  reset paths, because the SDC's port delays refer to the ideal clock while the
+  clock tree arrives about 256 ps late at the fast corner.
+- The equivalence check takes an x of the RTL as don't care where the reference
+  names one (a case without a default, a read past the end of an array, and some
+  reorder list state), as synthesis does. The gate-level runs use zero delay, and
+  the reset run holds the data inputs at 0.
