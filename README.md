@@ -229,9 +229,8 @@ record widths, and `bfh_aes_ctr` as one round stage. Slack is in ps.
 | `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 36,916 / 65,580 | 31 | +821.6 / +1544.8 | +74.3 / +22.4 | 0 | 0 | proved |
 | `bfh_csr` | reduced: 8 channels, 16 flow entries | 31,727 / 37,922 | 0 | +868.8 / +1573.0 | +59.5 / +32.9 | 0 | 0 | proved |
 
-The rows of `bfh_seq_arb`, `bfh_reorder` and `bfh_verdict_buf` were run on the
-committed design. The other rows were run on an earlier commit whose RTL of that
-unit is the same as the committed one.
+All rows come from one `make -j2 pnr` on the committed design, which took 16
+minutes.
 
 ## Verification
 
@@ -286,8 +285,8 @@ This is release 1.0 of Balsam-FH. For it we ran on the committed design:
   coverage formal mutants` and passed all six targets in 16 minutes
 - `make model`, four models with no error
 - `make synth` for the full top and every unit (section Synthesis)
-- `make pnr-NAME` for each of the 11 layout runs, all passing with their
-  equivalence checks (section Place and route)
+- `make pnr`, all 11 layout runs passing with their equivalence checks
+  (section Place and route)
 - `make gates` on the synthesized full top, passing the `timing` test and the
   reset check
 
