@@ -367,7 +367,7 @@ the waiting one, so each of the two others passes it at most once.
 
 The bound is checked as an assertion at the end of ``bfh_seq_select`` in
 every simulation (``low_wait``), and written as one immediate assertion for
-the proof at the formal size (``low_wait_bound``). The gap table raises the
+the proof (``low_wait_bound``). The gap table raises the
 event of a declaration within two cycles, and the decision and the output
 registers take two more, so a declaration whose event is raised first is
 reported within 440 cycles.
@@ -381,17 +381,24 @@ more after any other event, a decision that leaves a follow-up step adds no
 entry, only other verdicts add one, and the table holds E entries. The
 seq_arb unit test checks these rules on the core (``bfh_select_props``). The
 proof shows that an eligible ripe source is passed by at most two grants of
-other ripe sources (``turn_passes``). It did not decide the bound, and it
-does not confirm one step of the derivation above. A single release of
+other ripe sources (``turn_passes``). It proves the bound with one gap entry
+(E = 1, 52 cycles): abc pdr proves it for each low-priority source on its
+own, the flush and the exhaustion request once for each channel they hold
+(``wait_gap``, ``wait_flush_*``, ``wait_exhaust_*``), and ``low_wait_bound``
+follows from these. At the formal size (E = 4, 70 cycles) the bound is
+not decided: abc pdr ran past 40 minutes on the whole bound and past 16
+minutes on a single source without a result, and k-induction fails its step
+from an unreachable state in which ripe sources have waited past the bound
+while the room flag stays clear. The proof does not confirm one step of the
+derivation above. A single release of
 another channel takes every cycle with the room flag set when the flag is
 clear in the cycles between its steps. With a looser model, in which a
 verdict could both add an entry and start a release, and an exhaustion
 request that could change its channel, a flush waited 71 cycles at the
 formal size.
 
-The bound's proof runs apart from the gating ones (``make formal-known``),
-and the model's own invariants and the pass count are proved in ``make
-formal``.
+The bound's proofs at one gap entry, the model's own invariants at one and
+at four entries, and the pass count run in ``make formal``.
 
 Two releases of different channels that interleave take every decision slot
 until the shorter ends, and a verdict waits for them. This needs a session

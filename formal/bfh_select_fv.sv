@@ -2,20 +2,28 @@
 module bfh_select_fv
   import bfh_seq_pkg::*;
 #(
-    parameter bfh_pkg::bfh_cfg_t Cfg = bfh_pkg::BfhCfgFormal
+    // Gap entries of the table behind the select
+    parameter int unsigned GapEntries = bfh_pkg::BfhCfgFormal.GapEntries
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic [Sources-1:0] valid_i,
-    input logic [Sources-1:0][$clog2(Cfg.Channels)-1:0] channel_i,
+    input logic [Sources-1:0][$clog2(bfh_pkg::BfhCfgFormal.Channels)-1:0] channel_i,
     input logic room_i,
     input logic park_now_i,
     input logic gap_op_i,  // decision changes the gap table
     input logic follow_i,  // decision continues as a follow-up
     input logic loss_i,  // follow-up step frees an entry
-    input logic [$clog2(Cfg.GapEntries):0] gaps_i  // entries after another decision
+    input logic [$clog2(GapEntries):0] gaps_i  // entries after another decision
 );
 
+  function automatic bfh_pkg::bfh_cfg_t with_entries(input bfh_pkg::bfh_cfg_t cfg,
+                                                     input int unsigned entries);
+    cfg.GapEntries = entries;
+    return cfg;
+  endfunction
+
+  localparam bfh_pkg::bfh_cfg_t Cfg = with_entries(bfh_pkg::BfhCfgFormal, GapEntries);
   localparam int unsigned Channels = Cfg.Channels;
   localparam int unsigned Entries = Cfg.GapEntries;
   localparam int unsigned ChanBits = $clog2(Channels);
@@ -227,6 +235,23 @@ module bfh_select_fv
               u_select.low_ripe_q[0] == (u_select.low_age_q[0] == AgeBits'(AgeLimit)) &&
               u_select.low_ripe_q[1] == (u_select.low_age_q[1] == AgeBits'(AgeLimit)) &&
               u_select.low_ripe_q[2] == (u_select.low_age_q[2] == AgeBits'(AgeLimit)));
+    end
+  end
+
+  // Wait bound of each source on its own, the flush's and the exhaustion
+  // request's split by the channel they hold. Each is proved alone and then
+  // taken as given for low_wait_bound.
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      wait_gap : assert (u_select.wait_q[0] <= WaitBits'(WaitBound));
+      wait_flush_0 :
+      assert (u_select.low_chan_q[1] != ChanBits'(0) || u_select.wait_q[1] <= WaitBits'(WaitBound));
+      wait_flush_1 :
+      assert (u_select.low_chan_q[1] != ChanBits'(1) || u_select.wait_q[1] <= WaitBits'(WaitBound));
+      wait_exhaust_0 :
+      assert (u_select.low_chan_q[2] != ChanBits'(0) || u_select.wait_q[2] <= WaitBits'(WaitBound));
+      wait_exhaust_1 :
+      assert (u_select.low_chan_q[2] != ChanBits'(1) || u_select.wait_q[2] <= WaitBits'(WaitBound));
     end
   end
 

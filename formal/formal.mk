@@ -8,12 +8,12 @@ FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= $(shell nproc)
 FORMAL_SEQ_TASKS := generation bounded cover
 FORMAL_GAP_TASKS := progress
-FORMAL_SELECT_TASKS := helpers passes
+FORMAL_SELECT_TASKS := helpers passes small_helpers wait_gap wait_flush_0 wait_flush_1 \
+  wait_exhaust_0 wait_exhaust_1 wait
 
 # Known failures and undecided proofs, each with its reason. They run apart
 # from the gating target and fail until they prove.
-FORMAL_KNOWN := select-wait
-FORMAL_REASON_select-wait := the wait bound of the low-priority sources (70 cycles at the formal size) is not decided: abc pdr ran past 40 minutes without a result
+FORMAL_KNOWN :=
 
 .PHONY: formal formal-runs formal-known
 formal: | $(filter lint test elab coverage,$(MAKECMDGOALS))
