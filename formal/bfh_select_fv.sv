@@ -255,7 +255,9 @@ module bfh_select_fv
     end
   end
 
-  // Grants of other ripe sources while a ripe source could have been taken
+  // Cycles in which a ripe source could have been taken and was not. Such a
+  // cycle is counted whether or not another source is granted, so a select
+  // that grants nothing fails here too.
   logic [1:0] passes_q[LowSources];
 
   for (genvar i = 0; i < LowSources; i++) begin : g_pass
@@ -264,7 +266,7 @@ module bfh_select_fv
         passes_q[i] <= '0;
       end else if (!u_select.low_req[i] || u_select.low_taken[i]) begin
         passes_q[i] <= '0;
-      end else if (u_select.low_ready[i] && granted && !req[SRC_FOLLOW].valid &&
+      end else if (u_select.low_ready[i] && !req[SRC_FOLLOW].valid &&
                    passes_q[i] != '1) begin
         passes_q[i] <= passes_q[i] + 1'b1;
       end
