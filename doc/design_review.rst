@@ -7,7 +7,8 @@ reported faults they could show. A second review of the sequencing and line
 path added S1 to S6, a review of the per-channel drain added D1 to D14, a
 review of the sequencing core's event arbitration added A1 to A7, a review
 of the registered gap lookup added G1 and G2, and a review of the drain's
-timing changes added D17 and D18. A proof of the select found A8 and A9.
+timing changes added D17 and D18. A proof of the select found A8 and A9, and a
+review of its ripening-order grant added P1 and P2.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -375,7 +376,8 @@ Protocol models.
        the review.
      - medium
      - Ripe sources are granted in the order in which they ripened, and a
-       granted source goes behind the others when it ripens again.
+       granted source goes behind the sources that are ripe when it ripens
+       again.
      - proof of the select (``turn_passes`` in ``make formal``), ordering
        assertions of the select, seq_arb unit test
    * - G1
@@ -422,3 +424,24 @@ Protocol models.
      - The rows keep their drawn text. Row 31's line stays in the splitter,
        and row 23, whose line is gone, leaves the table for a new draw.
      - mutant table
+   * - P1
+     - The architecture said that a ripe source is passed only by a source
+       that ripened before it and that a granted source goes behind the others
+       when it ripens again. A source that ripens in the same cycle with a
+       lower index also goes first, and a source that ripens again goes ahead
+       of sources that are not yet ripe. The wait bound is not affected.
+     - low
+     - The architecture states the order as the select keeps it.
+     - proof of the select (``turn_passes`` in ``make formal``)
+   * - P2
+     - The proof of the pass count counted a pass only in a cycle in which
+       some source was granted, so a select that granted nothing while three
+       ripe sources were eligible, and so held the core, still passed it and
+       the seq_arb unit test, which never has three ripe sources eligible at
+       once. The committed select grants in that case.
+     - medium
+     - The pass counter of the proof counts every cycle in which a ripe source
+       could have been taken and was not, whether or not another source is
+       granted.
+     - proof of the select (``turn_passes`` in ``make formal``); no test brings
+       three ripe sources to eligibility in one cycle
