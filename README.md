@@ -246,8 +246,9 @@ minutes.
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
 | formal, gap declared lost within its bound | bounded, depth 14 (age limits up to 11 cycles) | `make formal` |
 | formal, invariants of the source select's pipeline model | proved, unbounded (k-induction) | `make formal` |
-| formal, at most two grants of other ripe sources ahead of a ripe low-priority source | proved, unbounded | `make formal` |
-| formal, low-priority source granted within 70 cycles at the formal size | undecided, abc pdr without a result after 40 minutes | `make formal-known` |
+| formal, a ripe low-priority source left untaken in at most two cycles in which it could be granted | proved, unbounded | `make formal` |
+| formal, low-priority source granted within A + 6E + 30 cycles with one gap entry (52 cycles), each source alone, the flush and the exhaustion request once for each channel they hold | proved, unbounded (abc pdr, 1.3 to 6.7 minutes a task) | `make formal` |
+| formal, the same bound at the formal size of four gap entries (70 cycles) | undecided, abc pdr without a result after 40 minutes | not run by a target |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
 | gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 153 s | `make synth-bfh_top_enc`, `make gates-top` |
@@ -323,10 +324,12 @@ None of these is a data corruption or a hang.
 - A low-priority event of the sequencing core waits at most A + 6E + 30 cycles
   (430 at the shipped size, 70 at the formal size), counting cycles with marker
   room. Assertions check it in every simulation. The proof that a ripe source is
-  passed by at most two grants of other ripe sources holds (`make formal`), but the
-  proof of the bound itself on the source select (`make formal-known`) gave no
-  result after 40 minutes of abc pdr. The proofs have not confirmed the step of
-  the derivation that counts a release of another channel only while two releases
+  passed by at most two other ripe sources holds (`make formal`), and the bound
+  itself is proved on the source select only with one gap entry (52 cycles,
+  `make formal`). At the formal size of four entries abc pdr gave no result after
+  40 minutes on the whole bound or 16 minutes on a single source, and k-induction
+  fails from unreachable states. The proofs have not confirmed the step of the
+  derivation that counts a release of another channel only while two releases
   interleave: when the marker room flag is clear between its steps, a single
   release takes every counted cycle.
 - The pipeline rules that the source select proof takes as given, and the gap loss
