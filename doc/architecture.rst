@@ -324,8 +324,8 @@ and the room flag is set. While a ripe source is eligible, only follow-up steps
 and eligible ripe sources are granted, the ripe sources in the order in which
 they ripened. Sources that ripen in the same cycle are ordered gap event,
 flush, exhaustion, and a source that is granted goes behind the sources that
-are ripe when it ripens again. The order is set a cycle before a source ripens and does not
-depend on the grant, which keeps it off the grant path. A ripe source that is
+are ripe when it ripens again. The order is set a cycle before a source
+ripens and does not depend on the grant, which keeps it off the grant path. A ripe source that is
 not eligible holds nothing back, so verdicts keep the slots that it cannot
 use, and each ripe source granted delays them by one cycle. Every low-priority
 request keeps its channel until it is granted. Gap events and flushes name
