@@ -283,7 +283,7 @@ and row 37 was drawn in its place. The gap manager's unit test does not catch ro
 This is release 1.0 of Balsam-FH. For it we ran on the committed design:
 
 - `.ci/run` on a clean clone with an empty HOME, which ran `make lint test elab
-  coverage formal mutants` and passed all six targets in 16 minutes
+  coverage formal mutants` and passed all six targets in 27 minutes
 - `make model`, four models with no error
 - `make synth` for the full top and every unit (section Synthesis)
 - `make pnr`, all 11 layout runs passing with their equivalence checks
