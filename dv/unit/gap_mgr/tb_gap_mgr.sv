@@ -128,6 +128,18 @@ module tb_gap_mgr;
     return found;
   endfunction
 
+  // Requests and losses of one gap since a cycle, against the counts expected
+  task automatic expect_outcome(input string what, input int index, input int gen,
+                                input longint after, input int want_requests,
+                                input int want_losses);
+    int got_requests = count_after(requests, index, gen, after);
+    int got_losses = count_after(losses, index, gen, after);
+    if (got_requests != want_requests || got_losses != want_losses) begin
+      $error("tb_gap_mgr: %s: %0d requests, %0d losses", what, got_requests, got_losses);
+      errors++;
+    end
+  endtask
+
   // Opens a one-entry gap on the entry offered in the cycle before and
   // returns its index, generation and opening cycle. The generation is read
   // by index, whose hit comes a cycle after the lookup.
@@ -307,12 +319,7 @@ module tb_gap_mgr;
     step(PeerWait / 2);
     regs.retry_limit = 4'd0;
     step(PeerWait + 8);
-    if (count_after(requests, index, gen, opened) != 0 ||
-        count_after(losses, index, gen, opened) != 1) begin
-      $error("tb_gap_mgr: limit written to 0 in the peer wait: %0d requests, %0d losses",
-             count_after(requests, index, gen, opened), count_after(losses, index, gen, opened));
-      errors++;
-    end
+    expect_outcome("limit written to 0 in the peer wait", index, gen, opened, 0, 1);
     close_gap(channel, index, met, closed);
     step(4);
     round++;
@@ -325,12 +332,7 @@ module tb_gap_mgr;
     step(PeerWait + 8);
     regs.retry_limit = 4'd1;
     step(Interval + 8);
-    if (count_after(requests, index, gen, opened) != 1 ||
-        count_after(losses, index, gen, opened) != 1) begin
-      $error("tb_gap_mgr: limit written to 1 after a request: %0d requests, %0d losses",
-             count_after(requests, index, gen, opened), count_after(losses, index, gen, opened));
-      errors++;
-    end
+    expect_outcome("limit written to 1 after a request", index, gen, opened, 1, 1);
     close_gap(channel, index, met, closed);
     step(4);
     round++;
