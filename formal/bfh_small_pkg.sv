@@ -13,6 +13,7 @@ package bfh_small_pkg;
   localparam int unsigned DeadlineW = bfh_pkg::DeadlineW;
   localparam int unsigned LenW = bfh_pkg::LenW;
   localparam int unsigned MsgCntW = bfh_pkg::MsgCntW;
+  localparam int unsigned PktIdW = $clog2(Cfg.HoldPackets);
 
   // Enumerations are shared with the full build.
   typedef bfh_pkg::line_e line_e;
@@ -25,6 +26,7 @@ package bfh_small_pkg;
 
   // RECORDS
   typedef struct packed {
+    logic [PktIdW-1:0]  pkt_id;
     line_e              line;
     logic               pass;
     logic               key_miss;
@@ -35,6 +37,7 @@ package bfh_small_pkg;
   } arb_verdict_t;
 
   typedef struct packed {
+    logic [PktIdW-1:0]  pkt_id;
     disp_e              action;
     logic [TicketW-1:0] ticket;
     logic [CellW-1:0]   handle;

@@ -72,6 +72,8 @@ package bfh_pkg;
   localparam int unsigned OffsetW = 16;       // window offsets in gap lookup
   localparam int unsigned BeatW = 128;
   localparam int unsigned KeepW = BeatW / 8;
+  localparam int unsigned PktIdW = $clog2(BfhCfgEnc.HoldPackets);  // verdict buffer packet index
+  localparam int unsigned LineStreams = 2;  // release streams of one verdict buffer
 
   // WIRE FORMAT
   // Internal 128-bit blocks hold wire byte 0 in bits 127:120, as AES and GHASH
@@ -193,6 +195,7 @@ package bfh_pkg;
 
   // VERDICT BUFFER TO SEQ_ARB
   typedef struct packed {
+    logic [PktIdW-1:0]  pkt_id;   // packet's index in its verdict buffer
     line_e              line;
     logic               pass;
     logic               key_miss;
@@ -202,7 +205,7 @@ package bfh_pkg;
     logic [LenW-1:0]    text_bytes;
   } arb_verdict_t;
 
-  // SEQ_ARB TO VERDICT BUFFER (one per verdict, in order, per line)
+  // SEQ_ARB TO VERDICT BUFFER (one per verdict, named by its packet index)
   typedef enum logic [1:0] {
     DISP_DROP    = 2'd0,
     DISP_DELIVER = 2'd1,
@@ -210,6 +213,7 @@ package bfh_pkg;
   } disp_e;
 
   typedef struct packed {
+    logic [PktIdW-1:0]  pkt_id;   // as the verdict's
     disp_e              action;
     logic [TicketW-1:0] ticket;   // DELIVER
     logic [CellW-1:0]   handle;     // STORE: packet handle, its first cell

@@ -388,6 +388,8 @@ module bfh_seq_arb #(
       .list_op_t(list_op_t),
       .gap_op_t (gap_op_t)
   ) u_decide (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
       .stage_i         (s1_q),
       .hit_i           (gap_hit_i),
       .hit_gen_i       (gap_hit_gen_i),
@@ -449,8 +451,10 @@ module bfh_seq_arb #(
     drain_inc    = drain_inc_raw && !failed_early;
     seg_we       = seg_we_raw && !failed_early;
     seen_valid   = seen_valid_raw && !failed_early;
+    disp_d.pkt_id = s1_q.verdict.pkt_id;
     if (failed_early) begin
       disp_d                = '0;
+      disp_d.pkt_id         = s1_q.verdict.pkt_id;
       disp_d.action         = DISP_DROP;
       cnt_d                 = '0;
       cnt_d[CNT_AUTH_FAIL]  = 1'b1;

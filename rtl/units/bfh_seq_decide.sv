@@ -10,6 +10,12 @@ module bfh_seq_decide #(
     parameter type               list_op_t = bfh_pkg::list_op_t,
     parameter type               gap_op_t  = bfh_pkg::gap_op_t
 ) (
+    // Clock and reset, read only by the checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk_i,
+    input logic rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // The stage record and the neighbour entry are read only in part.
     /* verilator lint_off UNUSEDSIGNAL */
     input  stage_t                                stage_i,
@@ -571,33 +577,32 @@ module bfh_seq_decide #(
 `ifndef SYNTHESIS
   // In order per channel: a direct delivery is always the next sequence,
   // and a loss marker starts at it, at the channel's lowest gap.
-  always_comb begin
-    if (stage_i.valid && disp_valid_o && disp_o.action == DISP_DELIVER &&
-        stage_i.cls == CLS_IN_ORDER) begin
-      assert final (stage_i.seq == stage_i.state.next)
-      else $error("bfh_seq_decide: direct delivery out of order");
-    end
-    // A loss follow-up right behind a peer fill reads the entry a cycle before
-    // the fill's close clears its first flag, so only the sequence is checked
-    // there. A marker at next is at the channel's lowest gap in either case.
-    if (do_loss) begin
-      assert final (hit_i.lo == stage_i.state.next && (hit_i.ins_none || stage_i.kind == EV_FOLLOW))
-      else $error("bfh_seq_decide: loss marker not at the channel's next sequence");
-    end
-    if (stage_i.valid && stage_i.kind == EV_VERDICT && stage_i.cls == CLS_IN_ORDER &&
-        hit_i.hit) begin
-      assert final (hit_i.state != GAP_LOST && hit_i.ins_none && at_lo)
-      else $error("bfh_seq_decide: lowest gap lost or not at next");
-    end
-    if (gap_valid_o && (gap_o.op == GAP_OP_OPEN || gap_o.op == GAP_OP_SPLIT)) begin
-      assert final (free_valid_i)
-      else $error("bfh_seq_decide: gap allocation without a free entry");
-    end
-    if (store_o) begin
-      assert final (alloc_valid_i && resv_i >= stage_i.cells)
-      else $error("bfh_seq_decide: store without cells");
-    end
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stage_i.valid && disp_valid_o && disp_o.action == DISP_DELIVER &&
+                   stage_i.cls == CLS_IN_ORDER |-> stage_i.seq == stage_i.state.next)
+  else $error("bfh_seq_decide: direct delivery out of order");
+
+  // A loss follow-up right behind a peer fill reads the entry a cycle before
+  // the fill's close clears its first flag, so only the sequence is checked
+  // there. A marker at next is at the channel's lowest gap in either case.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   do_loss |-> hit_i.lo == stage_i.state.next &&
+                   (hit_i.ins_none || stage_i.kind == EV_FOLLOW))
+  else $error("bfh_seq_decide: loss marker not at the channel's next sequence");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stage_i.valid && stage_i.kind == EV_VERDICT && stage_i.cls == CLS_IN_ORDER &&
+                   hit_i.hit |-> hit_i.state != GAP_LOST && hit_i.ins_none && at_lo)
+  else $error("bfh_seq_decide: lowest gap lost or not at next");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   gap_valid_o && (gap_o.op == GAP_OP_OPEN || gap_o.op == GAP_OP_SPLIT) |->
+                   free_valid_i)
+  else $error("bfh_seq_decide: gap allocation without a free entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   store_o |-> alloc_valid_i && resv_i >= stage_i.cells)
+  else $error("bfh_seq_decide: store without cells");
 `endif
 
 endmodule

@@ -564,6 +564,9 @@ module bfh_verdict_buf #(
                    disp_stale_q |-> disp_count == PktPtrW'(1))
   else $error("bfh_verdict_buf: stale disposition behind others");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_ready |-> disp.pkt_id == head_ptr_q[PktAddrW-1:0])
+  else $error("bfh_verdict_buf: disposition names another packet");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    src_valid_o && !src_ready_i |=> src_valid_o && $stable(
       src_o
   ))

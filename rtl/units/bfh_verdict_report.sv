@@ -196,6 +196,7 @@ module bfh_verdict_report #(
 
   always_comb begin
     arb_o            = '0;
+    arb_o.pkt_id     = report_ptr_q[PktAddrW-1:0];
     arb_o.line       = report_route_q.line;
     arb_o.pass       = report_pass;
     arb_o.key_miss   = !report_hit_q;

@@ -192,6 +192,7 @@ module verdict_buf_harness #(
       t = disp_line.pop_front();
       p = pkts[t.index];
       disp_valid = 1'b1;
+      disp.pkt_id = PktIdW'(t.index);
       disp.action = p.action;
       disp.ticket = p.ticket;
       disp.handle = p.handle;
@@ -293,7 +294,8 @@ module verdict_buf_harness #(
         p = pkts[report_idx];
         if (arb.line !== p.d.line || arb.pass !== p.pass || arb.key_miss !== !p.hit ||
             arb.channel !== p.d.channel || arb.seq !== p.d.seq ||
-            arb.msg_count !== p.d.msg_count || arb.text_bytes !== p.d.text_bytes)
+            arb.msg_count !== p.d.msg_count || arb.text_bytes !== p.d.text_bytes ||
+            arb.pkt_id !== PktIdW'(report_idx))
           fail($sformatf("verdict report %p for packet %0d", arb, report_idx));
         if (!p.pass) p.action = DISP_DROP;
         else if (no_drop) p.action = $urandom_range(1) ? DISP_DELIVER : DISP_STORE;
