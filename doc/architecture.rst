@@ -205,7 +205,9 @@ no combinational path runs from AES through GHASH into the verdict buffer.
 
 Line B takes replies from the reply MAC between its own packets, line B first.
 A reply is recognised by the block's unicast address and port and is tagged
-line R.
+line R. The merge marks each beat with its port, so a frame of the reply MAC
+that is not a reply is dropped at the header decision (``NOT_REPLY``) and
+never reaches the flow lookup.
 
 Sequencing core
 ---------------

@@ -214,8 +214,13 @@ destination port equal the block's own unicast address and port (``LOCAL_IP`` an
 from its Ethernet, IPv4 and UDP headers. Its channel comes from the clear header,
 and it is tagged line R. Replies are merged into line B's path between frames, line
 B first, so a reply waits while line B carries traffic, and a reply that has started
-runs to its end. A frame on the reply port that is not a reply is handled as a line
-B frame. It goes through the flow lookup, and its errors count on line B.
+runs to its end.
+
+A frame on the reply port that is not a reply is dropped and counted in line R's
+``NOT_REPLY`` counter (see Receive checks). It never goes through the flow lookup
+and is never taken as line B data, so a stray multicast frame on the server's link
+cannot open a gap, win a sequence or reset a session. Every receive error of a
+frame from the reply port counts on line R.
 
 Request frame
 ~~~~~~~~~~~~~
@@ -258,7 +263,7 @@ Receive checks
 
 The checks below run in this order. A frame that fails one is dropped whole and
 counted in the per-line error counter named, and nothing of it reaches the
-sequencing logic. Replies are counted on line R.
+sequencing logic. Replies and every frame of the reply port are counted on line R.
 
 .. list-table::
    :header-rows: 1
@@ -280,6 +285,13 @@ sequencing logic. Replies are counted on line R.
    * - IPv4 header checksum
      - dropped
      - ``CHECKSUM``
+   * - UDP length below 24 in the clear build, so the clear header does not fit in
+       the UDP payload
+     - dropped
+     - ``RUNT``
+   * - frame of the reply port that is not a reply
+     - dropped
+     - ``NOT_REPLY``
    * - no matching flow, or channel byte unequal to the flow's channel, or a reply
        whose channel is 32 or more
      - dropped
@@ -290,9 +302,11 @@ sequencing logic. Replies are counted on line R.
    * - header version
      - dropped
      - ``VERSION``
-   * - text longer than 1440 bytes, or UDP length below 40 (24 in the clear build)
+   * - text longer than 1440 bytes, or UDP length below 40 in the encrypted build
      - dropped
      - ``TOO_LONG``
+
+A frame that meets more than one row counts only in the first.
 
 A frame that passes these checks is announced to the decrypt path. If it then ends
 before the end that its UDP length gives, it is counted ``TRUNCATED``, and if its
@@ -922,6 +936,12 @@ cycle's worth of time early.
      - RO
      - 0
      - 32-bit per-line error counter k of line l (0 A, 1 B, 2 R)
+   * - 0x0938
+     - ``LINE_ERR2_14``
+     - RO
+     - 0
+     - ``NOT_REPLY``, frames of the reply port that are not replies. Index 14 of
+       lines A and B (0x0838 and 0x08B8) reads as zero
    * - 0x0A00 + 8k
      - ``GLOBAL_k``
      - RO
@@ -1000,6 +1020,10 @@ the clear build the key registers are unmapped.
    * - 13
      -
      - ``RESET``
+     -
+   * - 14
+     -
+     - ``NOT_REPLY``
      -
 
 ``REPLY_MATCHED`` counts verified replies that fall in an outstanding request,
