@@ -132,6 +132,12 @@ Specification
      - ``truncation``
      - ``c_cnt_runt``
    * - receive checks
+     - clear build, every UDP length from 0 to 23 (``RUNT``), with and without a
+       VLAN tag, and the same frames below 40 in the encrypted build
+       (``TOO_LONG``)
+     - rx_parse unit test
+     -
+   * - receive checks
      - EtherType, protocol, fragment, total length and UDP length (``IP_FORMAT``)
      - ``truncation``, ``udp_length``
      - ``c_cnt_ip_format``
@@ -143,6 +149,20 @@ Specification
      - no flow and wrong channel byte (``NO_FLOW``)
      - ``truncation``
      - ``c_cnt_no_flow``
+   * - receive checks
+     - frames of the reply port that are not replies (``NOT_REPLY`` on line R) on
+       both builds: a feed frame of a valid flow, ``LOCAL_IP`` with another
+       port, another address with ``LOCAL_PORT``, and reply-port frames with
+       earlier errors, which count on line R. Each is followed by a reply that
+       must pass, and line B frames to a near-miss address count ``NO_FLOW`` on
+       line B
+     - rx_parse unit test
+     -
+   * - receive checks
+     - the first of several failed checks decides (a short UDP length with no
+       flow, a text over 1440 bytes on a disabled channel or with a wrong version)
+     - rx_parse unit test
+     -
    * - receive checks
      - disabled channel (``DISABLED``)
      - ``truncation``
@@ -445,6 +465,11 @@ Specification
      - a counter read across the carry into its high word, with one increment
        swept over the low-word read, and high-word reads that do not follow a
        low-word read (a carry needs 2^32 increments at the top level)
+     - csr unit test
+     -
+   * - registers
+     - ``NOT_REPLY`` of line R read back on both builds, the same events on lines
+       A and B counted nowhere, and every line counter cleared by a reset
      - csr unit test
      -
    * - registers

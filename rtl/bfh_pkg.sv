@@ -386,9 +386,10 @@ package bfh_pkg;
     LERR_FRAMING    = 10,
     LERR_STALE      = 11,
     LERR_LATE_REPLY = 12,
-    LERR_RESET      = 13
+    LERR_RESET      = 13,
+    LERR_NOT_REPLY  = 14   // line R only
   } line_err_e;
-  localparam int unsigned LineErrors = 14;
+  localparam int unsigned LineErrors = 15;
 
   // Parsers post RUNT to MAC_ERROR, seq_arb KEY_MISS to RESET, deliver FRAMING
   typedef struct packed {

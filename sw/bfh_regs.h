@@ -152,7 +152,8 @@
 #define BFH_LERR_STALE      11u
 #define BFH_LERR_LATE_REPLY 12u
 #define BFH_LERR_RESET      13u
-#define BFH_LINE_ERRORS     14u
+#define BFH_LERR_NOT_REPLY  14u /* line R only, reads 0 on lines A and B */
+#define BFH_LINE_ERRORS     15u
 
 /* GLOBAL COUNTERS (k of BFH_GLOBAL_LO and BFH_GLOBAL_HI) */
 #define BFH_GLOB_REQ_SENT        0u

@@ -43,6 +43,11 @@ module bfh_csr_err_cnt #(
     end
   end
 
+  // NOT_REPLY is kept for line R alone
+  function automatic logic line_counted(input int l, input int k);
+    return (k != int'(LERR_NOT_REPLY)) || (l == int'(LINE_R));
+  endfunction
+
   // LINE ERROR COUNTERS
   // Every port can hit the same counter in one cycle, so each counter adds
   // the number of ports that hit it.
@@ -71,7 +76,11 @@ module bfh_csr_err_cnt #(
     end else begin
       for (int l = 0; l < Lines; l++) begin
         for (int k = 0; k < LineErrors; k++) begin
-          line_count[l][k] <= line_count[l][k] + LineCountW'(line_add[l][k]);
+          if (line_counted(l, k)) begin
+            line_count[l][k] <= line_count[l][k] + LineCountW'(line_add[l][k]);
+          end else begin
+            line_count[l][k] <= '0;
+          end
         end
       end
     end

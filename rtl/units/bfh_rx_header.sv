@@ -87,12 +87,14 @@ module bfh_rx_header #(
   logic  [        15:0] total_len_q;
   logic  [        15:0] group_hi_q;
   logic                 reply_q;
+  logic                 not_reply_q;  // reply MAC frame that is not a reply
   line_e                line_q;
   logic  [         7:0] channel_q;
   logic                 channel_range_q;
   logic                 channel_enabled_q;
   logic                 version_ok_q;
-  logic                 length_err_q;
+  logic                 length_short_q;
+  logic                 length_long_q;
   logic                 length_mismatch_q;
   logic  [  EpochW-1:0] epoch_q;
   logic  [ MsgCntW-1:0] msg_count_q;
@@ -148,7 +150,9 @@ module bfh_rx_header #(
   logic             reply2;
   logic             channel_range2;
   logic             channel_enabled2;
-  logic             length_err2;
+  logic             from_reply2;
+  logic             length_short2;
+  logic             length_long2;
   logic             length_mismatch2;
   logic [     15:0] text_bytes2;
   logic [     15:0] last_byte2;
@@ -161,6 +165,7 @@ module bfh_rx_header #(
   assign version2 = vlan_q ? byte_at(din, 14) : byte_at(din, 10);
   assign channel2 = vlan_q ? byte_at(din, 15) : byte_at(din, 11);
   assign reply2 = ReplyMerge && (group2 == local_ep_i.ip) && (port2 == local_ep_i.port);
+  assign from_reply2 = ReplyMerge && in_beat.from_reply;
   assign channel_range2 = (channel2 < 8'(Cfg.Channels));
 
   always_comb begin
@@ -171,8 +176,8 @@ module bfh_rx_header #(
   end
 
   assign length_mismatch2 = (udp_len2 != total_len_q - IpHdrBytes);
-  assign length_err2 = (udp_len2 < 16'(OverheadBytes)) ||
-      (udp_len2 > 16'(OverheadBytes + MaxTextBytes));
+  assign length_short2 = (udp_len2 < 16'(OverheadBytes));
+  assign length_long2 = (udp_len2 > 16'(OverheadBytes + MaxTextBytes));
   assign text_bytes2 = udp_len2 - 16'(OverheadBytes);
   assign last_rem2 = text_bytes2[3:0] - 4'd1;
   assign last_byte2 = udp_len2 + PktEndBase + (vlan_q ? 16'd4 : 16'd0);
@@ -220,12 +225,14 @@ module bfh_rx_header #(
         default: begin
           csum_total_q      <= csum_sum2;
           reply_q           <= reply2;
-          line_q            <= reply2 ? LINE_R : Line;
+          not_reply_q       <= from_reply2 && !reply2;
+          line_q            <= (reply2 || from_reply2) ? LINE_R : Line;
           channel_q         <= channel2;
           channel_range_q   <= channel_range2;
           channel_enabled_q <= channel_range2 && channel_enabled2;
           version_ok_q      <= (version2 == HdrVersion);
-          length_err_q      <= length_err2;
+          length_short_q    <= length_short2;
+          length_long_q     <= length_long2;
           length_mismatch_q <= length_mismatch2;
           epoch_q           <= byte_at(din, 12);
           msg_count_q       <= word_at(din, 14);
@@ -263,14 +270,20 @@ module bfh_rx_header #(
       head_cause = LERR_IP_FORMAT;
     end else if (!csum_ok) begin
       head_cause = LERR_CHECKSUM;
-    end else if (length_err_q) begin
-      head_cause = LERR_TOO_LONG;
+    end else if ((Cfg.Encrypted == 0) && length_short_q) begin
+      // The clear build's lower bound is the end of the clear header, so a
+      // shorter UDP length leaves part of the header outside the packet.
+      head_cause = LERR_RUNT;
+    end else if (not_reply_q) begin
+      head_cause = LERR_NOT_REPLY;
     end else if (!channel_range_q || (!reply_q && !(flow_hit && flow_channel_ok))) begin
       head_cause = LERR_NO_FLOW;
     end else if (!channel_enabled_q) begin
       head_cause = LERR_DISABLED;
     end else if (!version_ok_q) begin
       head_cause = LERR_VERSION;
+    end else if (length_short_q || length_long_q) begin
+      head_cause = LERR_TOO_LONG;
     end else begin
       head_err = 1'b0;
     end

@@ -90,6 +90,7 @@ module bfh_rx_merge #(
       reply_in.keep = reply_tkeep_i;
       reply_in.last = reply_tlast_i;
       reply_in.user = reply_tuser_i;
+      reply_in.from_reply = 1'b1;
       reply_in.time_stamp = time_i;
     end
 

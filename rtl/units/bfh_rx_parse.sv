@@ -68,6 +68,7 @@ module bfh_rx_parse #(
     logic [KeepW-1:0] keep;
     logic             last;
     logic             user;
+    logic             from_reply;  // beat of the reply MAC
     logic [TimeW-1:0] time_stamp;
   } beat_t;
 
@@ -462,7 +463,7 @@ module bfh_rx_parse #(
     if (head_beat && in_beat.last) begin
       err_now   = 1'b1;
       err_cause = in_beat.user ? LERR_MAC_ERROR : LERR_RUNT;
-      err_line  = Line;
+      err_line  = in_beat.from_reply ? LINE_R : Line;
     end else if (head_last_beat && head_err) begin
       err_now   = 1'b1;
       err_cause = head_cause;
@@ -535,6 +536,12 @@ module bfh_rx_parse #(
                    blk_valid_o && blk_o.kind == BLK_TAG |->
                    assert_text_q == (BlkCntW + 1)'((32'(desc_o.text_bytes) + 15) >> 4))
   else $error("bfh_rx_parse: TEXT count differs from the descriptor");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   err_now && err_cause == LERR_NOT_REPLY |-> err_line == LINE_R)
+  else $error("bfh_rx_parse: NOT_REPLY counted outside line R");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_go && in_beat.from_reply |->
+                   hdr_line == LINE_R)
+  else $error("bfh_rx_parse: a frame of the reply MAC announced outside line R");
   assert property (@(posedge clk_i) disable iff (!rst_ni) body_beat |-> beat_idx_q <= hdr_end_beat)
   else $error("bfh_rx_parse: body beat past the packet end");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

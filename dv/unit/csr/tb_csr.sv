@@ -442,6 +442,11 @@ module tb_csr;
   bit     focus_only = 1'b0;
   bit     manual_events = 1'b0;
 
+  // NOT_REPLY exists on line R alone
+  function automatic bit counts_on(input line_e line, input int k);
+    return (k != LERR_NOT_REPLY) || (line == LINE_R);
+  endfunction
+
   function automatic void clear_models();
     foreach (chan_model[c, k]) chan_model[c][k] = 0;
     foreach (line_model[l, k]) line_model[l][k] = 0;
@@ -460,7 +465,7 @@ module tb_csr;
       for (int p = 0; p < LerrPorts; p++) begin
         if (lerr_valid[p]) begin
           for (int k = 0; k < LineErrors; k++) begin
-            if (lerr[p].inc[k]) line_model[lerr[p].line][k]++;
+            if (lerr[p].inc[k] && counts_on(lerr[p].line, k)) line_model[lerr[p].line][k]++;
           end
         end
       end
@@ -697,6 +702,58 @@ module tb_csr;
         fail($sformatf("%s flow entry %0d output", build, e));
       end
     end
+  endtask
+
+  // Line R's NOT_REPLY read back on both builds, the same events on lines A
+  // and B counted nowhere, then every line counter cleared by a reset. The
+  // encrypted build starts from the count of the random traffic and the
+  // clear build from zero.
+  task automatic test_line_reset();
+    longint posted[2];
+    for (int b = 0; b < 2; b++) begin
+      sel_clear = b[0];
+      posted[b] = (b == 0) ? line_model[LINE_R][LERR_NOT_REPLY] : 0;
+      manual_events = 1'b1;
+      for (int n = 0; n < 40; n++) begin
+        @(posedge clk);
+        #0.2;
+        lerr_valid = '0;
+        for (int p = 0; p < LerrPorts; p++) begin
+          if ($urandom_range(2) != 0) begin
+            lerr_valid[p] = 1'b1;
+            lerr[p].line = line_e'($urandom_range(Lines - 1));
+            lerr[p].inc = LineErrors'(1) << LERR_NOT_REPLY;
+            if (lerr[p].line == LINE_R) posted[b]++;
+          end
+        end
+      end
+      @(posedge clk);
+      #0.2;
+      lerr_valid = '0;
+      manual_events = 1'b0;
+      step(4);
+      if (posted[b] == 0) fail("no NOT_REPLY event posted on line R");
+      expect_read(line_addr(LINE_R, LERR_NOT_REPLY), 32'(posted[b]), 2'b00,
+                  "NOT_REPLY of line R");
+      expect_read(line_addr(LINE_A, LERR_NOT_REPLY), 32'h0, 2'b00, "NOT_REPLY of line A");
+      expect_read(line_addr(LINE_B, LERR_NOT_REPLY), 32'h0, 2'b00, "NOT_REPLY of line B");
+    end
+    sel_clear = 1'b0;
+
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    step(1);
+    clear_models();
+    for (int b = 0; b < 2; b++) begin
+      sel_clear = b[0];
+      for (int l = 0; l < Lines; l++) begin
+        for (int k = 0; k < LineErrors; k++) begin
+          expect_read(line_addr(l, k), 32'h0, 2'b00, $sformatf("line %0d error %0d after reset", l, k));
+        end
+      end
+    end
+    sel_clear = 1'b0;
   endtask
 
   task automatic test_same_cycle();
@@ -1194,6 +1251,8 @@ module tb_csr;
     test_access(map_clear, "clear");
     check_outputs(map_clear, regs_c, flow_c, "clear");
     sel_clear = 1'b0;
+
+    test_line_reset();
 
     if (errors == 0) begin
       $display("PASS tb_csr registers %0d and %0d key commands %0d", map.size(), map_clear.size(),

@@ -30,6 +30,7 @@ LERR_VERSION = 5
 LERR_TOO_LONG = 6
 LERR_TRUNCATED = 7
 LERR_MAC_ERROR = 8
+LERR_NOT_REPLY = 14
 
 LOCAL_IP = "10.1.0.7"
 LOCAL_PORT = 40000
@@ -177,7 +178,9 @@ def reference(setup, frame, enc, merge, line):
         dst = struct.unpack(">I", padded[30 + v : 34 + v])[0]
         dport = struct.unpack(">H", padded[36 + v : 38 + v])[0]
         reply = dst == ip_int(LOCAL_IP) and dport == LOCAL_PORT
-    fline = LINE_R if reply else line
+    # every frame of the reply MAC counts on line R
+    from_reply = merge and frame.src == 1
+    fline = LINE_R if reply or from_reply else line
     if frame.mac_error and beats <= 4:
         return ("err", LERR_MAC_ERROR, fline)
     if n < text_start:
@@ -205,8 +208,10 @@ def reference(setup, frame, enc, merge, line):
     if total != 0xFFFF:
         return ("err", LERR_CHECKSUM, fline)
     overhead = 8 + 16 + (16 if enc else 0)
-    if udp_len < overhead or udp_len > overhead + MAX_TEXT:
-        return ("err", LERR_TOO_LONG, fline)
+    if not enc and udp_len < 8 + 16:
+        return ("err", LERR_RUNT, fline)
+    if from_reply and not reply:
+        return ("err", LERR_NOT_REPLY, fline)
     hdr = fr[text_start - 16 : text_start]
     chan_byte = hdr[1]
     if chan_byte >= CHANNELS:
@@ -223,6 +228,8 @@ def reference(setup, frame, enc, merge, line):
         return ("err", LERR_DISABLED, fline)
     if hdr[0] != (0x01 if enc else 0x02):
         return ("err", LERR_VERSION, fline)
+    if udp_len < overhead or udp_len > overhead + MAX_TEXT:
+        return ("err", LERR_TOO_LONG, fline)
     text_len = udp_len - overhead
     end = udp0 + udp_len
     blocks = (text_len + 15) // 16
@@ -352,9 +359,29 @@ def error_frames(setup, enc, rng, seq):
             g(text_len=64, len_ip=20 + 8 + 16 + 64 + (16 if enc else 0) + 4),
             g(text_len=0, len_udp=overhead - 1, len_ip=20 + overhead - 1),  # shorter than header
             g(text_len=1440, extra_text=b"\x00"),        # 1441 text bytes
+            # length errors meet later checks, which decide
+            g(text_len=0, len_udp=overhead - 1, len_ip=20 + overhead - 1,
+              group=ip_int("239.9.9.9")),
+            g(text_len=1440, extra_text=b"\x00", channel=29),
+            g(text_len=1440, extra_text=b"\x00", version=0x07),
             g(text_len=200),                             # a good frame between errors
         ]
     rng.shuffle(out)
+    return out, seq
+
+
+def short_udp_frames(setup, enc, rng, seq):
+    """Every UDP length below the overhead, with lengths that agree and a valid checksum."""
+    out = []
+    overhead = 40 if enc else 24
+    for vlan in (False, True):
+        for udp_len in range(overhead):
+            seq += 1
+            out.append(good(setup, enc, rng, seq, text_len=0, vlan=vlan, channel=6,
+                            len_udp=udp_len, len_ip=20 + udp_len))
+            if udp_len % 8 == 3:
+                seq += 1
+                out.append(good(setup, enc, rng, seq, text_len=rng.choice([0, 20, 64]), vlan=vlan))
     return out, seq
 
 
@@ -415,6 +442,9 @@ def write_harness(path, rng, enc, merge, line):
 
     frames, seq = error_frames(setup, enc, rng, seq)
     w.section("errors", 1, 1, 0, frames)
+
+    frames, seq = short_udp_frames(setup, enc, rng, seq)
+    w.section("short_udp", 1, 1, 0, frames)
 
     frames, seq = trunc_frames(setup, enc, rng, seq)
     w.section("truncation", 1, 1, 0, frames)
@@ -489,6 +519,48 @@ def write_merge(w, setup, enc, rng, seq):
             seq += 1
             f = good(setup, enc, rng, seq)
         frames.append(f)
+    # Frames on the reply MAC that are not replies, each followed by a reply.
+    # The feed frame matches a valid flow, so it would be taken as line B data
+    # if the flow lookup saw it.
+    def stray(**kw):
+        nonlocal seq
+        seq += 1
+        f = good(setup, enc, rng, seq, **kw)
+        f.src = 1
+        return f
+
+    local = ip_int(LOCAL_IP)
+    strays = [
+        stray(),
+        stray(vlan=True),
+        stray(group=local, dport=LOCAL_PORT + 1),
+        stray(group=local, dport=LOCAL_PORT - 1, vlan=True),
+        stray(group=local + 1, dport=LOCAL_PORT),
+        stray(group=local, dport=setup.flows[5][2], channel=5),
+        stray(flow=5, channel=5, chan_byte=40),
+        stray(text_len=0, len_udp=20, len_ip=40),
+        stray(text_len=100, bad_checksum=True),
+        stray(text_len=100, proto=6),
+        stray(text_len=40, cut=33),
+        stray(text_len=40, cut=33, mac_error=True),
+        stray(text_len=1440, extra_text=b"\x00"),
+    ]
+    for f in strays:
+        frames.append(f)
+        f = reply(rng.randint(0, 28))
+        f.src = 1
+        frames.append(f)
+    # replies to the block's address on the line MAC, and near misses there
+    seq += 1
+    frames.append(good(setup, enc, rng, seq, group=local, dport=LOCAL_PORT + 1))
+    frames.append(reply(rng.randint(0, 28)))
+    seq += 1
+    frames.append(good(setup, enc, rng, seq, group=local + 1, dport=LOCAL_PORT))
+    # reply-port frames too short for the clear header, a reply and a stray
+    f = reply(7, text_len=0, len_udp=16, len_ip=36)
+    f.src = 1
+    frames.append(f)
+    frames.append(stray(text_len=0, len_udp=23, len_ip=43, vlan=True))
     # bad replies on the reply MAC: MAC error early and late, and truncation
     for extra in ({"mac_error": True, "text_len": 100},
                   {"mac_error": True, "text_len": 100, "cut": 40},
@@ -533,7 +605,7 @@ def main():
     rng = random.Random(20260101)
     summary = []
     for name, enc, merge, line in (("enc_a", 1, 0, LINE_A), ("enc_b", 1, 1, LINE_B),
-                                   ("clear_a", 0, 0, LINE_A)):
+                                   ("clear_a", 0, 0, LINE_A), ("clear_b", 0, 1, LINE_B)):
         counts = write_harness(os.path.join(outdir, name + ".vec"), rng, enc, merge, line)
         summary.append("%s %s" % (name, " ".join("%d:%d" % kv for kv in sorted(counts.items()))))
     with open(os.path.join(outdir, "summary.txt"), "w") as f:
