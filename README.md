@@ -356,11 +356,6 @@ None of these is a data corruption or a hang.
   only as a bound.
 - The coverage run counts both builds' top-level tests on seed 1, but not the
   random test or further seeds.
-- The specification accepts a frame on the reply port that is not a reply but
-  matches a flow as line B data. Whether that is wanted is open.
-- On the clear build a frame whose UDP length is below 24 ends its payload inside
-  the clear header. The specification does not say whether that is `RUNT` or
-  `TOO_LONG`, so no test sends one.
 - Some paths run from port to port through a unit by design: the gap manager's
   neighbour read and free-entry pick, the verdict buffer's report in the cycle its
   verdict arrives and its disposition and plaintext bypasses, and `req_ready` of
