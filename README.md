@@ -185,7 +185,7 @@ alone with the port delays of `syn/bfh.sdc`.
 | run | cells | registers | macros | estimate | static |
 |---|---|---|---|---|---|
 | `bfh_top_enc` | 789,091 | 119,315 | 82 | +0.8 | -146.2 (13 endpoints) |
-| `bfh_rx_parse` | 11,138 | 1,383 | 0 | +738.8 | +769.6 |
+| `bfh_rx_parse` | 11,080 | 1,386 | 0 | +551.4 | +742.3 |
 | `bfh_key_store` | 25,403 | 5,252 | 10 | +664.6 | +504.0 |
 | `bfh_aes_ctr` | 127,938 | 8,203 | 0 | +581.5 | +294.2 |
 | `bfh_ghash` | 42,324 | 3,308 | 0 | +527.7 | +543.3 |
@@ -195,7 +195,7 @@ alone with the port delays of `syn/bfh.sdc`.
 | `bfh_retx_if` | 16,974 | 3,895 | 0 | +449.9 | +245.7 |
 | `bfh_reorder` | 85,136 | 19,981 | 58 | +61.3 | +148.7 |
 | `bfh_deliver` | 30,136 | 6,896 | 0 | +81.7 | +452.3 |
-| `bfh_csr` | 87,007 | 20,956 | 0 | +314.4 | +386.1 |
+| `bfh_csr` | 87,151 | 20,992 | 0 | +345.6 | +419.9 |
 
 The full top misses 333 MHz (see Known issues). Each unit meets alone, with at
 least 25 ps in both figures.
