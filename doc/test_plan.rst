@@ -84,6 +84,24 @@ The model reports a failure when:
 Each test prints the bound, the number of markers checked, how close the latest
 one came to its report's due time and the most free cycles seen past it.
 
+Latency and peer fill
+---------------------
+
+The model takes its latency figures from the records as they left. A packet is
+in order when every lower sequence of its channel had a copy in before it and the
+last beat of the channel's previous record had left by the packet's last input
+beat. Its latency runs from that beat to its first message beat. A peer fill is
+measured from the last input beat of the filling copy to the first released beat,
+less the fastest in-order latency of a frame of the same length.
+
+The message port never interrupts a message, so each figure is also given less
+the wait for the message in progress at the output when the packet was ready.
+The ready cycle is not seen at the ports, so the model takes every message that
+was at the output between the last input beat and the end of the limit (24
+cycles, or the verdict latency plus 8 for a fill), counts the beats it still had
+from that cycle on, and subtracts the longest one. The targets are checked on
+this net figure, and both figures are printed.
+
 Specification
 -------------
 

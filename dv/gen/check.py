@@ -103,7 +103,7 @@ def check_folder(folder):
     expect = read_expect(os.path.join(folder, 'expect.txt'))
     faults = 0
     counted = 0
-    for name in ('frames_a.txt', 'frames_b.txt', 'replies.txt'):
+    for name in ('frames_a.txt', 'frames_b.txt', 'frames_r.txt', 'replies.txt'):
         for fr in read_frames(os.path.join(folder, name)):
             if fr['cls'] not in (feed.GOOD, feed.AUTH_FAIL) or fr['tuser']:
                 continue

@@ -25,6 +25,7 @@ LERR = {
     'RUNT': 0, 'CHECKSUM': 1, 'IP_FORMAT': 2, 'NO_FLOW': 3, 'DISABLED': 4,
     'VERSION': 5, 'TOO_LONG': 6, 'TRUNCATED': 7, 'MAC_ERROR': 8,
     'KEY_MISS': 9, 'FRAMING': 10, 'STALE': 11, 'LATE_REPLY': 12, 'RESET': 13,
+    'NOT_REPLY': 14,
 }
 CHAN_CNT = {
     'WIN_A': 0, 'WIN_B': 1, 'WIN_R': 2, 'AUTH_FAIL': 3, 'DUPLICATE': 4,

@@ -36,7 +36,7 @@ class Scenario:
         self.knobs = {}
         self.host = []
         self.keys = []
-        self.frames = {'a': [], 'b': []}
+        self.frames = {'a': [], 'b': [], 'r': []}   # 'r': frames on the reply port at set times
         self.replies = {}
         self.reply_variants = {}
         self.expect = {}
@@ -241,7 +241,7 @@ class Scenario:
     # OUTPUT
     def save(self, outdir):
         os.makedirs(outdir, exist_ok=True)
-        for line in 'ab':
+        for line in 'abr':
             frames = sorted(self.frames[line], key=lambda f: f.not_before)
             feed.write_frames(os.path.join(outdir, 'frames_%s.txt' % line), frames)
         replies = []

@@ -860,6 +860,11 @@ module tb_top;
         check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * LerrReset), 32,
                       model.reset_markers_by_line[l], model.reset_markers_by_line[l],
                       $sformatf("line %0d RESET", l));
+        if (model.k("check_not_reply") != 0)
+          check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * LerrNotReply), 32,
+                        model.lerr_count[l][LerrNotReply],
+                        model.lerr_count[l][LerrNotReply] + model.lerr_maybe[l][LerrNotReply],
+                        $sformatf("line %0d NOT_REPLY", l));
       end
       check_counter(16'h0A00, 48, model.requests, model.requests, "REQ_SENT");
       read_counter(16'h0A08, 48, v);
@@ -947,8 +952,12 @@ module tb_top;
     $display("MEASURE %s latency min %0d max %0d cycles over %0d in-order packets, target 24",
              test_name, model.lat_min, model.lat_max, model.lat_n);
     $display("NOTE worst latency %s", model.lat_worst);
-    if (model.k("latency_target") != 0 && model.lat_max > 24)
-      model.error($sformatf("latency target missed: %0d cycles", model.lat_max));
+    $display("MEASURE %s latency_net min %0d max %0d cycles over %0d in-order packets, target 24 (less the wait for the message in progress at the output)",
+             test_name, model.lat_net_min, model.lat_net_max, model.lat_n);
+    $display("NOTE worst net latency %s", model.lat_net_worst);
+    if (model.k("latency_target") != 0 && model.lat_net_max > LatencyLimit)
+      model.error($sformatf("latency target missed: %0d cycles beyond the message in progress",
+                            model.lat_net_max));
     if (model.fill_n != 0)
       $display("MEASURE %s peer_fill_raw min %0d max %0d cycles over %0d fills (last input beat to first released beat)",
                test_name, model.fill_min, model.fill_max, model.fill_n);
@@ -959,8 +968,12 @@ module tb_top;
       $display("MEASURE %s peer_fill %0d cycles at least, target 8 (raw less the fastest in-order latency of the same frame length)",
                test_name, model.fill_excess);
       $display("NOTE worst fill %s", model.fill_worst);
-      if (model.fill_excess > 8)
-        model.error($sformatf("peer fill target missed: %0d cycles", model.fill_excess));
+      $display("MEASURE %s peer_fill_net %0d cycles at least, target 8 (as peer_fill, less the wait for the message in progress at the output)",
+               test_name, model.fill_net_excess);
+      $display("NOTE worst net fill %s", model.fill_net_worst);
+      if (model.fill_net_excess > PeerFillLimit)
+        model.error($sformatf("peer fill target missed: %0d cycles beyond the message in progress",
+                              model.fill_net_excess));
     end
     if (model.k("run_gap_target") != 0 && model.run_n != 0) begin
       $display("MEASURE %s peer_fill_run_gap max %0d cycles over %0d released packets, budget 8 (idle cycles before a held packet, beyond the beats of the record ahead of it)",
@@ -993,6 +1006,7 @@ module tb_top;
     void'(load_frames({outdir, "/frames_a.txt"}, LineA));
     void'(load_frames({outdir, "/frames_b.txt"}, LineB));
     void'(load_frames({outdir, "/replies.txt"}, LineR));
+    void'(load_frames({outdir, "/frames_r.txt"}, LineR, 1));
     load_keys({outdir, "/keys.txt"});
     // The models' own initial blocks have run by now.
     #0.1;

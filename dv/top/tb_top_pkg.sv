@@ -14,15 +14,18 @@ package tb_top_pkg;
   localparam int KindLoss = 1;
   localparam int KindReset = 2;
 
-  localparam int LineErrors = 14;
+  localparam int LineErrors = 15;
   localparam int LerrNoFlow = 3;
   localparam int LerrDisabled = 4;
   localparam int LerrFraming = 10;
   localparam int LerrReset = 13;
+  localparam int LerrNotReply = 14;
   localparam int FifoBytes = 2048;
   localparam int VerdictMargin = 64;   // cycles allowed for a copy's verdict
   localparam int LossReport = 440;     // cycles to report a loss declaration
   localparam int MarkerSlack = 64;     // free output cycles before a due loss marker leaves
+  localparam int LatencyLimit = 24;
+  localparam int PeerFillLimit = 8;
   localparam int MaxPrint = 40;
 
   // MODEL EVENTS, counted for the cover points
@@ -118,6 +121,7 @@ package tb_top_pkg;
     int line;
     bit visible;
     longint unsigned out_time;
+    longint unsigned left;         // last beat of the record
     longint unsigned ready;
     int frame_bytes;
     int beats;
@@ -204,11 +208,18 @@ package tb_top_pkg;
     logic [15:0] msg_keep[$];
     logic [152:0] msg_user;
     longint unsigned msg_time;
+    longint unsigned out_start[$];   // first and last beat of every message, in output order
+    longint unsigned out_end[$];
 
     // measurements
     longint lat_min;
     longint lat_max;
     int lat_n;
+    longint lat_net_min;           // latency less the wait for the message in progress
+    longint lat_net_max;
+    string lat_net_worst;
+    longint fill_net_excess;       // fill figure less the wait for the message in progress
+    string fill_net_worst;
     longint fill_min;
     longint fill_max;
     int fill_n;
@@ -393,11 +404,15 @@ package tb_top_pkg;
     // or DISABLED or in its own receive error, or pass once the channel is
     // enabled, so each is allowed in those counters and in its channel's.
     function void unlive_after_reset(tb_frame f);
-      // The specification does not say which line counts a frame of the reply
-      // port that is not a reply, so either may.
+      // A reply-port frame taken before LOCAL_IP and LOCAL_PORT are written again
+      // is not a reply. It is allowed in line R's NOT_REPLY and, as the older
+      // rule had it, in line B's NO_FLOW.
       lerr_maybe[f.line][LerrNoFlow]++;
       lerr_maybe[f.line][LerrDisabled]++;
-      if (f.line == LineR) lerr_maybe[LineB][LerrNoFlow]++;
+      if (f.line == LineR) begin
+        lerr_maybe[LineB][LerrNoFlow]++;
+        lerr_maybe[LineR][LerrNotReply]++;
+      end
       if (f.lerr >= 0 && f.lerr < LineErrors) lerr_maybe[f.line][f.lerr]++;
       if (f.ch < 32 && f.cls != ClsDrop) n_maybe[f.ch]++;
       if (f.line == LineR && f.cls != ClsDrop) maybe_replies++;
@@ -498,6 +513,8 @@ package tb_top_pkg;
         msg_keep.delete();
       end
       if (last) begin
+        out_start.push_back(msg_time);
+        out_end.push_back(t);
         on_message();
         msg_beats.delete();
         msg_keep.delete();
@@ -542,6 +559,7 @@ package tb_top_pkg;
         r.visible = 0;
         r.ready = earliest_good(inf);
         r.out_time = r.ready;
+        r.left = r.ready;
         r.frame_bytes = inf.copies.size() != 0 ? inf.copies[0].nbytes : 0;
         r.line = -1;
         recs[ch].push_back(r);
@@ -708,6 +726,7 @@ package tb_top_pkg;
                           ch, seq));
         inf = find(ch, seq);
         check_message(ch, seq, inf.exp, idx);
+        recs[ch][recs[ch].size() - 1].left = now;
         rec_idx[ch]++;
         if (rec_idx[ch] == rec_nmsg[ch]) rec_open[ch] = 0;
         return;
@@ -797,6 +816,7 @@ package tb_top_pkg;
       r.line = line;
       r.visible = 1;
       r.out_time = msg_time;
+      r.left = now;
       r.ready = (win != null) ? win.t_last : now;
       r.frame_bytes = (win != null) ? win.nbytes : 0;
       r.beats = inf.exp.beats.size();
@@ -870,6 +890,7 @@ package tb_top_pkg;
       r = new();
       r.kind = kind;
       r.out_time = msg_time;
+      r.left = msg_time;
       r.ready = msg_time;
       r.visible = 1;
       r.seq = lo;
@@ -908,6 +929,7 @@ package tb_top_pkg;
         if ((d >= 0 && d < k("window")) || (d < 0 && d >= -k("stale_dist")))
           error($sformatf("ch %0d: reset to %0d from next %0d lies inside the window", ch, lo,
                           hi));
+        held_past_reset(ch, lo, hi);
         // Gaps declared lost by the reset itself: the markers right before it,
         // and every marker that left after the new session's packet arrived,
         // since the reset releases held packets between its markers.
@@ -930,6 +952,33 @@ package tb_top_pkg;
         next_seq[ch] = lo;
       end
       recs[ch].push_back(r);
+    endfunction
+
+    // The old session's held packets leave ahead of its reset marker, so no
+    // good line A or B copy of that session at or above the old next may have
+    // arrived well before the new session's first packet.
+    function void held_past_reset(int ch, longint unsigned lo, longint unsigned hi);
+      tb_info first = find(ch, lo);
+      longint unsigned arrived = (first != null) ? earliest_good(first) : '1;
+      key_t key = make_key(ch, hi);
+      tb_info inf;
+      bit more = info.exists(key);
+      if (!more) more = info.next(key);
+      for (int steps = 0; more && steps < 5000; steps++) begin
+        if (key[71:64] != ch || sdiff(key[63:0], hi) < 0 || sdiff(key[63:0], hi) >= k("window"))
+          break;
+        inf = info[key];
+        foreach (inf.copies[i]) begin
+          tb_frame f = inf.copies[i];
+          if (f.cls == ClsGood && f.live && f.line != LineR && f.session == session[ch] &&
+              f.t_last + VerdictMargin < arrived && !flushed_between(ch, f.t_last, now)) begin
+            error($sformatf("ch %0d seq %0d: copy on line %0d at %0d of the old session neither delivered nor declared lost before the reset marker to %0d",
+                            ch, key[63:0], f.line, f.t_last, lo));
+            break;
+          end
+        end
+        more = info.next(key);
+      end
     endfunction
 
     // LATE SIDE OF THE LOSS BOUND
@@ -1278,6 +1327,27 @@ package tb_top_pkg;
       end
     endfunction
 
+    // The output's wait for the message in progress when a record became
+    // ready. The ready cycle is not seen at the ports, so every message that
+    // was at the output at some cycle from `from` to `upto` counts, with the
+    // beats it still had from that cycle on, and the longest one is returned.
+    function longint in_progress(longint unsigned from, longint unsigned upto);
+      int lo = 0;
+      int hi = out_end.size();
+      longint best = 0;
+      longint rest;
+      while (lo < hi) begin
+        int mid = (lo + hi) / 2;
+        if (out_end[mid] < from) lo = mid + 1;
+        else hi = mid;
+      end
+      for (int i = lo; i < out_start.size() && out_start[i] <= upto; i++) begin
+        rest = longint'(out_end[i] + 1 - (out_start[i] > from ? out_start[i] : from));
+        if (rest > best) best = rest;
+      end
+      return best;
+    endfunction
+
     // LATENCY AND FILL FIGURES FROM THE RECORD LOG
     function void measure();
       longint unsigned ready_max;
@@ -1296,7 +1366,7 @@ package tb_top_pkg;
           if (r.kind == KindData && (!any || r.ready > ready_max)) begin
             bit fill = (i + 1 < recs[c].size()) && recs[c][i+1].ready < r.ready &&
                        recs[c][i+1].kind == KindData && i > 0 &&
-                       recs[c][i-1].out_time <= r.ready;
+                       recs[c][i-1].left <= r.ready;
             if (any && fill) begin
               release_time = '0;
               for (int j = i; j < recs[c].size(); j++) begin
@@ -1329,7 +1399,9 @@ package tb_top_pkg;
                 end
               end
             end else if (any && r.visible && r.line != LineR &&
-                         recs[c][i-1].out_time <= r.ready) begin
+                         recs[c][i-1].left <= r.ready) begin
+              longint ahead;
+              longint unsigned upto;
               v = longint'(r.out_time - r.ready);
               beats = (r.frame_bytes + 15) / 16;
               if (!lat_by_beats.exists(beats) || v < lat_by_beats[beats]) lat_by_beats[beats] = v;
@@ -1338,6 +1410,15 @@ package tb_top_pkg;
                                       c, r.seq, r.line, r.frame_bytes, r.ready, r.out_time);
               if (lat_n == 0 || v < lat_min) lat_min = v;
               if (lat_n == 0 || v > lat_max) lat_max = v;
+              upto = r.ready + LatencyLimit;
+              if (upto > r.out_time - 1) upto = r.out_time - 1;
+              ahead = in_progress(r.ready, upto);
+              if (lat_n == 0 || v - ahead > lat_net_max)
+                lat_net_worst = $sformatf("ch %0d seq %0d line %0d frame %0d bytes: last beat %0d, first beat %0d, %0d cycles for the message in progress",
+                                          c, r.seq, r.line, r.frame_bytes, r.ready, r.out_time,
+                                          ahead);
+              if (lat_n == 0 || v - ahead < lat_net_min) lat_net_min = v - ahead;
+              if (lat_n == 0 || v - ahead > lat_net_max) lat_net_max = v - ahead;
               lat_n++;
             end
           end
@@ -1349,12 +1430,23 @@ package tb_top_pkg;
       // Each fill is set against the fastest in-order packet of its own frame
       // length, which bounds that length's verdict latency from above.
       fill_excess = 0;
+      fill_net_excess = 0;
       foreach (fills[i]) begin
+        longint verdict;
+        longint ahead;
+        longint unsigned upto;
         beats = (fills[i].frame_bytes + 15) / 16;
-        v = longint'(fills[i].out_time - fills[i].ready);
-        if (lat_by_beats.exists(beats)) v -= lat_by_beats[beats];
-        else v -= lat_min;
+        verdict = lat_by_beats.exists(beats) ? lat_by_beats[beats] : lat_min;
+        v = longint'(fills[i].out_time - fills[i].ready) - verdict;
         if (i == 0 || v > fill_excess) fill_excess = v;
+        upto = fills[i].ready + verdict + PeerFillLimit;
+        if (upto > fills[i].out_time - 1) upto = fills[i].out_time - 1;
+        ahead = in_progress(fills[i].ready, upto);
+        if (i == 0 || v - ahead > fill_net_excess) begin
+          fill_net_excess = v - ahead;
+          fill_net_worst = $sformatf("fill with last beat %0d released %0d, %0d cycles over the in-order latency of its length, %0d cycles for the message in progress",
+                                     fills[i].ready, fills[i].out_time, v, ahead);
+        end
       end
     endfunction
   endclass
@@ -1369,8 +1461,10 @@ package tb_top_pkg;
   longint unsigned go_cycle;
   bit go;
 
-  // Frames of a line go to its MAC queue; the reply database goes to replies.
-  function automatic bit load_frames(string path, int line);
+  // Frames of a line go to its MAC queue, and the reply database to replies.
+  // Frames that the reply port gets at set times, outside the server, go to its
+  // MAC queue with to_queue set.
+  function automatic bit load_frames(string path, int line, bit to_queue = 0);
     int fd;
     string tag;
     tb_frame f;
@@ -1398,7 +1492,7 @@ package tb_top_pkg;
         if ($fscanf(fd, "%h", beat) != 1) model.error($sformatf("%s: bad beat", path));
         f.beats.push_back(beat);
       end
-      if (line == LineR) replies[make_key(f.ch, f.seq)] = f;
+      if (line == LineR && !to_queue) replies[make_key(f.ch, f.seq)] = f;
       else mac_queue[line].push_back(f);
     end
     $fclose(fd);
