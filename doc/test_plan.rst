@@ -566,6 +566,19 @@ Specification
      - ``latency_mixed`` (known failure)
      -
    * - targets
+     - latency of short in-order packets of three channels right behind one
+       message of 1390 bytes of another channel on the same line, 40 rounds
+       with the lines taking turns: within 24 cycles beyond the long message
+     - ``latency_message``
+     -
+   * - targets
+     - latency of short in-order packets of two channels right behind two
+       packets of one channel on the same line (a 1400-byte packet, then one
+       of 1400, 300 or 40 bytes), 30 rounds: each channel in order, nothing
+       lost, the short packets within 24 cycles beyond the message in progress
+     - ``latency_streams`` (known failure)
+     -
+   * - targets
      - 40 us server delay (13,333 cycles) on a burst of 11 sequences lost on
        both lines of a channel that takes 15 of every 16 back-to-back 128-byte
        slots of both lines: nothing dropped, no MAC FIFO overflow, the other
@@ -902,12 +915,13 @@ both builds at the top level:
      - ``reset_clear``, every ``random_clear`` run
    * - throughput, latency, peer-fill and retransmission targets
      - ``throughput_clear``, ``throughput_short_clear``, ``timing_clear``,
-       ``throughput_round_trip_clear``, ``drain_queue_clear``
+       ``throughput_round_trip_clear``, ``drain_queue_clear``,
+       ``latency_message_clear``, ``latency_streams_clear``
    * - everything at once on fixed seeds
      - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
 
-``latency_mixed_clear`` fails as ``latency_mixed`` does and is listed as a
-known failure.
+``latency_mixed_clear`` and ``latency_streams_clear`` fail as ``latency_mixed``
+and ``latency_streams`` do and are listed as known failures.
 
 Not covered
 -----------

@@ -1023,9 +1023,11 @@ TESTS = {
 
 def main():
     import feature_tests
+    import release_tests
     import rules_tests
     TESTS.update(rules_tests.TESTS)
     TESTS.update(feature_tests.TESTS)
+    TESTS.update(release_tests.TESTS)
     parser = argparse.ArgumentParser()
     parser.add_argument('--test', required=True, choices=sorted(TESTS))
     parser.add_argument('--seed', type=int, default=1)

@@ -303,6 +303,11 @@ None of these is a data corruption or a hang.
   after its last input beat (89 on the clear build), against the 24-cycle target.
   Meeting it needs a second release stream per line. The tests stay in and are
   reported as known failures.
+- The `latency_streams` and `latency_streams_clear` top-level tests fail. A line
+  releases one packet at a time, so a short in-order packet of another channel
+  behind two packets of one channel on the same line waits for the first of them
+  to leave, up to 91 cycles beyond the message in progress (89 on the clear
+  build), against 24.
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
   released), and the latency and peer-fill targets do not hold then. The
