@@ -579,6 +579,20 @@ Specification
      - ``latency_streams`` (known failure)
      -
    * - targets
+     - releases of held data on two channels that overlap, while a third
+       channel carries in-order packets and peer fills on both lines: (a) two
+       session resets in one cycle, each over 224 held packets and six gaps,
+       (b) loss declarations of the lowest gaps of two channels holding 21
+       gaps each, (c) fills behind pending drains on two channels in one
+       cycle, (d) a session reset over eight gaps with the new session's
+       packets on both lines in the same cycles and the third channel's
+       packets right behind them, (e) fills of two channels into both drain
+       lanes and a heartbeat fill of the third channel right behind them. The
+       third channel's latency within 24 cycles and its fills within 8, nothing
+       dropped, no MAC FIFO overflow, figures per case
+     - ``release_overlap`` (known failure)
+     -
+   * - targets
      - 40 us server delay (13,333 cycles) on a burst of 11 sequences lost on
        both lines of a channel that takes 15 of every 16 back-to-back 128-byte
        slots of both lines: nothing dropped, no MAC FIFO overflow, the other
@@ -916,12 +930,14 @@ both builds at the top level:
    * - throughput, latency, peer-fill and retransmission targets
      - ``throughput_clear``, ``throughput_short_clear``, ``timing_clear``,
        ``throughput_round_trip_clear``, ``drain_queue_clear``,
-       ``latency_message_clear``, ``latency_streams_clear``
+       ``latency_message_clear``, ``latency_streams_clear``,
+       ``release_overlap_clear``
    * - everything at once on fixed seeds
      - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
 
-``latency_mixed_clear`` and ``latency_streams_clear`` fail as ``latency_mixed``
-and ``latency_streams`` do and are listed as known failures.
+``latency_mixed_clear``, ``latency_streams_clear`` and ``release_overlap_clear``
+fail as ``latency_mixed``, ``latency_streams`` and ``release_overlap`` do and are
+listed as known failures.
 
 Not covered
 -----------

@@ -55,7 +55,247 @@ def t_latency_streams(sc):
     sc.knob('end_cycle', int(t))
 
 
+# RELEASES OF HELD DATA THAT OVERLAP
+FAST = 42      # Gb/s on the wire, just below a line path's 128 bits a cycle
+Z_TEXT = 22
+
+
+def one_cell(sc, chan, text=40):
+    return chan.packet(feed.random_msgs(sc.rng, text, 64, 2))
+
+
+def fast_cycles(text):
+    return line_cycles(frame_len(text), FAST)
+
+
+class Measured:
+    """In-order packets and peer fills of the channel whose figures are taken.
+    Every packet has the same text length, so each fill has in-order packets of
+    its own frame length to be set against."""
+
+    def __init__(self, sc, chan):
+        self.sc = sc
+        self.chan = chan
+        self.events = []
+        self.fills = 0
+        self.spans = []
+
+    def span(self, t):
+        """Figures of the packets from time t on are also reported apart."""
+        self.spans.append(t)
+
+    def in_order(self, t, lines=None, text=Z_TEXT):
+        self.events.append((t, 'in', (lines or {'a': 0, 'b': 10}, text)))
+
+    def fill(self, t_open, t_fill, line='b', dup=True, text=Z_TEXT):
+        # The sequence below the opener is lost on the other line and its
+        # copy on this line comes after the opener, so it fills a gap.
+        self.events.append((t_open, 'fill', (t_fill, line, dup, text)))
+        self.fills += 1
+
+    def stream(self, start, end, period=30, fills=(), text=Z_TEXT):
+        busy = [(tf - 50, tf + 25) for tf in fills]
+        for tf in fills:
+            self.fill(tf - 40, tf)
+        t = start
+        while t < end:
+            if not any(lo <= t < hi for lo, hi in busy):
+                self.in_order(t, text=text)
+            t += period
+
+    def packet(self, text=Z_TEXT):
+        return self.chan.packet(feed.random_msgs(self.sc.rng, text, 32, 3))
+
+    def emit(self):
+        seqs = {}
+        for t, kind, arg in sorted(self.events, key=lambda e: e[0]):
+            span = sum(1 for start in self.spans if start <= t) - 1
+            if span >= 0:
+                seqs.setdefault(span, [self.chan.seq])
+                seqs[span][1:] = [self.chan.seq + (0 if kind == 'in' else 1)]
+            if kind == 'in':
+                lines, text = arg
+                pkt = self.packet(text)
+                for line, offset in lines.items():
+                    self.sc.emit(line, pkt, int(t + offset))
+                continue
+            t_fill, line, dup, text = arg
+            other = 'a' if line == 'b' else 'b'
+            gap = self.packet(text)
+            above = self.packet()
+            self.sc.emit(other, above, int(t))
+            self.sc.emit(line, gap, int(t_fill))
+            if dup:
+                self.sc.emit(line, above, int(t_fill) + 15)
+        self.sc.knob('span_count', len(self.spans))
+        for span, (first, last) in sorted(seqs.items()):
+            self.sc.knob('span_%d_from' % span, first)
+            self.sc.knob('span_%d_to' % span, last)
+
+
+def held_run(sc, chans, t, count, lost=(), lag=20):
+    """count sequences of each channel on both lines, interleaved, with the
+    relative sequences in lost missing on both lines. Returns the end time."""
+    step = fast_cycles(40) + 0.5
+    for i in range(count):
+        for c in chans:
+            pkt = one_cell(sc, c)
+            if i not in lost:
+                both_lines(sc, pkt, t, lag=lag)
+            t += step
+    return t
+
+
+def t_release_overlap(sc):
+    ids = [1, 2, 3, 4, 5, 6, 8, 10, 11, 12]
+    chans, keys = make_channels(sc, ids)
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
+              'HOLDOFF': 3000}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in ids:
+        sc.server_mode(ch, SILENT)
+    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
+    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    sc.knob('measure_ch', 3)
+    sc.knob('loss_bound_low', 300)
+    z = Measured(sc, chans[3])
+    lost = {}
+    t = 100.0
+    for ch in ids:
+        for _ in range(3):
+            both_lines(sc, one_cell(sc, chans[ch]), t, lag=20)
+            t += 20
+    t += 200
+
+    # (a) Channels 1 and 2 each hold 224 packets above six gaps, and both
+    # publishers restart. The new sessions' first packets reach line A and
+    # line B in the same cycle, so both resets release their backlogs at once.
+    x, y = chans[1], chans[2]
+    z.span(t)
+    gaps = (3, 40, 80, 120, 160, 200)
+    t = held_run(sc, (x, y), t, 230, gaps)
+    lost[1] = lost[2] = len(gaps)
+    start = t + 300
+    z.stream(start - 400, start - 60)
+    x.restart(x.seq + 1000000)
+    y.restart(y.seq + 3000000)
+    first_x, first_y = one_cell(sc, x), one_cell(sc, y)
+    sc.emit('a', first_x, int(start))
+    sc.emit('b', first_y, int(start))
+    sc.emit('b', first_x, int(start) + 60)
+    sc.emit('a', first_y, int(start) + 60)
+    for j in range(1, 11):
+        both_lines(sc, one_cell(sc, x), start + 60 + 40 * j, lag=15)
+        both_lines(sc, one_cell(sc, y), start + 80 + 40 * j, lag=15)
+    z.stream(start + 15, start + 700, fills=(start + 60, start + 150, start + 240,
+                                            start + 400, start + 600))
+
+    # (b) Channels 4 and 5 open their lowest gaps close together with a
+    # PEER_WAIT of 2500, then 20 more gaps each with a PEER_WAIT of 300, which
+    # are declared lost in place. When the lowest gaps are declared lost, each
+    # channel releases 21 loss markers and the packets between them.
+    t = start + 2500
+    z.span(t)
+    x, y = chans[4], chans[5]
+    sc.write(int(t), 'PEER_WAIT', 2500)
+    t += 100
+    x.packet(feed.random_msgs(sc.rng, 40, 64, 2))
+    y.packet(feed.random_msgs(sc.rng, 40, 64, 2))
+    opened = t
+    above_x, above_y = one_cell(sc, x), one_cell(sc, y)
+    sc.emit('a', above_x, int(opened))
+    sc.emit('b', above_y, int(opened))
+    sc.emit('b', above_x, int(opened) + 30)
+    sc.emit('a', above_y, int(opened) + 30)
+    t = opened + 150
+    sc.write(int(t), 'PEER_WAIT', 300)
+    t = held_run(sc, (x, y), t + 100, 41, range(1, 40, 2))
+    sc.write(int(t) + 100, 'PEER_WAIT', 60000)
+    lost[4] = lost[5] = 21
+    due = opened + 2500
+    z.stream(due - 300, due + 900, fills=range(int(due) - 50, int(due) + 800, 100))
+
+    # (c) Channels 6 and 8 each hold 30 packets above a first gap and 5 above a
+    # second. Late copies fill both first gaps in one cycle, and 30 cycles later,
+    # while those runs drain, late copies fill both second gaps in one cycle.
+    t = due + 2000
+    z.span(t)
+    x, y = chans[6], chans[8]
+    g1x, g1y = one_cell(sc, x), one_cell(sc, y)
+    t = held_run(sc, (x, y), t, 30)
+    g2x, g2y = one_cell(sc, x), one_cell(sc, y)
+    t = held_run(sc, (x, y), t, 5)
+    first_fill = t + 300
+    second_fill = first_fill + 30
+    z.stream(first_fill - 400, first_fill - 60)
+    sc.emit('b', g1x, int(first_fill))
+    sc.emit('a', g1y, int(first_fill))
+    sc.emit('a', g2x, int(second_fill))
+    sc.emit('b', g2y, int(second_fill))
+    z.in_order(second_fill + 1, {'a': 0, 'b': 0})
+    z.fill(second_fill + 20, second_fill + 60)
+    z.stream(second_fill + 90, second_fill + 600, fills=(second_fill + 150, second_fill + 300))
+
+    # (d) Channel 10 holds 40 packets above eight gaps, both lines unskewed,
+    # and restarts. Its new session sends on both lines in the same cycles
+    # every 16 cycles, and right behind each of its packets comes one of
+    # channel 3: lost on line A and carried by line B, the opener of a gap on
+    # line A, or the fill of that gap on line B.
+    t = second_fill + 1500
+    z.span(t)
+    x = chans[10]
+    t = held_run(sc, (x,), t, 48, range(2, 48, 6), lag=0)
+    lost[10] = 8
+    restart = t + 300
+    z.stream(restart - 400, restart - 60)
+    x.restart(x.seq + 1000000)
+    for j in range(12):
+        tj = restart + 16 * j
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, Z_TEXT, 32, 3)), tj, lag=0)
+        if j % 3 == 0:
+            z.in_order(tj + 8, {'b': 0})
+        elif j % 3 == 1:
+            z.fill(tj + 8, tj + 24, 'b', dup=False)
+    z.stream(restart + 16 * 12 + 20, restart + 800, fills=(restart + 300, restart + 500))
+
+    # (e) Fills of channels 11 and 12 in one cycle release a run of four cells
+    # into the short lane and one of ten cells into the long lane. Right
+    # behind them comes a fill of channel 3 by a heartbeat, which releases the
+    # one-cell packet above it while both lanes are busy. The stream around it
+    # has one-byte messages, whose frames have as many beats as the heartbeat's.
+    t = restart + 1500
+    z.span(t)
+    x, y = chans[11], chans[12]
+    gx = one_cell(sc, x)
+    gy = one_cell(sc, y, 110)
+    for i in range(8):
+        if i < 3:
+            both_lines(sc, one_cell(sc, x), t)
+        both_lines(sc, one_cell(sc, y), t + 10)
+        t += 20
+    fill_at = t + 300
+    z.stream(fill_at - 500, fill_at - 160, text=3)
+    sc.emit('a', gx, int(fill_at))
+    sc.emit('b', gy, int(fill_at))
+    z.fill(fill_at - 100, fill_at + 1, 'a', text=0)
+    z.stream(fill_at + 60, fill_at + 700, fills=(fill_at + 200, fill_at + 400), text=3)
+    end = fill_at + 800
+
+    z.emit()
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'eq', lost.get(ch, 0))
+    sc.chan_counter(3, 'FILL_PEER', 'ge', z.fills)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(end))
+
+
 TESTS = {
     'latency_message': t_latency_message,
     'latency_streams': t_latency_streams,
+    'release_overlap': t_release_overlap,
 }

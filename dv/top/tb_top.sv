@@ -975,6 +975,15 @@ module tb_top;
         model.error($sformatf("peer fill target missed: %0d cycles beyond the message in progress",
                               model.fill_net_excess));
     end
+    for (int sp = 0; sp < model.k("span_count"); sp++) begin
+      if (model.span_lat_n.exists(sp))
+        $display("MEASURE %s span %0d latency_net min %0d max %0d cycles over %0d in-order packets",
+                 test_name, sp, model.span_lat_min[sp], model.span_lat_max[sp],
+                 model.span_lat_n[sp]);
+      if (model.span_fill_n.exists(sp))
+        $display("MEASURE %s span %0d peer_fill_net max %0d cycles over %0d fills", test_name, sp,
+                 model.span_fill_max[sp], model.span_fill_n[sp]);
+    end
     if (model.k("run_gap_target") != 0 && model.run_n != 0) begin
       $display("MEASURE %s peer_fill_run_gap max %0d cycles over %0d released packets, budget 8 (idle cycles before a held packet, beyond the beats of the record ahead of it)",
                test_name, model.run_gap_max, model.run_n);

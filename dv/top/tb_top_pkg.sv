@@ -220,6 +220,13 @@ package tb_top_pkg;
     string lat_net_worst;
     longint fill_net_excess;       // fill figure less the wait for the message in progress
     string fill_net_worst;
+    // Figures of the measured channel per span of its sequences, set by the
+    // knobs span_count and span_K_from and span_K_to (K from 0)
+    longint span_lat_min[int];
+    longint span_lat_max[int];
+    int span_lat_n[int];
+    longint span_fill_max[int];
+    int span_fill_n[int];
     longint fill_min;
     longint fill_max;
     int fill_n;
@@ -1348,6 +1355,14 @@ package tb_top_pkg;
       return best;
     endfunction
 
+    function int span_of(longint unsigned seq);
+      for (int sp = 0; sp < k("span_count"); sp++)
+        if (sdiff(seq, k($sformatf("span_%0d_from", sp))) >= 0 &&
+            sdiff(seq, k($sformatf("span_%0d_to", sp))) <= 0)
+          return sp;
+      return -1;
+    endfunction
+
     // LATENCY AND FILL FIGURES FROM THE RECORD LOG
     function void measure();
       longint unsigned ready_max;
@@ -1383,6 +1398,7 @@ package tb_top_pkg;
                   f.frame_bytes = r.frame_bytes;
                   f.ready = r.ready;
                   f.out_time = release_time;
+                  f.seq = r.seq;
                   fills.push_back(f);
                 end
                 if (fill_n + zfill_n == 0 || v > (fill_max > zfill_max ? fill_max : zfill_max))
@@ -1420,6 +1436,19 @@ package tb_top_pkg;
               if (lat_n == 0 || v - ahead < lat_net_min) lat_net_min = v - ahead;
               if (lat_n == 0 || v - ahead > lat_net_max) lat_net_max = v - ahead;
               lat_n++;
+              begin
+                int sp = span_of(r.seq);
+                if (sp >= 0) begin
+                  if (!span_lat_n.exists(sp)) begin
+                    span_lat_n[sp] = 0;
+                    span_lat_min[sp] = v - ahead;
+                    span_lat_max[sp] = v - ahead;
+                  end
+                  if (v - ahead < span_lat_min[sp]) span_lat_min[sp] = v - ahead;
+                  if (v - ahead > span_lat_max[sp]) span_lat_max[sp] = v - ahead;
+                  span_lat_n[sp]++;
+                end
+              end
             end
           end
           if (!any || r.ready > ready_max) ready_max = r.ready;
@@ -1442,6 +1471,17 @@ package tb_top_pkg;
         upto = fills[i].ready + verdict + PeerFillLimit;
         if (upto > fills[i].out_time - 1) upto = fills[i].out_time - 1;
         ahead = in_progress(fills[i].ready, upto);
+        begin
+          int sp = span_of(fills[i].seq);
+          if (sp >= 0) begin
+            if (!span_fill_n.exists(sp)) begin
+              span_fill_n[sp] = 0;
+              span_fill_max[sp] = v - ahead;
+            end
+            if (v - ahead > span_fill_max[sp]) span_fill_max[sp] = v - ahead;
+            span_fill_n[sp]++;
+          end
+        end
         if (i == 0 || v - ahead > fill_net_excess) begin
           fill_net_excess = v - ahead;
           fill_net_worst = $sformatf("fill with last beat %0d released %0d, %0d cycles over the in-order latency of its length, %0d cycles for the message in progress",

@@ -311,7 +311,12 @@ None of these is a data corruption or a hang.
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
   released), and the latency and peer-fill targets do not hold then. The
-  specification's Targets state this condition, and no test measures the overlap.
+  specification's Targets state this condition. The `release_overlap` and
+  `release_overlap_clear` top-level tests measure it and fail: a peer fill 41
+  cycles beyond the in-order latency of its length while two channels release
+  21 loss markers each (42 on the clear build), a latency of 61 cycles behind a
+  session reset whose new session runs on both lines in the same cycles (48),
+  and a heartbeat fill 16 cycles late while both drain lanes are busy (17).
 - The peer-fill target is met for a fill of a channel whose earlier records had
   left the output. The specification's Targets give the conditions.
 - Synthesis misses 333 MHz on the full top (`make synth-bfh_top_enc`). The static
