@@ -1048,8 +1048,11 @@ module tb_top;
           if (finished) break;
         end
         while (cycle - go_cycle < model.k("end_cycle")) @(posedge clk);
+        // A stall of the output counts as activity, so the counters are not
+        // read while records still wait behind it.
         while (!(mac_a.idle() && mac_b.idle() && mac_r.idle() && server.idle() &&
-                 cycle - last_output > model.k("drain_idle", 3000)))
+                 cycle - last_output > model.k("drain_idle", 3000) &&
+                 cycle > stall_until + model.k("drain_idle", 3000)))
           @(posedge clk);
       end
       begin
