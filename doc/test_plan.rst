@@ -602,6 +602,19 @@ Specification
      - ``drain_backlog``
      - ``c_cnt_fill_retx``, ``c_cnt_fill_peer``
    * - session reset
+     - publisher failover under host backpressure: 20 channels, each holding
+       four packets above three gaps (60 gap entries), restart within 100
+       cycles while ``msg_tready_i`` is held low for 6000 cycles, and the new
+       sessions send on both lines at full rate with every third sequence lost
+       on both lines (``PEER_WAIT`` 300), so about 240 markers wait behind the
+       output. Every sequence leaves once or under a loss marker, each old
+       session's held packets leave before its reset marker, ``LOST`` and
+       ``RESET`` match the markers, and the run ends within its cycle limit.
+       The block may hold its inputs back, and frames that the MAC FIFOs drop
+       then open further gaps
+     - ``failover``
+     - ``c_msg_reset_marker``, ``c_msg_loss_marker``
+   * - session reset
      - session reset on a channel holding 400 one-cell packets above a gap
        while two other channels carry in-order packets on the same lines:
        their latency stays within 24 cycles, nothing overflows
@@ -915,6 +928,8 @@ both builds at the top level:
        ``req_pacing_clear``, ``gap_table_clear``
    * - replies after loss, loss within its bound
      - ``retx_clear``, ``retx_split_clear``, ``loss_bound_clear``
+   * - publisher failover under host backpressure
+     - ``failover_clear``
    * - reorder storage and exhaustion, flush
      - ``reorder_low_water_clear``, ``reorder_full_clear``, ``flush_clear``,
        ``flush_full_clear``, ``drain_backlog_clear``

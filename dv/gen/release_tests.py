@@ -294,8 +294,71 @@ def t_release_overlap(sc):
     sc.knob('end_cycle', int(end))
 
 
+# PUBLISHER FAILOVER UNDER HOST BACKPRESSURE
+def t_failover(sc):
+    ids = list(range(20))
+    chans, keys = make_channels(sc, ids)
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
+              'HOLDOFF': 3000}
+    sc.configure(ids, keys, timers)
+    sc.go()
+    for ch in ids:
+        sc.server_mode(ch, SILENT)
+    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
+    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    t = 100.0
+    for _ in range(2):
+        for ch in ids:
+            both_lines(sc, one_cell(sc, chans[ch]), t, lag=20)
+            t += fast_cycles(40) + 0.5
+    # Every channel holds four packets above three gaps, 60 gap entries in all.
+    t = held_run(sc, [chans[ch] for ch in ids], t, 8, (1, 3, 5))
+    # The publisher fails over: all 20 channels restart within 100 cycles,
+    # ten first seen on line A and ten on line B, while the host holds
+    # msg_tready low. The new sessions then send on both lines at full rate
+    # until the host takes messages again, and every third sequence is lost
+    # on both lines. Those gaps take a PEER_WAIT of 300 and are declared lost
+    # during the stall, so about 240 loss and reset markers pile up behind the
+    # stalled output. The block may then hold its inputs back, and frames the
+    # MAC FIFOs drop open further gaps, which must be declared lost as well.
+    restart = t + 300
+    stall = 6000
+    sc.write(int(restart) - 150, 'PEER_WAIT', 300)
+    sc.at(int(restart) - 100, 'STALL', stall)
+    step = fast_cycles(Z_TEXT) + 0.5
+    for k, ch in enumerate(ids):
+        c = chans[ch]
+        c.restart(c.seq + 1000000 + 7919 * ch)
+        first, other = ('a', 'b') if k < 10 else ('b', 'a')
+        pkt = c.packet(feed.random_msgs(sc.rng, Z_TEXT, 32, 3))
+        sc.emit(first, pkt, int(restart + (k % 10) * 9.5))
+        sc.emit(other, pkt, int(restart + 110 + (k % 10) * 9.5))
+    t = restart + 220
+    rounds = int((stall - 370) // (len(ids) * step))
+    for r in range(rounds):
+        for ch in ids:
+            pkt = chans[ch].packet(feed.random_msgs(sc.rng, Z_TEXT, 32, 3))
+            if (r + ch) % 3 != 1 or r == rounds - 1:
+                both_lines(sc, pkt, t, lag=5)
+            t += step
+    # LOST is checked against the loss markers by the model. Frames that the
+    # MAC FIFOs drop can join a planned gap or leave the top of a session, so
+    # the count is not known here.
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'ge', 3)
+    sc.knob('expect_no_overflow', 0)
+    sc.line_counter('a', 'RESET', 'eq', 10)
+    sc.line_counter('b', 'RESET', 'eq', 10)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('max_cycles', int(t) + 30000)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
     'latency_message': t_latency_message,
     'latency_streams': t_latency_streams,
     'release_overlap': t_release_overlap,
+    'failover': t_failover,
 }
