@@ -194,6 +194,16 @@ Specification
      - ``truncation``, ``udp_length``
      - ``c_cnt_too_long``
    * - receive checks
+     - frames of the reply port that are not replies: multicast copies of
+       packets to a flow of line A or B (one with a VLAN tag) that would win a
+       sequence, open a gap or reset a session, and a packet inside an open gap
+       sent to ``LOCAL_IP`` on another port, to another address and to a group
+       no flow has. Each is dropped and counted in line R's ``NOT_REPLY``, and
+       receive errors of reply-port frames count on line R. A true reply still
+       fills its gap. The model checks ``NOT_REPLY`` only in this test
+     - ``reply_stray``
+     -
+   * - receive checks
      - truncated frame after its header (``TRUNCATED``), ``tready`` low within its
        bound, later frames on the line unaffected
      - ``truncation``, ``clear``
@@ -928,6 +938,8 @@ both builds at the top level:
        ``req_pacing_clear``, ``gap_table_clear``
    * - replies after loss, loss within its bound
      - ``retx_clear``, ``retx_split_clear``, ``loss_bound_clear``
+   * - receive checks of the reply port
+     - ``reply_stray_clear``
    * - publisher failover under host backpressure
      - ``failover_clear``
    * - reorder storage and exhaustion, flush

@@ -1,6 +1,7 @@
 import feed
 from feed import LERR, line_cycles
-from gen import SILENT, both_lines, frame_len, make_channels
+from gen import FULL, SILENT, both_lines, frame_len, make_channels
+from scenario import RX_MUTATIONS
 from rules_tests import cells_packet, msg
 
 
@@ -356,9 +357,113 @@ def t_failover(sc):
     sc.knob('end_cycle', int(t))
 
 
+# FRAMES ON THE REPLY PORT THAT ARE NOT REPLIES
+def stray(sc, payload, t, dst_ip, dport, lerr='NOT_REPLY', ch=99, seq=0, vlan=None,
+          mutate=None):
+    dst_mac = feed.LOCAL_MAC if dst_ip == feed.LOCAL_IP else None
+    data = feed.build_frame(payload, dst_ip, dport, vlan=vlan, dst_mac=dst_mac,
+                            src_ip=feed.SERVER_IP, sport=feed.SERVER_PORT)
+    if mutate:
+        data, _ = RX_MUTATIONS[mutate](data, vlan is not None)
+    sc.add_frame('r', feed.Frame(data, ch, seq, 0, feed.RX_DROP, LERR[lerr], int(t)))
+
+
+def t_reply_stray(sc):
+    chans, keys = make_channels(sc, [20, 21])
+    timers = {'PEER_WAIT': 3000, 'RETRY_INTERVAL': 3000, 'RETRY_LIMIT': 1,
+              'REQ_PACING': 20}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    sc.server_mode(20, FULL)
+    sc.server_mode(21, SILENT)
+    sc.knob('server_delay', 200)
+    sc.knob('check_not_reply', 1)
+    c, d = chans[20], chans[21]
+    t = 100.0
+
+    def run(k):
+        nonlocal t
+        for _ in range(k):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 90))), t)
+            both_lines(sc, d.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 90))), t + 30)
+            t += 70
+
+    run(4)
+    # A copy of channel 20's next packet sent to its line B group on the reply
+    # port, 200 cycles ahead of the line copies, which would win the sequence
+    # if it were taken as line B data.
+    pkt = c.packet(feed.random_msgs(sc.rng, 40))
+    stray(sc, pkt.payload, t, feed.group_ip('b', 20), feed.group_port('b', 20), ch=20,
+          seq=pkt.seq)
+    both_lines(sc, pkt, t + 200)
+    t += 300
+    run(2)
+
+    # Channel 21's packet five ahead, sent to its line A group, would open a gap.
+    ahead = [d.packet(feed.random_msgs(sc.rng, 40)) for _ in range(6)]
+    stray(sc, ahead[5].payload, t, feed.group_ip('a', 21), feed.group_port('a', 21), ch=21,
+          seq=ahead[5].seq, vlan=0x0042)
+    t += 200
+    for p in ahead:
+        both_lines(sc, p, t)
+        t += 40
+    run(2)
+
+    # A packet of channel 20 far outside its window would reset the session.
+    far = feed.Packet(20, c.seq + 1000000, c.epoch, feed.random_msgs(sc.rng, 40), c.session)
+    far.payload = sc.seal(far, c.keys[c.epoch])
+    stray(sc, far.payload, t, feed.group_ip('a', 20), feed.group_port('a', 20), ch=20,
+          seq=far.seq)
+    t += 100
+    run(2)
+
+    # Channel 21 opens a gap that line B fills 600 cycles late. Meanwhile the
+    # reply port carries its missing packet to LOCAL_IP on another port, which
+    # would fill the gap if it were taken as a reply.
+    gap = d.packet(feed.random_msgs(sc.rng, 40))
+    sc.emit('b', gap, int(t + 600))
+    for _ in range(3):
+        both_lines(sc, d.packet(feed.random_msgs(sc.rng, 40)), t)
+        t += 40
+    stray(sc, gap.payload, t + 100, feed.LOCAL_IP, feed.LOCAL_PORT + 1, ch=21, seq=gap.seq)
+    # the same packet to the server's address on the reply port, and to a
+    # group no flow has
+    stray(sc, gap.payload, t + 200, feed.SERVER_IP, feed.LOCAL_PORT, ch=21, seq=gap.seq)
+    stray(sc, gap.payload, t + 300, '239.9.9.9', 30021, ch=21, seq=gap.seq)
+    t += 700
+    run(2)
+
+    # Receive errors of reply-port frames count on line R: a reply and a
+    # stray multicast frame with bad IPv4 checksums.
+    old = c.seq - 3
+    stray(sc, sc.replies[(20, old)].data[42:], t, feed.LOCAL_IP, feed.LOCAL_PORT, 'CHECKSUM',
+          ch=20, seq=old, mutate='checksum')
+    stray(sc, sc.replies[(20, old)].data[42:], t + 100, feed.group_ip('b', 20),
+          feed.group_port('b', 20), 'CHECKSUM', ch=20, seq=old, mutate='checksum')
+    t += 200
+    run(2)
+
+    # Channel 20 loses one packet on both lines, and the server's reply, a
+    # true reply, fills the gap.
+    c.packet(feed.random_msgs(sc.rng, 40))
+    run(60)
+    for ch in chans:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 1)
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.chan_counter(20, 'WIN_R', 'eq', 1)
+    sc.chan_counter(21, 'WIN_R', 'eq', 0)
+    sc.chan_counter(21, 'FILL_PEER', 'eq', 1)
+    sc.line_counter('r', 'NOT_REPLY', 'eq', 6)
+    sc.line_counter('r', 'CHECKSUM', 'eq', 2)
+    sc.line_counter('b', 'NO_FLOW', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 1)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
     'latency_message': t_latency_message,
     'latency_streams': t_latency_streams,
     'release_overlap': t_release_overlap,
     'failover': t_failover,
+    'reply_stray': t_reply_stray,
 }
