@@ -194,6 +194,12 @@ Specification
      - ``truncation``, ``udp_length``
      - ``c_cnt_too_long``
    * - receive checks
+     - a UDP length below the clear header in a frame padded past it: ``RUNT``
+       on the clear build (8, 9, 16 and 23), ``TOO_LONG`` on the encrypted build
+       (16 to 39), on both lines, and the lines carry on
+     - ``udp_runt``, ``udp_runt_clear``
+     - ``c_cnt_runt``, ``c_cnt_too_long``
+   * - receive checks
      - frames of the reply port that are not replies: multicast copies of
        packets to a flow of line A or B (one with a VLAN tag) that would win a
        sequence, open a gap or reset a session, and a packet inside an open gap
@@ -938,8 +944,8 @@ both builds at the top level:
        ``req_pacing_clear``, ``gap_table_clear``
    * - replies after loss, loss within its bound
      - ``retx_clear``, ``retx_split_clear``, ``loss_bound_clear``
-   * - receive checks of the reply port
-     - ``reply_stray_clear``
+   * - receive checks of the reply port and the UDP length
+     - ``reply_stray_clear``, ``udp_runt_clear``
    * - publisher failover under host backpressure
      - ``failover_clear``
    * - reorder storage and exhaustion, flush

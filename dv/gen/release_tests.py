@@ -460,10 +460,53 @@ def t_reply_stray(sc):
     sc.knob('end_cycle', int(t))
 
 
+# UDP LENGTH SHORTER THAN THE CLEAR HEADER
+def t_udp_runt(sc):
+    chans, keys = make_channels(sc, [14, 15])
+    sc.vlan['b'] = 0x0077
+    sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
+    sc.go()
+    t = 100.0
+    # Each frame is padded past its clear header, so only its UDP length is
+    # short. In the clear build a UDP length below 24 leaves no room for the
+    # clear header and is a runt. In the encrypted build every length below 40
+    # is too short for the header and the tag.
+    lengths = (8, 9, 16, 23) if sc.clear else (16, 23, 24, 32, 39)
+    short = {'a': 0, 'b': 0}
+    for k, udp_len in enumerate(lengths * 2):
+        ch = 14 + k % 2
+        line = 'ab'[(k // 2) % 2]
+        c = chans[ch]
+        for _ in range(3):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(10, 80))), t)
+            t += 70
+        pkt = feed.Packet(ch, c.seq, c.epoch, feed.random_msgs(sc.rng, 40), c.session)
+        payload = sc.seal(pkt, c.keys[c.epoch])[:udp_len - 8]
+        vlan = sc.vlan[line]
+        data = feed.build_frame(payload, feed.group_ip(line, ch), feed.group_port(line, ch),
+                                vlan=vlan, pad=64 + k)
+        lerr = 'RUNT' if sc.clear else 'TOO_LONG'
+        sc.add_frame(line, feed.Frame(data, ch, pkt.seq, pkt.session, feed.RX_DROP, LERR[lerr],
+                                      int(t)))
+        short[line] += 1
+        t += 70
+    for _ in range(5):
+        for ch in chans:
+            both_lines(sc, chans[ch].packet(feed.random_msgs(sc.rng, 30)), t)
+            t += 70
+    for ch in chans:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 0)
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    for line in 'ab':
+        sc.line_counter(line, 'RUNT' if sc.clear else 'TOO_LONG', 'eq', short[line])
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
     'latency_message': t_latency_message,
     'latency_streams': t_latency_streams,
     'release_overlap': t_release_overlap,
     'failover': t_failover,
     'reply_stray': t_reply_stray,
+    'udp_runt': t_udp_runt,
 }
