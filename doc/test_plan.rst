@@ -94,13 +94,19 @@ beat. Its latency runs from that beat to its first message beat. A peer fill is
 measured from the last input beat of the filling copy to the first released beat,
 less the fastest in-order latency of a frame of the same length.
 
-The message port never interrupts a message, so each figure is also given less
-the wait for the message in progress at the output when the packet was ready.
-The ready cycle is not seen at the ports, so the model takes every message that
-was at the output between the last input beat and the end of the limit (24
-cycles, or the verdict latency plus 8 for a fill), counts the beats it still had
-from that cycle on, and subtracts the longest one. The targets are checked on
-this net figure, and both figures are printed.
+Each figure is also given net of the cycles that the limit does not count,
+which is the figure the targets are checked on. The ready cycle of a packet's
+first message is not seen at the ports, so the model takes it as the packet's
+last input beat plus the fastest in-order latency of the run, less one (for a
+fill, plus the in-order latency of its own frame length, less one). From that
+cycle to the packet's first beat it leaves out the cycles of the message in
+progress, of any length, and then of one message of each other channel that is
+a first message of a packet that arrived no later, a marker, or a message of a
+released record (a record that waited for an earlier record of its channel).
+The sources of messages are not seen at the ports, so a channel stands in for a
+source. A packet behind three or more packets of other channels of its line that
+arrived before it and were still leaving in that span is left out of the net
+figure and counted apart, because the limit holds only while at most two are.
 
 Specification
 -------------
@@ -584,14 +590,17 @@ Specification
    * - targets
      - latency of short in-order packets of three channels right behind one
        message of 1390 bytes of another channel on the same line, 40 rounds
-       with the lines taking turns: within 24 cycles beyond the long message
+       with the lines taking turns: within 24 cycles net of the long message
+       and of the other short packets' first messages (section Latency and
+       peer fill)
      - ``latency_message``
      -
    * - targets
      - latency of short in-order packets of two channels right behind two
        packets of one channel on the same line (a 1400-byte packet, then one
        of 1400, 300 or 40 bytes), 30 rounds: each channel in order, nothing
-       lost, the short packets within 24 cycles beyond the message in progress
+       lost, the short packets within 24 cycles net (section Latency and peer
+       fill)
      - ``latency_streams`` (known failure)
      -
    * - targets

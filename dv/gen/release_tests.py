@@ -58,7 +58,7 @@ def t_latency_streams(sc):
 
 # RELEASES OF HELD DATA THAT OVERLAP
 FAST = 42      # Gb/s on the wire, just below a line path's 128 bits a cycle
-Z_TEXT = 22
+SMALL_TEXT = 22
 
 
 def one_cell(sc, chan, text=40):
@@ -71,8 +71,8 @@ def fast_cycles(text):
 
 class Measured:
     """In-order packets and peer fills of the channel whose figures are taken.
-    Every packet has the same text length, so each fill has in-order packets of
-    its own frame length to be set against."""
+    The packets around a fill have its frame length, so the fill has in-order
+    packets of its own length to be set against."""
 
     def __init__(self, sc, chan):
         self.sc = sc
@@ -85,16 +85,16 @@ class Measured:
         """Figures of the packets from time t on are also reported apart."""
         self.spans.append(t)
 
-    def in_order(self, t, lines=None, text=Z_TEXT):
+    def in_order(self, t, lines=None, text=SMALL_TEXT):
         self.events.append((t, 'in', (lines or {'a': 0, 'b': 10}, text)))
 
-    def fill(self, t_open, t_fill, line='b', dup=True, text=Z_TEXT):
+    def fill(self, t_open, t_fill, line='b', dup=True, text=SMALL_TEXT):
         # The sequence below the opener is lost on the other line and its
         # copy on this line comes after the opener, so it fills a gap.
         self.events.append((t_open, 'fill', (t_fill, line, dup, text)))
         self.fills += 1
 
-    def stream(self, start, end, period=30, fills=(), text=Z_TEXT):
+    def stream(self, start, end, period=30, fills=(), text=SMALL_TEXT):
         busy = [(tf - 50, tf + 25) for tf in fills]
         for tf in fills:
             self.fill(tf - 40, tf)
@@ -104,7 +104,7 @@ class Measured:
                 self.in_order(t, text=text)
             t += period
 
-    def packet(self, text=Z_TEXT):
+    def packet(self, text=SMALL_TEXT):
         return self.chan.packet(feed.random_msgs(self.sc.rng, text, 32, 3))
 
     def emit(self):
@@ -162,7 +162,7 @@ def t_release_overlap(sc):
     sc.knob('latency_target', 1)
     sc.knob('measure_ch', 3)
     sc.knob('loss_bound_low', 300)
-    z = Measured(sc, chans[3])
+    third = Measured(sc, chans[3])
     lost = {}
     t = 100.0
     for ch in ids:
@@ -175,12 +175,12 @@ def t_release_overlap(sc):
     # publishers restart. The new sessions' first packets reach line A and
     # line B in the same cycle, so both resets release their backlogs at once.
     x, y = chans[1], chans[2]
-    z.span(t)
+    third.span(t)
     gaps = (3, 40, 80, 120, 160, 200)
     t = held_run(sc, (x, y), t, 230, gaps)
     lost[1] = lost[2] = len(gaps)
     start = t + 300
-    z.stream(start - 400, start - 60)
+    third.stream(start - 400, start - 60)
     x.restart(x.seq + 1000000)
     y.restart(y.seq + 3000000)
     first_x, first_y = one_cell(sc, x), one_cell(sc, y)
@@ -191,15 +191,15 @@ def t_release_overlap(sc):
     for j in range(1, 11):
         both_lines(sc, one_cell(sc, x), start + 60 + 40 * j, lag=15)
         both_lines(sc, one_cell(sc, y), start + 80 + 40 * j, lag=15)
-    z.stream(start + 15, start + 700, fills=(start + 60, start + 150, start + 240,
-                                            start + 400, start + 600))
+    third.stream(start + 15, start + 700,
+                 fills=(start + 60, start + 150, start + 240, start + 400, start + 600))
 
     # (b) Channels 4 and 5 open their lowest gaps close together with a
     # PEER_WAIT of 2500, then 20 more gaps each with a PEER_WAIT of 300, which
     # are declared lost in place. When the lowest gaps are declared lost, each
     # channel releases 21 loss markers and the packets between them.
     t = start + 2500
-    z.span(t)
+    third.span(t)
     x, y = chans[4], chans[5]
     sc.write(int(t), 'PEER_WAIT', 2500)
     t += 100
@@ -217,13 +217,13 @@ def t_release_overlap(sc):
     sc.write(int(t) + 100, 'PEER_WAIT', 60000)
     lost[4] = lost[5] = 21
     due = opened + 2500
-    z.stream(due - 300, due + 900, fills=range(int(due) - 50, int(due) + 800, 100))
+    third.stream(due - 300, due + 900, fills=range(int(due) - 50, int(due) + 800, 100))
 
     # (c) Channels 6 and 8 each hold 30 packets above a first gap and 5 above a
     # second. Late copies fill both first gaps in one cycle, and 30 cycles later,
     # while those runs drain, late copies fill both second gaps in one cycle.
     t = due + 2000
-    z.span(t)
+    third.span(t)
     x, y = chans[6], chans[8]
     g1x, g1y = one_cell(sc, x), one_cell(sc, y)
     t = held_run(sc, (x, y), t, 30)
@@ -231,14 +231,14 @@ def t_release_overlap(sc):
     t = held_run(sc, (x, y), t, 5)
     first_fill = t + 300
     second_fill = first_fill + 30
-    z.stream(first_fill - 400, first_fill - 60)
+    third.stream(first_fill - 400, first_fill - 60)
     sc.emit('b', g1x, int(first_fill))
     sc.emit('a', g1y, int(first_fill))
     sc.emit('a', g2x, int(second_fill))
     sc.emit('b', g2y, int(second_fill))
-    z.in_order(second_fill + 1, {'a': 0, 'b': 0})
-    z.fill(second_fill + 20, second_fill + 60)
-    z.stream(second_fill + 90, second_fill + 600, fills=(second_fill + 150, second_fill + 300))
+    third.in_order(second_fill + 1, {'a': 0, 'b': 0})
+    third.fill(second_fill + 20, second_fill + 60)
+    third.stream(second_fill + 90, second_fill + 600, fills=(second_fill + 150, second_fill + 300))
 
     # (d) Channel 10 holds 40 packets above eight gaps, both lines unskewed,
     # and restarts. Its new session sends on both lines in the same cycles
@@ -246,21 +246,21 @@ def t_release_overlap(sc):
     # channel 3: lost on line A and carried by line B, the opener of a gap on
     # line A, or the fill of that gap on line B.
     t = second_fill + 1500
-    z.span(t)
+    third.span(t)
     x = chans[10]
     t = held_run(sc, (x,), t, 48, range(2, 48, 6), lag=0)
     lost[10] = 8
     restart = t + 300
-    z.stream(restart - 400, restart - 60)
+    third.stream(restart - 400, restart - 60)
     x.restart(x.seq + 1000000)
     for j in range(12):
         tj = restart + 16 * j
-        both_lines(sc, x.packet(feed.random_msgs(sc.rng, Z_TEXT, 32, 3)), tj, lag=0)
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3)), tj, lag=0)
         if j % 3 == 0:
-            z.in_order(tj + 8, {'b': 0})
+            third.in_order(tj + 8, {'b': 0})
         elif j % 3 == 1:
-            z.fill(tj + 8, tj + 24, 'b', dup=False)
-    z.stream(restart + 16 * 12 + 20, restart + 800, fills=(restart + 300, restart + 500))
+            third.fill(tj + 8, tj + 24, 'b', dup=False)
+    third.stream(restart + 16 * 12 + 20, restart + 800, fills=(restart + 300, restart + 500))
 
     # (e) Fills of channels 11 and 12 in one cycle release a run of four cells
     # into the short lane and one of ten cells into the long lane. Right
@@ -268,7 +268,7 @@ def t_release_overlap(sc):
     # one-cell packet above it while both lanes are busy. The stream around it
     # has one-byte messages, whose frames have as many beats as the heartbeat's.
     t = restart + 1500
-    z.span(t)
+    third.span(t)
     x, y = chans[11], chans[12]
     gx = one_cell(sc, x)
     gy = one_cell(sc, y, 110)
@@ -278,17 +278,17 @@ def t_release_overlap(sc):
         both_lines(sc, one_cell(sc, y), t + 10)
         t += 20
     fill_at = t + 300
-    z.stream(fill_at - 500, fill_at - 160, text=3)
+    third.stream(fill_at - 500, fill_at - 160, text=3)
     sc.emit('a', gx, int(fill_at))
     sc.emit('b', gy, int(fill_at))
-    z.fill(fill_at - 100, fill_at + 1, 'a', text=0)
-    z.stream(fill_at + 60, fill_at + 700, fills=(fill_at + 200, fill_at + 400), text=3)
+    third.fill(fill_at - 100, fill_at + 1, 'a', text=0)
+    third.stream(fill_at + 60, fill_at + 700, fills=(fill_at + 200, fill_at + 400), text=3)
     end = fill_at + 800
 
-    z.emit()
+    third.emit()
     for ch in ids:
         sc.chan_counter(ch, 'LOST', 'eq', lost.get(ch, 0))
-    sc.chan_counter(3, 'FILL_PEER', 'ge', z.fills)
+    sc.chan_counter(3, 'FILL_PEER', 'ge', third.fills)
     sc.global_counter('REORDER_FULL', 'eq', 0)
     sc.global_counter('GAP_FULL', 'eq', 0)
     sc.global_counter('REQ_SENT', 'eq', 0)
@@ -326,19 +326,19 @@ def t_failover(sc):
     stall = 6000
     sc.write(int(restart) - 150, 'PEER_WAIT', 300)
     sc.at(int(restart) - 100, 'STALL', stall)
-    step = fast_cycles(Z_TEXT) + 0.5
+    step = fast_cycles(SMALL_TEXT) + 0.5
     for k, ch in enumerate(ids):
         c = chans[ch]
         c.restart(c.seq + 1000000 + 7919 * ch)
         first, other = ('a', 'b') if k < 10 else ('b', 'a')
-        pkt = c.packet(feed.random_msgs(sc.rng, Z_TEXT, 32, 3))
+        pkt = c.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3))
         sc.emit(first, pkt, int(restart + (k % 10) * 9.5))
         sc.emit(other, pkt, int(restart + 110 + (k % 10) * 9.5))
     t = restart + 220
     rounds = int((stall - 370) // (len(ids) * step))
     for r in range(rounds):
         for ch in ids:
-            pkt = chans[ch].packet(feed.random_msgs(sc.rng, Z_TEXT, 32, 3))
+            pkt = chans[ch].packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3))
             if (r + ch) % 3 != 1 or r == rounds - 1:
                 both_lines(sc, pkt, t, lag=5)
             t += step

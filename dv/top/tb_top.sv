@@ -952,8 +952,11 @@ module tb_top;
     $display("MEASURE %s latency min %0d max %0d cycles over %0d in-order packets, target 24",
              test_name, model.lat_min, model.lat_max, model.lat_n);
     $display("NOTE worst latency %s", model.lat_worst);
-    $display("MEASURE %s latency_net min %0d max %0d cycles over %0d in-order packets, target 24 (less the wait for the message in progress at the output)",
-             test_name, model.lat_net_min, model.lat_net_max, model.lat_n);
+    $display("MEASURE %s latency_net min %0d max %0d cycles over %0d in-order packets, target 24 (not counting the message in progress and the messages ready before the packet's first one)",
+             test_name, model.lat_net_min, model.lat_net_max, model.lat_n - model.lat_busy_n);
+    if (model.lat_busy_n != 0)
+      $display("MEASURE %s latency_net leaves out %0d in-order packets behind three or more packets of other channels of their line",
+               test_name, model.lat_busy_n);
     $display("NOTE worst net latency %s", model.lat_net_worst);
     if (model.k("latency_target") != 0 && model.lat_net_max > LatencyLimit)
       model.error($sformatf("latency target missed: %0d cycles beyond the message in progress",
@@ -968,7 +971,7 @@ module tb_top;
       $display("MEASURE %s peer_fill %0d cycles at least, target 8 (raw less the fastest in-order latency of the same frame length)",
                test_name, model.fill_excess);
       $display("NOTE worst fill %s", model.fill_worst);
-      $display("MEASURE %s peer_fill_net %0d cycles at least, target 8 (as peer_fill, less the wait for the message in progress at the output)",
+      $display("MEASURE %s peer_fill_net %0d cycles at least, target 8 (as peer_fill, not counting the message in progress and the messages ready before the fill's first one)",
                test_name, model.fill_net_excess);
       $display("NOTE worst net fill %s", model.fill_net_worst);
       if (model.fill_net_excess > PeerFillLimit)

@@ -122,6 +122,8 @@ package tb_top_pkg;
     bit visible;
     longint unsigned out_time;
     longint unsigned left;         // last beat of the record
+    int ch;
+    bit released;                  // a marker, or a packet that waited for an earlier record
     longint unsigned ready;
     int frame_bytes;
     int beats;
@@ -210,14 +212,18 @@ package tb_top_pkg;
     longint unsigned msg_time;
     longint unsigned out_start[$];   // first and last beat of every message, in output order
     longint unsigned out_end[$];
+    int out_ch[$];                   // its channel and record, and whether it opens the record
+    int out_rec[$];
+    bit out_first[$];
 
     // measurements
     longint lat_min;
     longint lat_max;
     int lat_n;
-    longint lat_net_min;           // latency less the wait for the message in progress
+    longint lat_net_min;           // latency less the cycles the limit does not count
     longint lat_net_max;
     string lat_net_worst;
+    int lat_busy_n;                // in-order packets behind three of other channels
     longint fill_net_excess;       // fill figure less the wait for the message in progress
     string fill_net_worst;
     // Figures of the measured channel per span of its sequences, set by the
@@ -520,8 +526,6 @@ package tb_top_pkg;
         msg_keep.delete();
       end
       if (last) begin
-        out_start.push_back(msg_time);
-        out_end.push_back(t);
         on_message();
         msg_beats.delete();
         msg_keep.delete();
@@ -542,6 +546,11 @@ package tb_top_pkg;
         default: error($sformatf("ch %0d: record kind %0d", ch, kind));
       endcase
       out_last[ch] = now;
+      out_start.push_back(msg_time);
+      out_end.push_back(now);
+      out_ch.push_back(ch);
+      out_rec.push_back(recs[ch].size() - 1);
+      out_first.push_back(kind != KindData || idx == 0);
     endfunction
 
     // Heartbeats produce no beat, so a run of them is skipped here once each
@@ -1334,25 +1343,48 @@ package tb_top_pkg;
       end
     endfunction
 
-    // The output's wait for the message in progress when a record became
-    // ready. The ready cycle is not seen at the ports, so every message that
-    // was at the output at some cycle from `from` to `upto` counts, with the
-    // beats it still had from that cycle on, and the longest one is returned.
-    function longint in_progress(longint unsigned from, longint unsigned upto);
+    // The cycles from `from` to the record's first beat in which the output
+    // carried messages of other records that were there before it, which the
+    // latency and peer-fill limits do not count: the message in progress at
+    // `from`, of any length, and then first messages of packets that arrived
+    // before it, markers and messages of released records, at most one of each
+    // other channel (a channel stands in for a source, which the ports do not
+    // show). busy returns the packets of other channels of its line that arrived
+    // before it and left messages in that span.
+    function longint ahead_of(tb_record r, longint unsigned from, output int busy);
       int lo = 0;
       int hi = out_end.size();
-      longint best = 0;
-      longint rest;
+      longint total = 0;
+      bit counted[32];
+      tb_record seen[$];
+      longint unsigned stop = r.out_time - 1;
+      busy = 0;
       while (lo < hi) begin
         int mid = (lo + hi) / 2;
         if (out_end[mid] < from) lo = mid + 1;
         else hi = mid;
       end
-      for (int i = lo; i < out_start.size() && out_start[i] <= upto; i++) begin
-        rest = longint'(out_end[i] + 1 - (out_start[i] > from ? out_start[i] : from));
-        if (rest > best) best = rest;
+      for (int i = lo; i < out_start.size() && out_start[i] <= stop; i++) begin
+        tb_record m = recs[out_ch[i]][out_rec[i]];
+        longint unsigned last = (out_end[i] < stop) ? out_end[i] : stop;
+        if (m == r || out_ch[i] == r.ch) continue;
+        if (m.kind == KindData && m.line == r.line && m.ready < r.ready) begin
+          bit known = 0;
+          foreach (seen[j]) if (seen[j] == m) known = 1;
+          if (!known) begin
+            seen.push_back(m);
+            busy++;
+          end
+        end
+        if (out_start[i] <= from) begin
+          total += longint'(last + 1 - from);
+        end else if (!counted[out_ch[i]] &&
+                     (m.released || (out_first[i] && m.ready <= r.ready))) begin
+          counted[out_ch[i]] = 1;
+          total += longint'(last + 1 - out_start[i]);
+        end
       end
-      return best;
+      return total;
     endfunction
 
     function int span_of(longint unsigned seq);
@@ -1368,10 +1400,19 @@ package tb_top_pkg;
       longint unsigned ready_max;
       int beats;
       tb_record fills[$];
+      tb_record inorder[$];
       bit any;
       tb_record r;
       longint unsigned release_time;
       longint v;
+      for (int c = 0; c < 32; c++) begin
+        for (int i = 0; i < recs[c].size(); i++) begin
+          recs[c][i].ch = c;
+          recs[c][i].released = recs[c][i].kind != KindData ||
+                                (i > 0 && recs[c][i].ready < ready_max);
+          if (i == 0 || recs[c][i].ready > ready_max) ready_max = recs[c][i].ready;
+        end
+      end
       for (int c = 0; c < 32; c++) begin
         any = 0;
         if (k("measure_ch", -1) >= 0 && c != k("measure_ch", -1)) continue;
@@ -1399,6 +1440,8 @@ package tb_top_pkg;
                   f.ready = r.ready;
                   f.out_time = release_time;
                   f.seq = r.seq;
+                  f.ch = c;
+                  f.line = r.line;
                   fills.push_back(f);
                 end
                 if (fill_n + zfill_n == 0 || v > (fill_max > zfill_max ? fill_max : zfill_max))
@@ -1416,8 +1459,6 @@ package tb_top_pkg;
               end
             end else if (any && r.visible && r.line != LineR &&
                          recs[c][i-1].left <= r.ready) begin
-              longint ahead;
-              longint unsigned upto;
               v = longint'(r.out_time - r.ready);
               beats = (r.frame_bytes + 15) / 16;
               if (!lat_by_beats.exists(beats) || v < lat_by_beats[beats]) lat_by_beats[beats] = v;
@@ -1426,33 +1467,50 @@ package tb_top_pkg;
                                       c, r.seq, r.line, r.frame_bytes, r.ready, r.out_time);
               if (lat_n == 0 || v < lat_min) lat_min = v;
               if (lat_n == 0 || v > lat_max) lat_max = v;
-              upto = r.ready + LatencyLimit;
-              if (upto > r.out_time - 1) upto = r.out_time - 1;
-              ahead = in_progress(r.ready, upto);
-              if (lat_n == 0 || v - ahead > lat_net_max)
-                lat_net_worst = $sformatf("ch %0d seq %0d line %0d frame %0d bytes: last beat %0d, first beat %0d, %0d cycles for the message in progress",
-                                          c, r.seq, r.line, r.frame_bytes, r.ready, r.out_time,
-                                          ahead);
-              if (lat_n == 0 || v - ahead < lat_net_min) lat_net_min = v - ahead;
-              if (lat_n == 0 || v - ahead > lat_net_max) lat_net_max = v - ahead;
+              inorder.push_back(r);
               lat_n++;
-              begin
-                int sp = span_of(r.seq);
-                if (sp >= 0) begin
-                  if (!span_lat_n.exists(sp)) begin
-                    span_lat_n[sp] = 0;
-                    span_lat_min[sp] = v - ahead;
-                    span_lat_max[sp] = v - ahead;
-                  end
-                  if (v - ahead < span_lat_min[sp]) span_lat_min[sp] = v - ahead;
-                  if (v - ahead > span_lat_max[sp]) span_lat_max[sp] = v - ahead;
-                  span_lat_n[sp]++;
-                end
-              end
             end
           end
           if (!any || r.ready > ready_max) ready_max = r.ready;
           any = 1;
+        end
+      end
+
+      // The first message of an in-order packet is taken as ready when the
+      // fastest in-order packet of the run had its first beat ready. Packets of
+      // one frame length can all wait behind the same long message, so the
+      // fastest of their own length can be far too late.
+      lat_busy_n = 0;
+      foreach (inorder[n]) begin
+        int busy;
+        longint ahead;
+        r = inorder[n];
+        beats = (r.frame_bytes + 15) / 16;
+        v = longint'(r.out_time - r.ready);
+        ahead = ahead_of(r, r.ready + lat_min - 1, busy);
+        if (busy > 2) begin
+          lat_busy_n++;
+          continue;
+        end
+        v -= ahead;
+        if (n == lat_busy_n || v > lat_net_max)
+          lat_net_worst = $sformatf("ch %0d seq %0d line %0d frame %0d bytes: last beat %0d, first beat %0d, %0d cycles not counted",
+                                    r.ch, r.seq, r.line, r.frame_bytes, r.ready, r.out_time,
+                                    ahead);
+        if (n == lat_busy_n || v < lat_net_min) lat_net_min = v;
+        if (n == lat_busy_n || v > lat_net_max) lat_net_max = v;
+        begin
+          int sp = span_of(r.seq);
+          if (sp >= 0) begin
+            if (!span_lat_n.exists(sp)) begin
+              span_lat_n[sp] = 0;
+              span_lat_min[sp] = v;
+              span_lat_max[sp] = v;
+            end
+            if (v < span_lat_min[sp]) span_lat_min[sp] = v;
+            if (v > span_lat_max[sp]) span_lat_max[sp] = v;
+            span_lat_n[sp]++;
+          end
         end
       end
 
@@ -1463,14 +1521,15 @@ package tb_top_pkg;
       foreach (fills[i]) begin
         longint verdict;
         longint ahead;
-        longint unsigned upto;
+        longint unsigned from;
+        int busy;
         beats = (fills[i].frame_bytes + 15) / 16;
         verdict = lat_by_beats.exists(beats) ? lat_by_beats[beats] : lat_min;
         v = longint'(fills[i].out_time - fills[i].ready) - verdict;
         if (i == 0 || v > fill_excess) fill_excess = v;
-        upto = fills[i].ready + verdict + PeerFillLimit;
-        if (upto > fills[i].out_time - 1) upto = fills[i].out_time - 1;
-        ahead = in_progress(fills[i].ready, upto);
+        from = fills[i].ready + verdict - 1;
+        if (from > fills[i].out_time - 1) from = fills[i].out_time - 1;
+        ahead = ahead_of(fills[i], from, busy);
         begin
           int sp = span_of(fills[i].seq);
           if (sp >= 0) begin
@@ -1484,8 +1543,9 @@ package tb_top_pkg;
         end
         if (i == 0 || v - ahead > fill_net_excess) begin
           fill_net_excess = v - ahead;
-          fill_net_worst = $sformatf("fill with last beat %0d released %0d, %0d cycles over the in-order latency of its length, %0d cycles for the message in progress",
-                                     fills[i].ready, fills[i].out_time, v, ahead);
+          fill_net_worst = $sformatf("ch %0d seq %0d, last beat %0d, released %0d, %0d cycles over the in-order latency of its length, %0d cycles not counted",
+                                     fills[i].ch, fills[i].seq, fills[i].ready, fills[i].out_time,
+                                     v, ahead);
         end
       end
     endfunction

@@ -160,6 +160,7 @@ Further top-level figures:
 | latency of another channel with the reorder buffer full | 13 to 21 cycles over 238 packets | `make top-reorder_full` |
 | loss declaration for retry limits 0, 1, 3 and 5 | 440, 830, 1280 and 1990 cycles after the last input beat above the gap, against 400, 800, 1250 and 1960 cycles of programmed bound | `make top-loss_bound` |
 | request pacing under request-port backpressure, `REQ_PACING` 150 | at least 152 cycles between first beats taken | `make top-req_pacing` |
+| latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 90 cycles (87 on the clear build), and 13 to 18 net of the messages the limit does not count (9 to 14), over 117 of 156 in-order packets | `make top-latency_message`, `make top-latency_message_clear` |
 
 Unit figures:
 
@@ -306,17 +307,19 @@ None of these is a data corruption or a hang.
 - The `latency_streams` and `latency_streams_clear` top-level tests fail. A line
   releases one packet at a time, so a short in-order packet of another channel
   behind two packets of one channel on the same line waits for the first of them
-  to leave, up to 91 cycles beyond the message in progress (89 on the clear
-  build), against 24.
+  to leave, up to 92 cycles net of the messages the limit does not count (89 on
+  the clear build), against 24.
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
   released), and the latency and peer-fill targets do not hold then. The
   specification's Targets state this condition. The `release_overlap` and
-  `release_overlap_clear` top-level tests measure it and fail: a peer fill 41
+  `release_overlap_clear` top-level tests measure it and fail: a peer fill 40
   cycles beyond the in-order latency of its length while two channels release
-  21 loss markers each (42 on the clear build), a latency of 61 cycles behind a
-  session reset whose new session runs on both lines in the same cycles (48),
-  and a heartbeat fill 16 cycles late while both drain lanes are busy (17).
+  21 loss markers each, a latency of 59 cycles behind a session reset whose new
+  session runs on both lines in the same cycles, and a heartbeat fill 14 cycles
+  late while both drain lanes are busy (41, 48 and 15 on the clear build). All
+  are net of the messages the limits do not count (section Latency and peer
+  fill of the test plan).
 - The peer-fill target is met for a fill of a channel whose earlier records had
   left the output. The specification's Targets give the conditions.
 - Synthesis misses 333 MHz on the full top (`make synth-bfh_top_enc`). The static
