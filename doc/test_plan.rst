@@ -212,7 +212,7 @@ Specification
        sent to ``LOCAL_IP`` on another port, to another address and to a group
        no flow has. Each is dropped and counted in line R's ``NOT_REPLY``, and
        receive errors of reply-port frames count on line R. A true reply still
-       fills its gap. The model checks ``NOT_REPLY`` only in this test
+       fills its gap. Every test checks ``NOT_REPLY`` of each line
      - ``reply_stray``
      -
    * - receive checks

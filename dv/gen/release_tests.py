@@ -377,7 +377,6 @@ def t_reply_stray(sc):
     sc.server_mode(20, FULL)
     sc.server_mode(21, SILENT)
     sc.knob('server_delay', 200)
-    sc.knob('check_not_reply', 1)
     c, d = chans[20], chans[21]
     t = 100.0
 

@@ -860,11 +860,10 @@ module tb_top;
         check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * LerrReset), 32,
                       model.reset_markers_by_line[l], model.reset_markers_by_line[l],
                       $sformatf("line %0d RESET", l));
-        if (model.k("check_not_reply") != 0)
-          check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * LerrNotReply), 32,
-                        model.lerr_count[l][LerrNotReply],
-                        model.lerr_count[l][LerrNotReply] + model.lerr_maybe[l][LerrNotReply],
-                        $sformatf("line %0d NOT_REPLY", l));
+        check_counter(16'h0800 + 16'(l * 16'h80) + 16'(4 * LerrNotReply), 32,
+                      model.lerr_count[l][LerrNotReply],
+                      model.lerr_count[l][LerrNotReply] + model.lerr_maybe[l][LerrNotReply],
+                      $sformatf("line %0d NOT_REPLY", l));
       end
       check_counter(16'h0A00, 48, model.requests, model.requests, "REQ_SENT");
       read_counter(16'h0A08, 48, v);

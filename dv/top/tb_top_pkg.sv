@@ -418,14 +418,10 @@ package tb_top_pkg;
     // enabled, so each is allowed in those counters and in its channel's.
     function void unlive_after_reset(tb_frame f);
       // A reply-port frame taken before LOCAL_IP and LOCAL_PORT are written again
-      // is not a reply. It is allowed in line R's NOT_REPLY and, as the older
-      // rule had it, in line B's NO_FLOW.
+      // is not a reply and counts in line R's NOT_REPLY.
       lerr_maybe[f.line][LerrNoFlow]++;
       lerr_maybe[f.line][LerrDisabled]++;
-      if (f.line == LineR) begin
-        lerr_maybe[LineB][LerrNoFlow]++;
-        lerr_maybe[LineR][LerrNotReply]++;
-      end
+      if (f.line == LineR) lerr_maybe[LineR][LerrNotReply]++;
       if (f.lerr >= 0 && f.lerr < LineErrors) lerr_maybe[f.line][f.lerr]++;
       if (f.ch < 32 && f.cls != ClsDrop) n_maybe[f.ch]++;
       if (f.line == LineR && f.cls != ClsDrop) maybe_replies++;

@@ -115,8 +115,8 @@ encrypted build only:
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
 
-The clear build runs every top-level scenario that needs no key or tag (38 of the
-44) and the random test on the same seeds as the encrypted build.
+The clear build runs every top-level scenario that needs no key or tag (44 of the
+50) and the random test on the same seeds as the encrypted build.
 
 ## Measured results
 
@@ -237,8 +237,8 @@ minutes.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 44 tests and 5 runs on further seeds, each checked by the reference model, with a self-test of the model; one known failure | `make test` |
-| top-level tests, clear build | its own test, 38 of the encrypted build's scenarios and the random test on seeds 1, 2, 3 and 7; one known failure | `make test` |
+| top-level tests, encrypted build | 50 tests and 5 runs on further seeds, each checked by the reference model, with a self-test of the model; three known failures | `make test` |
+| top-level tests, clear build | its own test, 44 of the encrypted build's scenarios and the random test on seeds 1, 2, 3 and 7; three known failures | `make test` |
 | line coverage of rtl/ under Verilator, both builds | 99.7 % (3816 of 3829 lines) | `make coverage` |
 | branch coverage of rtl/ under Verilator, both builds | 98.9 % (1205 of 1218 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
