@@ -958,7 +958,7 @@ module tb_top;
                test_name, model.lat_busy_n);
     $display("NOTE worst net latency %s", model.lat_net_worst);
     if (model.k("latency_target") != 0 && model.lat_net_max > LatencyLimit)
-      model.error($sformatf("latency target missed: %0d cycles beyond the message in progress",
+      model.error($sformatf("latency target missed: %0d cycles net of the messages not counted",
                             model.lat_net_max));
     if (model.fill_n != 0)
       $display("MEASURE %s peer_fill_raw min %0d max %0d cycles over %0d fills (last input beat to first released beat)",
@@ -974,7 +974,7 @@ module tb_top;
                test_name, model.fill_net_excess);
       $display("NOTE worst net fill %s", model.fill_net_worst);
       if (model.fill_net_excess > PeerFillLimit)
-        model.error($sformatf("peer fill target missed: %0d cycles beyond the message in progress",
+        model.error($sformatf("peer fill target missed: %0d cycles net of the messages not counted",
                               model.fill_net_excess));
     end
     for (int sp = 0; sp < model.k("span_count"); sp++) begin
