@@ -100,9 +100,10 @@ first message is not seen at the ports, so the model takes it as the packet's
 last input beat plus the fastest in-order latency of the run, less one (for a
 fill, plus the in-order latency of its own frame length, less one). From that
 cycle to the packet's first beat it leaves out the cycles of the message in
-progress, of any length, and then of one message of each other channel that is
-a first message of a packet that arrived no later, a marker, or a message of a
-released record (a record that waited for an earlier record of its channel).
+progress, of any length, and then of one message of each other channel, taken
+from a packet that arrived no later, a marker or a released record (a record
+that waited for an earlier record of its channel). That stands for the first
+messages, lead-lane messages and due turns that may go first.
 The sources of messages are not seen at the ports, so a channel stands in for a
 source. A packet behind three or more packets of other channels of its line that
 arrived before it and were still leaving in that span is left out of the net

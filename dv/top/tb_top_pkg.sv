@@ -212,9 +212,8 @@ package tb_top_pkg;
     longint unsigned msg_time;
     longint unsigned out_start[$];   // first and last beat of every message, in output order
     longint unsigned out_end[$];
-    int out_ch[$];                   // its channel and record, and whether it opens the record
+    int out_ch[$];                   // its channel and record
     int out_rec[$];
-    bit out_first[$];
 
     // measurements
     longint lat_min;
@@ -546,7 +545,6 @@ package tb_top_pkg;
       out_end.push_back(now);
       out_ch.push_back(ch);
       out_rec.push_back(recs[ch].size() - 1);
-      out_first.push_back(kind != KindData || idx == 0);
     endfunction
 
     // Heartbeats produce no beat, so a run of them is skipped here once each
@@ -1342,11 +1340,11 @@ package tb_top_pkg;
     // The cycles from `from` to the record's first beat in which the output
     // carried messages of other records that were there before it, which the
     // latency and peer-fill limits do not count: the message in progress at
-    // `from`, of any length, and then first messages of packets that arrived
-    // before it, markers and messages of released records, at most one of each
-    // other channel (a channel stands in for a source, which the ports do not
-    // show). busy returns the packets of other channels of its line that arrived
-    // before it and left messages in that span.
+    // `from`, of any length, and then one message of each other channel (a
+    // channel stands in for a source, which the ports do not show), taken from
+    // a packet that arrived no later, a marker or a released record. busy
+    // returns the packets of other channels of its line that arrived before it
+    // and left messages in that span.
     function longint ahead_of(tb_record r, longint unsigned from, output int busy);
       int lo = 0;
       int hi = out_end.size();
@@ -1374,8 +1372,7 @@ package tb_top_pkg;
         end
         if (out_start[i] <= from) begin
           total += longint'(last + 1 - from);
-        end else if (!counted[out_ch[i]] &&
-                     (m.released || (out_first[i] && m.ready <= r.ready))) begin
+        end else if (!counted[out_ch[i]] && (m.released || m.ready <= r.ready)) begin
           counted[out_ch[i]] = 1;
           total += longint'(last + 1 - out_start[i]);
         end

@@ -307,7 +307,7 @@ None of these is a data corruption or a hang.
 - The `latency_streams` and `latency_streams_clear` top-level tests fail. A line
   releases one packet at a time, so a short in-order packet of another channel
   behind two packets of one channel on the same line waits for the first of them
-  to leave, up to 92 cycles net of the messages the limit does not count (89 on
+  to leave, up to 90 cycles net of the messages the limit does not count (87 on
   the clear build), against 24.
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
@@ -316,7 +316,7 @@ None of these is a data corruption or a hang.
   `release_overlap_clear` top-level tests measure it and fail: a peer fill 40
   cycles beyond the in-order latency of its length while two channels release
   21 loss markers each, a latency of 59 cycles behind a session reset whose new
-  session runs on both lines in the same cycles, and a heartbeat fill 14 cycles
+  session runs on both lines in the same cycles, and a heartbeat fill 13 cycles
   late while both drain lanes are busy (41, 48 and 15 on the clear build). All
   are net of the messages the limits do not count (section Latency and peer
   fill of the test plan).
