@@ -84,6 +84,31 @@ The model reports a failure when:
 Each test prints the bound, the number of markers checked, how close the latest
 one came to its report's due time and the most free cycles seen past it.
 
+Latency and peer fill
+---------------------
+
+The model takes its latency figures from the records as they left. A packet is
+in order when every lower sequence of its channel had a copy in before it and the
+last beat of the channel's previous record had left by the packet's last input
+beat. Its latency runs from that beat to its first message beat. A peer fill is
+measured from the last input beat of the filling copy to the first released beat,
+less the fastest in-order latency of a frame of the same length.
+
+Each figure is also given net of the cycles that the limit does not count,
+which is the figure the targets are checked on. The ready cycle of a packet's
+first message is not seen at the ports, so the model takes it as the packet's
+last input beat plus the fastest in-order latency of the run, less one (for a
+fill, plus the in-order latency of its own frame length, less one). From that
+cycle to the packet's first beat it leaves out the cycles of the message in
+progress, of any length, and then of one message of each other channel, taken
+from a packet that arrived no later, a marker or a released record (a record
+that waited for an earlier record of its channel). That stands for the first
+messages, lead-lane messages and due turns that may go first.
+The sources of messages are not seen at the ports, so a channel stands in for a
+source. A packet behind three or more packets of other channels of its line that
+arrived before it and were still leaving in that span is left out of the net
+figure and counted apart, because the limit holds only while at most two are.
+
 Specification
 -------------
 
@@ -175,6 +200,22 @@ Specification
      - text over 1440 bytes and UDP length below 40 (``TOO_LONG``)
      - ``truncation``, ``udp_length``
      - ``c_cnt_too_long``
+   * - receive checks
+     - a UDP length below the clear header in a frame padded past it: ``RUNT``
+       on the clear build (8, 9, 16 and 23), ``TOO_LONG`` on the encrypted build
+       (16 to 39), on both lines, and the lines carry on
+     - ``udp_runt``, ``udp_runt_clear``
+     - ``c_cnt_runt``, ``c_cnt_too_long``
+   * - receive checks
+     - frames of the reply port that are not replies: multicast copies of
+       packets to a flow of line A or B (one with a VLAN tag) that would win a
+       sequence, open a gap or reset a session, and a packet inside an open gap
+       sent to ``LOCAL_IP`` on another port, to another address and to a group
+       no flow has. Each is dropped and counted in line R's ``NOT_REPLY``, and
+       receive errors of reply-port frames count on line R. A true reply still
+       fills its gap. Every test checks ``NOT_REPLY`` of each line
+     - ``reply_stray``
+     -
    * - receive checks
      - truncated frame after its header (``TRUNCATED``), ``tready`` low within its
        bound, later frames on the line unaffected
@@ -548,6 +589,36 @@ Specification
      - ``latency_mixed`` (known failure)
      -
    * - targets
+     - latency of short in-order packets of three channels right behind one
+       message of 1390 bytes of another channel on the same line, 40 rounds
+       with the lines taking turns: within 24 cycles net of the long message
+       and of the other short packets' first messages (section Latency and
+       peer fill)
+     - ``latency_message``
+     -
+   * - targets
+     - latency of short in-order packets of two channels right behind two
+       packets of one channel on the same line (a 1400-byte packet, then one
+       of 1400, 300 or 40 bytes), 30 rounds: each channel in order, nothing
+       lost, the short packets within 24 cycles net (section Latency and peer
+       fill)
+     - ``latency_streams`` (known failure)
+     -
+   * - targets
+     - releases of held data on two channels that overlap, while a third
+       channel carries in-order packets and peer fills on both lines: (a) two
+       session resets in one cycle, each over 224 held packets and six gaps,
+       (b) loss declarations of the lowest gaps of two channels holding 21
+       gaps each, (c) fills behind pending drains on two channels in one
+       cycle, (d) a session reset over eight gaps with the new session's
+       packets on both lines in the same cycles and the third channel's
+       packets right behind them, (e) fills of two channels into both drain
+       lanes and a heartbeat fill of the third channel right behind them. The
+       third channel's latency within 24 cycles and its fills within 8, nothing
+       dropped, no MAC FIFO overflow, figures per case
+     - ``release_overlap`` (known failure)
+     -
+   * - targets
      - 40 us server delay (13,333 cycles) on a burst of 11 sequences lost on
        both lines of a channel that takes 15 of every 16 back-to-back 128-byte
        slots of both lines: nothing dropped, no MAC FIFO overflow, the other
@@ -556,6 +627,19 @@ Specification
        backlog's peak in cells
      - ``drain_backlog``
      - ``c_cnt_fill_retx``, ``c_cnt_fill_peer``
+   * - session reset
+     - publisher failover under host backpressure: 20 channels, each holding
+       four packets above three gaps (60 gap entries), restart within 100
+       cycles while ``msg_tready_i`` is held low for 6000 cycles, and the new
+       sessions send on both lines at full rate with every third sequence lost
+       on both lines (``PEER_WAIT`` 300), so about 240 markers wait behind the
+       output. Every sequence leaves once or under a loss marker, each old
+       session's held packets leave before its reset marker, ``LOST`` and
+       ``RESET`` match the markers, and the run ends within its cycle limit.
+       The block may hold its inputs back, and frames that the MAC FIFOs drop
+       then open further gaps
+     - ``failover``
+     - ``c_msg_reset_marker``, ``c_msg_loss_marker``
    * - session reset
      - session reset on a channel holding 400 one-cell packets above a gap
        while two other channels carry in-order packets on the same lines:
@@ -870,6 +954,10 @@ both builds at the top level:
        ``req_pacing_clear``, ``gap_table_clear``
    * - replies after loss, loss within its bound
      - ``retx_clear``, ``retx_split_clear``, ``loss_bound_clear``
+   * - receive checks of the reply port and the UDP length
+     - ``reply_stray_clear``, ``udp_runt_clear``
+   * - publisher failover under host backpressure
+     - ``failover_clear``
    * - reorder storage and exhaustion, flush
      - ``reorder_low_water_clear``, ``reorder_full_clear``, ``flush_clear``,
        ``flush_full_clear``, ``drain_backlog_clear``
@@ -884,12 +972,15 @@ both builds at the top level:
      - ``reset_clear``, every ``random_clear`` run
    * - throughput, latency, peer-fill and retransmission targets
      - ``throughput_clear``, ``throughput_short_clear``, ``timing_clear``,
-       ``throughput_round_trip_clear``, ``drain_queue_clear``
+       ``throughput_round_trip_clear``, ``drain_queue_clear``,
+       ``latency_message_clear``, ``latency_streams_clear``,
+       ``release_overlap_clear``
    * - everything at once on fixed seeds
      - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
 
-``latency_mixed_clear`` fails as ``latency_mixed`` does and is listed as a
-known failure.
+``latency_mixed_clear``, ``latency_streams_clear`` and ``release_overlap_clear``
+fail as ``latency_mixed``, ``latency_streams`` and ``release_overlap`` do and are
+listed as known failures.
 
 Not covered
 -----------

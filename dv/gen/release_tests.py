@@ -1,0 +1,511 @@
+import feed
+from feed import LERR, line_cycles
+from gen import FULL, SILENT, both_lines, frame_len, make_channels
+from scenario import RX_MUTATIONS
+from rules_tests import cells_packet, msg
+
+
+# LATENCY BEHIND LONG PACKETS
+def t_latency_message(sc):
+    chans, keys = make_channels(sc, [5, 7, 9, 11])
+    sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
+    sc.go()
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    t = 100.0
+    # Every round, channel 5 sends one message of 1390 bytes and channels 7,
+    # 9 and 11 short packets right behind it on the same line. The other line
+    # carries the same frames 400 cycles later, and the lines take turns.
+    for k in range(40):
+        lead, lag = ('a', 'b') if k % 2 == 0 else ('b', 'a')
+        pkts = [chans[5].packet([msg(sc, 1390)])]
+        for ch in (7, 9, 11):
+            pkts.append(chans[ch].packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 60), 64, 2)))
+        for j, pkt in enumerate(pkts):
+            sc.emit(lead, pkt, int(t + 2 * j))
+            sc.emit(lag, pkt, int(t + 400 + 2 * j))
+        t += 700
+    for ch in chans:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
+def t_latency_streams(sc):
+    chans, keys = make_channels(sc, [5, 7, 9])
+    sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
+    sc.go()
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    t = 100.0
+    # Every round, channel 5 sends a 1400-byte packet and a second packet right
+    # behind it, so both release streams of the line hold channel 5 while its
+    # second packet waits for the first. Channels 7 and 9 follow with short
+    # packets, which are in order and must not wait for channel 5's packets.
+    for k in range(30):
+        lead, lag = ('a', 'b') if k % 2 == 0 else ('b', 'a')
+        second = (1400, 300, 40)[k % 3]
+        pkts = [cells_packet(sc, chans[5]), cells_packet(sc, chans[5], second)]
+        for ch in (7, 9):
+            pkts.append(chans[ch].packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 60), 64, 2)))
+        for j, pkt in enumerate(pkts):
+            sc.emit(lead, pkt, int(t + 2 * j))
+            sc.emit(lag, pkt, int(t + 500 + 2 * j))
+        t += 1000
+    for ch in chans:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
+# RELEASES OF HELD DATA THAT OVERLAP
+FAST = 42      # Gb/s on the wire, just below a line path's 128 bits a cycle
+SMALL_TEXT = 22
+
+
+def one_cell(sc, chan, text=40):
+    return chan.packet(feed.random_msgs(sc.rng, text, 64, 2))
+
+
+def fast_cycles(text):
+    return line_cycles(frame_len(text), FAST)
+
+
+class Measured:
+    """In-order packets and peer fills of the channel whose figures are taken.
+    The packets around a fill have its frame length, so the fill has in-order
+    packets of its own length to be set against."""
+
+    def __init__(self, sc, chan):
+        self.sc = sc
+        self.chan = chan
+        self.events = []
+        self.fills = 0
+        self.spans = []
+
+    def span(self, t):
+        """Figures of the packets from time t on are also reported apart."""
+        self.spans.append(t)
+
+    def in_order(self, t, lines=None, text=SMALL_TEXT):
+        self.events.append((t, 'in', (lines or {'a': 0, 'b': 10}, text)))
+
+    def fill(self, t_open, t_fill, line='b', dup=True, text=SMALL_TEXT):
+        # The sequence below the opener is lost on the other line and its
+        # copy on this line comes after the opener, so it fills a gap.
+        self.events.append((t_open, 'fill', (t_fill, line, dup, text)))
+        self.fills += 1
+
+    def stream(self, start, end, period=30, fills=(), text=SMALL_TEXT):
+        busy = [(tf - 50, tf + 25) for tf in fills]
+        for tf in fills:
+            self.fill(tf - 40, tf)
+        t = start
+        while t < end:
+            if not any(lo <= t < hi for lo, hi in busy):
+                self.in_order(t, text=text)
+            t += period
+
+    def packet(self, text=SMALL_TEXT):
+        return self.chan.packet(feed.random_msgs(self.sc.rng, text, 32, 3))
+
+    def emit(self):
+        seqs = {}
+        for t, kind, arg in sorted(self.events, key=lambda e: e[0]):
+            span = sum(1 for start in self.spans if start <= t) - 1
+            if span >= 0:
+                seqs.setdefault(span, [self.chan.seq])
+                seqs[span][1:] = [self.chan.seq + (0 if kind == 'in' else 1)]
+            if kind == 'in':
+                lines, text = arg
+                pkt = self.packet(text)
+                for line, offset in lines.items():
+                    self.sc.emit(line, pkt, int(t + offset))
+                continue
+            t_fill, line, dup, text = arg
+            other = 'a' if line == 'b' else 'b'
+            gap = self.packet(text)
+            above = self.packet()
+            self.sc.emit(other, above, int(t))
+            self.sc.emit(line, gap, int(t_fill))
+            if dup:
+                self.sc.emit(line, above, int(t_fill) + 15)
+        self.sc.knob('span_count', len(self.spans))
+        for span, (first, last) in sorted(seqs.items()):
+            self.sc.knob('span_%d_from' % span, first)
+            self.sc.knob('span_%d_to' % span, last)
+
+
+def held_run(sc, chans, t, count, lost=(), lag=20):
+    """count sequences of each channel on both lines, interleaved, with the
+    relative sequences in lost missing on both lines. Returns the end time."""
+    step = fast_cycles(40) + 0.5
+    for i in range(count):
+        for c in chans:
+            pkt = one_cell(sc, c)
+            if i not in lost:
+                both_lines(sc, pkt, t, lag=lag)
+            t += step
+    return t
+
+
+def t_release_overlap(sc):
+    ids = [1, 2, 3, 4, 5, 6, 8, 10, 11, 12]
+    chans, keys = make_channels(sc, ids)
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
+              'HOLDOFF': 3000}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in ids:
+        sc.server_mode(ch, SILENT)
+    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
+    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    sc.knob('measure_ch', 3)
+    sc.knob('loss_bound_low', 300)
+    third = Measured(sc, chans[3])
+    lost = {}
+    t = 100.0
+    for ch in ids:
+        for _ in range(3):
+            both_lines(sc, one_cell(sc, chans[ch]), t, lag=20)
+            t += 20
+    t += 200
+
+    # (a) Channels 1 and 2 each hold 224 packets above six gaps, and both
+    # publishers restart. The new sessions' first packets reach line A and
+    # line B in the same cycle, so both resets release their backlogs at once.
+    x, y = chans[1], chans[2]
+    third.span(t)
+    gaps = (3, 40, 80, 120, 160, 200)
+    t = held_run(sc, (x, y), t, 230, gaps)
+    lost[1] = lost[2] = len(gaps)
+    start = t + 300
+    third.stream(start - 400, start - 60)
+    x.restart(x.seq + 1000000)
+    y.restart(y.seq + 3000000)
+    first_x, first_y = one_cell(sc, x), one_cell(sc, y)
+    sc.emit('a', first_x, int(start))
+    sc.emit('b', first_y, int(start))
+    sc.emit('b', first_x, int(start) + 60)
+    sc.emit('a', first_y, int(start) + 60)
+    for j in range(1, 11):
+        both_lines(sc, one_cell(sc, x), start + 60 + 40 * j, lag=15)
+        both_lines(sc, one_cell(sc, y), start + 80 + 40 * j, lag=15)
+    third.stream(start + 15, start + 700,
+                 fills=(start + 60, start + 150, start + 240, start + 400, start + 600))
+
+    # (b) Channels 4 and 5 open their lowest gaps close together with a
+    # PEER_WAIT of 2500, then 20 more gaps each with a PEER_WAIT of 300, which
+    # are declared lost in place. When the lowest gaps are declared lost, each
+    # channel releases 21 loss markers and the packets between them.
+    t = start + 2500
+    third.span(t)
+    x, y = chans[4], chans[5]
+    sc.write(int(t), 'PEER_WAIT', 2500)
+    t += 100
+    x.packet(feed.random_msgs(sc.rng, 40, 64, 2))
+    y.packet(feed.random_msgs(sc.rng, 40, 64, 2))
+    opened = t
+    above_x, above_y = one_cell(sc, x), one_cell(sc, y)
+    sc.emit('a', above_x, int(opened))
+    sc.emit('b', above_y, int(opened))
+    sc.emit('b', above_x, int(opened) + 30)
+    sc.emit('a', above_y, int(opened) + 30)
+    t = opened + 150
+    sc.write(int(t), 'PEER_WAIT', 300)
+    t = held_run(sc, (x, y), t + 100, 41, range(1, 40, 2))
+    sc.write(int(t) + 100, 'PEER_WAIT', 60000)
+    lost[4] = lost[5] = 21
+    due = opened + 2500
+    third.stream(due - 300, due + 900, fills=range(int(due) - 50, int(due) + 800, 100))
+
+    # (c) Channels 6 and 8 each hold 30 packets above a first gap and 5 above a
+    # second. Late copies fill both first gaps in one cycle, and 30 cycles later,
+    # while those runs drain, late copies fill both second gaps in one cycle.
+    t = due + 2000
+    third.span(t)
+    x, y = chans[6], chans[8]
+    g1x, g1y = one_cell(sc, x), one_cell(sc, y)
+    t = held_run(sc, (x, y), t, 30)
+    g2x, g2y = one_cell(sc, x), one_cell(sc, y)
+    t = held_run(sc, (x, y), t, 5)
+    first_fill = t + 300
+    second_fill = first_fill + 30
+    third.stream(first_fill - 400, first_fill - 60)
+    sc.emit('b', g1x, int(first_fill))
+    sc.emit('a', g1y, int(first_fill))
+    sc.emit('a', g2x, int(second_fill))
+    sc.emit('b', g2y, int(second_fill))
+    third.in_order(second_fill + 1, {'a': 0, 'b': 0})
+    third.fill(second_fill + 20, second_fill + 60)
+    third.stream(second_fill + 90, second_fill + 600, fills=(second_fill + 150, second_fill + 300))
+
+    # (d) Channel 10 holds 40 packets above eight gaps, both lines unskewed,
+    # and restarts. Its new session sends on both lines in the same cycles
+    # every 16 cycles, and right behind each of its packets comes one of
+    # channel 3: lost on line A and carried by line B, the opener of a gap on
+    # line A, or the fill of that gap on line B.
+    t = second_fill + 1500
+    third.span(t)
+    x = chans[10]
+    t = held_run(sc, (x,), t, 48, range(2, 48, 6), lag=0)
+    lost[10] = 8
+    restart = t + 300
+    third.stream(restart - 400, restart - 60)
+    x.restart(x.seq + 1000000)
+    for j in range(12):
+        tj = restart + 16 * j
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3)), tj, lag=0)
+        if j % 3 == 0:
+            third.in_order(tj + 8, {'b': 0})
+        elif j % 3 == 1:
+            third.fill(tj + 8, tj + 24, 'b', dup=False)
+    third.stream(restart + 16 * 12 + 20, restart + 800, fills=(restart + 300, restart + 500))
+
+    # (e) Fills of channels 11 and 12 in one cycle release a run of four cells
+    # into the short lane and one of ten cells into the long lane. Right
+    # behind them comes a fill of channel 3 by a heartbeat, which releases the
+    # one-cell packet above it while both lanes are busy. The stream around it
+    # has one-byte messages, whose frames have as many beats as the heartbeat's.
+    t = restart + 1500
+    third.span(t)
+    x, y = chans[11], chans[12]
+    gx = one_cell(sc, x)
+    gy = one_cell(sc, y, 110)
+    for i in range(8):
+        if i < 3:
+            both_lines(sc, one_cell(sc, x), t)
+        both_lines(sc, one_cell(sc, y), t + 10)
+        t += 20
+    fill_at = t + 300
+    third.stream(fill_at - 500, fill_at - 160, text=3)
+    sc.emit('a', gx, int(fill_at))
+    sc.emit('b', gy, int(fill_at))
+    third.fill(fill_at - 100, fill_at + 1, 'a', text=0)
+    third.stream(fill_at + 60, fill_at + 700, fills=(fill_at + 200, fill_at + 400), text=3)
+    end = fill_at + 800
+
+    third.emit()
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'eq', lost.get(ch, 0))
+    sc.chan_counter(3, 'FILL_PEER', 'ge', third.fills)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(end))
+
+
+# PUBLISHER FAILOVER UNDER HOST BACKPRESSURE
+def t_failover(sc):
+    ids = list(range(20))
+    chans, keys = make_channels(sc, ids)
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
+              'HOLDOFF': 3000}
+    sc.configure(ids, keys, timers)
+    sc.go()
+    for ch in ids:
+        sc.server_mode(ch, SILENT)
+    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
+    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    t = 100.0
+    for _ in range(2):
+        for ch in ids:
+            both_lines(sc, one_cell(sc, chans[ch]), t, lag=20)
+            t += fast_cycles(40) + 0.5
+    # Every channel holds four packets above three gaps, 60 gap entries in all.
+    t = held_run(sc, [chans[ch] for ch in ids], t, 8, (1, 3, 5))
+    # The publisher fails over: all 20 channels restart within 100 cycles,
+    # ten first seen on line A and ten on line B, while the host holds
+    # msg_tready low. The new sessions then send on both lines at full rate
+    # until the host takes messages again, and every third sequence is lost
+    # on both lines. Those gaps take a PEER_WAIT of 300 and are declared lost
+    # during the stall, so about 240 loss and reset markers pile up behind the
+    # stalled output. The block may then hold its inputs back, and frames the
+    # MAC FIFOs drop open further gaps, which must be declared lost as well.
+    restart = t + 300
+    stall = 6000
+    sc.write(int(restart) - 150, 'PEER_WAIT', 300)
+    sc.at(int(restart) - 100, 'STALL', stall)
+    step = fast_cycles(SMALL_TEXT) + 0.5
+    for k, ch in enumerate(ids):
+        c = chans[ch]
+        c.restart(c.seq + 1000000 + 7919 * ch)
+        first, other = ('a', 'b') if k < 10 else ('b', 'a')
+        pkt = c.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3))
+        sc.emit(first, pkt, int(restart + (k % 10) * 9.5))
+        sc.emit(other, pkt, int(restart + 110 + (k % 10) * 9.5))
+    t = restart + 220
+    rounds = int((stall - 370) // (len(ids) * step))
+    for r in range(rounds):
+        for ch in ids:
+            pkt = chans[ch].packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3))
+            if (r + ch) % 3 != 1 or r == rounds - 1:
+                both_lines(sc, pkt, t, lag=5)
+            t += step
+    # LOST is checked against the loss markers by the model. Frames that the
+    # MAC FIFOs drop can join a planned gap or leave the top of a session, so
+    # the count is not known here.
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'ge', 3)
+    sc.knob('expect_no_overflow', 0)
+    sc.line_counter('a', 'RESET', 'eq', 10)
+    sc.line_counter('b', 'RESET', 'eq', 10)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('max_cycles', int(t) + 30000)
+    sc.knob('end_cycle', int(t))
+
+
+# FRAMES ON THE REPLY PORT THAT ARE NOT REPLIES
+def stray(sc, payload, t, dst_ip, dport, lerr='NOT_REPLY', ch=99, seq=0, vlan=None,
+          mutate=None):
+    dst_mac = feed.LOCAL_MAC if dst_ip == feed.LOCAL_IP else None
+    data = feed.build_frame(payload, dst_ip, dport, vlan=vlan, dst_mac=dst_mac,
+                            src_ip=feed.SERVER_IP, sport=feed.SERVER_PORT)
+    if mutate:
+        data, _ = RX_MUTATIONS[mutate](data, vlan is not None)
+    sc.add_frame('r', feed.Frame(data, ch, seq, 0, feed.RX_DROP, LERR[lerr], int(t)))
+
+
+def t_reply_stray(sc):
+    chans, keys = make_channels(sc, [20, 21])
+    timers = {'PEER_WAIT': 3000, 'RETRY_INTERVAL': 3000, 'RETRY_LIMIT': 1,
+              'REQ_PACING': 20}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    sc.server_mode(20, FULL)
+    sc.server_mode(21, SILENT)
+    sc.knob('server_delay', 200)
+    c, d = chans[20], chans[21]
+    t = 100.0
+
+    def run(k):
+        nonlocal t
+        for _ in range(k):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 90))), t)
+            both_lines(sc, d.packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 90))), t + 30)
+            t += 70
+
+    run(4)
+    # A copy of channel 20's next packet sent to its line B group on the reply
+    # port, 200 cycles ahead of the line copies, which would win the sequence
+    # if it were taken as line B data.
+    pkt = c.packet(feed.random_msgs(sc.rng, 40))
+    stray(sc, pkt.payload, t, feed.group_ip('b', 20), feed.group_port('b', 20), ch=20,
+          seq=pkt.seq)
+    both_lines(sc, pkt, t + 200)
+    t += 300
+    run(2)
+
+    # Channel 21's packet five ahead, sent to its line A group, would open a gap.
+    ahead = [d.packet(feed.random_msgs(sc.rng, 40)) for _ in range(6)]
+    stray(sc, ahead[5].payload, t, feed.group_ip('a', 21), feed.group_port('a', 21), ch=21,
+          seq=ahead[5].seq, vlan=0x0042)
+    t += 200
+    for p in ahead:
+        both_lines(sc, p, t)
+        t += 40
+    run(2)
+
+    # A packet of channel 20 far outside its window would reset the session.
+    far = feed.Packet(20, c.seq + 1000000, c.epoch, feed.random_msgs(sc.rng, 40), c.session)
+    far.payload = sc.seal(far, c.keys[c.epoch])
+    stray(sc, far.payload, t, feed.group_ip('a', 20), feed.group_port('a', 20), ch=20,
+          seq=far.seq)
+    t += 100
+    run(2)
+
+    # Channel 21 opens a gap that line B fills 600 cycles late. Meanwhile the
+    # reply port carries its missing packet to LOCAL_IP on another port, which
+    # would fill the gap if it were taken as a reply.
+    gap = d.packet(feed.random_msgs(sc.rng, 40))
+    sc.emit('b', gap, int(t + 600))
+    for _ in range(3):
+        both_lines(sc, d.packet(feed.random_msgs(sc.rng, 40)), t)
+        t += 40
+    stray(sc, gap.payload, t + 100, feed.LOCAL_IP, feed.LOCAL_PORT + 1, ch=21, seq=gap.seq)
+    # the same packet to the server's address on the reply port, and to a
+    # group no flow has
+    stray(sc, gap.payload, t + 200, feed.SERVER_IP, feed.LOCAL_PORT, ch=21, seq=gap.seq)
+    stray(sc, gap.payload, t + 300, '239.9.9.9', 30021, ch=21, seq=gap.seq)
+    t += 700
+    run(2)
+
+    # Receive errors of reply-port frames count on line R: a reply and a
+    # stray multicast frame with bad IPv4 checksums.
+    old = c.seq - 3
+    stray(sc, sc.replies[(20, old)].data[42:], t, feed.LOCAL_IP, feed.LOCAL_PORT, 'CHECKSUM',
+          ch=20, seq=old, mutate='checksum')
+    stray(sc, sc.replies[(20, old)].data[42:], t + 100, feed.group_ip('b', 20),
+          feed.group_port('b', 20), 'CHECKSUM', ch=20, seq=old, mutate='checksum')
+    t += 200
+    run(2)
+
+    # Channel 20 loses one packet on both lines, and the server's reply, a
+    # true reply, fills the gap.
+    c.packet(feed.random_msgs(sc.rng, 40))
+    run(60)
+    for ch in chans:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 1)
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.chan_counter(20, 'WIN_R', 'eq', 1)
+    sc.chan_counter(21, 'WIN_R', 'eq', 0)
+    sc.chan_counter(21, 'FILL_PEER', 'eq', 1)
+    sc.line_counter('r', 'NOT_REPLY', 'eq', 6)
+    sc.line_counter('r', 'CHECKSUM', 'eq', 2)
+    sc.line_counter('b', 'NO_FLOW', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 1)
+    sc.knob('end_cycle', int(t))
+
+
+# UDP LENGTH SHORTER THAN THE CLEAR HEADER
+def t_udp_runt(sc):
+    chans, keys = make_channels(sc, [14, 15])
+    sc.vlan['b'] = 0x0077
+    sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
+    sc.go()
+    t = 100.0
+    # Each frame is padded past its clear header, so only its UDP length is
+    # short. In the clear build a UDP length below 24 leaves no room for the
+    # clear header and is a runt. In the encrypted build every length below 40
+    # is too short for the header and the tag.
+    lengths = (8, 9, 16, 23) if sc.clear else (16, 23, 24, 32, 39)
+    short = {'a': 0, 'b': 0}
+    for k, udp_len in enumerate(lengths * 2):
+        ch = 14 + k % 2
+        line = 'ab'[(k // 2) % 2]
+        c = chans[ch]
+        for _ in range(3):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, sc.rng.randint(10, 80))), t)
+            t += 70
+        pkt = feed.Packet(ch, c.seq, c.epoch, feed.random_msgs(sc.rng, 40), c.session)
+        payload = sc.seal(pkt, c.keys[c.epoch])[:udp_len - 8]
+        vlan = sc.vlan[line]
+        data = feed.build_frame(payload, feed.group_ip(line, ch), feed.group_port(line, ch),
+                                vlan=vlan, pad=64 + k)
+        lerr = 'RUNT' if sc.clear else 'TOO_LONG'
+        sc.add_frame(line, feed.Frame(data, ch, pkt.seq, pkt.session, feed.RX_DROP, LERR[lerr],
+                                      int(t)))
+        short[line] += 1
+        t += 70
+    for _ in range(5):
+        for ch in chans:
+            both_lines(sc, chans[ch].packet(feed.random_msgs(sc.rng, 30)), t)
+            t += 70
+    for ch in chans:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 0)
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    for line in 'ab':
+        sc.line_counter(line, 'RUNT' if sc.clear else 'TOO_LONG', 'eq', short[line])
+    sc.knob('end_cycle', int(t))
+
+
+TESTS = {
+    'latency_message': t_latency_message,
+    'latency_streams': t_latency_streams,
+    'release_overlap': t_release_overlap,
+    'failover': t_failover,
+    'reply_stray': t_reply_stray,
+    'udp_runt': t_udp_runt,
+}
