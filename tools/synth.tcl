@@ -64,29 +64,44 @@ read_rtl -top $top -define BFH_RAM_MACROS {*}$options {*}$sources
 # pair them.
 set_design_rules -same_polarity
 set_thread_count $threads
+
+# A net to this many register or macro data pins gets its buffer tree here,
+# not in layout, so the static report does not time it unbuffered behind a
+# gate of the smallest drive. Placement removes and rebuilds these trees.
+set_layout_estimate -figures {pin_trees 8}
+
+# Under the SDC's clock gatesyn trades all spare time for area (FLOW-041), so
+# a unit with room is built just fast enough and its slack swings with each
+# edit of the RTL. The period is freed instead, at a fixed price of 1 % of
+# area for 1 % of period, so the netlist is the RTL's own fast form whatever
+# the clock, and the reports time it at the SDC's clock (-as_given). The
+# SDC's variable clock_period holds the period, and the port delays, which do
+# not follow it, stay fixed times.
+set_free_period -variable clock_period
+set tradeoff 1
 read_sdc $sdc_file
 
 # The stage files let the equivalence checker pair a layout's netlist with the
 # RTL.
 if {$stages_dir eq ""} {
-  synthesize
+  synthesize -tradeoff $tradeoff
 } else {
   file delete -force $stages_dir
-  synthesize -stages $stages_dir
+  synthesize -tradeoff $tradeoff -stages $stages_dir
 }
 write_netlist $out_dir/netlist.v
 
 # REPORTS
 # Two views of timing. The estimate is gatesyn's own model of the layout, with
-# wires, clock tree and the buffers that layout adds. The static report times
-# the netlist as written, with ideal clocks and unbuffered nets, so a net of
-# high fan-out shows there long before any repair.
+# wires, clock tree and the buffers that layout adds, and gives the period that
+# the netlist reaches. The static report times the netlist as written at the
+# SDC's clock, with ideal clocks and without repair.
 report_results > $out_dir/results.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_memories > $out_dir/memories.txt
 report_cell_usage > $out_dir/cells.txt
-report_checks -path_count 50 > $out_dir/timing.txt
-report_checks -path_count 1000000 -format end > $out_dir/endpoints.txt
+report_checks -path_count 50 -as_given > $out_dir/timing.txt
+report_checks -path_count 1000000 -format end -as_given > $out_dir/endpoints.txt
 
 # SUMMARY
 proc read_lines {path} {
@@ -187,8 +202,8 @@ proc instance_worst {endpoints_file} {
   return [dict values $worst]
 }
 
-set static_wns [worst_slack -max]
-set static_tns [total_negative_slack -max]
+set static_wns [worst_slack -max -as_given]
+set static_tns [total_negative_slack -max -as_given]
 set failing 0
 foreach line [read_lines $out_dir/endpoints.txt] {
   if {[regexp {slack -} $line]} {
@@ -196,10 +211,27 @@ foreach line [read_lines $out_dir/endpoints.txt] {
   }
 }
 set estimated [estimate_paths $out_dir/estimate.txt]
-set estimate_wns [lindex [lindex $estimated 0] 0]
-if {$estimate_wns eq ""} {
+if {[llength $estimated] == 0} {
   error "no timed path in the estimate"
 }
+
+# The estimate's figure is the clock period less the period that the netlist
+# reaches, which is its worst slack at the clock because the port delays are
+# fixed times.
+set estimate_period 0
+foreach line [read_lines $out_dir/estimate.txt] {
+  if {[regexp {^Module \S+: period ([0-9.]+)} $line -> period]} {
+    set estimate_period [expr {max($estimate_period, $period)}]
+  }
+}
+if {$estimate_period == 0} {
+  error "no period in the estimate"
+}
+set clock_period 0
+foreach clock [all_clocks] {
+  set clock_period [expr {max($clock_period, [get_property $clock period])}]
+}
+set estimate_wns [expr {$clock_period - $estimate_period}]
 
 set cells [get_cells *]
 set macros 0
@@ -215,10 +247,10 @@ foreach line [read_lines $out_dir/results.txt] {
 
 set verdict [expr {($static_wns < 0 || $estimate_wns < 0) ? "NEGATIVE SLACK" : "met"}]
 set summary [open $out_dir/summary.txt w]
-puts $summary [format "%-16s %s: estimate %.1f ps, static %.1f ps (TNS %.1f ps, %d endpoints),\
-  %d cells, %d registers, %d macros, area %.0f um2" $top $verdict $estimate_wns $static_wns \
-  $static_tns $failing [llength $cells] $registers $macros $area]
-puts $summary "\n    slack depth  worst paths by the layout estimate"
+puts $summary [format "%-16s %s: estimate %.1f ps (period %.1f ps), static %.1f ps (TNS %.1f ps,\
+  %d endpoints), %d cells, %d registers, %d macros, area %.0f um2" $top $verdict $estimate_wns \
+  $estimate_period $static_wns $static_tns $failing [llength $cells] $registers $macros $area]
+puts $summary "\n    slack depth  worst paths by the layout estimate, at its own period"
 foreach row $estimated {
   puts $summary $row
 }
