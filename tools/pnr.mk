@@ -20,7 +20,8 @@ pnr:
 	done | tee $(PNR_DIR)/summary.txt; exit $$status
 
 # The flow's own Makefile must run its steps in order and stop at the first
-# error, whatever -j and -k make pnr was given.
+# error, whatever -j and -k make pnr was given. The floorplan's first hook
+# aligns the SDC's virtual clock with the clock tree (tools/pnr_align.tcl).
 $(PNR_RUNS:%=pnr-%): pnr-%:
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*/synth
@@ -36,6 +37,7 @@ $(PNR_RUNS:%=pnr-%): pnr-%:
 	echo "pnr $* layout, macros: $${macros:-none}"; \
 	if ! $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/layout/config.mk) \
+	    PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) \
 	    OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
 	    PNR_NAME=$* PNR_TOP=$(call pnr_top,$*) PNR_MACROS="$$macros" \
 	    PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/netlist.v) \
@@ -45,7 +47,10 @@ $(PNR_RUNS:%=pnr-%): pnr-%:
 	    LOG_DIR=$(abspath $(PNR_DIR)/$*/logs) \
 	    OBJECTS_DIR=$(abspath $(PNR_DIR)/$*/objects) \
 	    $(PNR_FLOW_TARGET) > $(PNR_DIR)/$*/flow.log 2>&1; then \
-	  grep -E '^\[ERROR|^Error|\*\*\*' $(PNR_DIR)/$*/flow.log | tail -5; cat $(PNR_DIR)/$*/summary.txt; exit 1; fi; \
+	  grep -E '^\[ERROR|^Error|\*\*\*' $(PNR_DIR)/$*/flow.log | tail -5; \
+	  drc=$$(grep -c 'violation type' $(PNR_DIR)/$*/reports/5_route_drc.rpt 2>/dev/null); \
+	  echo "FAIL $*: layout flow$${drc:+, $$drc router DRC violations}" > $(PNR_DIR)/$*/summary.txt; \
+	  cat $(PNR_DIR)/$*/summary.txt; exit 1; fi; \
 	RESULTS_DIR=$(PNR_DIR)/$*/results REPORTS_DIR=$(PNR_DIR)/$*/reports \
 	  laypnr -exit tools/pnr_wiring.tcl > $(PNR_DIR)/$*/logs/6_wiring.log 2>&1; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/run_seconds.txt
