@@ -6,7 +6,7 @@ usage: check.py NAME HOW RUN_DIR SDC_FILE
 Fails, naming the figure, on a missing report or figure, a line of the figures
 files that cannot be parsed, an unrouted net, an open in the wiring, a DRC
 violation of the router, negative setup or hold slack at either corner, or a
-clock other than the SDC's.
+clock whose period is not the SDC's.
 """
 
 import re
@@ -90,7 +90,7 @@ def check(name, how, run_dir, sdc_file):
     faults = []
     period = sdc_period(sdc_file)
     clocks = [value for key, value in figures.items() if key[0] == "clock_period_ps"]
-    if clocks != [period]:
+    if not clocks or any(clock != period for clock in clocks):
         faults.append(f"clock periods {clocks} differ from the SDC's {period}")
     if figures["unrouted_nets"]:
         faults.append(f"{figures['unrouted_nets']} unrouted nets")
