@@ -17,26 +17,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-# The RAM macros have one Liberty file, used at both corners. The register
-# files bring their pins out on one edge of M4, and the flow keeps a 10 um halo
-# (the platform's) around every macro to give their wires room.
-#
-# In the platform's abstracts of fakeregfile_128x64 and fakeram7_2048x39 the M4
-# power stripes begin 0.048 um from the pin edge, inside the end-of-line
-# keep-out of the wires that reach the pins beside them, and the router left
-# hundreds of spacing faults and shorts there. The layout reads a copy of each
-# macro abstract with the stripes begun at 0.096 um, as the platform's other
-# macros have them. Only the stripes move: pins, size and blockages stay.
-MACRO_LEF_DIR = $(OBJECTS_DIR)/macro_lef
-export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(MACRO_LEF_DIR)/$(macro).lef)
+# The RAM macros have one Liberty file, used at both corners. The layout reads
+# the platform's own abstracts. The register files bring their pins out on one
+# edge of M4, and the flow keeps a 10 um halo around every macro to give their
+# wires room.
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
-
-$(MACRO_LEF_DIR)/%.lef: $(FLOW_HOME)/platforms/$(PLATFORM)/lef/%.lef
-	mkdir -p $(dir $@)
-	awk '/^  PIN (VDD|VSS)$$/ { power = 1 } /^  END (VDD|VSS)$$/ { power = 0 } \
-	  power { sub(/RECT 0\.048 /, "RECT 0.096 ") } { print }' $< > $@
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 45
