@@ -17,13 +17,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-# The RAM macros have one Liberty file, used at both corners. The layout reads
-# the platform's own abstracts. The register files bring their pins out on one
-# edge of M4, and the flow keeps a 10 um halo around every macro to give their
-# wires room.
+# The RAM macros have one Liberty file, used at both corners, and the layout
+# reads the platform's own abstracts. The macros bring their pins out on one
+# edge of M4, and in fakeregfile_128x64 and fakeram7_2048x39 the M4 power
+# stripes begin 0.048 um from that edge, beside and in line with the pins. The
+# macros keep a 20 um halo, twice the platform's, to give the router room
+# there. With 10 um it left several hundred spacing faults and shorts at those
+# pins.
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 20 20
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
