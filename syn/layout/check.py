@@ -5,8 +5,9 @@ usage: check.py NAME HOW RUN_DIR SDC_FILE
 
 Fails, naming the figure, on a missing report or figure, a line of the figures
 files that cannot be parsed, an unrouted net, an open in the wiring, a DRC
-violation of the router, negative setup or hold slack at either corner, or a
-clock whose period is not the SDC's.
+violation of the router, negative setup or hold slack at either corner, a
+clock whose period is not the SDC's, or a virtual clock of the port delays
+that the layout left without the clock tree's latency.
 """
 
 import re
@@ -72,6 +73,19 @@ def drc_count(run_dir):
     return max(int(counts[-1]), listed)
 
 
+def unaligned_virtual_clocks(run_dir):
+    # A virtual clock of the port delays must take the tree's arrival at the
+    # registers as its early source latency, or every port's hold check
+    # counts the whole tree as hold time.
+    sdc = read(run_dir / "results" / "6_final.sdc")
+    virtual = re.findall(r"^create_clock -name (\S+) -period \S+\s*$", sdc, re.M)
+    early = dict(
+        re.findall(r"^set_clock_latency -source -early (\S+) \[get_clocks \{(\S+)\}\]", sdc, re.M)
+    )
+    latency = {clock: float(value) for value, clock in early.items()}
+    return [clock for clock in virtual if latency.get(clock, 0.0) <= 0.0]
+
+
 def check(name, how, run_dir, sdc_file):
     figures = read_figures(run_dir / "reports" / "6_figures.txt")
     figures.update(read_figures(run_dir / "reports" / "6_wiring.txt"))
@@ -92,6 +106,8 @@ def check(name, how, run_dir, sdc_file):
     clocks = [value for key, value in figures.items() if key[0] == "clock_period_ps"]
     if not clocks or any(clock != period for clock in clocks):
         faults.append(f"clock periods {clocks} differ from the SDC's {period}")
+    for clock in unaligned_virtual_clocks(run_dir):
+        faults.append(f"virtual clock {clock} without the clock tree's latency")
     if figures["unrouted_nets"]:
         faults.append(f"{figures['unrouted_nets']} unrouted nets")
     if figures["wiring_faults"]:
