@@ -30,6 +30,13 @@ export MACRO_PLACE_HALO = 20 20
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
+# The macros of the reduced reorder fill about 40 % of a core at 45 %
+# utilization. Their halos did not fit there, and the placer narrowed them
+# until the pin edges of some register files faced a neighbouring macro
+# 0.2 um away.
+ifeq ($(PNR_NAME),bfh_reorder)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
