@@ -20,13 +20,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The RAM macros have one Liberty file, used at both corners, and the layout
 # reads the platform's own abstracts. The macros bring their pins out on one
 # edge of M4, and in fakeregfile_128x64 and fakeram7_2048x39 the M4 power
-# stripes begin 0.048 um from that edge, beside and in line with the pins. The
-# macros keep a 20 um halo, twice the platform's, to give the router room
-# there. With 10 um it left several hundred spacing faults and shorts at those
-# pins.
+# stripes begin 0.048 um from that edge, beside and in line with the pins.
+# After macro placement each macro moves off the M5 tracks (macro_pins.tcl),
+# and the macros keep a 20 um halo, twice the platform's, to give the router
+# room at their pins. Without these the router left several hundred spacing
+# faults and shorts at those pins.
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 20 20
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_pins.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
