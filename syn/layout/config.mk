@@ -17,28 +17,28 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-# The RAM macros have one Liberty file, used at both corners. The register
-# files bring their pins out on one edge of M4, and the flow keeps a 10 um halo
-# (the platform's) around every macro to give their wires room.
-#
-# In the platform's abstracts of fakeregfile_128x64 and fakeram7_2048x39 the M4
-# power stripes begin 0.048 um from the pin edge, inside the end-of-line
-# keep-out of the wires that reach the pins beside them, and the router left
-# hundreds of spacing faults and shorts there. The layout reads a copy of each
-# macro abstract with the stripes begun at 0.096 um, as the platform's other
-# macros have them. Only the stripes move: pins, size and blockages stay.
-MACRO_LEF_DIR = $(OBJECTS_DIR)/macro_lef
-export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(MACRO_LEF_DIR)/$(macro).lef)
+# The RAM macros have one Liberty file, used at both corners, and the layout
+# reads the platform's own abstracts. The macros bring their pins out on one
+# edge of M4, and in fakeregfile_128x64 and fakeram7_2048x39 the M4 power
+# stripes begin 0.048 um from that edge, beside and in line with the pins.
+# After macro placement each macro moves off the M5 tracks (macro_pins.tcl),
+# and the macros keep a 20 um halo, twice the platform's, to give the router
+# room at their pins. Without these the router left several hundred spacing
+# faults and shorts at those pins.
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 20 20
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_pins.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
-$(MACRO_LEF_DIR)/%.lef: $(FLOW_HOME)/platforms/$(PLATFORM)/lef/%.lef
-	mkdir -p $(dir $@)
-	awk '/^  PIN (VDD|VSS)$$/ { power = 1 } /^  END (VDD|VSS)$$/ { power = 0 } \
-	  power { sub(/RECT 0\.048 /, "RECT 0.096 ") } { print }' $< > $@
-
 # FLOORPLAN AND PLACEMENT
+# The macros of the reduced reorder fill about 40 % of a core at 45 %
+# utilization. Their halos did not fit there, and the placer narrowed them
+# until the pin edges of some register files faced a neighbouring macro
+# 0.2 um away.
+ifeq ($(PNR_NAME),bfh_reorder)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
