@@ -54,7 +54,7 @@ Units
    * - ``bfh_verdict_buf``
      - 2
      - 4 KiB plaintext hold per line until verdict and disposition, then
-       deliver, store or drop.
+       deliver, store or drop, on two release streams.
    * - ``bfh_seq_arb``
      - 1
      - Per-channel sequencing, the single event pipeline that changes
@@ -72,8 +72,8 @@ Units
        drain.
    * - ``bfh_deliver``
      - 1
-     - Four sources (two lines, two drain lanes) with their own message
-       splitters, ticket check per channel, output tagging.
+     - Six sources (two streams of each line, two drain lanes) with their
+       own message splitters, ticket check per channel, output tagging.
    * - ``bfh_csr``
      - 1
      - AXI4-Lite registers, flow table, counters, interrupts, key staging.
@@ -114,14 +114,16 @@ only where the receiver always accepts.
    * - ``arb_verdict_t``
      - verdict_buf to seq_arb
      - valid/ready
-     - One per packet in line order. A failed packet has ``pass`` low.
+     - One per packet in line order, named by ``pkt_id``, the packet's slot
+       in its verdict buffer. A failed packet has ``pass`` low.
    * - ``disp_t``
      - seq_arb to verdict_buf
      - valid
-     - DROP, DELIVER with a ticket, or STORE with a packet handle. In order per
-       line.
+     - DROP, DELIVER with a ticket, or STORE with a packet handle, named by
+       the verdict's ``pkt_id``. At most one per cycle and line, in any
+       order within a line.
    * - ``src_beat_t``
-     - verdict_buf, the two reorder drain lanes to deliver
+     - the two streams of each verdict_buf, the drain lanes to deliver
      - valid/ready
      - Carries ``item_hdr_t`` on every beat. ``rec_last`` ends the ticketed
        record.
@@ -208,6 +210,66 @@ A reply is recognised by the block's unicast address and port and is tagged
 line R. The merge marks each beat with its port, so a frame of the reply MAC
 that is not a reply is dropped at the header decision (``NOT_REPLY``) and
 never reaches the flow lookup.
+
+Verdict buffer
+~~~~~~~~~~~~~~
+
+A packet takes the next of 64 descriptor slots at its START and the next beats
+of a 256-beat plaintext ring as its text is written. The slot index is the
+packet's ``pkt_id`` in its verdict report and in its disposition. Credits go
+back to the parser as slots and beats are freed.
+
+Dispositions can arrive in any order. A drop only marks its packet finished.
+A delivery or a store is given to one of two release streams when it arrives,
+and each stream reads its packets out one at a time, in the order in which it
+was given them. The streams run side by side, a delivery next to a store or
+two deliveries, and each stream is a source of its own at ``bfh_deliver``. The
+two streams share the line's port to the reorder writer. The stream whose
+store takes the port first keeps it until that packet's last beat, and a
+store on the other stream waits at its first beat.
+
+A new disposition takes a stream by these rules:
+
+* A delivery of a channel that has an unfinished delivery on one stream goes
+  to that stream, behind it. It would wait for the earlier one's ticket on
+  either stream, and on the same stream it never holds the other.
+* Any other delivery or store goes to the stream with less work, counted as
+  the text blocks plus one of each unfinished packet given to it. On a tie the
+  stream that has the packet loaded wins (below), and otherwise stream 0.
+
+The two streams therefore never hold deliveries of one channel. A short packet
+right behind a long packet of another channel takes the second stream. So does
+a packet of a third channel that follows a long packet and a second packet of
+the long packet's channel, because that second packet queues behind the long
+one. When both streams hold work of other channels, a packet queues behind the
+smaller amount of work.
+
+A stream without work loads the oldest packet that has no disposition yet. It
+reads the packet's descriptor and fetches its plaintext beats into a four-beat
+queue as they are written, and a beat written while the queue is empty goes
+straight to the output. A disposition that finds its packet loaded on the idle
+stream it takes sends the first beat in its arrival cycle. Any other packet is
+loaded when it reaches the head of its stream, which takes one cycle for the
+descriptor and one for the first beat.
+
+Slots and beats are freed in line order. A free pointer passes a finished
+packet once its plaintext is fully written, one packet per cycle, and returns
+its beat credits and its packet credit. A finished packet behind an unfinished
+one keeps its space until the older one finishes. The oldest packet always
+finishes without more space, because its verdict needed every block of it and
+its disposition depends on no later packet of the line.
+
+Each stream reads its own copy of the plaintext RAM, and the copies are written
+together. The descriptor RAM has two copies too: copy 0 serves the verdict
+report and stream 0, the report first, and copy 1 serves stream 1. A second
+read port, or two fetch engines interleaving on one port, would save the copy,
+but then the two streams would reach one beat per cycle only together, a store
+beside a delivery would run at half rate, and a message from a half-rate
+stream would hold the output for twice its beats. The second stream costs,
+per line, one 256 x 128 RAM, one 64-entry descriptor RAM and about 3,000
+flops: the disposition table (64 x 25 bits), the stream links (64 x 6), the
+per-packet blocks and flags (64 x 10), the per-channel owners (32 x 7) and the
+second fetch engine with its beat queue.
 
 Sequencing core
 ---------------
@@ -495,17 +557,41 @@ marker each, and the ops between the room flag and the pool.
 Deliver and ordering
 --------------------
 
-``bfh_deliver`` has four sources: verdict buffer A, verdict buffer B and the
-two drain lanes. Each source splits packets into messages, and every message
-starts on a beat boundary and ends with ``tlast``. A splitter holds two beats
-of its source in a window, and a beat that finds the window full waits in an
-input register, so the ready to the source is a register. A zero-message packet
-produces no beat. The arbiter switches sources only at message boundaries.
-The lines go first. After the drain has let two line messages pass, it gets
-the next turn. A drain turn goes to the short lane, unless the long lane has
-let two short-lane messages pass. A line message therefore waits for at most
-one drain message. The end of a record that has no beat takes a turn like a
-message, so ``drain_done`` carries at most one record per cycle.
+``bfh_deliver`` has a source for each release stream of each line (four) and
+one for each drain lane (``DrainLanes``, two). Each source splits packets into
+messages, and every message starts on a beat boundary and ends with ``tlast``.
+A splitter holds two beats of its source in a window, and a beat that finds the
+window full waits in an input register, so the ready to the source is a
+register. A zero-message packet produces no beat.
+
+A message is never interrupted: the arbiter switches sources only at message
+boundaries. Between messages it grants in this order:
+
+1. First messages. A line source's head is a first message when it is the
+   first message of a packet, or the end of a packet without messages. The
+   drain's turn joins them once it is due, which is when the drain has let two
+   line messages pass while it had a message that could go. First messages
+   are granted in the order in which they became ready. Those that became
+   ready in the same cycle go by source, line A stream 0 first and the drain
+   last.
+2. Later messages of line packets, round robin over the four line streams.
+3. The drain, when no line message can go.
+
+A source goes only when its head carries its channel's next ticket, and one
+that cannot go holds nothing back. The drain's turn goes to the short lane,
+unless the long lane has let two short-lane messages pass. The end of a record
+that has no beat takes a turn like a message, so ``drain_done`` carries at most
+one record per cycle.
+
+A first message of a line packet therefore waits for the message in progress
+at the output and then only for what became ready before it: the first
+messages of at most three other packets, one per other line stream, and at
+most one drain message. The later messages of a long packet never hold it. A
+later message of a line packet waits for the message in progress, for the
+first messages ahead of it, and for at most one later message of each other
+line stream. The throughput mix has messages of at most two beats, so there a
+first message waits at most 2 + 4 x 2 = 10 beats, and a drain turn, once due,
+waits at most for the message in progress and four first messages.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -513,7 +599,9 @@ in decision order, and the arbiter starts a record only when its ticket is the
 channel's next. A run keeps its ticket until its last beat, also while the
 long lane reads other channels between its packets. When a record from either
 lane ends, deliver reports ``drain_done``, so that ``bfh_seq_arb`` decrements
-the channel's pending count and the drain releases the channel's lane.
+the channel's pending count and the drain releases the channel's lane. The two
+streams of a line never hold deliveries of one channel (Verdict buffer), so a
+delivery that waits for its ticket holds only its own stream.
 
 A channel with a pending drain record never gets a direct delivery. An
 in-order packet is stored and released alone, and so are the first packet of a
@@ -543,12 +631,16 @@ Flow control
    * - Verdict buffer to seq_arb
      - valid/ready, one event per cycle over all sources.
    * - seq_arb to verdict buffer, reorder, gap_mgr
-     - valid only, always accepted in order.
+     - valid only, always accepted. Dispositions of one line may arrive out of
+       line order.
    * - seq_arb events to the drain
      - An event other than a follow-up waits while the marker room flag is
        clear. Follow-ups never wait. Runs need no room.
-   * - Verdict buffer and drain lanes to deliver
+   * - Verdict buffer streams and drain lanes to deliver
      - valid/ready per source, output ``tready`` from the host.
+   * - Verdict buffer streams to reorder writer
+     - valid/ready. One stream at a time holds the line's port, from a
+       store's first beat to its last.
    * - Drain items to a lane
      - An item waits while its channel has an undelivered record in the other
        lane. The long lane holds one item per channel.
@@ -558,33 +650,46 @@ Flow control
 Deadlock freedom
 ----------------
 
-Decisions are made in order per line, and each verdict buffer releases its
-packets in the same order. Tickets follow decision order. A direct delivery is
-given only while its channel has no drain record pending, so a direct delivery
-waits only for older direct deliveries, of its own channel or ahead of it in
-its verdict buffer. The oldest direct delivery is therefore at the head of its
-verdict buffer with the channel's next ticket, and direct deliveries always
-make progress. Stores and drops leave their verdict buffers without help from
-``bfh_deliver``, because each store already holds its space.
+Each verdict buffer gives a delivery or a store to a stream when its
+disposition arrives, and each stream releases its packets in that order, which
+is decision order. Tickets follow decision order too. A direct delivery is
+given only while its channel has no drain record pending, so it waits only for
+older direct deliveries of its own channel, on either line, and for the
+packets ahead of it on its stream, which are all older. Take the oldest
+unfinished direct delivery. Every packet ahead of it on its stream is older, so
+it is a store, and stores finish without help from ``bfh_deliver``: each
+already holds its space, and the writer port passes from one store to the next
+at packet ends. The oldest direct delivery therefore reaches the head of its
+stream with its channel's next ticket, and direct deliveries always make
+progress. Drops need no stream. The argument uses decision order only, so it
+holds while parked verdicts make a line's dispositions arrive out of line
+order. Freeing in line order can keep a finished packet's space behind an
+unfinished one, but the oldest packet needs no more space to finish.
 
 A drain item waits for three things, each of which makes progress:
 
 - its channel's older direct deliveries, which progress as above,
 - a cell that is not yet written, whose store was decided before the run was
-  released and is ahead of any blocked delivery in its verdict buffer,
+  released, so that every packet ahead of it on its stream is older and any
+  delivery among them waits only for older direct deliveries,
 - before it starts, a record of its channel in the other lane, which that
   lane finishes because a started item waits only for the first two.
 
 An item that has not started holds nothing, so within a lane the head item
-holds the items behind it only while it waits for the first two. The arbiter gives each drain lane a turn after two messages of
-the sources ahead of it. The pipeline model checks this argument at its size,
-with both lanes and the session-reset store path.
+holds the items behind it only while it waits for the first two. The drain's
+turn falls due after two line messages and then waits at most for the message
+in progress and four first messages, and the long lane gets the drain's turn
+after two short-lane messages. The pipeline model checks this argument at its
+size, with both lanes and the session-reset store path, but with one release
+stream per verdict buffer that releases in line order. The second stream and
+out-of-order dispositions rest on the argument above and on the verdict
+buffer's unit test.
 
 This rule is the reason why the session-reset packet and a resynchronising
 packet after a flush are stored rather than delivered directly. A direct
 delivery behind its own channel's drain records could hold up a verdict
-buffer whose later packet another lane's head waits for, while the drain
-records sit behind that head.
+buffer stream whose later packet another lane's head waits for, while the
+drain records sit behind that head.
 
 Key rotation
 ------------
@@ -639,10 +744,14 @@ RAMs
      - Unit
      - Size
      - Ports
-   * - Plaintext hold
+   * - Plaintext hold, one copy per release stream
      - verdict_buf (x2)
-     - 256 x 128
-     - 1R1W
+     - 2 x 256 x 128
+     - 1R1W each
+   * - Descriptors, one copy per release stream
+     - verdict_buf (x2)
+     - 2 x 64 x 172
+     - 1R1W each
    * - Key slots
      - key_store (one copy per line)
      - 64 x about 830
@@ -676,10 +785,14 @@ Budgets
 -------
 
 Latency is counted in cycles after the last input beat, for a 128-byte frame
-in order with an idle output. The target is at most 24 cycles as a maximum over
-the throughput run, where a packet can also wait for one message of another
-channel. The idle path must therefore stay at 21 or below, and messages in the
-throughput mix at two beats or fewer.
+in order with an idle output. The target is at most 24 cycles. A packet's first
+message also waits for the message in progress at the output when it is ready,
+and for the first messages and the due drain turn that were ready before it
+(Deliver and ordering). The idle path must therefore stay at 21 or below, so
+that a message of two beats in progress still leaves a cycle to spare. A
+packet behind a longer packet of another channel on its line takes the second
+release stream, so that packet's length adds nothing beyond its message in
+progress.
 
 .. list-table::
    :header-rows: 1

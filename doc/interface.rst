@@ -399,9 +399,14 @@ boundaries.
   channel's records in the other lane have left.
 * A record released while its channel has no record waiting in the drain
   starts at once in a lane that is idle and that no queued record waits for.
-* At the output the lines go first, and the drain gets a message after every
-  two line messages. That turn goes to the short lane, unless the long lane
-  has let two short-lane messages pass.
+* At the output each line has two release streams, so two packets of one line
+  can leave at once, interleaved at message boundaries. The first message of a
+  line packet goes ahead of the later messages of packets already leaving. The
+  drain's turn falls due after it has let two line messages pass, and it then
+  queues with the first messages, which leave in the order in which they are
+  ready. Later messages of line packets go next, and the drain takes the
+  output when no line message can go. The drain's turn goes to the short
+  lane, unless the long lane has let two short-lane messages pass.
 
 A record released while every earlier record of its channel has left starts
 reading at once when its lane is idle. Otherwise its first read waits at most
@@ -529,6 +534,9 @@ Message output
 --------------
 
 Each record of a channel leaves as one or more messages on the message port.
+A message is never interrupted: no beat of another message leaves between its
+first and its last beat. Records interleave only at message boundaries (see
+Release order across channels).
 
 * A data packet leaves as its messages in order. Each message starts on a new beat,
   carries only its body bytes (the length prefix is removed) with ``tkeep`` set for
@@ -1077,7 +1085,10 @@ wait until the first of the two ends, up to four cycles per gap it releases.
      - MAC FIFO high-water mark and overflow count over the run
    * - latency
      - 24 cycles from the last input beat of an in-order packet to its first message
-       beat
+       beat. A message of another record still leaving the output 22 cycles after
+       that input beat can push the limit later, to two cycles after that message's
+       last beat plus the beats of the messages that leave between the two, which
+       are first messages of other packets, markers and at most one other message
      - minimum and maximum over the throughput run
    * - peer fill
      - 8 cycles from the fill's verdict to the first released beat, for a fill of a
