@@ -558,7 +558,7 @@ Deliver and ordering
 --------------------
 
 ``bfh_deliver`` has a source for each release stream of each line (four) and
-one for each drain lane (``DrainLanes``, two). Each source splits packets into
+one for each drain lane (``DrainLanes``: short, long and lead). Each source splits packets into
 messages, and every message starts on a beat boundary and ends with ``tlast``.
 A splitter holds two beats of its source in a window, and a beat that finds the
 window full waits in an input register, so the ready to the source is a
@@ -569,29 +569,33 @@ boundaries. Between messages it grants in this order:
 
 1. First messages. A line source's head is a first message when it is the
    first message of a packet, or the end of a packet without messages. The
-   drain's turn joins them once it is due, which is when the drain has let two
-   line messages pass while it had a message that could go. First messages
-   are granted in the order in which they became ready. Those that became
-   ready in the same cycle go by source, line A stream 0 first and the drain
-   last.
+   lead lane's head is always a first message. The turn of the short and long
+   lanes joins them once it is due, which is when those lanes have let two
+   line messages pass while one of them had a message that could go. First
+   messages are granted in the order in which they became ready. Those that
+   became ready in the same cycle go by source: line A stream 0 first, then
+   the other line streams, the lead lane and the due turn.
 2. Later messages of line packets, round robin over the four line streams.
-3. The drain, when no line message can go.
+3. The short and long lanes, when no line message can go.
 
 A source goes only when its head carries its channel's next ticket, and one
-that cannot go holds nothing back. The drain's turn goes to the short lane,
-unless the long lane has let two short-lane messages pass. The end of a record
-that has no beat takes a turn like a message, so ``drain_done`` carries at most
-one record per cycle.
+that cannot go holds nothing back. The turn of the short and long lanes goes
+to the short lane, unless the long lane has let two short-lane messages pass.
+The end of a record that has no beat takes a turn like a message, so
+``drain_done`` carries at most one record per cycle. A packet end of the lead
+lane is reported as ``drain_part`` (Drain), and a packet of that lane without
+messages takes a turn for it as well.
 
 A first message of a line packet therefore waits for the message in progress
 at the output and then only for what became ready before it: the first
-messages of at most three other packets, one per other line stream, and at
-most one drain message. The later messages of a long packet never hold it. A
-later message of a line packet waits for the message in progress, for the
-first messages ahead of it, and for at most one later message of each other
-line stream. The throughput mix has messages of at most two beats, so there a
-first message waits at most 2 + 4 x 2 = 10 beats, and a drain turn, once due,
-waits at most for the message in progress and four first messages.
+messages of at most three other packets, one per other line stream, one lead
+lane message and one message of the due turn. The later messages of a long
+packet never hold it. A later message of a line packet waits for the message
+in progress, for the first messages ahead of it, and for at most one later
+message of each other line stream. The throughput mix has messages of at most
+two beats, so there a first message waits at most 2 + 5 x 2 = 12 beats. A lead
+lane message, and a due turn, wait at most for the message in progress and the
+five first messages ready before them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -678,8 +682,9 @@ A drain item waits for three things, each of which makes progress:
 An item that has not started holds nothing, so within a lane the head item
 holds the items behind it only while it waits for the first two. The drain's
 turn falls due after two line messages and then waits at most for the message
-in progress and four first messages, and the long lane gets the drain's turn
-after two short-lane messages. The pipeline model checks this argument at its
+in progress and five first messages, the lead lane's head waits only for
+those, and the long lane gets the drain's turn after two short-lane
+messages. The pipeline model checks this argument at its
 size, with both lanes and the session-reset store path, but with one release
 stream per verdict buffer that releases in line order. The second stream and
 out-of-order dispositions rest on the argument above and on the verdict

@@ -401,11 +401,12 @@ boundaries.
   starts at once in a lane that is idle and that no queued record waits for.
 * At the output each line has two release streams, so two packets of one line
   can leave at once, interleaved at message boundaries. The first message of a
-  line packet goes ahead of the later messages of packets already leaving. The
-  drain's turn falls due after it has let two line messages pass, and it then
-  queues with the first messages, which leave in the order in which they are
-  ready. Later messages of line packets go next, and the drain takes the
-  output when no line message can go. The drain's turn goes to the short
+  line packet goes ahead of the later messages of packets already leaving.
+  The lead lane's messages queue with the first messages, and so does the
+  turn of the short and long lanes once it falls due, after they have let two
+  line messages pass. First messages leave in the order in which they are
+  ready. Later messages of line packets go next, and the short and long lanes
+  take the output when no line message can go. Their turn goes to the short
   lane, unless the long lane has let two short-lane messages pass.
 
 A record released while every earlier record of its channel has left starts
