@@ -1089,7 +1089,7 @@ wait until the first of the two ends, up to four cycles per gap it releases.
        beat. A message of another record still leaving the output 22 cycles after
        that input beat can push the limit later, to two cycles after that message's
        last beat plus the beats of the messages that leave between the two, which
-       are first messages of other packets, markers and at most one other message
+       are first messages of other packets, markers and at most two other messages
      - minimum and maximum over the throughput run
    * - peer fill
      - 8 cycles from the fill's verdict to the first released beat, for a fill of a
