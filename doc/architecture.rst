@@ -575,7 +575,11 @@ boundaries. Between messages it grants in this order:
    messages are granted in the order in which they became ready. Those that
    became ready in the same cycle go by source: line A stream 0 first, then
    the other line streams, the lead lane and the due turn.
-2. Later messages of line packets, round robin over the four line streams.
+2. Later messages of line packets. A stream behind whose packet another
+   packet waits goes first, in the order in which those waits began, and the
+   other streams follow round robin. A packet waits behind another while it
+   is queued on the same stream of its verdict buffer (``src_wait``), or
+   while its first beat sits in the splitter behind the other's last.
 3. The short and long lanes, when no line message can go.
 
 A source goes only when its head carries its channel's next ticket, and one
@@ -590,12 +594,17 @@ A first message of a line packet therefore waits for the message in progress
 at the output and then only for what became ready before it: the first
 messages of at most three other packets, one per other line stream, one lead
 lane message and one message of the due turn. The later messages of a long
-packet never hold it. A later message of a line packet waits for the message
-in progress, for the first messages ahead of it, and for at most one later
-message of each other line stream. The throughput mix has messages of at most
-two beats, so there a first message waits at most 2 + 5 x 2 = 12 beats. A lead
-lane message, and a due turn, wait at most for the message in progress and the
-five first messages ready before them.
+packet never hold it. A packet queued behind another on its stream waits for
+the rest of that packet, whose later messages go ahead of every stream whose
+waiting packet came later, and for the first messages and due turns that come
+meanwhile. Only while the packet ahead waits for an earlier record of its own
+channel can later messages of other streams pass it. A later message of a line
+packet with nothing waiting behind it waits for the message in progress, the
+first messages, the streams with waiting packets and at most one later message
+of each other line stream. The throughput mix has messages of at most two
+beats, so there a first message waits at most 2 + 5 x 2 = 12 beats. A lead lane
+message, and a due turn, wait at most for the message in progress and the five
+first messages ready before them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter

@@ -405,9 +405,11 @@ boundaries.
   The lead lane's messages queue with the first messages, and so does the
   turn of the short and long lanes once it falls due, after they have let two
   line messages pass. First messages leave in the order in which they are
-  ready. Later messages of line packets go next, and the short and long lanes
-  take the output when no line message can go. Their turn goes to the short
-  lane, unless the long lane has let two short-lane messages pass.
+  ready. Later messages of line packets go next: first those of a packet
+  behind which another packet of its line waits to leave, in the order in
+  which those waits began, then the others. The short and long lanes take the
+  output when no line message can go. Their turn goes to the short lane,
+  unless the long lane has let two short-lane messages pass.
 
 A record released while every earlier record of its channel has left starts
 reading at once when its lane is idle. Otherwise its first read waits at most
@@ -1087,9 +1089,12 @@ wait until the first of the two ends, up to four cycles per gap it releases.
    * - latency
      - 24 cycles from the last input beat of an in-order packet to its first message
        beat. A message of another record still leaving the output 22 cycles after
-       that input beat can push the limit later, to two cycles after that message's
-       last beat plus the beats of the messages that leave between the two, which
-       are first messages of other packets, markers and at most two other messages
+       that input beat moves the limit to two cycles after its last beat, plus the
+       beats of the messages that leave between the two and go first by the rules of
+       Release order across channels: first messages of other packets, the rest of
+       packets that arrived before it, messages of released records, and, while one
+       of those packets waits for an earlier record of its channel, later messages
+       of other packets
      - minimum and maximum over the throughput run
    * - peer fill
      - 8 cycles from the fill's verdict to the first released beat, for a fill of a

@@ -1,4 +1,4 @@
-// Deliver against a message model, with per-channel tickets over four sources.
+// Deliver against a message model, with per-channel tickets over line streams and drain lanes.
 module tb_deliver;
 
   timeunit 1ns; timeprecision 1ps;
@@ -6,7 +6,12 @@ module tb_deliver;
   import bfh_pkg::*;
 
   localparam int unsigned Channels = BfhCfgEnc.Channels;
-  localparam int unsigned Sources = 4;  // lines A and B, short and long drain lanes
+  localparam int unsigned LineSources = 2 * LineStreams;  // A0, A1, B0, B1
+  localparam int unsigned DrainLanes = 3;  // short, long and lead lanes
+  localparam int unsigned Sources = LineSources + DrainLanes;
+  localparam int unsigned Short = LineSources;
+  localparam int unsigned Long = LineSources + 1;
+  localparam int unsigned Lead = LineSources + 2;
   localparam int unsigned StallLimit = 20000;
 
   logic clk = 1'b0;
@@ -28,32 +33,41 @@ module tb_deliver;
   logic                        err_valid;
   line_err_evt_t               err_event;
 
-  bfh_deliver dut (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .vbuf_a_valid_i(src_valid[0]),
-      .vbuf_a_ready_o(src_ready[0]),
-      .vbuf_a_beat_i(src_beat[0]),
-      .vbuf_b_valid_i(src_valid[1]),
-      .vbuf_b_ready_o(src_ready[1]),
-      .vbuf_b_beat_i(src_beat[1]),
-      .short_valid_i(src_valid[2]),
-      .short_ready_o(src_ready[2]),
-      .short_beat_i(src_beat[2]),
-      .long_valid_i(src_valid[3]),
-      .long_ready_o(src_ready[3]),
-      .long_beat_i(src_beat[3]),
-      .m_axis_tvalid_o(tvalid),
-      .m_axis_tready_i(tready),
-      .m_axis_tdata_o(tdata),
-      .m_axis_tkeep_o(tkeep),
-      .m_axis_tlast_o(tlast),
-      .m_axis_tuser_o(tuser),
-      .drain_done_valid_o(done_valid),
+  logic                        part_valid;
+  logic          [  ChanW-1:0] part_channel;
+
+  bfh_deliver #(
+      .DrainLanes(DrainLanes)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .line_valid_i        (src_valid[LineSources-1:0]),
+      .line_ready_o        (src_ready[LineSources-1:0]),
+      .line_beat_i         (line_beat),
+      .lane_valid_i        (src_valid[Sources-1:LineSources]),
+      .lane_ready_o        (src_ready[Sources-1:LineSources]),
+      .lane_beat_i         (lane_beat),
+      .m_axis_tvalid_o     (tvalid),
+      .m_axis_tready_i     (tready),
+      .m_axis_tdata_o      (tdata),
+      .m_axis_tkeep_o      (tkeep),
+      .m_axis_tlast_o      (tlast),
+      .m_axis_tuser_o      (tuser),
+      .drain_done_valid_o  (done_valid),
       .drain_done_channel_o(done_channel),
-      .line_err_valid_o(err_valid),
-      .line_err_o(err_event)
+      .drain_part_valid_o  (part_valid),
+      .drain_part_channel_o(part_channel),
+      .line_err_valid_o    (err_valid),
+      .line_err_o          (err_event)
   );
+
+  src_beat_t [LineSources-1:0] line_beat;
+  src_beat_t [ DrainLanes-1:0] lane_beat;
+
+  always_comb begin
+    for (int s = 0; s < LineSources; s++) line_beat[s] = src_beat[s];
+    for (int l = 0; l < DrainLanes; l++) lane_beat[l] = src_beat[LineSources+l];
+  end
 
   // MODEL
   typedef struct {
@@ -70,6 +84,11 @@ module tb_deliver;
   int unsigned                got_errors    [       4];
   int unsigned                exp_done      [Channels];
   int unsigned                got_done      [Channels];
+  int unsigned                exp_part      [Channels];
+  int unsigned                got_part      [Channels];
+  src_beat_t                  deferred      [Channels] [$];  // rest of a run behind a lead part
+  int unsigned                cont_beats    [Channels] [$];  // beats deferred by each lead part
+  bit                         defer;  // send_packet holds the beats back for the long lane
   logic         [       63:0] next_seq;
 
   longint                     cycle;
@@ -159,7 +178,8 @@ module tb_deliver;
       beat.first = (b == 0);
       beat.last = (b == beats - 1);
       beat.rec_last = beat.last && rec_last;
-      src_q[source].push_back(beat);
+      if (defer) deferred[hdr_beat.hdr.channel].push_back(beat);
+      else src_q[source].push_back(beat);
     end
     packets++;
     if (text.size() == 0) empty_packets++;
@@ -230,7 +250,12 @@ module tb_deliver;
     int unsigned run;
     out_beat_t   beat;
     line_e       line;
-    if (source >= 2 && $urandom_range(5) == 0) begin
+    int unsigned before;
+    // The lead lane serves its own channels, and a record of a channel whose
+    // run still continues from the lead lane goes to the short lane.
+    if (source == Lead) channel = 16 + channel % 8;
+    if (source == Long && (deferred[channel].size() != 0 || lead_open(channel))) source = Short;
+    if (source >= Short && $urandom_range(5) == 0) begin
       h = new_header(channel, LINE_A);
       h.hdr.kind = ($urandom_range(1) == 0) ? KIND_LOSS : KIND_RESET;
       h.hdr.seq_aux = {$urandom, $urandom};
@@ -250,21 +275,40 @@ module tb_deliver;
       expected[channel].push_back(beat);
       markers++;
       exp_done[channel]++;
+      if (source == Lead) begin
+        exp_part[channel]++;
+        cont_beats[channel].push_back(0);
+      end
     end else begin
-      run = (source >= 2) ? $urandom_range(4, 1) : 1;
+      run = (source >= Short) ? $urandom_range(4, 1) : 1;
+      before = deferred[channel].size();
       for (int p = 0; p < run; p++) begin
-        line = (source == 0) ? LINE_A : (source == 1) ?
+        line = (source < LineStreams) ? LINE_A : (source < LineSources) ?
             (($urandom_range(3) == 0) ? LINE_R : LINE_B) : line_e'($urandom_range(2));
         h = new_header(channel, line);
         count = build_text(max_msg);
         if ($urandom_range(99) < fault_pct) count = damage(count);
         h.hdr.msg_count = MsgCntW'(count);
+        // The lead lane reads a run's first packet, and the long lane the rest
+        // once the drain has seen that packet leave.
+        defer = (source == Lead && p != 0);
         send_packet(source, h, p == run - 1);
+        defer = 1'b0;
       end
-      if (source >= 2) exp_done[channel]++;
+      if (source >= Short) exp_done[channel]++;
+      if (source == Lead) begin
+        exp_part[channel]++;
+        cont_beats[channel].push_back(deferred[channel].size() - before);
+      end
     end
     next_ticket[channel]++;
   endtask
+
+  // A lead-lane packet of the channel not yet reported as left
+  function automatic bit lead_open(int unsigned channel);
+    foreach (src_q[Lead][i]) if (src_q[Lead][i].hdr.channel == channel) return 1'b1;
+    return got_part[channel] != exp_part[channel];
+  endfunction
 
   // Runs of several channels on the long lane, interleaved packet by packet
   // as the lane switches channels between packets.
@@ -277,7 +321,7 @@ module tb_deliver;
         h = new_header(c, line_e'($urandom_range(2)));
         count = build_text(max_msg);
         h.hdr.msg_count = MsgCntW'(count);
-        send_packet(3, h, p == packets_each - 1);
+        send_packet(Long, h, p == packets_each - 1);
       end
     end
     for (int c = 0; c < channels; c++) begin
@@ -304,26 +348,42 @@ module tb_deliver;
   end
 
   // ARBITRATION WATCH
-  // Message starts at the output, counted while a line or the long lane had
-  // an eligible message waiting.
+  // Message starts at the output. A short or long lane message that passes a
+  // line message that could go is counted until a line message goes, a short
+  // lane message that passes a waiting long lane until the long lane goes, and
+  // a later line message or an undue drain message must never pass a first
+  // message that could go.
   bit arb_watch = 1'b0;
   int unsigned drain_run = 0;
   int unsigned drain_run_max = 0;
   int unsigned short_run = 0;
   int unsigned short_run_max = 0;
+  int unsigned first_passed = 0;
+  int unsigned first_waits = 0;  // grants made while a first message could go
+
+  function automatic bit line_can_go();
+    for (int s = 0; s < LineSources; s++) if (dut.can_go[s]) return 1'b1;
+    return 1'b0;
+  endfunction
 
   always @(posedge clk) begin
+    if (rst_n && dut.granted && !dut.locked) begin
+      if ((dut.first_go & ~dut.grant) != '0) begin
+        first_waits++;
+        if (!dut.first_go[dut.grant_index]) first_passed++;
+      end
+    end
     if (rst_n && arb_watch && dut.granted && !dut.locked) begin
-      if (dut.grant_index >= 2) begin
-        if (dut.can_go[0] || dut.can_go[1]) drain_run++;
+      if (dut.grant_index == Short || dut.grant_index == Long) begin
+        if (line_can_go()) drain_run++;
         if (drain_run > drain_run_max) drain_run_max = drain_run;
-      end else begin
+      end else if (dut.grant_index < LineSources) begin
         drain_run = 0;
       end
-      if (dut.grant_index == 2 && dut.can_go[3]) begin
+      if (dut.grant_index == Short && dut.can_go[Long]) begin
         short_run++;
         if (short_run > short_run_max) short_run_max = short_run;
-      end else if (dut.grant_index == 3) begin
+      end else if (dut.grant_index == Long) begin
         short_run = 0;
       end
     end
@@ -370,6 +430,16 @@ module tb_deliver;
       got_errors[err_event.line]++;
     end
     if (done_valid) got_done[done_channel]++;
+    if (part_valid) begin
+      got_part[part_channel]++;
+      if (cont_beats[part_channel].size() == 0) begin
+        $error("deliver: lead lane part of channel %0d not sent", part_channel);
+        errors++;
+      end else begin
+        repeat (cont_beats[part_channel].pop_front())
+        src_q[Long].push_back(deferred[part_channel].pop_front());
+      end
+    end
   endtask
 
   task automatic drive();
@@ -405,6 +475,63 @@ module tb_deliver;
     end
   endtask
 
+  // Drain and part counts of a one-packet record, and the channel's next ticket
+  function automatic void count_record(int unsigned source, int unsigned channel);
+    if (source >= Short) exp_done[channel]++;
+    if (source == Lead) begin
+      exp_part[channel]++;
+      cont_beats[channel].push_back(0);
+    end
+    next_ticket[channel]++;
+  endfunction
+
+  // A long packet of two-beat messages leaves from one line stream, and a
+  // one-message packet of another channel arrives on the line's other stream
+  // while it leaves. Returns the cycles from the short packet's first beat at
+  // its source to its first output beat, less the beats that the message in
+  // progress still sent after that beat.
+  task automatic measure_behind_long(int unsigned source, int unsigned other, output int result);
+    src_beat_t h;
+    longint start;
+    int unsigned in_progress;
+    build_long_text(40, 32);
+    h = new_header(5, LINE_A);
+    h.hdr.msg_count = 40;
+    send_packet(source, h, 1'b1);
+    count_record(source, 5);
+    while (!tvalid) step();
+    repeat (20) step();
+    text.delete();
+    text.push_back(8'h00);
+    text.push_back(8'd10);
+    for (int i = 0; i < 10; i++) text.push_back(byte'($urandom));
+    h = new_header(6, LINE_A);
+    h.hdr.msg_count = 1;
+    send_packet(other, h, 1'b1);
+    count_record(other, 6);
+    start = -1;
+    result = -1;
+    in_progress = 0;
+    while (result < 0) begin
+      step();
+      if (start < 0 && src_valid[other]) start = cycle;
+      if (start >= 0 && tvalid && tuser.channel == 5 && in_progress == cycle - start - 1)
+        in_progress++;
+      if (start >= 0 && tvalid && tuser.channel == 6) result = int'(cycle - start) - in_progress;
+    end
+    run_out();
+  endtask
+
+  // A text of the given number of messages, each of the given body length
+  function automatic void build_long_text(int unsigned count, int unsigned length);
+    text.delete();
+    for (int m = 0; m < count; m++) begin
+      text.push_back(byte'(length >> 8));
+      text.push_back(byte'(length));
+      for (int i = 0; i < length; i++) text.push_back(byte'($urandom));
+    end
+  endfunction
+
   // Cycles from a source's first beat to the first output beat, output idle.
   task automatic measure_latency(int unsigned source, int unsigned length, output int result);
     src_beat_t h;
@@ -413,11 +540,10 @@ module tb_deliver;
     text.push_back(byte'(length >> 8));
     text.push_back(byte'(length));
     for (int i = 0; i < length; i++) text.push_back(byte'($urandom));
-    h = new_header(4, (source == 0) ? LINE_A : LINE_B);
+    h = new_header(4, (source < LineStreams) ? LINE_A : LINE_B);
     h.hdr.msg_count = 1;
     send_packet(source, h, 1'b1);
-    if (source >= 2) exp_done[4]++;
-    next_ticket[4]++;
+    count_record(source, 4);
     start  = -1;
     result = -1;
     while (result < 0) begin
@@ -432,6 +558,7 @@ module tb_deliver;
   initial begin
     int latency[Sources];
     int latency_long;
+    int behind[4];
     longint start;
     int unsigned beats_before;
     real rate_long;
@@ -446,7 +573,10 @@ module tb_deliver;
     foreach (exp_done[c]) begin
       exp_done[c] = 0;
       got_done[c] = 0;
+      exp_part[c] = 0;
+      got_part[c] = 0;
     end
+    defer = 1'b0;
     foreach (exp_errors[i]) begin
       exp_errors[i] = 0;
       got_errors[i] = 0;
@@ -461,10 +591,26 @@ module tb_deliver;
     for (int s = 0; s < Sources; s++) measure_latency(s, 10, latency[s]);
     measure_latency(0, 40, latency_long);
     $display(
-        "MEASURE deliver source_to_output cycles vbuf_a %0d vbuf_b %0d short %0d long %0d (10-byte message)",
-        latency[0], latency[1], latency[2], latency[3]);
+        "MEASURE deliver source_to_output cycles A0 %0d A1 %0d B0 %0d B1 %0d short %0d long %0d lead %0d (10-byte message)",
+        latency[0], latency[1], latency[2], latency[3], latency[Short], latency[Long],
+        latency[Lead]);
     $display("MEASURE deliver source_to_output cycles %0d (40-byte message, back-to-back beats)",
              latency_long);
+
+    // A short packet on one stream of a line while a long packet of two-beat
+    // messages leaves from the other: it waits only for the message in progress.
+    measure_behind_long(0, 1, behind[0]);
+    measure_behind_long(1, 0, behind[1]);
+    measure_behind_long(2, 3, behind[2]);
+    measure_behind_long(0, 3, behind[3]);
+    $display("MEASURE deliver behind_long cycles %0d %0d %0d %0d (short packet behind a long one, less the beats of the message in progress)",
+             behind[0], behind[1], behind[2], behind[3]);
+    foreach (behind[i]) begin
+      if (behind[i] > latency[0]) begin
+        $error("deliver: a first message waited %0d cycles beyond the message in progress", behind[i]);
+        errors++;
+      end
+    end
 
     // Every message length at every offset of its first body byte
     for (int length = 1; length <= 1438; length++) begin
@@ -483,8 +629,7 @@ module tb_deliver;
       h = new_header(length % Channels, LINE_A);
       h.hdr.msg_count = (text.size() == length + 2) ? 1 : 2;
       send_packet(length % Sources, h, 1'b1);
-      if (length % Sources >= 2) exp_done[length%Channels]++;
-      next_ticket[length%Channels]++;
+      count_record(length % Sources, length % Channels);
       if (length % 64 == 0) run_out();
     end
     run_out();
@@ -507,28 +652,25 @@ module tb_deliver;
         h = new_header(lead % 8, LINE_B);
         h.hdr.msg_count = (lead != 0) ? 4 : 3;
         send_packet(lead % Sources, h, 1'b1);
-        if (lead % Sources >= 2) exp_done[lead%8]++;
-        next_ticket[lead%8]++;
+        count_record(lead % Sources, lead % 8);
       end
       run_out();
     end
 
-    // Mixed records over the three sources, tickets in decision order
+    // Mixed records over every source, tickets in decision order
     ready_pct = 70;
-    valid_pct[0] = 80;
-    valid_pct[1] = 70;
-    valid_pct[2] = 90;
-    valid_pct[3] = 90;
+    foreach (valid_pct[s]) valid_pct[s] = 70 + 20 * (s % 2);
     for (int i = 0; i < 3000; i++) begin
-      add_record($urandom_range(3), $urandom_range(5), ($urandom_range(3) == 0) ? 1438 : 40, 8);
+      add_record($urandom_range(Sources - 1), $urandom_range(5),
+                 ($urandom_range(3) == 0) ? 1438 : 40, 8);
       if (i % 7 == 3) add_interleaved($urandom_range(4, 2), $urandom_range(3, 1), 40);
       if (i % 100 == 99) run_out();
     end
     run_out();
 
     // Every source saturated with short messages: a line message waits for at
-    // most one drain message, and the long lane gets a turn after two of the
-    // short lane's.
+    // most one short or long lane message, and the long lane gets a turn after
+    // two of the short lane's.
     ready_pct = 100;
     foreach (valid_pct[s]) valid_pct[s] = 100;
     arb_watch = 1'b1;
@@ -542,19 +684,27 @@ module tb_deliver;
              drain_run_max, short_run_max);
       errors++;
     end
+    $display("MEASURE deliver grants while a first message could go %0d, of them passing it %0d",
+             first_waits, first_passed);
+    if (first_waits == 0 || first_passed != 0) begin
+      $error("deliver: %0d grants passed a first message that could go, in %0d", first_passed,
+             first_waits);
+      errors++;
+    end
 
     // Throughput, long messages, no backpressure
     ready_pct = 100;
     foreach (valid_pct[s]) valid_pct[s] = 100;
     for (int i = 0; i < 300; i++)
-    add_record($urandom_range(3), $urandom_range(Channels - 1), 1438, 0);
+    add_record($urandom_range(Sources - 1), $urandom_range(Channels - 1), 1438, 0);
     beats_before = out_beats;
     start = cycle;
     run_out();
     rate_long = real'(out_beats - beats_before) / real'(cycle - start - 10);
 
     // Throughput, tiny messages
-    for (int i = 0; i < 300; i++) add_record($urandom_range(3), $urandom_range(Channels - 1), 3, 0);
+    for (int i = 0; i < 300; i++)
+    add_record($urandom_range(Sources - 1), $urandom_range(Channels - 1), 3, 0);
     beats_before = out_beats;
     start = cycle;
     run_out();
@@ -564,7 +714,7 @@ module tb_deliver;
 
     // Heavy backpressure with one channel spread over all sources
     ready_pct = 20;
-    for (int i = 0; i < 600; i++) add_record($urandom_range(3), 7, 100, 10);
+    for (int i = 0; i < 600; i++) add_record($urandom_range(Sources - 1), 7, 100, 10);
     run_out();
 
     // FINAL CHECKS
@@ -581,10 +731,17 @@ module tb_deliver;
                exp_done[c]);
         errors++;
       end
+      if (got_part[c] != exp_part[c]) begin
+        $error("deliver: channel %0d lead lane parts %0d expected %0d", c, got_part[c],
+               exp_part[c]);
+        errors++;
+      end
     end
-    if (latency[0] > 3 || latency[1] > 3 || latency[2] > 3 || latency[3] > 3) begin
-      $error("deliver: source to output latency over 3 cycles");
-      errors++;
+    foreach (latency[s]) begin
+      if (latency[s] > 3) begin
+        $error("deliver: source %0d to output latency %0d cycles", s, latency[s]);
+        errors++;
+      end
     end
     if (rate_long < 0.9) begin
       $error("deliver: long-message throughput %0.3f beats per cycle", rate_long);

@@ -12,30 +12,31 @@ module verdict_buf_harness #(
 
   localparam int unsigned CreditW = $clog2(Cfg.HoldBeats + 1);
   localparam int unsigned AesLatency = 14;
+  localparam int unsigned Streams = LineStreams;
 
   // DUT
-  logic                       rst_n;
-  logic                       blk_valid;
-  line_blk_t                  blk;
-  pkt_desc_t                  desc;
-  logic                       key_hit;
-  logic                       pt_valid;
-  logic         [  BeatW-1:0] pt_data;
-  logic                       verdict_valid;
-  logic                       verdict_pass;
-  logic         [CreditW-1:0] credit_beats;
-  logic                       credit_pkt;
-  logic                       arb_valid;
-  logic                       arb_ready;
-  arb_verdict_t               arb;
-  logic                       disp_valid;
-  disp_t                      disp;
-  logic                       src_valid;
-  logic                       src_ready;
-  src_beat_t                  src;
-  logic                       store_valid;
-  logic                       store_ready;
-  store_beat_t                store;
+  logic                                   rst_n;
+  logic                                   blk_valid;
+  line_blk_t                              blk;
+  pkt_desc_t                              desc;
+  logic                                   key_hit;
+  logic                                   pt_valid;
+  logic         [        BeatW-1:0]       pt_data;
+  logic                                   verdict_valid;
+  logic                                   verdict_pass;
+  logic         [      CreditW-1:0]       credit_beats;
+  logic                                   credit_pkt;
+  logic                                   arb_valid;
+  logic                                   arb_ready;
+  arb_verdict_t                           arb;
+  logic                                   disp_valid;
+  disp_t                                  disp;
+  logic         [      Streams-1:0]       src_valid;
+  logic         [      Streams-1:0]       src_ready;
+  src_beat_t    [      Streams-1:0]       src;
+  logic                                   store_valid;
+  logic                                   store_ready;
+  store_beat_t                            store;
 
   bfh_verdict_buf #(
       .Cfg(Cfg)
@@ -48,6 +49,7 @@ module verdict_buf_harness #(
       .key_hit_i      (key_hit),
       .pt_valid_i     (pt_valid),
       .pt_data_i      (pt_data),
+      .verdict_soon_i (1'b0),
       .verdict_valid_i(verdict_valid),
       .verdict_pass_i (verdict_pass),
       .credit_beats_o (credit_beats),
@@ -55,6 +57,8 @@ module verdict_buf_harness #(
       .arb_valid_o    (arb_valid),
       .arb_ready_i    (arb_ready),
       .arb_o          (arb),
+      .arb_early_o    (),
+      .arb_late_pass_o(),
       .disp_valid_i   (disp_valid),
       .disp_i         (disp),
       .src_valid_o    (src_valid),
@@ -75,6 +79,9 @@ module verdict_buf_harness #(
     disp_e              action;
     logic [TicketW-1:0] ticket;
     logic [CellW-1:0]   handle;
+    longint             disp_cycle;
+    bit                 finished;  // left, or dropped
+    bit                 preset;    // action chosen by the phase
   } pkt_t;
 
   typedef struct {
@@ -84,40 +91,63 @@ module verdict_buf_harness #(
     int index;
   } timed_t;
 
+  // A packet being read out on one output, with its next beat
+  typedef struct {
+    bit active;
+    int index;
+    int beat;
+  } reading_t;
+
   pkt_t pkts[$];
   logic [BeatW-1:0] blocks[$];
   timed_t aes_line[$];
   timed_t ghash_line[$];
-  timed_t disp_line[$];
-  int out_queue[$];  // delivered or stored packets in order
+  timed_t pending[$];  // reported packets waiting for their disposition
+  int chan_order[int][$];  // deliveries of each channel in disposition order
+  int seq_index[logic [SeqW-1:0]];
+  reading_t reading[Streams];
+  reading_t storing;
 
   longint cycle;
   int beat_credits;
   int pkt_credits;
+  int credits_back;  // packet credits returned in this phase
+  int beats_back;
   int send_idx;
   int send_blk;
   int send_state;  // 0 START, 1 TEXT, 2 TAG
   int report_idx;
-  int out_beat;
-  bit first_seen;
   int done_pkts;
+  int free_idx;  // first packet of the line not yet finished
+  int free_beats;  // blocks of the packets before free_idx
   longint last_ghash_due;
-  longint last_disp_due;
-  longint disp_cycle[int];
+  int phase_base;  // first packet of the phase
+  int drop_issued;  // packet of the drop issued this cycle, or -1
 
   // Phase knobs
   string phase;
   int phase_pkts;
   int gap_pct;
-  int ready_pct;
+  int ready_pct[Streams];
+  int store_pct;
   int arb_pct;
   int max_disp_delay;
+  bit shuffle;  // dispositions in any order among the due ones
   bit one_at_a_time;
   int size_mode;
+  int channels;  // channels drawn from 0 .. channels-1, or all when 0
   bit no_drop;  // every packet passes and leaves
   longint start_cycle;
   int lat_min, lat_max, lat_count;
   longint out_beats, out_first, out_last_cycle;
+
+  // Corner cases that the run must reach
+  int both_streams;  // cycles with a beat taken on each stream
+  int one_stalled;  // cycles with one stream held back while the other moved a beat
+  int store_beside;  // cycles with a store beat and a delivery beat taken
+  int out_of_order;  // dispositions issued ahead of an older undecided packet
+  int early_finish;  // packets finished while an older packet was unfinished
+  int drop_between;  // drops decided while an older and a younger packet were leaving
 
   function automatic void fail(string msg);
     $error("%s [%s] cycle %0d: %s", Name, phase, cycle, msg);
@@ -139,36 +169,78 @@ module verdict_buf_harness #(
     endcase
   endfunction
 
-  function automatic void new_packet();
+  function automatic void new_packet(int size, int channel);
     pkt_t p;
     logic [BeatW-1:0] b;
-    int tb;
-    tb = pick_size();
     p.d.line = line_e'($urandom_range(2));
-    p.d.channel = ChanW'($urandom);
+    p.d.channel = (channel >= 0) ? ChanW'(channel) :
+        (channels != 0) ? ChanW'($urandom_range(channels - 1)) : ChanW'($urandom);
     p.d.epoch = EpochW'($urandom);
     p.d.seq = {$urandom, $urandom};
     p.d.msg_count = MsgCntW'($urandom);
-    p.d.text_bytes = LenW'(tb);
+    p.d.text_bytes = LenW'(size);
     p.d.time_stamp = {$urandom, $urandom};
     p.hit = ($urandom_range(9) != 0) || (Cfg.Encrypted == 0) || no_drop;
     p.pass = (($urandom_range(3) != 0) && p.hit) || no_drop;
     p.first = blocks.size();
-    p.blocks = (tb + 15) / 16;
+    p.blocks = (size + 15) / 16;
     for (int k = 0; k < p.blocks; k++) begin
       b = {$urandom, $urandom, $urandom, $urandom};
-      if (k == p.blocks - 1 && tb % 16 != 0) begin
-        for (int i = tb % 16; i < 16; i++) b[BeatW-1-8*i-:8] = 8'h00;
+      if (k == p.blocks - 1 && size % 16 != 0) begin
+        for (int i = size % 16; i < 16; i++) b[BeatW-1-8*i-:8] = 8'h00;
       end
       blocks.push_back(b);
     end
     p.action = DISP_DROP;
     p.ticket = '0;
     p.handle = '0;
+    p.disp_cycle = -1;
+    p.finished = 0;
+    p.preset = 0;
+    seq_index[p.d.seq] = pkts.size();
     pkts.push_back(p);
   endfunction
 
-  // PARSER, AES AND GHASH MODELS
+  function automatic bit leaving(int index);
+    for (int s = 0; s < Streams; s++) if (reading[s].active && reading[s].index == index) return 1;
+    return storing.active && storing.index == index;
+  endfunction
+
+  // PARSER, AES, GHASH AND SEQ_ARB MODELS
+  function automatic void issue_disposition();
+    int pick;
+    int older;
+    timed_t t;
+    pkt_t p;
+    pick = -1;
+    for (int i = 0; i < pending.size(); i++) begin
+      if (pending[i].due > cycle + 1) continue;
+      if (pick < 0 || (shuffle && $urandom_range(1) == 0)) pick = i;
+      if (!shuffle) break;
+    end
+    if (pick < 0) return;
+    t = pending[pick];
+    pending.delete(pick);
+    p = pkts[t.index];
+    disp_valid  = 1'b1;
+    disp.pkt_id = PktIdW'(t.index % Cfg.HoldPackets);
+    disp.action = p.action;
+    disp.ticket = p.ticket;
+    disp.handle = p.handle;
+    pkts[t.index].disp_cycle = cycle + 1;
+    if (p.action == DISP_DELIVER) chan_order[int'(p.d.channel)].push_back(t.index);
+    older = 0;
+    foreach (pending[i]) if (pending[i].index < t.index) older = 1;
+    if (older) out_of_order++;
+    if (p.action == DISP_DROP) begin
+      drop_issued = t.index;
+      older = 0;
+      for (int i = free_idx; i < t.index; i++) if (leaving(i)) older = 1;
+      for (int i = t.index + 1; i < pkts.size(); i++) if (older && leaving(i)) older = 2;
+      if (older == 2) drop_between++;
+    end
+  endfunction
+
   function automatic void drive_inputs();
     timed_t t;
     pkt_t   p;
@@ -178,6 +250,7 @@ module verdict_buf_harness #(
     pt_valid = 1'b0;
     verdict_valid = 1'b0;
     disp_valid = 1'b0;
+    disp = '0;
     if (aes_line.size() != 0 && aes_line[0].due == cycle + 1) begin
       t = aes_line.pop_front();
       pt_valid = 1'b1;
@@ -188,19 +261,10 @@ module verdict_buf_harness #(
       verdict_valid = 1'b1;
       verdict_pass = t.flag;
     end
-    if (disp_line.size() != 0 && disp_line[0].due == cycle + 1) begin
-      t = disp_line.pop_front();
-      p = pkts[t.index];
-      disp_valid = 1'b1;
-      disp.pkt_id = PktIdW'(t.index);
-      disp.action = p.action;
-      disp.ticket = p.ticket;
-      disp.handle = p.handle;
-      disp_cycle[t.index] = cycle + 1;
-    end
-    arb_ready   = ($urandom_range(99) < arb_pct);
-    src_ready   = ($urandom_range(99) < ready_pct);
-    store_ready = ($urandom_range(99) < ready_pct);
+    issue_disposition();
+    arb_ready = ($urandom_range(99) < arb_pct);
+    for (int s = 0; s < Streams; s++) src_ready[s] = ($urandom_range(99) < ready_pct[s]);
+    store_ready = ($urandom_range(99) < store_pct);
 
     if (send_idx >= phase_pkts) return;
     if ($urandom_range(99) < gap_pct) return;
@@ -257,7 +321,7 @@ module verdict_buf_harness #(
     endcase
   endfunction
 
-  // SEQ_ARB MODEL AND OUTPUT CHECKS
+  // OUTPUT CHECKS
   function automatic void check_item_hdr(item_hdr_t h, pkt_t p);
     if (h.kind !== KIND_DATA || h.line !== p.d.line || h.channel !== p.d.channel ||
         h.seq !== p.d.seq || h.seq_aux !== '0 || h.msg_count !== p.d.msg_count ||
@@ -265,27 +329,92 @@ module verdict_buf_harness #(
       fail($sformatf("item header %p", h));
   endfunction
 
-  // Corner cases that the run must reach, read from inside the DUT
-  int drop_waits;
-  int next_fetches;
+  function automatic void finish(int index, bit left);
+    pkts[index].finished = 1;
+    done_pkts++;
+    for (int i = free_idx; i < index && left; i++) begin
+      if (!pkts[i].finished) begin
+        early_finish++;
+        break;
+      end
+    end
+    while (free_idx < pkts.size() && pkts[free_idx].finished) begin
+      free_beats += pkts[free_idx].blocks;
+      free_idx++;
+    end
+  endfunction
 
-  function automatic void count_corners();
-    if (dut.head_ready && dut.disp.action == DISP_DROP && !dut.drop_go) drop_waits++;
-    if (dut.fetch_next) next_fetches++;
+  // Looks up the packet of a first beat and checks that it may start.
+  function automatic int start_of(item_hdr_t h, disp_e action);
+    int index;
+    if (!seq_index.exists(h.seq)) begin
+      fail($sformatf("beat of an unknown packet, sequence %h", h.seq));
+      return -1;
+    end
+    index = seq_index[h.seq];
+    if (pkts[index].finished || leaving(index)) fail($sformatf("packet %0d sent twice", index));
+    if (pkts[index].disp_cycle < 0) fail($sformatf("packet %0d left before its disposition", index));
+    if (pkts[index].action != action)
+      fail($sformatf("packet %0d left as %s, decided %s", index, action.name(),
+                     pkts[index].action.name()));
+    if (action == DISP_DELIVER) begin
+      if (chan_order[int'(h.channel)].size() == 0 || chan_order[int'(h.channel)][0] != index)
+        fail($sformatf("delivery %0d of channel %0d out of decision order", index, h.channel));
+    end
+    lat_count++;
+    if (cycle - pkts[index].disp_cycle < lat_min) lat_min = int'(cycle - pkts[index].disp_cycle);
+    if (cycle - pkts[index].disp_cycle > lat_max) lat_max = int'(cycle - pkts[index].disp_cycle);
+    return index;
+  endfunction
+
+  // Checks one beat taken from an output, and returns 1 when its packet ends.
+  function automatic bit take_beat(ref reading_t r, input item_hdr_t h, input logic [BeatW-1:0] data,
+                                   input bit first, input bit last, input disp_e action);
+    pkt_t p;
+    bit empty;
+    logic [BeatW-1:0] want;
+    if (!r.active) begin
+      if (!first) fail("beat without a first beat");
+      r.index = start_of(h, action);
+      if (r.index < 0) return 0;
+      r.active = 1;
+      r.beat = 0;
+    end else if (first) begin
+      fail("first beat inside a packet");
+    end
+    p = pkts[r.index];
+    check_item_hdr(h, p);
+    empty = (p.blocks == 0);
+    want  = empty ? '0 : blocks[p.first+r.beat];
+    if (data !== want) fail($sformatf("packet %0d beat %0d data %h expected %h", r.index, r.beat, data, want));
+    if (last !== (empty || r.beat == p.blocks - 1)) fail("last flag");
+    if (out_beats == 0) out_first = cycle;
+    out_beats++;
+    out_last_cycle = cycle;
+    r.beat++;
+    if (empty || r.beat == p.blocks) begin
+      r.active = 0;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function automatic void sample_outputs();
-    pkt_t               p;
-    timed_t             t;
-    int                 idx;
-    bit                 empty;
-    logic   [BeatW-1:0] want;
+    pkt_t p;
+    timed_t t;
+    int moved;
+    int stalled;
+    int ended;
 
     beat_credits += int'(credit_beats);
     pkt_credits += int'(credit_pkt);
-    if (credit_pkt) done_pkts++;
+    credits_back += int'(credit_pkt);
+    beats_back += int'(credit_beats);
     if (beat_credits > int'(Cfg.HoldBeats)) fail("beat credits over capacity");
     if (pkt_credits > int'(Cfg.HoldPackets)) fail("packet credits over capacity");
+    // Space is freed in line order, and only once every older packet is finished.
+    if (credits_back > free_idx - phase_base) fail("packet credit returned ahead of an unfinished packet");
+    if (beats_back > free_beats) fail("beat credits returned ahead of an unfinished packet");
 
     if (arb_valid && arb_ready) begin
       if (report_idx >= send_idx) begin
@@ -295,14 +424,14 @@ module verdict_buf_harness #(
         if (arb.line !== p.d.line || arb.pass !== p.pass || arb.key_miss !== !p.hit ||
             arb.channel !== p.d.channel || arb.seq !== p.d.seq ||
             arb.msg_count !== p.d.msg_count || arb.text_bytes !== p.d.text_bytes ||
-            arb.pkt_id !== PktIdW'(report_idx))
+            arb.pkt_id !== PktIdW'(report_idx % Cfg.HoldPackets))
           fail($sformatf("verdict report %p for packet %0d", arb, report_idx));
-        if (!p.pass) p.action = DISP_DROP;
-        else if (no_drop) p.action = $urandom_range(1) ? DISP_DELIVER : DISP_STORE;
-        else begin
-          case ($urandom_range(
-              9
-          ))
+        if (!p.pass) begin
+          p.action = DISP_DROP;
+        end else if (no_drop && !p.preset) begin
+          p.action = ($urandom_range(2) != 0) ? DISP_DELIVER : DISP_STORE;
+        end else if (!p.preset) begin
+          case ($urandom_range(9))
             0, 1: p.action = DISP_DROP;
             2, 3, 4, 5: p.action = DISP_DELIVER;
             default: p.action = DISP_STORE;
@@ -312,104 +441,216 @@ module verdict_buf_harness #(
         p.handle = CellW'($urandom);
         pkts[report_idx] = p;
         t.due = cycle + 1 + $urandom_range(max_disp_delay);
-        if (t.due <= last_disp_due) t.due = last_disp_due + 1;
-        last_disp_due = t.due;
         t.data = '0;
         t.index = report_idx;
         t.flag = 1'b0;
-        disp_line.push_back(t);
-        if (p.action != DISP_DROP) out_queue.push_back(report_idx);
+        pending.push_back(t);
         report_idx++;
       end
     end
 
-    if (src_valid && store_valid) fail("deliver and store valid together");
-    if (!(src_valid || store_valid)) return;
-    if (out_queue.size() == 0) begin
-      fail("output beat with nothing to send");
-      return;
+    moved   = 0;
+    stalled = 0;
+    for (int s = 0; s < Streams; s++) begin
+      if (src_valid[s] && !src_ready[s]) stalled++;
+      if (!(src_valid[s] && src_ready[s])) continue;
+      moved++;
+      if (take_beat(
+              reading[s], src[s].hdr, src[s].data, src[s].first, src[s].last, DISP_DELIVER
+          )) begin
+        ended = seq_index[src[s].hdr.seq];
+        if (src[s].rec_last !== 1'b1) fail("rec_last missing on a packet's last beat");
+        void'(chan_order[int'(src[s].hdr.channel)].pop_front());
+        finish(ended, 1);
+      end else if (src[s].rec_last !== 1'b0) begin
+        fail("rec_last inside a packet");
+      end
+      if (src[s].hdr.ticket !== pkts[seq_index[src[s].hdr.seq]].ticket) fail("ticket");
     end
-    idx = out_queue[0];
-    p   = pkts[idx];
-    if (!first_seen) begin
-      first_seen = 1;
-      if (!disp_cycle.exists(idx)) fail("output before its disposition");
-      else begin
-        lat_count++;
-        if (cycle - disp_cycle[idx] < lat_min) lat_min = int'(cycle - disp_cycle[idx]);
-        if (cycle - disp_cycle[idx] > lat_max) lat_max = int'(cycle - disp_cycle[idx]);
+    if (moved == Streams) both_streams++;
+    if (moved != 0 && stalled != 0) one_stalled++;
+    if (store_valid && store_ready) begin
+      if (moved != 0) store_beside++;
+      if (store.handle !== pkts[seq_index[store.hdr.seq]].handle ||
+          store.channel !== pkts[seq_index[store.hdr.seq]].d.channel)
+        fail("store handle");
+      if (store.empty !== (pkts[seq_index[store.hdr.seq]].blocks == 0)) fail("store empty flag");
+      if (take_beat(storing, store.hdr, store.data, store.first, store.last, DISP_STORE)) begin
+        finish(seq_index[store.hdr.seq], 1);
       end
     end
-    if (!((src_valid && src_ready) || (store_valid && store_ready))) return;
-    empty = (p.blocks == 0);
-    want  = empty ? '0 : blocks[p.first+out_beat];
-    if (src_valid) begin
-      if (p.action != DISP_DELIVER) fail("deliver beat for a packet not delivered");
-      check_item_hdr(src.hdr, p);
-      if (src.hdr.ticket !== p.ticket) fail("ticket");
-      if (src.data !== want) fail($sformatf("deliver data %h expected %h", src.data, want));
-      if (src.first !== (out_beat == 0) || src.last !== (empty || out_beat == p.blocks - 1) ||
-          src.rec_last !== src.last)
-        fail("deliver beat flags");
-    end else begin
-      if (p.action != DISP_STORE) fail("store beat for a packet not stored");
-      check_item_hdr(store.hdr, p);
-      if (store.handle !== p.handle || store.channel !== p.d.channel) fail("store handle");
-      if (store.data !== want) fail($sformatf("store data %h expected %h", store.data, want));
-      if (store.first !== (out_beat == 0) || store.empty !== empty ||
-          store.last !== (empty || out_beat == p.blocks - 1))
-        fail("store beat flags");
-    end
-    if (out_beats == 0) out_first = cycle;
-    out_beats++;
-    out_last_cycle = cycle;
-    out_beat++;
-    if (empty || out_beat == p.blocks) begin
-      void'(out_queue.pop_front());
-      out_beat   = 0;
-      first_seen = 0;
-    end
+  endfunction
+
+  // A drop finishes its packet when it is issued, and its space follows once
+  // the packet is written.
+  function automatic void sample_drops();
+    if (drop_issued >= 0) finish(drop_issued, 0);
+    drop_issued = -1;
   endfunction
 
   // PHASES
   task automatic run_phase(string name, int count, int gap, int ready, int arbp, int delay,
-                           bit single, int sizes, bit all_leave);
+                           bit mixed, bit single, int sizes, bit all_leave);
     phase = name;
     no_drop = all_leave;
     gap_pct = gap;
-    ready_pct = ready;
+    foreach (ready_pct[s]) ready_pct[s] = ready;
+    store_pct = ready;
     arb_pct = arbp;
     max_disp_delay = delay;
+    shuffle = mixed;
     one_at_a_time = single;
     size_mode = sizes;
     lat_min = 1000;
     lat_max = 0;
     lat_count = 0;
     out_beats = 0;
-    for (int i = 0; i < count; i++) new_packet();
+    phase_base = pkts.size();
+    credits_back = 0;
+    beats_back = 0;
+    free_beats = 0;
+    for (int i = 0; i < count; i++) new_packet(pick_size(), -1);
+    run_packets();
+    $display(
+        "%s phase %s: %0d packets, %0d output beats, disposition to first beat %0d to %0d cycles",
+        Name, name, count, out_beats, lat_min, lat_max);
+  endtask
+
+  task automatic run_packets();
     phase_pkts = pkts.size();
     while (!(send_idx == phase_pkts && done_pkts == phase_pkts &&
              beat_credits == int'(Cfg.HoldBeats) && pkt_credits == int'(Cfg.HoldPackets))) begin
       drive_inputs();
       @(posedge clk);
       cycle++;
-      count_corners();
       sample_outputs();
+      sample_drops();
       #1;
       if (cycle > 4000000) begin
         fail("stuck");
         break;
       end
     end
-    if (out_queue.size() != 0 || aes_line.size() != 0 || ghash_line.size() != 0 ||
-        disp_line.size() != 0 || report_idx != phase_pkts)
+    if (aes_line.size() != 0 || ghash_line.size() != 0 || pending.size() != 0 ||
+        report_idx != phase_pkts || reading[0].active || reading[1].active || storing.active)
       fail("phase ended with work outstanding");
-    $display(
-        "%s phase %s: %0d packets, %0d output beats, disposition to first beat %0d to %0d cycles",
-        Name, name, count, out_beats, lat_min, lat_max);
+    if (credits_back != phase_pkts - phase_base) fail("packet credits lost");
+  endtask
+
+  // A long packet, then packets right behind it, all delivered and decided in
+  // order. Returns the cycles from each short packet's disposition to its first
+  // beat, and checks that the long packet was still leaving then.
+  task automatic run_behind_long(string name, int long_channel, int second_channel,
+                                 int third_channel, int long_ready, output int wait_second,
+                                 output int wait_third);
+    int first;
+    phase = name;
+    no_drop = 1;
+    gap_pct = 0;
+    foreach (ready_pct[s]) ready_pct[s] = long_ready;
+    store_pct = 100;
+    arb_pct = 100;
+    max_disp_delay = 0;
+    shuffle = 0;
+    one_at_a_time = 0;
+    phase_base = pkts.size();
+    credits_back = 0;
+    beats_back = 0;
+    free_beats = 0;
+    first = pkts.size();
+    new_packet(1400, long_channel);
+    new_packet(40, second_channel);
+    new_packet(40, third_channel);
+    for (int i = first; i < first + 3; i++) begin
+      pkts[i].action = DISP_DELIVER;
+      pkts[i].preset = 1;
+    end
+    phase_pkts = pkts.size();
+    wait_second = -1;
+    wait_third = -1;
+    while (!(send_idx == phase_pkts && done_pkts == phase_pkts &&
+             beat_credits == int'(Cfg.HoldBeats) && pkt_credits == int'(Cfg.HoldPackets))) begin
+      drive_inputs();
+      // The long packet leaves slowly, the short ones at full rate
+      for (int s = 0; s < Streams; s++) begin
+        if (reading[s].active && reading[s].index != first) src_ready[s] = 1'b1;
+        if (src_valid[s] && seq_index[src[s].hdr.seq] != first && src[s].first) src_ready[s] = 1'b1;
+      end
+      @(posedge clk);
+      cycle++;
+      for (int s = 0; s < Streams; s++) begin
+        if (src_valid[s] && src_ready[s] && src[s].first) begin
+          if (seq_index[src[s].hdr.seq] == first + 1)
+            wait_second = pkts[first+1].finished ? -2 : int'(cycle - pkts[first+1].disp_cycle);
+          if (seq_index[src[s].hdr.seq] == first + 2) begin
+            wait_third = int'(cycle - pkts[first+2].disp_cycle);
+            if (pkts[first].finished) wait_third = -2;
+          end
+          if (seq_index[src[s].hdr.seq] == first + 1 && second_channel == long_channel &&
+              !pkts[first].finished)
+            fail("second packet of the long packet's channel left before it");
+          if (seq_index[src[s].hdr.seq] == first + 1 && pkts[first].finished &&
+              second_channel != long_channel)
+            fail("short packet waited for the long packet");
+        end
+      end
+      sample_outputs();
+      sample_drops();
+      #1;
+      if (cycle > 4000000) begin
+        fail("stuck");
+        break;
+      end
+    end
+    if (wait_third == -2) fail("third packet waited for the long packet");
+    $display("%s phase %s: short packets first beat %0d and %0d cycles after their dispositions",
+             Name, name, wait_second, wait_third);
+  endtask
+
+  // One stream held back for a stretch while the other runs, then the other way.
+  task automatic run_one_stalled(string name, int count);
+    phase = name;
+    no_drop = 1;
+    gap_pct = 0;
+    store_pct = 100;
+    arb_pct = 100;
+    max_disp_delay = 3;
+    shuffle = 1;
+    one_at_a_time = 0;
+    size_mode = 0;
+    channels = 8;
+    lat_min = 1000;
+    lat_max = 0;
+    out_beats = 0;
+    phase_base = pkts.size();
+    credits_back = 0;
+    beats_back = 0;
+    free_beats = 0;
+    for (int i = 0; i < count; i++) new_packet(pick_size(), -1);
+    phase_pkts = pkts.size();
+    while (!(send_idx == phase_pkts && done_pkts == phase_pkts &&
+             beat_credits == int'(Cfg.HoldBeats) && pkt_credits == int'(Cfg.HoldPackets))) begin
+      drive_inputs();
+      ready_pct[0] = ((cycle / 400) % 2 == 0) ? 0 : 100;
+      ready_pct[1] = ((cycle / 400) % 2 == 0) ? 100 : 0;
+      for (int s = 0; s < Streams; s++) src_ready[s] = (ready_pct[s] != 0);
+      @(posedge clk);
+      cycle++;
+      sample_outputs();
+      sample_drops();
+      #1;
+      if (cycle > 4000000) begin
+        fail("stuck");
+        break;
+      end
+    end
+    channels = 0;
+    $display("%s phase %s: %0d packets, %0d output beats", Name, name, count, out_beats);
   endtask
 
   initial begin
+    int second;
+    int third;
     done = 0;
     errors = 0;
     cycle = 0;
@@ -417,18 +658,24 @@ module verdict_buf_harness #(
     beat_credits = int'(Cfg.HoldBeats);
     pkt_credits = int'(Cfg.HoldPackets);
     no_drop = 0;
+    channels = 0;
     start_cycle = 0;
-    drop_waits = 0;
-    next_fetches = 0;
     send_idx = 0;
     send_state = 0;
     send_blk = 0;
     report_idx = 0;
-    out_beat = 0;
-    first_seen = 0;
     done_pkts = 0;
+    free_idx = 0;
     last_ghash_due = 0;
-    last_disp_due = 0;
+    both_streams = 0;
+    one_stalled = 0;
+    store_beside = 0;
+    out_of_order = 0;
+    early_finish = 0;
+    drop_between = 0;
+    drop_issued = -1;
+    foreach (reading[s]) reading[s] = '{active: 0, index: 0, beat: 0};
+    storing = '{active: 0, index: 0, beat: 0};
     blk_valid = 0;
     blk = '0;
     desc = '0;
@@ -440,7 +687,7 @@ module verdict_buf_harness #(
     arb_ready = 0;
     disp_valid = 0;
     disp = '0;
-    src_ready = 0;
+    src_ready = '0;
     store_ready = 0;
     rst_n = 0;
     repeat (4) @(posedge clk);
@@ -448,26 +695,50 @@ module verdict_buf_harness #(
     rst_n = 1;
 
     // One packet at a time with ready outputs: the latency budget
-    run_phase("single", 60, 0, 100, 100, 2, 1, 0, 0);
+    run_phase("single", 60, 0, 100, 100, 2, 0, 1, 0, 0);
     if (lat_max > 2) fail($sformatf("disposition to first beat up to %0d cycles", lat_max));
-    $display("MEASURE verdict_buf %s disposition to first beat %0d to %0d cycles (idle head)",
+    $display("MEASURE verdict_buf %s disposition to first beat %0d to %0d cycles (idle stream)",
              Name, lat_min, lat_max);
 
-    run_phase("random", 3000, 20, 70, 70, 8, 0, 0, 0);
-    run_phase("slow_outputs", 1500, 0, 15, 60, 4, 0, 0, 0);
-    run_phase("small", 2000, 0, 50, 50, 6, 0, 2, 0);
-    run_phase("small_ready", 2000, 0, 100, 100, 2, 0, 2, 1);
+    // Short packets right behind a long one that leaves slowly
+    run_behind_long("behind_long", 5, 7, 9, 30, second, third);
+    if (second < 0 || second > 2 || third < 0)
+      fail($sformatf("short packet behind a long one waited %0d cycles", second));
+    $display("MEASURE verdict_buf %s short packet behind a long packet of another channel: first beat %0d cycles after its disposition",
+             Name, second);
+    run_behind_long("same_channel", 5, 5, 9, 30, second, third);
+    if (third < 0 || third > 2)
+      fail($sformatf("third channel behind two packets of one channel waited %0d cycles", third));
+    $display("MEASURE verdict_buf %s third channel behind two packets of one channel: first beat %0d cycles after its disposition",
+             Name, third);
+
+    run_phase("random", 3000, 20, 70, 70, 8, 0, 0, 0, 0);
+    run_phase("shuffled", 3000, 20, 70, 70, 12, 1, 0, 0, 0);
+    channels = 3;
+    run_phase("few_channels", 2000, 10, 60, 80, 12, 1, 0, 0, 0);
+    channels = 0;
+    run_phase("slow_outputs", 1500, 0, 15, 60, 4, 1, 0, 0, 0);
+    run_one_stalled("one_stalled", 600);
+    run_phase("small", 2000, 0, 50, 50, 6, 1, 0, 2, 0);
+    run_phase("small_ready", 2000, 0, 100, 100, 2, 0, 0, 2, 1);
     $display(
         "MEASURE verdict_buf %s back-to-back short packets: disposition to first beat %0d to %0d cycles",
         Name, lat_min, lat_max);
-    run_phase("stream", 200, 0, 100, 100, 2, 0, 1, 1);
-    $display("%s corner cases: %0d cycles of a drop waiting for plaintext, %0d next-packet fetches",
-             Name, drop_waits, next_fetches);
-    if (next_fetches == 0) fail("the next packet's first beat was never fetched early");
-    if (Cfg.Encrypted != 0 && drop_waits == 0) fail("no drop waited for its plaintext");
+    run_phase("stream", 200, 0, 100, 100, 2, 0, 0, 1, 1);
     $display("MEASURE verdict_buf %s output rate %0d beats in %0d cycles = %0.3f beats per cycle",
              Name, out_beats, out_last_cycle - out_first + 1,
              real'(out_beats) / real'(out_last_cycle - out_first + 1));
+
+    $display("%s corner cases: %0d cycles with both streams moving, %0d with one stalled and the other moving, %0d with a store beside a delivery",
+             Name, both_streams, one_stalled, store_beside);
+    $display("%s corner cases: %0d dispositions out of line order, %0d packets finished before an older one, %0d drops between two leaving packets",
+             Name, out_of_order, early_finish, drop_between);
+    if (both_streams == 0) fail("both streams never moved in one cycle");
+    if (one_stalled == 0) fail("no stream moved while the other was held back");
+    if (store_beside == 0) fail("no store beside a delivery");
+    if (out_of_order == 0) fail("no disposition out of line order");
+    if (early_finish == 0) fail("no packet finished before an older one");
+    if (drop_between == 0) fail("no drop between two leaving packets");
     done = 1;
   end
 
