@@ -126,7 +126,8 @@ only where the receiver always accepts.
      - the two streams of each verdict_buf, the drain lanes to deliver
      - valid/ready
      - Carries ``item_hdr_t`` on every beat. ``rec_last`` ends the ticketed
-       record.
+       record. Each verdict_buf stream adds the level ``src_wait``, set while
+       a packet is queued behind the stream's current one.
    * - ``store_beat_t``
      - verdict_buf to reorder writer
      - valid/ready
