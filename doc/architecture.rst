@@ -258,7 +258,11 @@ packet once its plaintext is fully written, one packet per cycle, and returns
 its beat credits and its packet credit. A finished packet behind an unfinished
 one keeps its space until the older one finishes. The oldest packet always
 finishes without more space, because its verdict needed every block of it and
-its disposition depends on no later packet of the line.
+its disposition depends on no later packet of the line. A parked verdict keeps
+the space behind its packet until its disposition arrives. With 128-byte
+frames at 25 Gb/s a line brings one packet of four text beats every 15.8
+cycles, so the 64 slots and 256 beats hold about 1,000 cycles of such traffic
+before the parser holds the MAC back.
 
 Each stream reads its own copy of the plaintext RAM, and the copies are written
 together. The descriptor RAM has two copies too: copy 0 serves the verdict
