@@ -54,7 +54,7 @@ Units
    * - ``bfh_verdict_buf``
      - 2
      - 4 KiB plaintext hold per line until verdict and disposition, then
-       deliver, store or drop, on two release streams.
+       deliver on three release streams, store or drop.
    * - ``bfh_seq_arb``
      - 1
      - Per-channel sequencing, the single event pipeline that changes
@@ -72,8 +72,8 @@ Units
        drain.
    * - ``bfh_deliver``
      - 1
-     - Six sources (two streams of each line, two drain lanes) with their
-       own message splitters, ticket check per channel, output tagging.
+     - Nine sources (three streams of each line, three drain lanes) with
+       their own message splitters, ticket check per channel, output tagging.
    * - ``bfh_csr``
      - 1
      - AXI4-Lite registers, flow table, counters, interrupts, key staging.
@@ -123,11 +123,14 @@ only where the receiver always accepts.
        the verdict's ``pkt_id``. At most one per cycle and line, in any
        order within a line.
    * - ``src_beat_t``
-     - the two streams of each verdict_buf, the drain lanes to deliver
+     - the three streams of each verdict_buf, the drain lanes to deliver
      - valid/ready
      - Carries ``item_hdr_t`` on every beat. ``rec_last`` ends the ticketed
-       record. Each verdict_buf stream adds the level ``src_wait``, set while
-       a packet is queued behind the stream's current one.
+       record.
+   * - ``src_idle``
+     - deliver to verdict_buf, per line stream
+     - level
+     - Set while the stream's splitter holds nothing.
    * - ``store_beat_t``
      - verdict_buf to reorder writer
      - valid/ready
@@ -221,37 +224,41 @@ packet's ``pkt_id`` in its verdict report and in its disposition. Credits go
 back to the parser as slots and beats are freed.
 
 Dispositions can arrive in any order. A drop only marks its packet finished.
-A delivery or a store is given to one of two release streams when it arrives,
-and each stream reads its packets out one at a time, in the order in which it
-was given them. The streams run side by side, a delivery next to a store or
-two deliveries, and each stream is a source of its own at ``bfh_deliver``. The
-two streams share the line's port to the reorder writer. The stream whose
-store takes the port first keeps it until that packet's last beat, and a
-store on the other stream waits at its first beat.
+A store goes to the store engine, which writes stores to the line's port of the
+reorder writer one at a time, in decision order. A delivery goes to one of
+three release streams, and each stream reads its deliveries out one at a time,
+in the order in which it was given them. Each stream is a source of its own at
+``bfh_deliver``, and all four engines run side by side.
 
-A new disposition takes a stream by these rules:
+A delivery takes a stream when its disposition arrives:
 
 * A delivery of a channel that has an unfinished delivery on one stream goes
-  to that stream, behind it. It would wait for the earlier one's ticket on
-  either stream, and on the same stream it never holds the other.
-* Any other delivery or store goes to the stream with less work, counted as
-  the text blocks plus one of each unfinished packet given to it. On a tie the
-  stream that has the packet loaded wins (below), and otherwise stream 0.
+  to that stream, behind it. It would wait for the earlier one's ticket on any
+  stream, and on the same stream it holds no other.
+* Any other delivery takes a free stream, one with no unfinished delivery
+  whose deliver splitter is empty (``src_idle``). Among free streams the one
+  that has the packet loaded wins (below), and otherwise the lowest.
+* With no stream free it queues on the stream with the fewest beats left,
+  counted as the unsent beats plus one of each unfinished delivery given to
+  it.
 
-The two streams therefore never hold deliveries of one channel. A short packet
-right behind a long packet of another channel takes the second stream. So does
-a packet of a third channel that follows a long packet and a second packet of
-the long packet's channel, because that second packet queues behind the long
-one. When both streams hold work of other channels, a packet queues behind the
-smaller amount of work.
+The streams therefore never hold deliveries of one channel, and stores never
+hold a delivery. A short packet right behind a long packet of another channel
+takes a free stream, and so does a packet of a third channel behind a long
+packet and a second packet of the long packet's channel, which queues behind
+the long one. A delivery queues behind a packet of another channel only while
+all three streams hold deliveries of three other channels. That takes output
+backpressure or a busy output, because a line brings a long packet no faster
+than one stream sends it.
 
-A stream without work loads the oldest packet that has no disposition yet. It
-reads the packet's descriptor and fetches its plaintext beats into a four-beat
-queue as they are written, and a beat written while the queue is empty goes
-straight to the output. A disposition that finds its packet loaded on the idle
-stream it takes sends the first beat in its arrival cycle. Any other packet is
-loaded when it reaches the head of its stream, which takes one cycle for the
-descriptor and one for the first beat.
+A free stream, the lowest one, and an idle store engine each load the oldest
+packet that has no disposition yet. An engine reads the packet's descriptor
+and fetches its plaintext beats into a four-beat queue as they are written, and
+a beat written while the queue is empty goes straight to the output. A
+disposition that finds its packet loaded on the engine it takes sends the
+first beat in its arrival cycle. Any other packet is loaded when it reaches the
+head of its engine, which takes one cycle for the descriptor and one for the
+first beat.
 
 Slots and beats are freed in line order. A free pointer passes a finished
 packet once its plaintext is fully written, one packet per cycle, and returns
@@ -264,17 +271,21 @@ frames at 25 Gb/s a line brings one packet of four text beats every 15.8
 cycles, so the 64 slots and 256 beats hold about 1,000 cycles of such traffic
 before the parser holds the MAC back.
 
-Each stream reads its own copy of the plaintext RAM, and the copies are written
-together. The descriptor RAM has two copies too: copy 0 serves the verdict
-report and stream 0, the report first, and copy 1 serves stream 1. A second
-read port, or two fetch engines interleaving on one port, would save the copy,
-but then the two streams would reach one beat per cycle only together, a store
-beside a delivery would run at half rate, and a message from a half-rate
-stream would hold the output for twice its beats. The second stream costs,
-per line, one 256 x 128 RAM, one 64-entry descriptor RAM and about 3,000
-flops: the disposition table (64 x 25 bits), the stream links (64 x 6), the
-per-packet blocks and flags (64 x 10), the per-channel owners (32 x 7) and the
-second fetch engine with its beat queue.
+The plaintext sits in two banks by beat parity, each 128 x 128 with one read
+port, so the four engines share two read ports. An engine asks for its next
+beat in the bank that holds it, and each bank serves one engine a cycle, round
+robin. An engine that sends at full rate reads the banks alternately, so two
+engines can both run at full rate. That is all the line needs: the output takes
+at most one beat a cycle from all line sources, the writer one beat a cycle,
+and a stream whose message is not at the output stops reading once its queue
+is full. A third hungry engine lowers each to two beats in three cycles until
+one queue fills. The descriptor RAM has two copies: copy 0 serves the verdict
+report and the store engine, the report first, and copy 1 serves the three
+streams round robin. The engines cost no plaintext RAM beyond the 4 KiB, one
+more 64 x 172 descriptor RAM per line, and about 6,000 flops per line: the
+disposition table (64 x 25 bits), the engine links (64 x 6), the per-packet
+channel, blocks and flags (64 x 14), the per-channel owners (32 x 8), and four
+engines, each with a loaded descriptor and a four-beat queue (about 770 each).
 
 Sequencing core
 ---------------
@@ -562,7 +573,7 @@ marker each, and the ops between the room flag and the pool.
 Deliver and ordering
 --------------------
 
-``bfh_deliver`` has a source for each release stream of each line (four) and
+``bfh_deliver`` has a source for each release stream of each line (six) and
 one for each drain lane (``DrainLanes``: short, long and lead). Each source splits packets into
 messages, and every message starts on a beat boundary and ends with ``tlast``.
 A splitter holds two beats of its source in a window, and a beat that finds the
@@ -580,11 +591,7 @@ boundaries. Between messages it grants in this order:
    messages are granted in the order in which they became ready. Those that
    became ready in the same cycle go by source: line A stream 0 first, then
    the other line streams, the lead lane and the due turn.
-2. Later messages of line packets. A stream behind whose packet another
-   packet waits goes first, in the order in which those waits began, and the
-   other streams follow round robin. A packet waits behind another while it
-   is queued on the same stream of its verdict buffer (``src_wait``), or
-   while its first beat sits in the splitter behind the other's last.
+2. Later messages of line packets, round robin over the six line streams.
 3. The short and long lanes, when no line message can go.
 
 A source goes only when its head carries its channel's next ticket, and one
@@ -597,19 +604,16 @@ messages takes a turn for it as well.
 
 A first message of a line packet therefore waits for the message in progress
 at the output and then only for what became ready before it: the first
-messages of at most three other packets, one per other line stream, one lead
-lane message and one message of the due turn. The later messages of a long
-packet never hold it. A packet queued behind another on its stream waits for
-the rest of that packet, whose later messages go ahead of every stream whose
-waiting packet came later, and for the first messages and due turns that come
-meanwhile. Only while the packet ahead waits for an earlier record of its own
-channel can later messages of other streams pass it. A later message of a line
-packet with nothing waiting behind it waits for the message in progress, the
-first messages, the streams with waiting packets and at most one later message
-of each other line stream. The throughput mix has messages of at most two
-beats, so there a first message waits at most 2 + 5 x 2 = 12 beats. A lead lane
-message, and a due turn, wait at most for the message in progress and the five
-first messages ready before them.
+messages of at most five other packets, one per other line stream, one lead
+lane message and one message of the due turn, seven in all. The later messages
+of a long packet never hold it, and a packet that took a free stream meets
+nothing else, because a stream counts as free only once its splitter is
+empty. A later message of a line packet waits for the message in progress, the
+first messages and at most one later message of each other line stream. The
+throughput mix has messages of at most two beats, so there a first message
+waits at most 2 + 7 x 2 = 16 beats. A lead lane message, and a due turn, wait at
+most for the message in progress and the seven first messages ready before
+them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -656,9 +660,10 @@ Flow control
        clear. Follow-ups never wait. Runs need no room.
    * - Verdict buffer streams and drain lanes to deliver
      - valid/ready per source, output ``tready`` from the host.
-   * - Verdict buffer streams to reorder writer
-     - valid/ready. One stream at a time holds the line's port, from a
-       store's first beat to its last.
+   * - Verdict buffer store engine to reorder writer
+     - valid/ready, stores in decision order.
+   * - Deliver to verdict buffer streams
+     - ``src_idle`` level per stream, for the stream assignment.
    * - Drain items to a lane
      - An item waits while its channel has an undelivered record in the other
        lane. The long lane holds one item per channel.
@@ -668,41 +673,39 @@ Flow control
 Deadlock freedom
 ----------------
 
-Each verdict buffer gives a delivery or a store to a stream when its
-disposition arrives, and each stream releases its packets in that order, which
-is decision order. Tickets follow decision order too. A direct delivery is
-given only while its channel has no drain record pending, so it waits only for
-older direct deliveries of its own channel, on either line, and for the
-packets ahead of it on its stream, which are all older. Take the oldest
-unfinished direct delivery. Every packet ahead of it on its stream is older, so
-it is a store, and stores finish without help from ``bfh_deliver``: each
-already holds its space, and the writer port passes from one store to the next
-at packet ends. The oldest direct delivery therefore reaches the head of its
-stream with its channel's next ticket, and direct deliveries always make
-progress. Drops need no stream. The argument uses decision order only, so it
-holds while parked verdicts make a line's dispositions arrive out of line
-order. Freeing in line order can keep a finished packet's space behind an
-unfinished one, but the oldest packet needs no more space to finish.
+Each verdict buffer gives a delivery to a stream and a store to its store
+engine when the disposition arrives, and each engine releases its packets in
+that order, which is decision order. Tickets follow decision order too. A
+direct delivery is given only while its channel has no drain record pending,
+so it waits only for older direct deliveries of its own channel, on either
+line, and for the deliveries ahead of it on its stream, which are all older.
+The oldest unfinished direct delivery therefore has nothing ahead of it on its
+stream and holds its channel's next ticket, so direct deliveries always make
+progress. Stores finish without help from ``bfh_deliver``, because each
+already holds its space and the store engine waits for nothing else. Drops
+need no engine. The argument uses decision order only, so it holds while
+parked verdicts make a line's dispositions arrive out of line order. Freeing
+in line order can keep a finished packet's space behind an unfinished one, but
+the oldest packet needs no more space to finish.
 
 A drain item waits for three things, each of which makes progress:
 
 - its channel's older direct deliveries, which progress as above,
 - a cell that is not yet written, whose store was decided before the run was
-  released, so that every packet ahead of it on its stream is older and any
-  delivery among them waits only for older direct deliveries,
+  released and waits only for older stores on its store engine,
 - before it starts, a record of its channel in the other lane, which that
   lane finishes because a started item waits only for the first two.
 
 An item that has not started holds nothing, so within a lane the head item
 holds the items behind it only while it waits for the first two. The drain's
 turn falls due after two line messages and then waits at most for the message
-in progress and five first messages, the lead lane's head waits only for
+in progress and seven first messages, the lead lane's head waits only for
 those, and the long lane gets the drain's turn after two short-lane
 messages. The pipeline model checks this argument at its
 size, with both lanes and the session-reset store path, but with one release
-stream per verdict buffer that releases in line order. The second stream and
-out-of-order dispositions rest on the argument above and on the verdict
-buffer's unit test.
+stream per verdict buffer that releases in line order. The streams, the store
+engine and out-of-order dispositions rest on the argument above and on the
+verdict buffer's unit test.
 
 This rule is the reason why the session-reset packet and a resynchronising
 packet after a flush are stored rather than delivered directly. A direct
@@ -763,11 +766,11 @@ RAMs
      - Unit
      - Size
      - Ports
-   * - Plaintext hold, one copy per release stream
+   * - Plaintext hold, two banks by beat parity
      - verdict_buf (x2)
-     - 2 x 256 x 128
+     - 2 x 128 x 128
      - 1R1W each
-   * - Descriptors, one copy per release stream
+   * - Descriptors, two copies
      - verdict_buf (x2)
      - 2 x 64 x 172
      - 1R1W each
@@ -804,14 +807,13 @@ Budgets
 -------
 
 Latency is counted in cycles after the last input beat, for a 128-byte frame
-in order with an idle output. The target is at most 24 cycles. A packet's first
-message also waits for the message in progress at the output when it is ready,
-and for the first messages and the due drain turn that were ready before it
-(Deliver and ordering). The idle path must therefore stay at 21 or below, so
-that a message of two beats in progress still leaves a cycle to spare. A
-packet behind a longer packet of another channel on its line takes the second
-release stream, so that packet's length adds nothing beyond its message in
-progress.
+in order with an idle output. The target is at most 24 cycles, not counting
+the wait for the messages already at the output when the packet's first
+message is ready: the message in progress and the first messages ready before
+it (Deliver and ordering). The idle path must stay at 21 or below. A packet
+behind a longer packet of another channel on its line takes a free release
+stream, so that packet's length adds nothing beyond its message in progress,
+while at most two packets of other channels of its line are still leaving.
 
 .. list-table::
    :header-rows: 1

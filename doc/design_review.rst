@@ -8,7 +8,9 @@ path added S1 to S6, a review of the per-channel drain added D1 to D14, a
 review of the sequencing core's event arbitration added A1 to A7, a review
 of the registered gap lookup added G1 and G2, and a review of the drain's
 timing changes added D17 and D18. A proof of the select found A8 and A9, and a
-review of its ripening-order grant added P1 and P2.
+review of its ripening-order grant added P1 and P2. A review of the line
+release streams, which let a line release several packets at once and take
+dispositions in any order, added V1 to V6.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -445,3 +447,69 @@ Protocol models.
        granted.
      - proof of the select (``turn_passes`` in ``make formal``); no test brings
        three ripe sources to eligibility in one cycle
+   * - V1
+     - With two release streams bound on arrival and sharing stores and
+       deliveries, an in-order delivery queued behind a whole packet whenever
+       both streams were busy: behind a 1400-byte store after two parked
+       stores of a releasing channel (output idle, about 80 cycles over the
+       limit), behind a 1400-byte delivery when the host held the output
+       while both streams held long deliveries of two other channels, and
+       behind a long packet just started because the work count took whole
+       packets rather than what was left of them.
+     - medium
+     - Stores run on a store engine of their own, so they never hold a
+       delivery. Deliveries have three streams, and a delivery takes a free
+       stream, one with no unfinished delivery and an empty deliver splitter
+       (``src_idle``). Only with all three holding deliveries of three other
+       channels does it queue, on the stream with the fewest beats left. The
+       latency row names that case. The plaintext RAM is split into two banks
+       by beat parity, so the four engines need no RAM copies.
+     - verdict_buf unit test, phases behind stores, behind two long
+       deliveries under backpressure and fewest beats left; top-level
+       ``latency_mixed``, ``latency_streams``
+   * - V2
+     - The draft latency row excused the rest of packets that arrived earlier,
+       messages of released records and later messages while a packet waits
+       for its ticket, none of them bounded. Under it the one-stream design
+       passed ``latency_mixed``, because every remaining message of the long
+       packet counted. The literal condition of the issue, only the message
+       in progress, cannot hold when two first messages are ready in the same
+       cycle behind a message that is still leaving.
+     - medium
+     - The row counts only the message in progress, of any length, and the
+       first messages, lead lane messages and due turn that were ready before
+       the packet's first message, at most one from each other source. The
+       residual case of V1 is named. The bounded clause goes to the lead for
+       the customer's confirmation.
+     - top-level ``latency_mixed``, ``latency_message``, ``latency_streams``;
+       deliver unit test (no grant passes a first message that could go)
+   * - V3
+     - A peer fill that leaves directly on a line stream also waits behind
+       first messages that were ready before it, which neither peer-fill row
+       allows. A fill ready 6 cycles after its verdict behind a two-beat
+       message, a lead lane message and a due turn leaves 2 cycles late.
+     - medium
+     - The peer-fill row takes the same bounded clause as the latency row.
+       The row belongs to the drain's part of the specification, and the
+       lead sets both rows together.
+     - top-level ``timing``, ``drain_queue`` (peer-fill figures)
+   * - V4
+     - The units table gave deliver six sources while Deliver and ordering
+       had seven, and the worst-wait figure depended on the count.
+     - low
+     - The units table gives nine sources, three streams of each line and
+       three drain lanes, as the design now has.
+     - document only
+   * - V5
+     - The rule that a message is never interrupted had no exception for a
+       reset, which abandons the message in progress without ``tlast``.
+     - low
+     - Message output states the reset exception.
+     - top-level ``reset``, ``reset_clear`` (reset in mid-traffic)
+   * - V6
+     - The flop estimate of the second stream left out its four-beat queue
+       and came to at least 3,400 flops, not about 3,000.
+     - low
+     - The architecture gives the flops of the revised verdict buffer item by
+       item, about 6,000 per line.
+     - ``make synth-bfh_verdict_buf`` (register count)

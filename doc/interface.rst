@@ -399,17 +399,15 @@ boundaries.
   channel's records in the other lane have left.
 * A record released while its channel has no record waiting in the drain
   starts at once in a lane that is idle and that no queued record waits for.
-* At the output each line has two release streams, so two packets of one line
-  can leave at once, interleaved at message boundaries. The first message of a
-  line packet goes ahead of the later messages of packets already leaving.
-  The lead lane's messages queue with the first messages, and so does the
-  turn of the short and long lanes once it falls due, after they have let two
-  line messages pass. First messages leave in the order in which they are
-  ready. Later messages of line packets go next: first those of a packet
-  behind which another packet of its line waits to leave, in the order in
-  which those waits began, then the others. The short and long lanes take the
-  output when no line message can go. Their turn goes to the short lane,
-  unless the long lane has let two short-lane messages pass.
+* At the output each line has three release streams, so up to three packets
+  of one line can leave at once, interleaved at message boundaries. The first
+  message of a line packet goes ahead of the later messages of packets already
+  leaving. The lead lane's messages queue with the first messages, and so does
+  the turn of the short and long lanes once it falls due, after they have let
+  two line messages pass. First messages leave in the order in which they are
+  ready. Later messages of line packets go next, and the short and long lanes
+  take the output when no line message can go. Their turn goes to the short
+  lane, unless the long lane has let two short-lane messages pass.
 
 A record released while every earlier record of its channel has left starts
 reading at once when its lane is idle. Otherwise its first read waits at most
@@ -538,8 +536,9 @@ Message output
 
 Each record of a channel leaves as one or more messages on the message port.
 A message is never interrupted: no beat of another message leaves between its
-first and its last beat. Records interleave only at message boundaries (see
-Release order across channels).
+first and its last beat, except that a reset abandons the message in progress.
+Records interleave only at message boundaries (see Release order across
+channels).
 
 * A data packet leaves as its messages in order. Each message starts on a new beat,
   carries only its body bytes (the length prefix is removed) with ``tkeep`` set for
@@ -1088,13 +1087,13 @@ wait until the first of the two ends, up to four cycles per gap it releases.
      - MAC FIFO high-water mark and overflow count over the run
    * - latency
      - 24 cycles from the last input beat of an in-order packet to its first message
-       beat. A message of another record still leaving the output 22 cycles after
-       that input beat moves the limit to two cycles after its last beat, plus the
-       beats of the messages that leave between the two and go first by the rules of
-       Release order across channels: first messages of other packets, the rest of
-       packets that arrived before it, messages of released records, and, while one
-       of those packets waits for an earlier record of its channel, later messages
-       of other packets
+       beat, not counting the cycles in which the output carries messages of other
+       records that were there before the packet's first message was ready: the
+       message in progress, of any length, and first messages of other packets,
+       lead lane messages and a due turn of the short and long lanes that were
+       ready before it, at most one from each other source. The limit holds while
+       at most two packets of other channels that arrived before it on its line
+       are still leaving
      - minimum and maximum over the throughput run
    * - peer fill
      - 8 cycles from the fill's verdict to the first released beat, for a fill of a
