@@ -20,6 +20,7 @@ rtl/units/bfh_ghash.sv
 rtl/units/bfh_key_aes.sv
 rtl/units/bfh_key_store.sv
 rtl/units/bfh_verdict_report.sv
+rtl/units/bfh_verdict_engine.sv
 rtl/units/bfh_verdict_buf.sv
 rtl/units/bfh_seq_argmax.sv
 rtl/units/bfh_seq_stale.sv
@@ -43,6 +44,7 @@ rtl/units/bfh_reorder_lane.sv
 rtl/units/bfh_reorder_drain.sv
 rtl/units/bfh_reorder.sv
 rtl/units/bfh_deliver_split.sv
+rtl/units/bfh_deliver_age.sv
 rtl/units/bfh_deliver.sv
 rtl/units/bfh_retx_frame.sv
 rtl/units/bfh_retx_if.sv

@@ -107,9 +107,10 @@ module bfh_core #(
   logic          [       Lines-1:0]                   arb_late_pass;
   logic          [       Lines-1:0]                   disp_valid;
   disp_t         [       Lines-1:0]                   disp;
-  logic          [       Lines-1:0]                   src_valid;
-  logic          [       Lines-1:0]                   src_ready;
-  src_beat_t     [       Lines-1:0]                   src;
+  logic          [Lines*LineStreams-1:0]              src_valid;
+  logic          [Lines*LineStreams-1:0]              src_ready;
+  src_beat_t     [Lines*LineStreams-1:0]              src;
+  logic          [Lines*LineStreams-1:0]              src_idle;
   logic          [       Lines-1:0]                   store_valid;
   logic          [       Lines-1:0]                   store_ready;
   store_beat_t   [       Lines-1:0]                   store;
@@ -361,9 +362,10 @@ module bfh_core #(
         .arb_late_pass_o(arb_late_pass[line]),
         .disp_valid_i   (disp_valid[line]),
         .disp_i         (disp[line]),
-        .src_valid_o    (src_valid[line]),
-        .src_ready_i    (src_ready[line]),
-        .src_o          (src[line]),
+        .src_valid_o    (src_valid[line*LineStreams+:LineStreams]),
+        .src_ready_i    (src_ready[line*LineStreams+:LineStreams]),
+        .src_o          (src[line*LineStreams+:LineStreams]),
+        .src_idle_i     (src_idle[line*LineStreams+:LineStreams]),
         .store_valid_o  (store_valid[line]),
         .store_ready_i  (store_ready[line]),
         .store_o        (store[line])
@@ -507,23 +509,35 @@ module bfh_core #(
   );
 
   // DELIVERY
+  // Drain lanes in deliver's order: short, long
+  localparam int unsigned DrainLanes = 2;
+
+  logic      [DrainLanes-1:0] lane_valid;
+  logic      [DrainLanes-1:0] lane_ready;
+  src_beat_t [DrainLanes-1:0] lane_beat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       drain_part_valid;
+  logic      [  ChanBits-1:0] drain_part_channel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lane_valid  = {long_valid, short_valid};
+  assign lane_beat   = {long_beat, short_beat};
+  assign short_ready = lane_ready[0];
+  assign long_ready  = lane_ready[1];
+
   bfh_deliver #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .DrainLanes(DrainLanes)
   ) u_deliver (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .vbuf_a_valid_i      (src_valid[0]),
-      .vbuf_a_ready_o      (src_ready[0]),
-      .vbuf_a_beat_i       (src[0]),
-      .vbuf_b_valid_i      (src_valid[1]),
-      .vbuf_b_ready_o      (src_ready[1]),
-      .vbuf_b_beat_i       (src[1]),
-      .short_valid_i       (short_valid),
-      .short_ready_o       (short_ready),
-      .short_beat_i        (short_beat),
-      .long_valid_i        (long_valid),
-      .long_ready_o        (long_ready),
-      .long_beat_i         (long_beat),
+      .line_valid_i        (src_valid),
+      .line_ready_o        (src_ready),
+      .line_beat_i         (src),
+      .line_idle_o         (src_idle),
+      .lane_valid_i        (lane_valid),
+      .lane_ready_o        (lane_ready),
+      .lane_beat_i         (lane_beat),
       .m_axis_tvalid_o     (msg_tvalid_o),
       .m_axis_tready_i     (msg_tready_i),
       .m_axis_tdata_o      (msg_tdata_o),
@@ -532,6 +546,8 @@ module bfh_core #(
       .m_axis_tuser_o      (msg_tuser_o),
       .drain_done_valid_o  (drain_done_valid),
       .drain_done_channel_o(drain_done_channel),
+      .drain_part_valid_o  (drain_part_valid),
+      .drain_part_channel_o(drain_part_channel),
       .line_err_valid_o    (lerr_valid[3]),
       .line_err_o          (lerr[3])
   );

@@ -73,7 +73,7 @@ package bfh_pkg;
   localparam int unsigned BeatW = 128;
   localparam int unsigned KeepW = BeatW / 8;
   localparam int unsigned PktIdW = $clog2(BfhCfgEnc.HoldPackets);  // verdict buffer packet index
-  localparam int unsigned LineStreams = 2;  // release streams of one verdict buffer
+  localparam int unsigned LineStreams = 3;  // delivery streams of one verdict buffer
 
   // WIRE FORMAT
   // Internal 128-bit blocks hold wire byte 0 in bits 127:120, as AES and GHASH

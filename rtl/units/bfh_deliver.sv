@@ -1,25 +1,23 @@
 // Output stage that splits packets into messages and keeps per-channel order.
 module bfh_deliver #(
-    parameter bfh_pkg::bfh_cfg_t Cfg        = bfh_pkg::BfhCfgEnc,
-    parameter type               src_beat_t = bfh_pkg::src_beat_t,
-    parameter type               hdr_t      = bfh_pkg::item_hdr_t,
-    parameter type               user_t     = bfh_pkg::msg_user_t,
-    parameter type               err_evt_t  = bfh_pkg::line_err_evt_t
+    parameter  bfh_pkg::bfh_cfg_t Cfg         = bfh_pkg::BfhCfgEnc,
+    parameter  type               src_beat_t  = bfh_pkg::src_beat_t,
+    parameter  type               hdr_t       = bfh_pkg::item_hdr_t,
+    parameter  type               user_t      = bfh_pkg::msg_user_t,
+    parameter  type               err_evt_t   = bfh_pkg::line_err_evt_t,
+    // drain lanes: short, long and, when present, lead
+    parameter  int unsigned       DrainLanes  = 3,
+    localparam int unsigned       LineSources = 2 * bfh_pkg::LineStreams
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    input  logic                           vbuf_a_valid_i,
-    output logic                           vbuf_a_ready_o,
-    input  src_beat_t                      vbuf_a_beat_i,
-    input  logic                           vbuf_b_valid_i,
-    output logic                           vbuf_b_ready_o,
-    input  src_beat_t                      vbuf_b_beat_i,
-    input  logic                           short_valid_i,
-    output logic                           short_ready_o,
-    input  src_beat_t                      short_beat_i,
-    input  logic                           long_valid_i,
-    output logic                           long_ready_o,
-    input  src_beat_t                      long_beat_i,
+    input  logic      [   LineSources-1:0] line_valid_i,
+    output logic      [   LineSources-1:0] line_ready_o,
+    input  src_beat_t [   LineSources-1:0] line_beat_i,
+    output logic      [   LineSources-1:0] line_idle_o,
+    input  logic      [    DrainLanes-1:0] lane_valid_i,
+    output logic      [    DrainLanes-1:0] lane_ready_o,
+    input  src_beat_t [    DrainLanes-1:0] lane_beat_i,
     output logic                           m_axis_tvalid_o,
     input  logic                           m_axis_tready_i,
     output logic      [bfh_pkg::BeatW-1:0] m_axis_tdata_o,
@@ -28,15 +26,26 @@ module bfh_deliver #(
     output user_t                          m_axis_tuser_o,
     output logic                           drain_done_valid_o,
     output logic      [bfh_pkg::ChanW-1:0] drain_done_channel_o,
+    output logic                           drain_part_valid_o,
+    output logic      [bfh_pkg::ChanW-1:0] drain_part_channel_o,
     output logic                           line_err_valid_o,
     output err_evt_t                       line_err_o
 );
 
   import bfh_pkg::*;
 
-  localparam int unsigned Sources = 4;
-  localparam int unsigned SourceShort = 2;
-  localparam int unsigned SourceLong = 3;
+  localparam int unsigned Sources = LineSources + DrainLanes;
+  localparam int unsigned SourceW = $clog2(Sources);
+  localparam int unsigned LineW = $clog2(LineSources);
+  localparam int unsigned SourceShort = LineSources;
+  localparam int unsigned SourceLong = LineSources + 1;
+  localparam bit HasLead = (DrainLanes > 2);
+  // Indices that exist whatever the lane count, used only with HasLead
+  localparam int unsigned SourceLead = HasLead ? LineSources + 2 : SourceLong;
+  // First-message requests: the line sources, the lead lane and the due turn
+  localparam int unsigned Requests = LineSources + (HasLead ? 2 : 1);
+  localparam int unsigned RequestLead = HasLead ? LineSources : 0;
+  localparam int unsigned RequestTurn = Requests - 1;
   localparam int unsigned DrainWaitMax = 2;  // line messages a waiting drain lets pass
   localparam int unsigned LongWaitMax = 2;  // short-lane messages a waiting long lane lets pass
   localparam int unsigned DrainWaitW = $clog2(DrainWaitMax + 1);
@@ -51,61 +60,63 @@ module bfh_deliver #(
   } axis_t;
 
   // SOURCES
-  logic      [        Sources-1:0]              src_valid;
-  logic      [        Sources-1:0]              src_ready;
-  src_beat_t                                    src_beat                               [Sources];
+  logic [Sources-1:0] src_valid;
+  logic [Sources-1:0] src_ready;
+  src_beat_t [Sources-1:0] src_beat;
 
   // SPLITTER ITEMS
-  logic      [        Sources-1:0]              item_valid;
-  logic      [        Sources-1:0]              item_ready;
-  logic      [        Sources-1:0]              item_beat;
-  logic      [        Sources-1:0][  BeatW-1:0] item_data;
-  logic      [        Sources-1:0][  KeepW-1:0] item_keep;
-  logic      [        Sources-1:0]              item_last;
-  user_t                                        item_user                              [Sources];
-  logic      [        Sources-1:0][TicketW-1:0] item_ticket;
-  logic      [        Sources-1:0]              item_rec_end;
-  logic      [        Sources-1:0]              item_error;
+  logic [Sources-1:0] item_valid;
+  logic [Sources-1:0] item_ready;
+  logic [Sources-1:0] item_beat;
+  logic [Sources-1:0][BeatW-1:0] item_data;
+  logic [Sources-1:0][KeepW-1:0] item_keep;
+  logic [Sources-1:0] item_last;
+  user_t item_user[Sources];
+  logic [Sources-1:0][TicketW-1:0] item_ticket;
+  logic [Sources-1:0] item_rec_end;
+  logic [Sources-1:0] item_pkt_end;
+  logic [Sources-1:0] item_error;
+  logic [Sources-1:0] split_idle;
 
   // ARBITER
-  logic      [       Channels-1:0][TicketW-1:0] next_ticket;
-  logic      [        Sources-1:0][Channels-1:0] item_channel;  // channel of each head item
-  logic      [       Channels-1:0]              ticket_step;  // a record of the channel ends
-  logic      [        Sources-1:0]              eligible;
-  logic      [        Sources-1:0]              can_go;
-  logic      [        Sources-1:0]              grant;
-  logic      [$clog2(Sources)-1:0]              grant_index;
-  logic                                         granted;
-  logic                                         locked;  // inside a message
-  logic      [$clog2(Sources)-1:0]              owner;
-  logic                                         last_line;  // line source granted last
-  logic      [     DrainWaitW-1:0]              drain_wait;
-  logic                                         drain_first;
-  logic      [      LongWaitW-1:0]              long_wait;
-  logic                                         long_first;
-  logic                                         drain_can_go;
-  logic                                         drain_pick;  // the drain lane whose turn it is
-  logic                                         drain_granted;
-  logic                                         out_ready;
-  logic                                         out_push;
-  axis_t                                        out_in;
-  axis_t                                        out_data;
+  logic [Channels-1:0][TicketW-1:0] next_ticket;
+  logic [Sources-1:0][Channels-1:0] item_channel;  // channel of each head item
+  logic [Channels-1:0] ticket_step;  // a record of the channel ends
+  logic [Sources-1:0] eligible;
+  logic [Sources-1:0] can_go;
+  logic [Sources-1:0] first_go;  // a first message that can go, per source
+  logic [Sources-1:0] grant;
+  logic [Sources-1:0] grant_q;
+  logic [SourceW-1:0] grant_index;
+  logic granted;
+  logic locked;  // inside a message
+  logic [SourceW-1:0] owner;
+  logic [LineW-1:0] line_turn_q;  // line source granted last in turn
+  logic [DrainWaitW-1:0] drain_wait;
+  logic turn_due;
+  logic [LongWaitW-1:0] long_wait;
+  logic long_first;
+  logic drain_can_go;
+  logic drain_pick;  // the long lane takes the drain's turn
+  logic drain_granted;
+  logic line_granted;
+  logic out_ready;
+  logic out_push;
+  axis_t out_in;
+  axis_t out_data;
 
   // EVENTS
-  logic                                         done_valid;
-  logic      [          ChanW-1:0]              done_channel;
-  logic                                         err_valid;
-  err_evt_t                                     err_event;
+  logic done_valid;
+  logic [ChanW-1:0] done_channel;
+  logic part_valid;
+  logic [ChanW-1:0] part_channel;
+  logic err_valid;
+  err_evt_t err_event;
 
-  assign src_valid = {long_valid_i, short_valid_i, vbuf_b_valid_i, vbuf_a_valid_i};
-  assign src_beat[0] = vbuf_a_beat_i;
-  assign src_beat[1] = vbuf_b_beat_i;
-  assign src_beat[SourceShort] = short_beat_i;
-  assign src_beat[SourceLong] = long_beat_i;
-  assign vbuf_a_ready_o = src_ready[0];
-  assign vbuf_b_ready_o = src_ready[1];
-  assign short_ready_o = src_ready[SourceShort];
-  assign long_ready_o = src_ready[SourceLong];
+  assign src_valid    = {lane_valid_i, line_valid_i};
+  assign src_beat     = {lane_beat_i, line_beat_i};
+  assign line_ready_o = src_ready[LineSources-1:0];
+  assign lane_ready_o = src_ready[Sources-1:LineSources];
 
   // SPLITTERS
   for (genvar s = 0; s < Sources; s++) begin : gen_split
@@ -113,7 +124,8 @@ module bfh_deliver #(
         .Cfg(Cfg),
         .src_beat_t(src_beat_t),
         .hdr_t(hdr_t),
-        .user_t(user_t)
+        .user_t(user_t),
+        .PartEnds(HasLead && s == SourceLead)
     ) split (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
@@ -129,8 +141,22 @@ module bfh_deliver #(
         .out_user_o(item_user[s]),
         .out_ticket_o(item_ticket[s]),
         .out_rec_end_o(item_rec_end[s]),
-        .out_error_o(item_error[s])
+        .out_pkt_end_o(item_pkt_end[s]),
+        .out_error_o(item_error[s]),
+        .idle_o(split_idle[s])
     );
+  end
+
+  // The verdict buffer counts a stream free only once its splitter is empty
+  logic unused_idle;
+  assign unused_idle = ^split_idle[Sources-1:LineSources];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_idle_o <= '1;
+    end else begin
+      line_idle_o <= split_idle[LineSources-1:0];
+    end
   end
 
   // ELIGIBILITY
@@ -141,40 +167,103 @@ module bfh_deliver #(
     assign can_go[s]   = eligible[s] && (!item_beat[s] || out_ready);
   end
 
-  // SOURCE SELECT
-  // The two lines share their turns round robin and go ahead of the drain,
-  // switching only between messages. A drain that has let DrainWaitMax line
-  // messages pass goes next, so a line message waits for at most one drain
-  // message. The drain's turn goes to the short lane unless the long lane
-  // has let LongWaitMax short-lane messages pass. The end of a record
-  // without beats takes a turn too, so record ends come one per cycle.
-  assign drain_first = (drain_wait == DrainWaitW'(DrainWaitMax));
-  assign long_first = (long_wait == LongWaitW'(LongWaitMax));
+  // FIRST MESSAGES
+  // The first message of a line packet, the lead lane's head and the due
+  // turn of the short and long lanes are granted in the order in which they
+  // became ready, ahead of the later messages of line packets.
+  logic [Requests-1:0] first_req;
+  logic [Requests-1:0] first_renew;
+  logic [Requests-1:0] first_req_go;
+  logic [Requests-1:0] first_pick;
+
   assign drain_can_go = can_go[SourceShort] || can_go[SourceLong];
-  assign drain_pick = can_go[SourceLong] && (long_first || !can_go[SourceShort]);
+  assign turn_due     = (drain_wait == DrainWaitW'(DrainWaitMax));
+  assign long_first   = (long_wait == LongWaitW'(LongWaitMax));
+  assign drain_pick   = can_go[SourceLong] && (long_first || !can_go[SourceShort]);
+
+  always_comb begin
+    first_req   = '0;
+    first_renew = '0;
+    for (int s = 0; s < LineSources; s++) begin
+      first_req[s]   = item_valid[s] && (item_user[s].msg_index == '0);
+      first_renew[s] = grant_q[s];
+    end
+    if (HasLead) begin
+      first_req[RequestLead]   = item_valid[SourceLead];
+      first_renew[RequestLead] = grant_q[SourceLead];
+    end
+    first_req[RequestTurn] = turn_due && (item_valid[SourceShort] || item_valid[SourceLong]);
+    first_renew[RequestTurn] = grant_q[SourceShort] || grant_q[SourceLong];
+    first_req_go = first_req;
+    for (int s = 0; s < LineSources; s++) first_req_go[s] = first_req[s] && can_go[s];
+    if (HasLead) first_req_go[RequestLead] = first_req[RequestLead] && can_go[SourceLead];
+    first_req_go[RequestTurn] = first_req[RequestTurn] && drain_can_go;
+  end
+
+  bfh_deliver_age #(
+      .Requests(Requests)
+  ) u_first_age (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (first_req),
+      .renew_i(first_renew),
+      .go_i   (first_req_go),
+      .pick_o (first_pick)
+  );
+
+  always_comb begin
+    first_go = '0;
+    for (int s = 0; s < LineSources; s++) first_go[s] = first_req_go[s];
+    if (HasLead) first_go[SourceLead] = first_req_go[RequestLead];
+    first_go[SourceShort] = first_req_go[RequestTurn] && can_go[SourceShort];
+    first_go[SourceLong]  = first_req_go[RequestTurn] && can_go[SourceLong];
+  end
+
+  // SOURCE SELECT
+  // A message in progress keeps the output. Otherwise the oldest first
+  // message goes, then the later messages of line packets round robin, and
+  // the short and long lanes when no line message can go. The end of a
+  // record without beats takes a turn too, so record ends come one per cycle.
+  logic [LineSources-1:0] line_next;
+  logic                   line_can_go;
+
+  always_comb begin
+    line_next = '0;
+    for (int step = LineSources; step >= 1; step--) begin
+      logic [LineW-1:0] s;
+      s = LineW'((int'(line_turn_q) + step) % LineSources);
+      if (can_go[s]) begin
+        line_next    = '0;
+        line_next[s] = 1'b1;
+      end
+    end
+  end
+
+  assign line_can_go = (can_go[LineSources-1:0] != '0);
 
   always_comb begin
     grant = '0;
     if (locked) begin
       grant[owner] = can_go[owner];
-    end else if (drain_first && drain_can_go) begin
-      grant[drain_pick ? SourceLong : SourceShort] = 1'b1;
-    end else if (can_go[0] && (!can_go[1] || last_line)) begin
-      grant[0] = 1'b1;
-    end else if (can_go[1]) begin
-      grant[1] = 1'b1;
+    end else if (first_req_go != '0) begin
+      for (int s = 0; s < LineSources; s++) grant[s] = first_pick[s];
+      if (HasLead) grant[SourceLead] = first_pick[RequestLead];
+      if (first_pick[RequestTurn]) grant[drain_pick?SourceLong : SourceShort] = 1'b1;
+    end else if (line_can_go) begin
+      grant[LineSources-1:0] = line_next;
     end else if (drain_can_go) begin
-      grant[drain_pick ? SourceLong : SourceShort] = 1'b1;
+      grant[drain_pick?SourceLong : SourceShort] = 1'b1;
     end
   end
 
-  assign drain_granted = grant[SourceShort] || grant[SourceLong];
+  assign drain_granted = (grant[Sources-1:LineSources] != '0);
+  assign line_granted  = (grant[LineSources-1:0] != '0);
 
   always_comb begin
     grant_index = '0;
     for (int s = 0; s < Sources; s++) begin
       if (grant[s]) begin
-        grant_index = ($clog2(Sources))'(s);
+        grant_index = SourceW'(s);
       end
     end
   end
@@ -194,31 +283,35 @@ module bfh_deliver #(
     if (!rst_ni) begin
       locked      <= 1'b0;
       owner       <= '0;
-      last_line   <= 1'b0;
+      line_turn_q <= '0;
       drain_wait  <= '0;
       long_wait   <= '0;
       next_ticket <= '0;
-    end else if (granted) begin
-      owner <= grant_index;
-      if (drain_granted) begin
-        drain_wait <= '0;
-        if (grant[SourceLong]) begin
-          long_wait <= '0;
-        end else if (!locked && can_go[SourceLong] && !long_first) begin
-          long_wait <= long_wait + 1'b1;
-        end
-      end else begin
-        last_line <= grant[1];
-        if (!locked && drain_can_go && !drain_first) begin
+      grant_q     <= '0;
+    end else begin
+      grant_q <= grant;
+      if (granted) begin
+        owner <= grant_index;
+        if (grant[SourceShort] || grant[SourceLong]) begin
+          drain_wait <= '0;
+          if (grant[SourceLong]) begin
+            long_wait <= '0;
+          end else if (!locked && can_go[SourceLong] && !long_first) begin
+            long_wait <= long_wait + 1'b1;
+          end
+        end else if (line_granted && !locked && drain_can_go && !turn_due) begin
           drain_wait <= drain_wait + 1'b1;
         end
-      end
-      if (item_beat[grant_index]) begin
-        locked <= !item_last[grant_index];
-      end
-      for (int c = 0; c < Channels; c++) begin
-        if (ticket_step[c]) begin
-          next_ticket[c] <= next_ticket[c] + 1'b1;
+        if (line_granted && !locked && first_req_go == '0) begin
+          line_turn_q <= LineW'(grant_index);
+        end
+        if (item_beat[grant_index]) begin
+          locked <= !item_last[grant_index];
+        end
+        for (int c = 0; c < Channels; c++) begin
+          if (ticket_step[c]) begin
+            next_ticket[c] <= next_ticket[c] + 1'b1;
+          end
         end
       end
     end
@@ -262,12 +355,16 @@ module bfh_deliver #(
     if (!rst_ni) begin
       done_valid   <= 1'b0;
       done_channel <= '0;
+      part_valid   <= 1'b0;
+      part_channel <= '0;
       err_valid    <= 1'b0;
       err_event    <= '0;
     end else begin
-      done_valid   <= drain_granted && item_rec_end[grant_index];
-      done_channel <= item_user[grant_index].channel;
-      err_valid    <= granted && item_error[grant_index];
+      done_valid     <= drain_granted && item_rec_end[grant_index];
+      done_channel   <= item_user[grant_index].channel;
+      part_valid     <= HasLead && grant[SourceLead] && item_pkt_end[SourceLead];
+      part_channel   <= item_user[grant_index].channel;
+      err_valid      <= granted && item_error[grant_index];
       err_event.line <= item_user[grant_index].line;
       err_event.inc  <= LineErrors'(1) << LERR_FRAMING;
     end
@@ -275,6 +372,8 @@ module bfh_deliver #(
 
   assign drain_done_valid_o   = done_valid;
   assign drain_done_channel_o = done_channel;
+  assign drain_part_valid_o   = part_valid;
+  assign drain_part_channel_o = part_channel;
   assign line_err_valid_o     = err_valid;
   assign line_err_o           = err_event;
 
@@ -308,6 +407,11 @@ module bfh_deliver #(
                    out_push && shadow_open |-> out_in.user.channel == shadow_channel &&
                    out_in.user.seq == shadow_seq && out_in.user.msg_index == shadow_index)
   else $error("bfh_deliver: message interleaved with another");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !locked && first_go != '0 |-> (first_go & grant) != '0)
+  else $error("bfh_deliver: a first message that could go was passed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !locked && granted |-> can_go[grant_index])
+  else $error("bfh_deliver: source granted that cannot go");
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready)
   else $error("bfh_deliver: beat pushed into a full output register");
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_in.keep != '0)

@@ -3,7 +3,9 @@ module bfh_deliver_split #(
     parameter bfh_pkg::bfh_cfg_t Cfg        = bfh_pkg::BfhCfgEnc,
     parameter type               src_beat_t = bfh_pkg::src_beat_t,
     parameter type               hdr_t      = bfh_pkg::item_hdr_t,
-    parameter type               user_t     = bfh_pkg::msg_user_t
+    parameter type               user_t     = bfh_pkg::msg_user_t,
+    // every packet end leaves as an item, also one without messages
+    parameter bit                PartEnds   = 1'b0
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -19,7 +21,9 @@ module bfh_deliver_split #(
     output user_t                            out_user_o,
     output logic      [bfh_pkg::TicketW-1:0] out_ticket_o,
     output logic                             out_rec_end_o,
-    output logic                             out_error_o
+    output logic                             out_pkt_end_o,  // item ends a packet or marker
+    output logic                             out_error_o,
+    output logic                             idle_o          // nothing held
 );
 
   import bfh_pkg::*;
@@ -192,7 +196,7 @@ module bfh_deliver_split #(
         drop         = 2'd1;
         emit_error   = (now_index != hdr.msg_count);
         emit_rec_end = win_rec_last[0];
-        emit         = emit_rec_end || emit_error;
+        emit         = emit_rec_end || emit_error || PartEnds;
       end
       ACT_LENGTH: begin
         drop = 2'd1;
@@ -359,6 +363,8 @@ module bfh_deliver_split #(
       out_last_o            <= (action == ACT_MARKER) || (next_body == '0);
       out_ticket_o          <= hdr.ticket;
       out_rec_end_o         <= emit_rec_end;
+      out_pkt_end_o         <= (action == ACT_MARKER) || (action == ACT_END) ||
+          ((action == ACT_DROP) && win_last[0]) || ((action == ACT_EMIT) && packet_end);
       out_error_o           <= emit_error;
       out_user_o.kind       <= hdr.kind;
       out_user_o.line       <= hdr.line;
@@ -380,6 +386,8 @@ module bfh_deliver_split #(
   end
 
   assign out_valid_o = out_valid;
+  assign idle_o = !out_valid && !hold_valid && (win_valid == 2'b00) && !started && !discard &&
+      !in_valid_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

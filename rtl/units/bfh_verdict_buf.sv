@@ -9,6 +9,7 @@ module bfh_verdict_buf #(
     parameter  type               store_beat_t = bfh_pkg::store_beat_t,
     // a verdict announced a cycle ahead is reported at once
     parameter  bit                EarlyReport  = 1'b0,
+    localparam int unsigned       Streams      = bfh_pkg::LineStreams,
     localparam int unsigned       CreditW      = $clog2(Cfg.HoldBeats + 1)
 ) (
     input logic clk_i,
@@ -42,14 +43,15 @@ module bfh_verdict_buf #(
     output logic     arb_early_o,     // report ahead of its verdict, pass follows
     output logic     arb_late_pass_o, // pass of the verdict arriving this cycle
 
-    // Disposition from seq_arb
+    // Disposition from seq_arb, in any order
     input logic  disp_valid_i,
     input disp_t disp_i,
 
-    // Deliver stream
-    output logic      src_valid_o,
-    input  logic      src_ready_i,
-    output src_beat_t src_o,
+    // Deliver streams
+    output logic      [Streams-1:0] src_valid_o,
+    input  logic      [Streams-1:0] src_ready_i,
+    output src_beat_t [Streams-1:0] src_o,
+    input  logic      [Streams-1:0] src_idle_i,   // the stream's splitter holds nothing
 
     // Reorder writer stream
     output logic        store_valid_o,
@@ -59,26 +61,37 @@ module bfh_verdict_buf #(
 
   import bfh_pkg::*;
 
+  localparam int unsigned Engines = Streams + 1;  // delivery streams, then the store engine
+  localparam int unsigned StoreEngine = Streams;
+  localparam int unsigned EngineW = $clog2(Engines);
+  localparam int unsigned StreamW = (Streams > 1) ? $clog2(Streams) : 1;
   localparam int unsigned BeatAddrW = $clog2(Cfg.HoldBeats);
-  // Beat pointers count modulo four buffers, because the head packet's first
-  // beat may trail the release pointer by a packet.
+  localparam int unsigned RowW = BeatAddrW - 1;
+  // Beat pointers count modulo four buffers, because a loaded packet's first
+  // beat may lie ahead of the write pointer.
   localparam int unsigned BeatPtrW = BeatAddrW + 2;
   localparam int unsigned PktAddrW = $clog2(Cfg.HoldPackets);
   localparam int unsigned PktPtrW = PktAddrW + 1;
-  localparam int unsigned FetchDepth = 4;  // plaintext beats fetched ahead
-  localparam int unsigned FetchCntW = $clog2(FetchDepth + 1);
-  localparam int unsigned SelectCopies = 4;
-  localparam int unsigned SelectBits = BeatW / SelectCopies;
+  localparam int unsigned LoadW = $clog2(Cfg.HoldPackets * (MaxTextBlocks + 1) + 1);
+  localparam int unsigned Channels = Cfg.Channels;
 
   // Descriptor fields kept per packet
   typedef struct packed {
-    line_e              line;
-    logic [ChanW-1:0]   channel;
-    logic [SeqW-1:0]    seq;
-    logic [MsgCntW-1:0] msg_count;
-    logic [LenW-1:0]    text_bytes;
-    logic [TimeW-1:0]   time_stamp;
+    line_e               line;
+    logic [ChanW-1:0]    channel;
+    logic [SeqW-1:0]     seq;
+    logic [MsgCntW-1:0]  msg_count;
+    logic [LenW-1:0]     text_bytes;
+    logic [TimeW-1:0]    time_stamp;
+    logic [BeatPtrW-1:0] base;        // first plaintext beat
   } held_t;
+
+  // Disposition fields of a packet queued on an engine
+  typedef struct packed {
+    disp_e              action;
+    logic [TicketW-1:0] ticket;
+    logic [CellW-1:0]   handle;
+  } order_t;
 
   function automatic logic [BlkCntW-1:0] blocks_of(input logic [LenW-1:0] text_bytes);
     return BlkCntW'((32'(text_bytes) + 15) >> 4);
@@ -116,72 +129,127 @@ module bfh_verdict_buf #(
   end
 
   // POINTERS
-  // Packet pointers carry a wrap bit: started, verdicts in, verdicts read
-  // for the report, and the head packet. A beat's slot is released, and its
-  // credit returned, once it has left, before the rest of its packet.
+  // Packets take descriptor slots and plaintext beats in line order, and the
+  // free pointers release them in the same order.
   logic [ PktPtrW-1:0] start_ptr_q;
-  logic [ PktPtrW-1:0] head_ptr_q;
   logic [BeatPtrW-1:0] write_ptr_q;
-  logic [BeatPtrW-1:0] head_beat_q;  // first beat of the head packet
-  logic [BeatPtrW-1:0] release_ptr_q;
-  logic [BeatPtrW-1:0] written;  // beats written from the head packet on
+  logic [BeatPtrW-1:0] alloc_beat_q;  // first beat of the next packet
+  logic [ BlkCntW-1:0] start_blocks;
 
-  logic                head_done;  // head packet leaves this cycle
-  logic                drop_go;
-  logic                beat_pop;
-  logic [ BlkCntW-1:0] head_blocks_q;
-
-  assign written = write_ptr_q - head_beat_q;
+  assign start_blocks = blocks_of(desc_i.text_bytes);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_ptr_q   <= '0;
-      write_ptr_q   <= '0;
-      head_ptr_q    <= '0;
-      head_beat_q   <= '0;
-      release_ptr_q <= '0;
+      start_ptr_q  <= '0;
+      write_ptr_q  <= '0;
+      alloc_beat_q <= '0;
     end else begin
-      if (drop_go) release_ptr_q <= release_ptr_q + BeatPtrW'(head_blocks_q);
-      else if (beat_pop) release_ptr_q <= release_ptr_q + 1'b1;
-      if (start_in) start_ptr_q <= start_ptr_q + 1'b1;
-      if (beat_in) write_ptr_q <= write_ptr_q + 1'b1;
-      if (head_done) begin
-        head_ptr_q  <= head_ptr_q + 1'b1;
-        head_beat_q <= head_beat_q + BeatPtrW'(head_blocks_q);
+      if (start_in) begin
+        start_ptr_q  <= start_ptr_q + 1'b1;
+        alloc_beat_q <= alloc_beat_q + BeatPtrW'(start_blocks);
       end
+      if (beat_in) write_ptr_q <= write_ptr_q + 1'b1;
     end
   end
 
-  // PLAINTEXT RAM
-  logic                 fetch_issue;
-  logic [BeatAddrW-1:0] fetch_addr;
-  logic [    BeatW-1:0] fetch_data;
+  // PER-PACKET STATE
+  logic   [          ChanW-1:0] chan_q     [Cfg.HoldPackets];
+  logic   [        BlkCntW-1:0] blocks_q   [Cfg.HoldPackets];
+  logic   [       PktAddrW-1:0] link_q     [Cfg.HoldPackets];  // next packet on the same engine
+  order_t                       order_q    [Cfg.HoldPackets];
+  logic   [Cfg.HoldPackets-1:0] decided_q;
+  logic   [Cfg.HoldPackets-1:0] finished_q;
 
-  bfh_ram_1r1w #(
-      .Words(Cfg.HoldBeats),
-      .Width(BeatW)
-  ) u_text_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (beat_in),
-      .waddr_i(write_ptr_q[BeatAddrW-1:0]),
-      .wdata_i(beat_data),
-      .re_i   (fetch_issue),
-      .raddr_i(fetch_addr),
-      .rdata_o(fetch_data)
-  );
+  always_ff @(posedge clk_i) begin
+    if (start_in) begin
+      chan_q[start_ptr_q[PktAddrW-1:0]]   <= desc_i.channel;
+      blocks_q[start_ptr_q[PktAddrW-1:0]] <= start_blocks;
+    end
+  end
 
-  // DESCRIPTOR RAM
-  // One read port serves the verdict report and the head packet. The report
-  // goes first, since it sits on the verdict-to-decision path.
-  held_t                held_in;
-  held_t                held_out;
-  logic                 report_issue;
-  logic                 head_issue;
-  logic                 head_want;
-  logic  [PktAddrW-1:0] desc_raddr;
-  logic  [ PktPtrW-1:0] head_read_ptr;
-  logic  [PktAddrW-1:0] report_read_addr;
+  // PLAINTEXT BANKS
+  // Even and odd beats sit in two banks with a read port each, which the
+  // engines share one beat a cycle per bank.
+  logic [Engines-1:0]                fetch_want;
+  logic [Engines-1:0][BeatAddrW-1:0] fetch_addr;
+  logic [Engines-1:0]                fetch_grant;
+  logic [        1:0]                bank_re;
+  logic [        1:0][     RowW-1:0] bank_raddr;
+  logic [        1:0][    BeatW-1:0] bank_data;
+  logic [        1:0][  EngineW-1:0] bank_turn_q;  // engine served last
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic [Engines-1:0] asks;
+    logic [Engines-1:0] pick;
+    logic [EngineW-1:0] pick_index;
+
+    for (genvar e = 0; e < Engines; e++) begin : g_ask
+      assign asks[e] = fetch_want[e] && (fetch_addr[e][0] == 1'(b));
+    end
+
+    // Round robin from the engine after the one served last
+    always_comb begin
+      pick       = '0;
+      pick_index = '0;
+      for (int step = Engines; step >= 1; step--) begin
+        logic [EngineW-1:0] e;
+        e = EngineW'((int'(bank_turn_q[b]) + step) % Engines);
+        if (asks[e]) begin
+          pick       = '0;
+          pick[e]    = 1'b1;
+          pick_index = e;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_turn_q[b] <= '0;
+      end else if (asks != '0) begin
+        bank_turn_q[b] <= pick_index;
+      end
+    end
+
+    assign bank_re[b]    = (asks != '0);
+    assign bank_raddr[b] = fetch_addr[pick_index][BeatAddrW-1:1];
+
+    bfh_ram_1r1w #(
+        .Words(Cfg.HoldBeats / 2),
+        .Width(BeatW)
+    ) u_text_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (beat_in && (write_ptr_q[0] == 1'(b))),
+        .waddr_i(write_ptr_q[BeatAddrW-1:1]),
+        .wdata_i(beat_data),
+        .re_i   (bank_re[b]),
+        .raddr_i(bank_raddr[b]),
+        .rdata_o(bank_data[b])
+    );
+  end
+
+  always_comb begin
+    fetch_grant = '0;
+    for (int e = 0; e < Engines; e++) begin
+      fetch_grant[e] = g_bank[0].pick[e] || g_bank[1].pick[e];
+    end
+  end
+
+  // DESCRIPTOR RAMS
+  // Copy 0 serves the verdict report and the store engine, the report first,
+  // since it sits on the verdict-to-decision path. Copy 1 serves the streams.
+  held_t                              held_in;
+  held_t                              held_report;
+  held_t                              held_stream;
+  logic  [ Engines-1:0]               desc_want;
+  logic  [ Engines-1:0][PktAddrW-1:0] desc_addr;
+  logic  [ Engines-1:0]               desc_grant;
+  logic                               report_issue;
+  logic  [PktAddrW-1:0]               report_read_addr;
+  logic                               desc_shared;
+  logic  [ StreamW-1:0]               desc_turn_q;  // stream served last
+  logic  [ Streams-1:0]               stream_pick;
+  logic  [ StreamW-1:0]               stream_pick_index;
 
   always_comb begin
     held_in.line       = desc_i.line;
@@ -190,9 +258,8 @@ module bfh_verdict_buf #(
     held_in.msg_count  = desc_i.msg_count;
     held_in.text_bytes = desc_i.text_bytes;
     held_in.time_stamp = desc_i.time_stamp;
+    held_in.base       = alloc_beat_q;
   end
-
-  assign desc_raddr = report_issue ? report_read_addr : head_read_ptr[PktAddrW-1:0];
 
   bfh_ram_1r1w #(
       .Words(Cfg.HoldPackets),
@@ -203,14 +270,52 @@ module bfh_verdict_buf #(
       .we_i   (start_in),
       .waddr_i(start_ptr_q[PktAddrW-1:0]),
       .wdata_i(held_in),
-      .re_i   (report_issue || head_issue),
-      .raddr_i(desc_raddr),
-      .rdata_o(held_out)
+      .re_i   (report_issue || desc_grant[StoreEngine]),
+      .raddr_i(report_issue ? report_read_addr : desc_addr[StoreEngine]),
+      .rdata_o(held_report)
   );
+
+  always_comb begin
+    stream_pick       = '0;
+    stream_pick_index = '0;
+    for (int step = Streams; step >= 1; step--) begin
+      logic [StreamW-1:0] k;
+      k = StreamW'((int'(desc_turn_q) + step) % Streams);
+      if (desc_want[k]) begin
+        stream_pick       = '0;
+        stream_pick[k]    = 1'b1;
+        stream_pick_index = k;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_turn_q <= '0;
+    end else if (desc_want[Streams-1:0] != '0) begin
+      desc_turn_q <= stream_pick_index;
+    end
+  end
+
+  bfh_ram_1r1w #(
+      .Words(Cfg.HoldPackets),
+      .Width($bits(held_t))
+  ) u_desc_stream_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (start_in),
+      .waddr_i(start_ptr_q[PktAddrW-1:0]),
+      .wdata_i(held_in),
+      .re_i   (desc_want[Streams-1:0] != '0),
+      .raddr_i(desc_addr[stream_pick_index]),
+      .rdata_o(held_stream)
+  );
+
+  assign desc_grant[Streams-1:0] = stream_pick;
+  assign desc_grant[StoreEngine] = desc_want[StoreEngine] && (!report_issue || desc_shared);
 
   // VERDICT REPORT
   logic [PktPtrW-1:0] report_ptr;
-  logic               desc_shared;
 
   bfh_verdict_report #(
       .Cfg        (Cfg),
@@ -229,12 +334,12 @@ module bfh_verdict_buf #(
       .pass_i            (pass_in),
       .verdict_soon_i    (verdict_soon_i),
       .report_ptr_o      (report_ptr),
-      .head_want_i       (head_want),
-      .head_read_ptr_i   (head_read_ptr),
+      .head_want_i       (desc_want[StoreEngine]),
+      .head_read_addr_i  (desc_addr[StoreEngine]),
       .report_issue_o    (report_issue),
       .report_read_addr_o(report_read_addr),
       .desc_shared_o     (desc_shared),
-      .held_i            (held_out),
+      .held_i            (held_report),
       .arb_valid_o       (arb_valid_o),
       .arb_ready_i       (arb_ready_i),
       .arb_o             (arb_o),
@@ -242,278 +347,330 @@ module bfh_verdict_buf #(
       .arb_late_pass_o   (arb_late_pass_o)
   );
 
-  // DISPOSITIONS
-  // A disposition that finds the queue empty acts in its arrival cycle.
-  // Every disposition is queued, so the queue's write never waits for the
-  // late ready of the outputs. One whose packet leaves in its arrival cycle
-  // is then stale at the queue head, and it is popped in the next cycle.
-  logic disp_valid;
-  disp_t disp;
-  logic disp_queued;
-  logic disp_stale_q;  // queue head was used up in its arrival cycle
-  logic disp_waiting;  // a queued disposition waits for its packet
-  disp_t disp_head;
-  logic disp_push;
-  logic disp_in_ready;
-  logic disp_pop;
-  logic [PktPtrW-1:0] undecided_q;  // reported packets without a disposition
-  logic [PktPtrW-1:0] disp_count;
+  // STREAM ASSIGNMENT
+  // A store goes to the store engine. A delivery follows an unfinished
+  // delivery of its channel, and otherwise takes a free stream, the one that
+  // has loaded it first, or queues on the stream with the fewest beats left.
+  logic [PktAddrW-1:0]               disp_id;
+  logic [   ChanW-1:0]               disp_chan;
+  logic [ BlkCntW-1:0]               disp_blocks;
+  logic                              disp_drop;
+  logic                              disp_store;
+  logic                              disp_deliver;
+  logic [Channels-1:0][ PktPtrW-1:0] own_count_q;  // unfinished deliveries of the channel
+  logic [Channels-1:0][ StreamW-1:0] own_stream_q;
+  logic [ Streams-1:0][   LoadW-1:0] left_q;  // beats left plus one per delivery
+  logic [ Engines-1:0]               cur_valid_q;
+  logic [ Streams-1:0]               free;
+  logic [ Streams-1:0]               has_disp;  // loaded with the disposition's packet
+  logic                              any_free;
+  logic [ StreamW-1:0]               free_first;
+  logic [ StreamW-1:0]               free_loaded;
+  logic                              free_has;
+  logic [ StreamW-1:0]               least;
+  logic [ StreamW-1:0]               sel_stream;
+  logic [ Engines-1:0]               assign_to;
+  logic [ Engines-1:0]               eng_loaded;
+  logic [ Engines-1:0][PktAddrW-1:0] eng_loaded_id;
 
-  assign disp_waiting = disp_queued && !disp_stale_q;
-  assign disp_valid = disp_waiting || disp_valid_i;
-  assign disp = disp_waiting ? disp_head : disp_i;
-  assign disp_push = disp_valid_i;
-  assign disp_pop = disp_stale_q || (head_done && disp_waiting);
+  assign disp_id      = disp_i.pkt_id[PktAddrW-1:0];
+  assign disp_chan    = chan_q[disp_id];
+  assign disp_blocks  = blocks_q[disp_id];
+  assign disp_drop    = disp_valid_i && (disp_i.action == DISP_DROP);
+  assign disp_store   = disp_valid_i && (disp_i.action == DISP_STORE);
+  assign disp_deliver = disp_valid_i && (disp_i.action == DISP_DELIVER);
 
-  bfh_fifo #(
-      .T    (disp_t),
-      .Depth(Cfg.HoldPackets)
-  ) u_disp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (disp_push),
-      .in_ready_o (disp_in_ready),
-      .in_data_i  (disp_i),
-      .out_valid_o(disp_queued),
-      .out_ready_i(disp_pop),
-      .out_data_o (disp_head),
-      .count_o    (disp_count)
-  );
+  always_comb begin
+    any_free    = 1'b0;
+    free_first  = '0;
+    free_loaded = '0;
+    free_has    = 1'b0;
+    least       = '0;
+    for (int k = Streams - 1; k >= 0; k--) begin
+      free[k]     = !cur_valid_q[k] && src_idle_i[k];
+      has_disp[k] = eng_loaded[k] && (eng_loaded_id[k] == disp_id);
+      if (free[k]) begin
+        any_free   = 1'b1;
+        free_first = StreamW'(k);
+      end
+      if (free[k] && has_disp[k]) begin
+        free_has    = 1'b1;
+        free_loaded = StreamW'(k);
+      end
+    end
+    for (int k = Streams - 1; k >= 0; k--) begin
+      if (left_q[k] <= left_q[least]) least = StreamW'(k);
+    end
+    if (own_count_q[disp_chan] != '0) sel_stream = own_stream_q[disp_chan];
+    else if (free_has) sel_stream = free_loaded;
+    else if (any_free) sel_stream = free_first;
+    else sel_stream = least;
+  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      undecided_q  <= '0;
-      disp_stale_q <= 1'b0;
-    end else begin
-      disp_stale_q <= head_done && !disp_waiting;
-      undecided_q  <= undecided_q + PktPtrW'(arb_valid_o && arb_ready_i) - PktPtrW'(disp_valid_i);
+  always_comb begin
+    assign_to = '0;
+    assign_to[StoreEngine] = disp_store;
+    for (int k = 0; k < Streams; k++) begin
+      assign_to[k] = disp_deliver && (sel_stream == StreamW'(k));
     end
   end
 
-  // HEAD AND NEXT DESCRIPTORS
-  // The descriptor after the head is read ahead, so a new head is in place
-  // in the cycle the old one leaves.
-  logic                head_loaded_q;
-  logic                next_loaded_q;
-  held_t               head_q;
-  held_t               next_q;
-  logic  [BlkCntW-1:0] next_blocks_q;
-  logic                reading_q;
-  logic  [PktPtrW-1:0] read_ptr_q;
-  logic  [PktPtrW-1:0] next_ptr;
-  logic  [PktPtrW-1:0] head_ptr_after;
-  logic                read_to_head;
-  logic                read_is_head;
-  logic                read_is_next;
+  // ENGINE QUEUES
+  // Each engine holds its current disposition in a register and queues the
+  // later ones in a list through the per-packet links. A disposition that
+  // finds its engine idle is in hand in its arrival cycle.
+  disp_t  [Engines-1:0]               cur_q;
+  logic   [Engines-1:0][PktAddrW-1:0] wait_head_q;
+  logic   [Engines-1:0][PktAddrW-1:0] wait_tail_q;
+  logic   [Engines-1:0][ PktPtrW-1:0] wait_count_q;
+  logic   [Engines-1:0]               hand_valid;
+  disp_t  [Engines-1:0]               hand;
+  logic   [Engines-1:0]               eng_done;
+  logic   [Engines-1:0]               eng_take;
+  logic   [Engines-1:0]               eng_empty;
+  logic   [Engines-1:0][   ChanW-1:0] eng_chan;
+  logic   [Engines-1:0]               push;
+  logic   [Engines-1:0]               pop;
+  order_t                             disp_order;
 
-  assign next_ptr = head_ptr_q + 1'b1;
-  assign head_ptr_after = head_ptr_q + PktPtrW'(head_done);
+  assign disp_order = '{action: disp_i.action, ticket: disp_i.ticket, handle: disp_i.handle};
 
-  // The head leaves on the late ready of deliver or the reorder writer, so
-  // both outcomes are compared ahead and the leave only selects.
-  assign read_is_head = (read_ptr_q == head_ptr_q);
-  assign read_is_next = (read_ptr_q == next_ptr);
-  assign read_to_head = head_done ? read_is_next : read_is_head;
-  assign head_read_ptr = head_loaded_q ? next_ptr : head_ptr_q;
-  assign head_want = !reading_q &&
-      (head_loaded_q ? (!next_loaded_q && (next_ptr != start_ptr_q)) :
-                       (head_ptr_q != start_ptr_q));
-  assign head_issue = head_want && (!report_issue || desc_shared);
+  for (genvar e = 0; e < Engines; e++) begin : g_queue
+    disp_t waiting;  // head of the waiting list
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_loaded_q <= 1'b0;
-      next_loaded_q <= 1'b0;
-      reading_q     <= 1'b0;
-      read_ptr_q    <= '0;
-    end else begin
-      reading_q <= head_issue;
-      if (head_issue) read_ptr_q <= head_read_ptr;
-      if (head_done) begin
-        head_loaded_q <= next_loaded_q;
-        next_loaded_q <= 1'b0;
+    assign hand_valid[e] = cur_valid_q[e] || assign_to[e];
+    assign hand[e] = cur_valid_q[e] ? cur_q[e] : disp_i;
+    assign pop[e] = cur_valid_q[e] && eng_done[e] && (wait_count_q[e] != '0);
+    assign push[e] = assign_to[e] && cur_valid_q[e] && !(eng_done[e] && (wait_count_q[e] == '0));
+
+    always_comb begin
+      waiting        = '0;
+      waiting.pkt_id = PktIdW'(wait_head_q[e]);
+      waiting.action = order_q[wait_head_q[e]].action;
+      waiting.ticket = order_q[wait_head_q[e]].ticket;
+      waiting.handle = order_q[wait_head_q[e]].handle;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cur_valid_q[e]  <= 1'b0;
+        wait_head_q[e]  <= '0;
+        wait_tail_q[e]  <= '0;
+        wait_count_q[e] <= '0;
+      end else begin
+        if (!cur_valid_q[e]) begin
+          cur_valid_q[e] <= assign_to[e] && !eng_done[e];
+        end else if (eng_done[e]) begin
+          cur_valid_q[e] <= (wait_count_q[e] != '0) || assign_to[e];
+        end
+        if (pop[e]) begin
+          wait_head_q[e] <= (wait_count_q[e] == PktPtrW'(1)) ? disp_id : link_q[wait_head_q[e]];
+        end else if (push[e] && wait_count_q[e] == '0) begin
+          wait_head_q[e] <= disp_id;
+        end
+        if (push[e]) wait_tail_q[e] <= disp_id;
+        wait_count_q[e] <= wait_count_q[e] + PktPtrW'(push[e]) - PktPtrW'(pop[e]);
       end
-      if (reading_q && read_to_head) head_loaded_q <= 1'b1;
-      if (reading_q && !read_to_head) next_loaded_q <= 1'b1;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pop[e]) cur_q[e] <= waiting;
+      else if (!(cur_valid_q[e] && !eng_done[e])) cur_q[e] <= disp_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (head_done) begin
-      head_q        <= next_q;
-      head_blocks_q <= next_blocks_q;
-    end
-    if (reading_q && read_to_head) begin
-      head_q        <= held_out;
-      head_blocks_q <= blocks_of(held_out.text_bytes);
-    end
-    if (reading_q && !read_to_head) begin
-      next_q        <= held_out;
-      next_blocks_q <= blocks_of(held_out.text_bytes);
+    for (int e = 0; e < Engines; e++) begin
+      // The tail of an empty list may name a slot that another engine's
+      // list now links through, so it is not written.
+      if (push[e] && wait_count_q[e] != '0) link_q[wait_tail_q[e]] <= disp_id;
+      if (push[e]) order_q[disp_id] <= disp_order;
     end
   end
 
-  // PLAINTEXT FETCH
-  // Beats of the head packet are fetched as soon as they are written, also
-  // before the disposition, into a small queue in front of the outputs. The
-  // next packet's first beat is fetched in the cycle the head leaves.
-  // A head beat that arrives when every earlier one is already queued
-  // bypasses the RAM, because the plaintext of a short packet arrives after
-  // its verdict. With the queue empty it goes straight to the outputs, and it
-  // is queued unless it leaves at once.
-  logic [  BlkCntW-1:0] fetch_cnt_q;
-  logic                 fetch_pending_q;
-  logic                 fetch_head;
-  logic                 fetch_through;
-  logic                 through_direct;  // written beat is the head's next to leave
-  logic                 through_push;
-  logic                 fetch_next;
-  logic                 head_fetch_ok;  // a head beat can be fetched if the head stays
-  logic                 next_fetch_ok;  // the next packet's first beat can be fetched
-  logic [ BeatPtrW-1:0] next_beat;
-  logic [ BeatPtrW-1:0] next_written;
-  logic                 beat_valid;
-  logic [    BeatW-1:0] beat_out;
-  logic [FetchCntW-1:0] beat_count;
-  logic                 beat_space;
+  // LOAD AHEAD
+  // The packets expected to be decided next are the oldest ones without a
+  // disposition. The pointer passes decided packets one a cycle, and the
+  // first two undecided packets among the next four are offered for loading,
+  // the first to the store engine and both to the free streams, so that two
+  // deliveries in a row both find their packets loaded.
+  localparam int unsigned AheadScan = 4;
 
-  assign next_beat = head_beat_q + BeatPtrW'(head_blocks_q);
-  assign head_fetch_ok = head_loaded_q && (fetch_cnt_q != head_blocks_q) &&
-      (BeatPtrW'(fetch_cnt_q) < written) &&
-      (32'(beat_count) + 32'(fetch_pending_q) < FetchDepth);
-  assign fetch_head = head_fetch_ok && !head_done;
-  // The head can leave in the cycle its last beat is written, so the next
-  // packet's first beat counts as written only when the write pointer is past it.
-  assign next_written = write_ptr_q - next_beat;
-  assign next_fetch_ok = next_loaded_q && (next_blocks_q != '0) &&
-      (next_written != '0) && !next_written[BeatPtrW-1];
-  assign fetch_next = head_done && next_fetch_ok;
-  assign fetch_through = beat_in && head_loaded_q && !fetch_pending_q &&
-      (fetch_cnt_q != head_blocks_q) && (BeatPtrW'(fetch_cnt_q) == written) &&
-      (32'(beat_count) < FetchDepth);
-  assign through_direct = fetch_through && !beat_valid;
-  assign through_push = fetch_through && !(through_direct && beat_pop);
-  assign fetch_issue = head_done ? next_fetch_ok : head_fetch_ok;
-  assign fetch_addr = head_done ? next_beat[BeatAddrW-1:0] :
-      head_beat_q[BeatAddrW-1:0] + BeatAddrW'(fetch_cnt_q);
+  logic [PktPtrW-1:0]               ahead_ptr_q;
+  logic [PktPtrW-1:0]               started;
+  logic [        1:0]               ahead_valid;
+  logic [        1:0][PktAddrW-1:0] ahead_id;
+
+  assign started = start_ptr_q - ahead_ptr_q;
+
+  always_comb begin
+    int found;
+    found       = 0;
+    ahead_valid = '0;
+    ahead_id    = '0;
+    for (int i = 0; i < AheadScan; i++) begin
+      logic [PktAddrW-1:0] id;
+      id = ahead_ptr_q[PktAddrW-1:0] + PktAddrW'(i);
+      if (PktPtrW'(i) < started && !decided_q[id] && found < 2) begin
+        ahead_valid[found] = 1'b1;
+        ahead_id[found]    = id;
+        found              = found + 1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_cnt_q     <= '0;
-      fetch_pending_q <= 1'b0;
+      ahead_ptr_q <= '0;
+    end else if ((ahead_ptr_q != start_ptr_q) && decided_q[ahead_ptr_q[PktAddrW-1:0]]) begin
+      ahead_ptr_q <= ahead_ptr_q + 1'b1;
+    end
+  end
+
+  // ENGINES
+  src_beat_t [Engines-1:0] eng_out;
+  logic      [Engines-1:0] eng_valid;
+  logic      [Engines-1:0] eng_ready;
+
+  assign eng_ready = {store_ready_i, src_ready_i};
+
+  // A free stream keeps a packet that it has loaded while that packet is
+  // still offered, and the packets that no free stream holds go to the free
+  // streams that hold none, lowest first, so a packet is not loaded twice.
+  logic [Engines-1:0]               load_valid;
+  logic [Engines-1:0][PktAddrW-1:0] load_id;
+
+  always_comb begin
+    logic [        1:0] offer_held;
+    logic [Streams-1:0] stream_holds;
+    load_valid = '0;
+    load_id    = '0;
+    offer_held = '0;
+    stream_holds = '0;
+    load_valid[StoreEngine] = ahead_valid[0];
+    load_id[StoreEngine]    = ahead_id[0];
+    for (int k = 0; k < Streams; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (free[k] && eng_loaded[k] && ahead_valid[c] && eng_loaded_id[k] == ahead_id[c] &&
+            !offer_held[c] && !stream_holds[k]) begin
+          offer_held[c]   = 1'b1;
+          stream_holds[k] = 1'b1;
+          load_valid[k]   = 1'b1;
+          load_id[k]      = ahead_id[c];
+        end
+      end
+    end
+    for (int k = 0; k < Streams; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (free[k] && !stream_holds[k] && ahead_valid[c] && !offer_held[c]) begin
+          offer_held[c]   = 1'b1;
+          stream_holds[k] = 1'b1;
+          load_valid[k]   = 1'b1;
+          load_id[k]      = ahead_id[c];
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Engines; e++) begin : g_engine
+
+    bfh_verdict_engine #(
+        .Cfg       (Cfg),
+        .held_t    (held_t),
+        .disp_t    (disp_t),
+        .src_beat_t(src_beat_t)
+    ) u_engine (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .hand_valid_i (hand_valid[e]),
+        .hand_i       (hand[e]),
+        .ahead_valid_i(load_valid[e]),
+        .ahead_id_i   (load_id[e]),
+        .desc_want_o  (desc_want[e]),
+        .desc_addr_o  (desc_addr[e]),
+        .desc_grant_i (desc_grant[e]),
+        .desc_i       ((e == StoreEngine) ? held_report : held_stream),
+        .fetch_want_o (fetch_want[e]),
+        .fetch_addr_o (fetch_addr[e]),
+        .fetch_grant_i(fetch_grant[e]),
+        .bank_data_i  (bank_data),
+        .beat_in_i    (beat_in),
+        .beat_data_i  (beat_data),
+        .write_ptr_i  (write_ptr_q),
+        .out_valid_o  (eng_valid[e]),
+        .out_ready_i  (eng_ready[e]),
+        .out_o        (eng_out[e]),
+        .out_empty_o  (eng_empty[e]),
+        .take_o       (eng_take[e]),
+        .done_o       (eng_done[e]),
+        .loaded_o     (eng_loaded[e]),
+        .loaded_id_o  (eng_loaded_id[e]),
+        .channel_o    (eng_chan[e])
+    );
+  end
+
+  // OWNERS AND WORK LEFT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_count_q  <= '0;
+      own_stream_q <= '0;
+      left_q       <= '0;
     end else begin
-      fetch_pending_q <= fetch_issue;
-      if (head_done) fetch_cnt_q <= BlkCntW'(fetch_next);
-      else if (fetch_head || fetch_through) fetch_cnt_q <= fetch_cnt_q + 1'b1;
+      for (int c = 0; c < Channels; c++) begin
+        logic [PktPtrW-1:0] count;
+        count = own_count_q[c];
+        if (disp_deliver && disp_chan == ChanW'(c)) begin
+          count = count + 1'b1;
+          own_stream_q[c] <= sel_stream;
+        end
+        for (int k = 0; k < Streams; k++) begin
+          if (eng_done[k] && eng_chan[k] == ChanW'(c)) count = count - 1'b1;
+        end
+        own_count_q[c] <= count;
+      end
+      for (int k = 0; k < Streams; k++) begin
+        left_q[k] <= left_q[k] + (assign_to[k] ? LoadW'(disp_blocks) + LoadW'(1) : '0) -
+            LoadW'(eng_take[k] && !eng_empty[k]) - LoadW'(eng_done[k]);
+      end
     end
   end
 
-  // Copies of fetch_pending_q for the queue input select
-  (* keep *)
-  logic [SelectCopies-1:0] fetch_select_q;
-  logic [       BeatW-1:0] fetch_in;
+  // DECIDED AND FINISHED FLAGS, FREEING
+  // A packet is freed with the slots and beats of the packets before it, once
+  // it is finished and all of its plaintext is written.
+  logic [ PktPtrW-1:0] retire_ptr_q;
+  logic [BeatPtrW-1:0] retire_beat_q;
+  logic [PktAddrW-1:0] retire_id;
+  logic [ BlkCntW-1:0] retire_blocks;
+  logic                retire;
+  logic [BeatPtrW-1:0] retire_written;
 
-  // The fetch flag also decides whether a written beat goes straight out.
-  // Copies that synthesis keeps apart drive the wide data select, so the
-  // flag itself stays lightly loaded.
+  assign retire_id = retire_ptr_q[PktAddrW-1:0];
+  assign retire_blocks = blocks_q[retire_id];
+  assign retire_written = write_ptr_q - retire_beat_q;
+  // The load-ahead pointer passes a packet before it is freed, so it never
+  // points at a free slot.
+  assign retire = (retire_ptr_q != ahead_ptr_q) && finished_q[retire_id] &&
+      (retire_written >= BeatPtrW'(retire_blocks));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_select_q <= '0;
+      decided_q     <= '0;
+      finished_q    <= '0;
+      retire_ptr_q  <= '0;
+      retire_beat_q <= '0;
     end else begin
-      fetch_select_q <= {SelectCopies{fetch_issue}};
-    end
-  end
-
-  for (genvar b = 0; b < BeatW; b++) begin : gen_fetch_bit
-    assign fetch_in[b] = fetch_select_q[b/SelectBits] ? fetch_data[b] : beat_data[b];
-  end
-
-  bfh_fifo #(
-      .T    (logic [BeatW-1:0]),
-      .Depth(FetchDepth)
-  ) u_beat_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (head_done),
-      .in_valid_i (fetch_pending_q || through_push),
-      .in_ready_o (beat_space),
-      .in_data_i  (fetch_in),
-      .out_valid_o(beat_valid),
-      .out_ready_i(beat_pop),
-      .out_data_o (beat_out),
-      .count_o    (beat_count)
-  );
-
-  // HEAD PACKET OUT
-  logic                    head_ready;
-  logic                    empty_pkt;
-  logic                    out_avail;
-  logic      [  BeatW-1:0] out_beat;
-  logic                    out_last;
-  logic                    out_take;
-  logic                    leave_src;  // head leaves if deliver takes this beat
-  logic                    leave_store;  // head leaves if the reorder writer takes it
-  logic      [BlkCntW-1:0] out_cnt_q;
-  item_hdr_t               hdr;
-
-  assign head_ready = head_loaded_q && disp_valid;
-  assign empty_pkt = (head_blocks_q == '0);
-  // A drop waits for the packet's last beat to be written, so the credits
-  // it returns are never ahead of the writes.
-  assign drop_go    = head_ready && (disp.action == DISP_DROP) &&
-      (written >= BeatPtrW'(head_blocks_q));
-  assign out_avail = head_ready && (empty_pkt || beat_valid || through_direct);
-  assign out_beat = beat_valid ? beat_out : beat_data;
-  assign out_last = empty_pkt || (out_cnt_q == head_blocks_q - 1'b1);
-
-  always_comb begin
-    hdr            = '0;
-    hdr.kind       = KIND_DATA;
-    hdr.line       = head_q.line;
-    hdr.channel    = head_q.channel;
-    hdr.seq        = head_q.seq;
-    hdr.msg_count  = head_q.msg_count;
-    hdr.text_bytes = head_q.text_bytes;
-    hdr.time_stamp = head_q.time_stamp;
-    hdr.ticket     = disp.ticket;
-  end
-
-  always_comb begin
-    src_o          = '0;
-    src_o.hdr      = hdr;
-    src_o.data     = empty_pkt ? '0 : out_beat;
-    src_o.first    = (out_cnt_q == '0);
-    src_o.last     = out_last;
-    src_o.rec_last = out_last;
-  end
-
-  always_comb begin
-    store_o         = '0;
-    store_o.handle  = disp.handle;
-    store_o.channel = head_q.channel;
-    store_o.hdr     = hdr;
-    store_o.data    = empty_pkt ? '0 : out_beat;
-    store_o.first   = (out_cnt_q == '0);
-    store_o.last    = out_last;
-    store_o.empty   = empty_pkt;
-  end
-
-  assign src_valid_o   = out_avail && (disp.action == DISP_DELIVER);
-  assign store_valid_o = out_avail && (disp.action == DISP_STORE);
-  assign out_take      = (src_valid_o && src_ready_i) || (store_valid_o && store_ready_i);
-  assign beat_pop      = out_take && !empty_pkt;
-  assign leave_src     = src_valid_o && out_last;
-  assign leave_store   = store_valid_o && out_last;
-  assign head_done     = drop_go || (leave_src && src_ready_i) || (leave_store && store_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_cnt_q <= '0;
-    end else if (head_done) begin
-      out_cnt_q <= '0;
-    end else if (out_take) begin
-      out_cnt_q <= out_cnt_q + 1'b1;
+      if (retire) begin
+        decided_q[retire_id]  <= 1'b0;
+        finished_q[retire_id] <= 1'b0;
+        retire_ptr_q          <= retire_ptr_q + 1'b1;
+        retire_beat_q         <= retire_beat_q + BeatPtrW'(retire_blocks);
+      end
+      if (disp_valid_i) decided_q[disp_id] <= 1'b1;
+      if (disp_drop) finished_q[disp_id] <= 1'b1;
+      for (int e = 0; e < Engines; e++) begin
+        if (eng_done[e]) finished_q[hand[e].pkt_id[PktAddrW-1:0]] <= 1'b1;
+      end
     end
   end
 
@@ -526,25 +683,46 @@ module bfh_verdict_buf #(
       credit_beats_q <= '0;
       credit_pkt_q   <= 1'b0;
     end else begin
-      credit_beats_q <= drop_go ? CreditW'(head_blocks_q) : CreditW'(beat_pop);
-      credit_pkt_q   <= head_done;
+      credit_beats_q <= retire ? CreditW'(retire_blocks) : '0;
+      credit_pkt_q   <= retire;
     end
   end
 
-  // The key epoch is only needed by the key store
-  logic unused_fields;
-  assign unused_fields  = ^{desc_i.epoch, disp_count, beat_space};
-
   assign credit_beats_o = credit_beats_q;
   assign credit_pkt_o   = credit_pkt_q;
+
+  // OUTPUTS
+  assign src_valid_o    = eng_valid[Streams-1:0];
+  assign src_o          = eng_out[Streams-1:0];
+
+  always_comb begin
+    store_o         = '0;
+    store_o.handle  = hand[StoreEngine].handle;
+    store_o.channel = eng_out[StoreEngine].hdr.channel;
+    store_o.hdr     = eng_out[StoreEngine].hdr;
+    store_o.data    = eng_out[StoreEngine].data;
+    store_o.first   = eng_out[StoreEngine].first;
+    store_o.last    = eng_out[StoreEngine].last;
+    store_o.empty   = eng_empty[StoreEngine];
+  end
+
+  assign store_valid_o = eng_valid[StoreEngine];
+
+  // The key epoch is only needed by the key store
+  logic unused_fields;
+  assign unused_fields = ^{desc_i.epoch, eng_out[StoreEngine].rec_last};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [BeatPtrW-1:0] held_beats;
   logic [ PktPtrW-1:0] held_pkts;
+  logic [ PktPtrW-1:0] reported;
+  logic [ PktPtrW-1:0] disp_age;
 
-  assign held_beats = write_ptr_q - release_ptr_q;
-  assign held_pkts  = start_ptr_q - head_ptr_q;
+  assign held_beats = write_ptr_q - retire_beat_q;
+  assign held_pkts  = start_ptr_q - retire_ptr_q;
+  assign reported   = report_ptr - retire_ptr_q;
+  assign disp_age   = {1'b0, PktAddrW'(disp_id - retire_id)};
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_beats <= BeatPtrW'(Cfg.HoldBeats))
   else $error("bfh_verdict_buf: plaintext beats over capacity");
@@ -556,52 +734,58 @@ module bfh_verdict_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start_in |-> held_pkts < PktPtrW'(Cfg.HoldPackets))
   else $error("bfh_verdict_buf: START without a packet credit");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_i |-> undecided_q != '0)
-  else $error("bfh_verdict_buf: disposition without a reported verdict");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_push |-> disp_in_ready)
-  else $error("bfh_verdict_buf: disposition queue full");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   disp_stale_q |-> disp_count == PktPtrW'(1))
-  else $error("bfh_verdict_buf: stale disposition behind others");
+                   disp_valid_i |-> disp_age < reported && !decided_q[disp_id])
+  else
+    $error(
+        "bfh_verdict_buf: disposition for packet %0d not reported or already decided (reported %0d from %0d)",
+        disp_id,
+        reported,
+        retire_id
+    );
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_ready |-> disp.pkt_id == head_ptr_q[PktAddrW-1:0])
-  else $error("bfh_verdict_buf: disposition names another packet");
+                   disp_valid_i |-> disp_i.action inside {DISP_DROP, DISP_DELIVER, DISP_STORE})
+  else $error("bfh_verdict_buf: unknown disposition");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(assign_to))
+  else $error("bfh_verdict_buf: disposition given to two engines");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> decided_q[retire_id])
+  else $error("bfh_verdict_buf: packet freed before its disposition");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   src_valid_o && !src_ready_i |=> src_valid_o && $stable(
-      src_o
-  ))
-  else $error("bfh_verdict_buf: deliver beat changed while stalled");
+                   PktPtrW'(ahead_ptr_q - retire_ptr_q) <= held_pkts)
+  else $error("bfh_verdict_buf: load-ahead pointer outside the held packets");
+  for (genvar e = 0; e < Engines; e++) begin : g_engine_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     wait_count_q[e] != '0 |-> cur_valid_q[e])
+    else $error("bfh_verdict_buf: engine queue without a current packet");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     hand_valid[e] |-> !finished_q[hand[e].pkt_id[PktAddrW-1:0]])
+    else $error("bfh_verdict_buf: finished packet in hand");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     hand_valid[e] |-> hand[e].action ==
+                     ((e == StoreEngine) ? DISP_STORE : DISP_DELIVER))
+    else $error("bfh_verdict_buf: disposition on the wrong engine");
+  end
+  for (genvar k = 0; k < Streams; k++) begin : g_stream_checks
+    for (genvar j = k + 1; j < Streams; j++) begin : g_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       cur_valid_q[k] && cur_valid_q[j] |->
+                       chan_q[cur_q[k].pkt_id[PktAddrW-1:0]] !=
+                       chan_q[cur_q[j].pkt_id[PktAddrW-1:0]])
+      else $error("bfh_verdict_buf: two streams hold deliveries of one channel");
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     src_valid_o[k] && !src_ready_i[k] |=> src_valid_o[k] && $stable(
+        src_o[k]
+    ))
+    else $error("bfh_verdict_buf: deliver beat changed while stalled");
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    store_valid_o && !store_ready_i |=> store_valid_o && $stable(
       store_o
   ))
   else $error("bfh_verdict_buf: store beat changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_ready && !drop_go && disp.action == DISP_DROP |->
-                   written < BeatPtrW'(head_blocks_q))
-  else $error("bfh_verdict_buf: drop held without reason");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fetch_pending_q |-> beat_count < FetchCntW'(FetchDepth))
-  else $error("bfh_verdict_buf: fetch queue overrun");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fetch_select_q == {SelectCopies{fetch_pending_q}})
-  else $error("bfh_verdict_buf: fetch select copies differ");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_through && fetch_head))
-  else $error("bfh_verdict_buf: beat written through and fetched in one cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) through_direct |-> beat_count == '0)
-  else $error("bfh_verdict_buf: beat passed ahead of queued beats");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   reading_q |-> read_to_head || (read_ptr_q == head_ptr_after + 1'b1))
-  else $error("bfh_verdict_buf: descriptor read outside the head window");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) next_loaded_q |-> head_loaded_q)
-  else $error("bfh_verdict_buf: next descriptor without a head");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(drop_go && out_take))
-  else $error("bfh_verdict_buf: drop and send in one cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_done |-> report_ptr != head_ptr_q)
-  else $error("bfh_verdict_buf: packet left before its verdict was read");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   disp_valid_i |-> disp_i.action inside {DISP_DROP, DISP_DELIVER, DISP_STORE})
-  else $error("bfh_verdict_buf: unknown disposition");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (g_bank[0].pick & g_bank[1].pick) == '0)
+  else $error("bfh_verdict_buf: engine served by both banks");
 `endif
 
 endmodule

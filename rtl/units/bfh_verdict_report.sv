@@ -22,13 +22,13 @@ module bfh_verdict_report #(
     input  logic                                verdict_soon_i,
     output logic           [       PktPtrW-1:0] report_ptr_o,
 
-    // Descriptor read port, shared with the head packet
+    // Descriptor read port, shared with the store engine
     input  logic                 head_want_i,
-    input  logic  [ PktPtrW-1:0] head_read_ptr_i,
+    input  logic  [PktAddrW-1:0] head_read_addr_i,
     output logic                 report_issue_o,
     output logic  [PktAddrW-1:0] report_read_addr_o,
     output logic                 desc_shared_o,
-    // The time stamp is the head packet's.
+    // The time stamp and the first beat are the engines'.
     /* verilator lint_off UNUSEDSIGNAL */
     input  held_t                held_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -60,23 +60,23 @@ module bfh_verdict_report #(
   localparam int unsigned SelectCopies = 8;
   localparam int unsigned SelectBits = (ReportW + SelectCopies - 1) / SelectCopies;
 
-  logic               start_in;
-  logic               hit_in;
-  logic [PktPtrW-1:0] start_ptr_q;
-  logic               verdict_in;
-  logic               pass_in;
-  logic               head_want;
-  logic [PktPtrW-1:0] head_read_ptr;
-  logic               report_issue;
-  logic [PktPtrW-1:0] report_read_ptr;
+  logic                start_in;
+  logic                hit_in;
+  logic [ PktPtrW-1:0] start_ptr_q;
+  logic                verdict_in;
+  logic                pass_in;
+  logic                head_want;
+  logic [PktAddrW-1:0] head_read_addr;
+  logic                report_issue;
+  logic [ PktPtrW-1:0] report_read_ptr;
 
-  assign start_in      = start_i;
-  assign hit_in        = hit_i;
-  assign start_ptr_q   = start_ptr_i;
-  assign verdict_in    = verdict_i;
-  assign pass_in       = pass_i;
-  assign head_want     = head_want_i;
-  assign head_read_ptr = head_read_ptr_i;
+  assign start_in       = start_i;
+  assign hit_in         = hit_i;
+  assign start_ptr_q    = start_ptr_i;
+  assign verdict_in     = verdict_i;
+  assign pass_in        = pass_i;
+  assign head_want      = head_want_i;
+  assign head_read_addr = head_read_addr_i;
 
   // VERDICT POINTER AND PER-PACKET FLAGS
   logic   [PktPtrW-1:0] verdict_ptr_q;
@@ -163,9 +163,11 @@ module bfh_verdict_report #(
   assign report_read_ptr = report_done ? report_next : report_ptr_q;
   assign report_want = (report_done || !report_known) && (report_read_ptr != start_ptr_q);
 
-  // The head read goes first while the report still waits for its verdict,
-  // and one read serves both when they want the same descriptor.
-  assign desc_shared = report_want && head_want && (report_read_ptr == head_read_ptr);
+  // The engine's read goes first while the report still waits for its
+  // verdict, and one read serves both when they want the same descriptor. A
+  // slot holds one packet at a time, so its address names the packet.
+  assign desc_shared = report_want && head_want &&
+      (report_read_ptr[PktAddrW-1:0] == head_read_addr);
   assign report_issue = report_want && (report_verdict || !head_want || desc_shared);
 
   // A verdict that arrives this cycle bypasses its flag

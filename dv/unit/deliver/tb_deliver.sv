@@ -250,11 +250,15 @@ module tb_deliver;
     int unsigned run;
     out_beat_t   beat;
     line_e       line;
-    int unsigned before;
+    int unsigned deferred_before;
     // The lead lane serves its own channels, and a record of a channel whose
     // run still continues from the lead lane goes to the short lane.
+    // A run continued from the lead lane enters the long lane alone: while
+    // one is pending no other record goes to the long lane, and a run starts
+    // on the lead lane only when the long lane is empty. A queued record
+    // ahead of the continuation could otherwise wait on a record behind it.
     if (source == Lead) channel = 16 + channel % 8;
-    if (source == Long && (deferred[channel].size() != 0 || lead_open(channel))) source = Short;
+    if (source == Long && continuation_pending()) source = Short;
     if (source >= Short && $urandom_range(5) == 0) begin
       h = new_header(channel, LINE_A);
       h.hdr.kind = ($urandom_range(1) == 0) ? KIND_LOSS : KIND_RESET;
@@ -281,7 +285,8 @@ module tb_deliver;
       end
     end else begin
       run = (source >= Short) ? $urandom_range(4, 1) : 1;
-      before = deferred[channel].size();
+      if (source == Lead && (src_q[Long].size() != 0 || continuation_pending())) run = 1;
+      deferred_before = deferred[channel].size();
       for (int p = 0; p < run; p++) begin
         line = (source < LineStreams) ? LINE_A : (source < LineSources) ?
             (($urandom_range(3) == 0) ? LINE_R : LINE_B) : line_e'($urandom_range(2));
@@ -298,16 +303,16 @@ module tb_deliver;
       if (source >= Short) exp_done[channel]++;
       if (source == Lead) begin
         exp_part[channel]++;
-        cont_beats[channel].push_back(deferred[channel].size() - before);
+        cont_beats[channel].push_back(deferred[channel].size() - deferred_before);
       end
     end
     next_ticket[channel]++;
   endtask
 
-  // A lead-lane packet of the channel not yet reported as left
-  function automatic bit lead_open(int unsigned channel);
-    foreach (src_q[Lead][i]) if (src_q[Lead][i].hdr.channel == channel) return 1'b1;
-    return got_part[channel] != exp_part[channel];
+  // A run continued from the lead lane not yet handed to the long lane
+  function automatic bit continuation_pending();
+    for (int c = 0; c < Channels; c++) if (deferred[c].size() != 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Runs of several channels on the long lane, interleaved packet by packet
@@ -316,6 +321,7 @@ module tb_deliver;
                                  int unsigned max_msg);
     src_beat_t h;
     int unsigned count;
+    if (continuation_pending()) run_out();
     for (int p = 0; p < packets_each; p++) begin
       for (int c = 0; c < channels; c++) begin
         h = new_header(c, line_e'($urandom_range(2)));
@@ -472,6 +478,17 @@ module tb_deliver;
     if (!all_done()) begin
       $error("deliver: stalled with work left");
       errors++;
+      for (int i = 0; i < Sources; i++) begin
+        if (src_q[i].size() != 0)
+          $display("  source %0d: %0d beats, head channel %0d ticket %0d (next %0d)", i,
+                   src_q[i].size(), src_q[i][0].hdr.channel, src_q[i][0].hdr.ticket,
+                   dut.next_ticket[src_q[i][0].hdr.channel]);
+      end
+      for (int c = 0; c < Channels; c++) begin
+        if (deferred[c].size() != 0)
+          $display("  channel %0d: %0d deferred beats, next ticket %0d", c, deferred[c].size(),
+                   dut.next_ticket[c]);
+      end
     end
   endtask
 

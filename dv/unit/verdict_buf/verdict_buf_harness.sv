@@ -34,6 +34,7 @@ module verdict_buf_harness #(
   logic         [      Streams-1:0]       src_valid;
   logic         [      Streams-1:0]       src_ready;
   src_beat_t    [      Streams-1:0]       src;
+  logic         [      Streams-1:0]       src_idle;
   logic                                   store_valid;
   logic                                   store_ready;
   store_beat_t                            store;
@@ -64,6 +65,7 @@ module verdict_buf_harness #(
       .src_valid_o    (src_valid),
       .src_ready_i    (src_ready),
       .src_o          (src),
+      .src_idle_i     (src_idle),
       .store_valid_o  (store_valid),
       .store_ready_i  (store_ready),
       .store_o        (store)
@@ -91,11 +93,13 @@ module verdict_buf_harness #(
     int index;
   } timed_t;
 
-  // A packet being read out on one output, with its next beat
+  // A packet being read out on one output, with its next beat and the cycle
+  // at which the modelled splitter behind the output is empty again
   typedef struct {
     bit active;
     int index;
     int beat;
+    longint drained;
   } reading_t;
 
   pkt_t pkts[$];
@@ -263,7 +267,10 @@ module verdict_buf_harness #(
     end
     issue_disposition();
     arb_ready = ($urandom_range(99) < arb_pct);
-    for (int s = 0; s < Streams; s++) src_ready[s] = ($urandom_range(99) < ready_pct[s]);
+    for (int s = 0; s < Streams; s++) begin
+      src_ready[s] = ($urandom_range(99) < ready_pct[s]);
+      src_idle[s]  = !reading[s].active && (cycle + 1 >= reading[s].drained);
+    end
     store_ready = ($urandom_range(99) < store_pct);
 
     if (send_idx >= phase_pkts) return;
@@ -393,7 +400,8 @@ module verdict_buf_harness #(
     out_last_cycle = cycle;
     r.beat++;
     if (empty || r.beat == p.blocks) begin
-      r.active = 0;
+      r.active  = 0;
+      r.drained = cycle + $urandom_range(4);
       return 1;
     end
     return 0;
@@ -532,23 +540,24 @@ module verdict_buf_harness #(
       end
     end
     if (aes_line.size() != 0 || ghash_line.size() != 0 || pending.size() != 0 ||
-        report_idx != phase_pkts || reading[0].active || reading[1].active || storing.active)
+        report_idx != phase_pkts || reading[0].active || reading[1].active || reading[2].active ||
+        storing.active)
       fail("phase ended with work outstanding");
     if (credits_back != phase_pkts - phase_base) fail("packet credits lost");
   endtask
 
-  // A long packet, then packets right behind it, all delivered and decided in
-  // order. Returns the cycles from each short packet's disposition to its first
-  // beat, and checks that the long packet was still leaving then.
-  task automatic run_behind_long(string name, int long_channel, int second_channel,
-                                 int third_channel, int long_ready, output int wait_second,
-                                 output int wait_third);
+  // Packets decided in order, all but the last leaving slowly (held back
+  // entirely with slow_pct 0) until the last one has left at full rate.
+  // Returns the cycles from the last packet's disposition to its first beat,
+  // or -2 when an earlier packet that was still leaving had finished first.
+  task automatic run_directed(string name, int sizes[], int chans[], disp_e actions[],
+                             int slow_pct, int must_wait[], output int wait_last);
     int first;
+    int last;
+    bit last_out;
     phase = name;
     no_drop = 1;
     gap_pct = 0;
-    foreach (ready_pct[s]) ready_pct[s] = long_ready;
-    store_pct = 100;
     arb_pct = 100;
     max_disp_delay = 0;
     shuffle = 0;
@@ -558,53 +567,44 @@ module verdict_buf_harness #(
     beats_back = 0;
     free_beats = 0;
     first = pkts.size();
-    new_packet(1400, long_channel);
-    new_packet(40, second_channel);
-    new_packet(40, third_channel);
-    for (int i = first; i < first + 3; i++) begin
-      pkts[i].action = DISP_DELIVER;
-      pkts[i].preset = 1;
+    foreach (sizes[i]) begin
+      new_packet(sizes[i], chans[i]);
+      pkts[first+i].action = actions[i];
+      pkts[first+i].preset = 1;
     end
+    last = pkts.size() - 1;
     phase_pkts = pkts.size();
-    wait_second = -1;
-    wait_third = -1;
+    wait_last = -1;
+    last_out = 0;
     while (!(send_idx == phase_pkts && done_pkts == phase_pkts &&
              beat_credits == int'(Cfg.HoldBeats) && pkt_credits == int'(Cfg.HoldPackets))) begin
+      foreach (ready_pct[k]) ready_pct[k] = last_out ? 100 : slow_pct;
+      store_pct = last_out ? 100 : slow_pct;
       drive_inputs();
-      // The long packet leaves slowly, the short ones at full rate
-      for (int s = 0; s < Streams; s++) begin
-        if (reading[s].active && reading[s].index != first) src_ready[s] = 1'b1;
-        if (src_valid[s] && seq_index[src[s].hdr.seq] != first && src[s].first) src_ready[s] = 1'b1;
+      for (int k = 0; k < Streams; k++) begin
+        if ((reading[k].active && reading[k].index == last) ||
+            (src_valid[k] && seq_index[src[k].hdr.seq] == last))
+          src_ready[k] = 1'b1;
       end
       @(posedge clk);
       cycle++;
-      for (int s = 0; s < Streams; s++) begin
-        if (src_valid[s] && src_ready[s] && src[s].first) begin
-          if (seq_index[src[s].hdr.seq] == first + 1)
-            wait_second = pkts[first+1].finished ? -2 : int'(cycle - pkts[first+1].disp_cycle);
-          if (seq_index[src[s].hdr.seq] == first + 2) begin
-            wait_third = int'(cycle - pkts[first+2].disp_cycle);
-            if (pkts[first].finished) wait_third = -2;
-          end
-          if (seq_index[src[s].hdr.seq] == first + 1 && second_channel == long_channel &&
-              !pkts[first].finished)
-            fail("second packet of the long packet's channel left before it");
-          if (seq_index[src[s].hdr.seq] == first + 1 && pkts[first].finished &&
-              second_channel != long_channel)
-            fail("short packet waited for the long packet");
+      for (int k = 0; k < Streams; k++) begin
+        if (src_valid[k] && src_ready[k] && src[k].first && seq_index[src[k].hdr.seq] == last) begin
+          wait_last = int'(cycle - pkts[last].disp_cycle);
+          foreach (must_wait[i]) if (pkts[first+must_wait[i]].finished) wait_last = -2;
         end
       end
       sample_outputs();
       sample_drops();
+      if (pkts[last].finished) last_out = 1;
       #1;
       if (cycle > 4000000) begin
         fail("stuck");
         break;
       end
     end
-    if (wait_third == -2) fail("third packet waited for the long packet");
-    $display("%s phase %s: short packets first beat %0d and %0d cycles after their dispositions",
-             Name, name, wait_second, wait_third);
+    $display("%s phase %s: last packet first beat %0d cycles after its disposition", Name, name,
+             wait_last);
   endtask
 
   // One stream held back for a stretch while the other runs, then the other way.
@@ -631,9 +631,10 @@ module verdict_buf_harness #(
     while (!(send_idx == phase_pkts && done_pkts == phase_pkts &&
              beat_credits == int'(Cfg.HoldBeats) && pkt_credits == int'(Cfg.HoldPackets))) begin
       drive_inputs();
-      ready_pct[0] = ((cycle / 400) % 2 == 0) ? 0 : 100;
-      ready_pct[1] = ((cycle / 400) % 2 == 0) ? 100 : 0;
-      for (int s = 0; s < Streams; s++) src_ready[s] = (ready_pct[s] != 0);
+      for (int s = 0; s < Streams; s++) begin
+        ready_pct[s] = (int'((cycle / 400) % Streams) == s) ? 0 : 100;
+        src_ready[s] = (ready_pct[s] != 0);
+      end
       @(posedge clk);
       cycle++;
       sample_outputs();
@@ -649,8 +650,7 @@ module verdict_buf_harness #(
   endtask
 
   initial begin
-    int second;
-    int third;
+    int wait_cycles;
     done = 0;
     errors = 0;
     cycle = 0;
@@ -674,8 +674,8 @@ module verdict_buf_harness #(
     early_finish = 0;
     drop_between = 0;
     drop_issued = -1;
-    foreach (reading[s]) reading[s] = '{active: 0, index: 0, beat: 0};
-    storing = '{active: 0, index: 0, beat: 0};
+    foreach (reading[s]) reading[s] = '{active: 0, index: 0, beat: 0, drained: 0};
+    storing = '{active: 0, index: 0, beat: 0, drained: 0};
     blk_valid = 0;
     blk = '0;
     desc = '0;
@@ -688,6 +688,7 @@ module verdict_buf_harness #(
     disp_valid = 0;
     disp = '0;
     src_ready = '0;
+    src_idle = '1;
     store_ready = 0;
     rst_n = 0;
     repeat (4) @(posedge clk);
@@ -700,17 +701,30 @@ module verdict_buf_harness #(
     $display("MEASURE verdict_buf %s disposition to first beat %0d to %0d cycles (idle stream)",
              Name, lat_min, lat_max);
 
-    // Short packets right behind a long one that leaves slowly
-    run_behind_long("behind_long", 5, 7, 9, 30, second, third);
-    if (second < 0 || second > 2 || third < 0)
-      fail($sformatf("short packet behind a long one waited %0d cycles", second));
+    // Short packets behind long ones that leave slowly or not at all
+    run_directed("behind_long", '{1400, 40}, '{5, 7}, '{DISP_DELIVER, DISP_DELIVER}, 30, '{0},
+                 wait_cycles);
+    if (wait_cycles < 0 || wait_cycles > 2) fail($sformatf("short packet behind a long one waited %0d cycles", wait_cycles));
     $display("MEASURE verdict_buf %s short packet behind a long packet of another channel: first beat %0d cycles after its disposition",
-             Name, second);
-    run_behind_long("same_channel", 5, 5, 9, 30, second, third);
-    if (third < 0 || third > 2)
-      fail($sformatf("third channel behind two packets of one channel waited %0d cycles", third));
-    $display("MEASURE verdict_buf %s third channel behind two packets of one channel: first beat %0d cycles after its disposition",
-             Name, third);
+             Name, wait_cycles);
+    run_directed("same_channel", '{1400, 40, 40}, '{5, 5, 9},
+                 '{DISP_DELIVER, DISP_DELIVER, DISP_DELIVER}, 30, '{0}, wait_cycles);
+    if (wait_cycles < 0 || wait_cycles > 2)
+      fail($sformatf("third channel behind two packets of one channel waited %0d cycles", wait_cycles));
+    run_directed("behind_stores", '{1400, 1400, 40}, '{3, 3, 7},
+                 '{DISP_STORE, DISP_STORE, DISP_DELIVER}, 30, '{0, 1}, wait_cycles);
+    if (wait_cycles < 0 || wait_cycles > 2) fail($sformatf("delivery behind two stores waited %0d cycles", wait_cycles));
+    run_directed("two_held", '{1400, 1400, 40}, '{5, 6, 7},
+                 '{DISP_DELIVER, DISP_DELIVER, DISP_DELIVER}, 0, '{0, 1}, wait_cycles);
+    if (wait_cycles < 0 || wait_cycles > 2)
+      fail($sformatf("delivery behind two held deliveries waited %0d cycles", wait_cycles));
+    $display("MEASURE verdict_buf %s delivery behind two stores or two held deliveries: first beat within %0d cycles of its disposition",
+             Name, wait_cycles);
+    // Three streams busy: the fourth queues on the stream with the fewest
+    // beats left, not behind a long packet.
+    run_directed("fewest_left", '{1400, 1400, 200, 40}, '{5, 6, 8, 7},
+                 '{DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER}, 30, '{0, 1}, wait_cycles);
+    if (wait_cycles < 0) fail("fourth delivery queued behind a long packet");
 
     run_phase("random", 3000, 20, 70, 70, 8, 0, 0, 0, 0);
     run_phase("shuffled", 3000, 20, 70, 70, 12, 1, 0, 0, 0);
