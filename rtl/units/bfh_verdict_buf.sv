@@ -351,27 +351,40 @@ module bfh_verdict_buf #(
   // A store goes to the store engine. A delivery follows an unfinished
   // delivery of its channel, and otherwise takes a free stream, the one that
   // has loaded it first, or queues on the stream with the fewest beats left.
-  logic [PktAddrW-1:0]               disp_id;
-  logic [   ChanW-1:0]               disp_chan;
-  logic [ BlkCntW-1:0]               disp_blocks;
-  logic                              disp_drop;
-  logic                              disp_store;
-  logic                              disp_deliver;
-  logic [Channels-1:0][ PktPtrW-1:0] own_count_q;  // unfinished deliveries of the channel
-  logic [Channels-1:0][ StreamW-1:0] own_stream_q;
-  logic [ Streams-1:0][   LoadW-1:0] left_q;  // beats left plus one per delivery
-  logic [ Engines-1:0]               cur_valid_q;
-  logic [ Streams-1:0]               free;
-  logic [ Streams-1:0]               has_disp;  // loaded with the disposition's packet
-  logic                              any_free;
-  logic [ StreamW-1:0]               free_first;
-  logic [ StreamW-1:0]               free_loaded;
-  logic                              free_has;
-  logic [ StreamW-1:0]               least;
-  logic [ StreamW-1:0]               sel_stream;
-  logic [ Engines-1:0]               assign_to;
-  logic [ Engines-1:0]               eng_loaded;
-  logic [ Engines-1:0][PktAddrW-1:0] eng_loaded_id;
+  logic  [ Engines-1:0]               late_here;
+  logic                               late_valid_q;  // disposition on its way to an engine
+  logic  [ EngineW-1:0]               late_engine_q;
+  disp_t                              late_q;
+  logic  [ StreamW-1:0]               least_q;  // stream with the fewest beats left
+  logic  [PktAddrW-1:0]               disp_id;
+  logic  [   ChanW-1:0]               disp_chan;
+  logic  [ BlkCntW-1:0]               disp_blocks;
+  logic                               disp_drop;
+  logic                               disp_store;
+  logic                               disp_deliver;
+  logic  [Channels-1:0][ PktPtrW-1:0] own_count_q;  // unfinished deliveries of the channel
+  logic  [Channels-1:0]               own_any_q;
+  logic  [Channels-1:0][ StreamW-1:0] own_stream_q;
+  logic  [ Streams-1:0][   LoadW-1:0] left_q;  // beats left plus one per delivery
+  logic                               book_deliver_q;  // a delivery was assigned last cycle
+  logic  [   ChanW-1:0]               book_chan_q;
+  logic  [ StreamW-1:0]               book_stream_q;
+  logic  [ BlkCntW-1:0]               book_blocks_q;
+  logic  [ Streams-1:0]               book_done_q;
+  logic  [ Streams-1:0]               book_beat_q;
+  logic  [ Streams-1:0][   ChanW-1:0] book_done_chan_q;
+  logic  [ Engines-1:0]               cur_valid_q;
+  logic  [ Streams-1:0]               free;
+  logic  [ Streams-1:0]               has_disp;  // loaded with the disposition's packet
+  logic                               any_free;
+  logic  [ StreamW-1:0]               free_first;
+  logic  [ StreamW-1:0]               free_loaded;
+  logic                               free_has;
+  logic  [ StreamW-1:0]               least;
+  logic  [ StreamW-1:0]               sel_stream;
+  logic  [ Engines-1:0]               assign_to;
+  logic  [ Engines-1:0]               eng_loaded;
+  logic  [ Engines-1:0][PktAddrW-1:0] eng_loaded_id;
 
   assign disp_id      = disp_i.pkt_id[PktAddrW-1:0];
   assign disp_chan    = chan_q[disp_id];
@@ -387,8 +400,9 @@ module bfh_verdict_buf #(
     free_has    = 1'b0;
     least       = '0;
     for (int k = Streams - 1; k >= 0; k--) begin
-      free[k]     = !cur_valid_q[k] && src_idle_i[k];
-      has_disp[k] = eng_loaded[k] && (eng_loaded_id[k] == disp_id);
+      free[k] = !cur_valid_q[k] && !late_here[k] && src_idle_i[k];
+      has_disp[k] = eng_loaded[k] && (eng_loaded_id[k] == disp_id) && load_valid_q[k] &&
+          (load_id_q[k] == disp_id);
       if (free[k]) begin
         any_free   = 1'b1;
         free_first = StreamW'(k);
@@ -401,10 +415,19 @@ module bfh_verdict_buf #(
     for (int k = Streams - 1; k >= 0; k--) begin
       if (left_q[k] <= left_q[least]) least = StreamW'(k);
     end
-    if (own_count_q[disp_chan] != '0) sel_stream = own_stream_q[disp_chan];
+    if (book_deliver_q && book_chan_q == disp_chan) sel_stream = book_stream_q;
+    else if (own_any_q[disp_chan]) sel_stream = own_stream_q[disp_chan];
     else if (free_has) sel_stream = free_loaded;
     else if (any_free) sel_stream = free_first;
-    else sel_stream = least;
+    else sel_stream = least_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      least_q <= '0;
+    end else begin
+      least_q <= least;
+    end
   end
 
   always_comb begin
@@ -418,30 +441,41 @@ module bfh_verdict_buf #(
   // ENGINE QUEUES
   // Each engine holds its current disposition in a register and queues the
   // later ones in a list through the per-packet links. A disposition that
-  // finds its engine idle is in hand in its arrival cycle.
-  disp_t  [Engines-1:0]               cur_q;
-  logic   [Engines-1:0][PktAddrW-1:0] wait_head_q;
-  logic   [Engines-1:0][PktAddrW-1:0] wait_tail_q;
-  logic   [Engines-1:0][ PktPtrW-1:0] wait_count_q;
-  logic   [Engines-1:0]               hand_valid;
-  disp_t  [Engines-1:0]               hand;
-  logic   [Engines-1:0]               eng_done;
-  logic   [Engines-1:0]               eng_take;
-  logic   [Engines-1:0]               eng_empty;
-  logic   [Engines-1:0][   ChanW-1:0] eng_chan;
-  logic   [Engines-1:0]               push;
-  logic   [Engines-1:0]               pop;
-  order_t                             disp_order;
+  // finds its engine idle is in hand in its arrival cycle. Any other one
+  // reaches its engine a cycle later, which keeps the list updates off the
+  // disposition path.
+  disp_t  [ Engines-1:0]               cur_q;
+  logic   [ Engines-1:0][PktAddrW-1:0] wait_head_q;
+  logic   [ Engines-1:0][PktAddrW-1:0] wait_tail_q;
+  logic   [ Engines-1:0][ PktPtrW-1:0] wait_count_q;
+  logic   [ Engines-1:0]               hand_valid;
+  disp_t  [ Engines-1:0]               hand;
+  logic   [ Engines-1:0]               eng_done;
+  logic   [ Engines-1:0]               eng_take;
+  logic   [ Engines-1:0]               eng_empty;
+  logic   [ Engines-1:0][   ChanW-1:0] eng_chan;
+  logic   [ Engines-1:0]               push;
+  logic   [ Engines-1:0]               pop;
+  logic   [ Engines-1:0]               idle;  // no disposition held or on its way
+  logic   [ Engines-1:0]               bypass;  // arriving disposition in hand at once
+  logic   [ Engines-1:0]               arrive;
+  logic   [PktAddrW-1:0]               late_id;
+  order_t                              late_order;
 
-  assign disp_order = '{action: disp_i.action, ticket: disp_i.ticket, handle: disp_i.handle};
+  assign late_id    = late_q.pkt_id[PktAddrW-1:0];
+  assign late_order = '{action: late_q.action, ticket: late_q.ticket, handle: late_q.handle};
 
   for (genvar e = 0; e < Engines; e++) begin : g_queue
     disp_t waiting;  // head of the waiting list
 
-    assign hand_valid[e] = cur_valid_q[e] || assign_to[e];
-    assign hand[e] = cur_valid_q[e] ? cur_q[e] : disp_i;
+    assign late_here[e] = late_valid_q && (late_engine_q == EngineW'(e));
+    assign idle[e] = !cur_valid_q[e] && !late_here[e];
+    assign bypass[e] = assign_to[e] && idle[e];
+    assign arrive[e] = late_here[e] || bypass[e];
+    assign hand_valid[e] = cur_valid_q[e] || arrive[e];
+    assign hand[e] = cur_valid_q[e] ? cur_q[e] : late_here[e] ? late_q : disp_i;
     assign pop[e] = cur_valid_q[e] && eng_done[e] && (wait_count_q[e] != '0);
-    assign push[e] = assign_to[e] && cur_valid_q[e] && !(eng_done[e] && (wait_count_q[e] == '0));
+    assign push[e] = late_here[e] && cur_valid_q[e] && !(eng_done[e] && (wait_count_q[e] == '0));
 
     always_comb begin
       waiting        = '0;
@@ -459,49 +493,87 @@ module bfh_verdict_buf #(
         wait_count_q[e] <= '0;
       end else begin
         if (!cur_valid_q[e]) begin
-          cur_valid_q[e] <= assign_to[e] && !eng_done[e];
+          cur_valid_q[e] <= arrive[e] && !eng_done[e];
         end else if (eng_done[e]) begin
-          cur_valid_q[e] <= (wait_count_q[e] != '0) || assign_to[e];
+          cur_valid_q[e] <= (wait_count_q[e] != '0) || late_here[e];
         end
         if (pop[e]) begin
-          wait_head_q[e] <= (wait_count_q[e] == PktPtrW'(1)) ? disp_id : link_q[wait_head_q[e]];
+          wait_head_q[e] <= (wait_count_q[e] == PktPtrW'(1)) ? late_id : link_q[wait_head_q[e]];
         end else if (push[e] && wait_count_q[e] == '0) begin
-          wait_head_q[e] <= disp_id;
+          wait_head_q[e] <= late_id;
         end
-        if (push[e]) wait_tail_q[e] <= disp_id;
+        if (push[e]) wait_tail_q[e] <= late_id;
         wait_count_q[e] <= wait_count_q[e] + PktPtrW'(push[e]) - PktPtrW'(pop[e]);
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (pop[e]) cur_q[e] <= waiting;
-      else if (!(cur_valid_q[e] && !eng_done[e])) cur_q[e] <= disp_i;
+      else if (!(cur_valid_q[e] && !eng_done[e])) cur_q[e] <= late_here[e] ? late_q : disp_i;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q  <= 1'b0;
+      late_engine_q <= '0;
+    end else begin
+      late_valid_q <= 1'b0;
+      for (int e = 0; e < Engines; e++) begin
+        if (assign_to[e] && !idle[e]) begin
+          late_valid_q  <= 1'b1;
+          late_engine_q <= EngineW'(e);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    late_q <= disp_i;
+    if (late_valid_q) order_q[late_id] <= late_order;
   end
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < Engines; e++) begin
       // The tail of an empty list may name a slot that another engine's
-      // list now links through, so it is not written.
-      if (push[e] && wait_count_q[e] != '0) link_q[wait_tail_q[e]] <= disp_id;
-      if (push[e]) order_q[disp_id] <= disp_order;
+      // list now links through, so it is not written. The writes do not wait
+      // for the engine's packet end, which sits on the disposition path.
+      if (late_here[e] && cur_valid_q[e] && wait_count_q[e] != '0) begin
+        link_q[wait_tail_q[e]] <= late_id;
+      end
     end
   end
 
   // LOAD AHEAD
   // The packets expected to be decided next are the oldest ones without a
   // disposition. The pointer passes decided packets one a cycle, and the
-  // first two undecided packets among the next four are offered for loading,
-  // the first to the store engine and both to the free streams, so that two
-  // deliveries in a row both find their packets loaded.
-  localparam int unsigned AheadScan = 4;
+  // first undecided packets among the next six, one per stream, are offered
+  // for loading, the first to the store engine and all to the free streams,
+  // so that deliveries in a row find their packets loaded.
+  localparam int unsigned AheadScan = 6;
 
-  logic [PktPtrW-1:0]               ahead_ptr_q;
-  logic [PktPtrW-1:0]               started;
-  logic [        1:0]               ahead_valid;
-  logic [        1:0][PktAddrW-1:0] ahead_id;
+  logic [  PktPtrW-1:0]               ahead_ptr_q;
+  logic [  PktPtrW-1:0]               ahead_ptr_next;
+  logic [  PktPtrW-1:0]               started;
+  logic [AheadScan-1:0]               window_q;  // decided flags of the packets from the pointer
+  logic [AheadScan-1:0]               window_next;
+  logic [  Streams-1:0]               ahead_valid;
+  logic [  Streams-1:0][PktAddrW-1:0] ahead_id;
 
+  // The decided flags of the packets from the pointer on are read a cycle
+  // ahead, with this cycle's disposition, and the offer is registered on its
+  // way to the engines.
   assign started = start_ptr_q - ahead_ptr_q;
+  assign ahead_ptr_next = ahead_ptr_q +
+      PktPtrW'((ahead_ptr_q != start_ptr_q) && decided_q[ahead_ptr_q[PktAddrW-1:0]]);
+
+  always_comb begin
+    for (int i = 0; i < AheadScan; i++) begin
+      logic [PktAddrW-1:0] id;
+      id = ahead_ptr_next[PktAddrW-1:0] + PktAddrW'(i);
+      window_next[i] = decided_q[id] || (disp_valid_i && disp_id == id);
+    end
+  end
 
   always_comb begin
     int found;
@@ -509,11 +581,9 @@ module bfh_verdict_buf #(
     ahead_valid = '0;
     ahead_id    = '0;
     for (int i = 0; i < AheadScan; i++) begin
-      logic [PktAddrW-1:0] id;
-      id = ahead_ptr_q[PktAddrW-1:0] + PktAddrW'(i);
-      if (PktPtrW'(i) < started && !decided_q[id] && found < 2) begin
+      if (PktPtrW'(i) < started && !window_q[i] && found < Streams) begin
         ahead_valid[found] = 1'b1;
-        ahead_id[found]    = id;
+        ahead_id[found]    = ahead_ptr_q[PktAddrW-1:0] + PktAddrW'(i);
         found              = found + 1;
       end
     end
@@ -522,8 +592,10 @@ module bfh_verdict_buf #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ahead_ptr_q <= '0;
-    end else if ((ahead_ptr_q != start_ptr_q) && decided_q[ahead_ptr_q[PktAddrW-1:0]]) begin
-      ahead_ptr_q <= ahead_ptr_q + 1'b1;
+      window_q    <= '0;
+    end else begin
+      ahead_ptr_q <= ahead_ptr_next;
+      window_q    <= window_next;
     end
   end
 
@@ -534,14 +606,26 @@ module bfh_verdict_buf #(
 
   assign eng_ready = {store_ready_i, src_ready_i};
 
-  // A free stream keeps a packet that it has loaded while that packet is
+  // A free stream keeps the packet that it was given while that packet is
   // still offered, and the packets that no free stream holds go to the free
   // streams that hold none, lowest first, so a packet is not loaded twice.
   logic [Engines-1:0]               load_valid;
   logic [Engines-1:0][PktAddrW-1:0] load_id;
+  logic [Engines-1:0]               load_valid_q;
+  logic [Engines-1:0][PktAddrW-1:0] load_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q <= '0;
+      load_id_q    <= '0;
+    end else begin
+      load_valid_q <= load_valid;
+      load_id_q    <= load_id;
+    end
+  end
 
   always_comb begin
-    logic [        1:0] offer_held;
+    logic [Streams-1:0] offer_held;
     logic [Streams-1:0] stream_holds;
     load_valid = '0;
     load_id    = '0;
@@ -550,8 +634,8 @@ module bfh_verdict_buf #(
     load_valid[StoreEngine] = ahead_valid[0];
     load_id[StoreEngine]    = ahead_id[0];
     for (int k = 0; k < Streams; k++) begin
-      for (int c = 0; c < 2; c++) begin
-        if (free[k] && eng_loaded[k] && ahead_valid[c] && eng_loaded_id[k] == ahead_id[c] &&
+      for (int c = 0; c < Streams; c++) begin
+        if (free[k] && load_valid_q[k] && ahead_valid[c] && load_id_q[k] == ahead_id[c] &&
             !offer_held[c] && !stream_holds[k]) begin
           offer_held[c]   = 1'b1;
           stream_holds[k] = 1'b1;
@@ -561,7 +645,7 @@ module bfh_verdict_buf #(
       end
     end
     for (int k = 0; k < Streams; k++) begin
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < Streams; c++) begin
         if (free[k] && !stream_holds[k] && ahead_valid[c] && !offer_held[c]) begin
           offer_held[c]   = 1'b1;
           stream_holds[k] = 1'b1;
@@ -584,8 +668,8 @@ module bfh_verdict_buf #(
         .rst_ni       (rst_ni),
         .hand_valid_i (hand_valid[e]),
         .hand_i       (hand[e]),
-        .ahead_valid_i(load_valid[e]),
-        .ahead_id_i   (load_id[e]),
+        .load_valid_i (cur_valid_q[e] || load_valid_q[e]),
+        .load_id_i    (cur_valid_q[e] ? cur_q[e].pkt_id[PktAddrW-1:0] : load_id_q[e]),
         .desc_want_o  (desc_want[e]),
         .desc_addr_o  (desc_addr[e]),
         .desc_grant_i (desc_grant[e]),
@@ -610,61 +694,111 @@ module bfh_verdict_buf #(
   end
 
   // OWNERS AND WORK LEFT
+  // The counts take each cycle's assignments and packet ends a cycle late, to
+  // keep them off the disposition path. The assignment of the cycle before is
+  // compared directly, so a delivery never misses its channel's stream. A
+  // count that is a cycle late after a packet end can only send a delivery to
+  // the stream that has just finished its channel.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      book_deliver_q   <= 1'b0;
+      book_chan_q      <= '0;
+      book_stream_q    <= '0;
+      book_blocks_q    <= '0;
+      book_done_q      <= '0;
+      book_beat_q      <= '0;
+      book_done_chan_q <= '0;
+    end else begin
+      book_deliver_q <= disp_deliver;
+      book_chan_q    <= disp_chan;
+      book_stream_q  <= sel_stream;
+      book_blocks_q  <= disp_blocks;
+      for (int k = 0; k < Streams; k++) begin
+        book_done_q[k]      <= eng_done[k];
+        book_beat_q[k]      <= eng_take[k] && !eng_empty[k];
+        book_done_chan_q[k] <= eng_chan[k];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       own_count_q  <= '0;
+      own_any_q    <= '0;
       own_stream_q <= '0;
       left_q       <= '0;
     end else begin
       for (int c = 0; c < Channels; c++) begin
         logic [PktPtrW-1:0] count;
         count = own_count_q[c];
-        if (disp_deliver && disp_chan == ChanW'(c)) begin
+        if (book_deliver_q && book_chan_q == ChanW'(c)) begin
           count = count + 1'b1;
-          own_stream_q[c] <= sel_stream;
+          own_stream_q[c] <= book_stream_q;
         end
         for (int k = 0; k < Streams; k++) begin
-          if (eng_done[k] && eng_chan[k] == ChanW'(c)) count = count - 1'b1;
+          if (book_done_q[k] && book_done_chan_q[k] == ChanW'(c)) count = count - 1'b1;
         end
         own_count_q[c] <= count;
+        own_any_q[c]   <= (count != '0);
       end
       for (int k = 0; k < Streams; k++) begin
-        left_q[k] <= left_q[k] + (assign_to[k] ? LoadW'(disp_blocks) + LoadW'(1) : '0) -
-            LoadW'(eng_take[k] && !eng_empty[k]) - LoadW'(eng_done[k]);
+        left_q[k] <= left_q[k] +
+            ((book_deliver_q && book_stream_q == StreamW'(k)) ?
+             LoadW'(book_blocks_q) + LoadW'(1) : '0) -
+            LoadW'(book_beat_q[k]) - LoadW'(book_done_q[k]);
       end
     end
   end
 
   // DECIDED AND FINISHED FLAGS, FREEING
   // A packet is freed with the slots and beats of the packets before it, once
-  // it is finished and all of its plaintext is written.
+  // it is finished and all of its plaintext is written. The oldest packet's
+  // beats are freed as they leave, as with one stream, so a long packet does
+  // not hold its whole space to its end.
   logic [ PktPtrW-1:0] retire_ptr_q;
-  logic [BeatPtrW-1:0] retire_beat_q;
+  logic [BeatPtrW-1:0] retire_base_q;  // first beat of the oldest packet
+  logic [ BlkCntW-1:0] retire_sent_q;  // its beats freed as they left
   logic [PktAddrW-1:0] retire_id;
   logic [ BlkCntW-1:0] retire_blocks;
   logic                retire;
   logic [BeatPtrW-1:0] retire_written;
+  logic [ Engines-1:0] oldest_here;  // engine sending the oldest packet
+  logic                oldest_beat;
 
   assign retire_id = retire_ptr_q[PktAddrW-1:0];
   assign retire_blocks = blocks_q[retire_id];
-  assign retire_written = write_ptr_q - retire_beat_q;
+  assign retire_written = write_ptr_q - retire_base_q;
   // The load-ahead pointer passes a packet before it is freed, so it never
   // points at a free slot.
   assign retire = (retire_ptr_q != ahead_ptr_q) && finished_q[retire_id] &&
       (retire_written >= BeatPtrW'(retire_blocks));
+
+  always_comb begin
+    oldest_beat = 1'b0;
+    for (int e = 0; e < Engines; e++) begin
+      oldest_here[e] = eng_loaded[e] && (eng_loaded_id[e] == retire_id) &&
+          (retire_ptr_q != start_ptr_q);
+      if (oldest_here[e] && eng_take[e] && !eng_empty[e]) oldest_beat = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decided_q     <= '0;
       finished_q    <= '0;
       retire_ptr_q  <= '0;
-      retire_beat_q <= '0;
+      retire_base_q <= '0;
+      retire_sent_q <= '0;
     end else begin
       if (retire) begin
         decided_q[retire_id]  <= 1'b0;
         finished_q[retire_id] <= 1'b0;
         retire_ptr_q          <= retire_ptr_q + 1'b1;
-        retire_beat_q         <= retire_beat_q + BeatPtrW'(retire_blocks);
+        retire_base_q         <= retire_base_q + BeatPtrW'(retire_blocks);
+        retire_sent_q         <= '0;
+      end else if (oldest_beat) begin
+        retire_sent_q <= retire_sent_q + 1'b1;
       end
       if (disp_valid_i) decided_q[disp_id] <= 1'b1;
       if (disp_drop) finished_q[disp_id] <= 1'b1;
@@ -683,7 +817,7 @@ module bfh_verdict_buf #(
       credit_beats_q <= '0;
       credit_pkt_q   <= 1'b0;
     end else begin
-      credit_beats_q <= retire ? CreditW'(retire_blocks) : '0;
+      credit_beats_q <= retire ? CreditW'(retire_blocks - retire_sent_q) : CreditW'(oldest_beat);
       credit_pkt_q   <= retire;
     end
   end
@@ -719,7 +853,7 @@ module bfh_verdict_buf #(
   logic [ PktPtrW-1:0] reported;
   logic [ PktPtrW-1:0] disp_age;
 
-  assign held_beats = write_ptr_q - retire_beat_q;
+  assign held_beats = write_ptr_q - retire_base_q - BeatPtrW'(retire_sent_q);
   assign held_pkts  = start_ptr_q - retire_ptr_q;
   assign reported   = report_ptr - retire_ptr_q;
   assign disp_age   = {1'b0, PktAddrW'(disp_id - retire_id)};

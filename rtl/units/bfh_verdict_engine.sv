@@ -12,11 +12,12 @@ module bfh_verdict_engine #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Disposition in hand, and the packet to load while there is none
+    // Disposition in hand, and the packet to load: the registered one in
+    // hand, or one expected to be decided next
     input logic                 hand_valid_i,
     input disp_t                hand_i,
-    input logic                 ahead_valid_i,
-    input logic  [PktAddrW-1:0] ahead_id_i,
+    input logic                 load_valid_i,
+    input logic  [PktAddrW-1:0] load_id_i,
 
     // Descriptor read, data one cycle after the grant
     output logic                 desc_want_o,
@@ -59,8 +60,9 @@ module bfh_verdict_engine #(
   endfunction
 
   // LOADED PACKET
-  // The engine loads the packet of the disposition in hand, or without one
-  // the packet it is given to load ahead. A packet that has begun to leave
+  // The engine loads the packet that it is given, which is the packet in hand
+  // from the cycle after its disposition. A disposition that finds its packet
+  // loaded sends the first beat at once. A packet that has begun to leave
   // stays until its last beat.
   logic                 pkt_valid_q;  // pkt_q names the packet being read or loaded
   logic  [PktAddrW-1:0] pkt_q;
@@ -74,8 +76,8 @@ module bfh_verdict_engine #(
   logic                 reload;
   logic                 done;
 
-  assign target_valid = hand_valid_i || ahead_valid_i;
-  assign target       = hand_valid_i ? hand_i.pkt_id : ahead_id_i;
+  assign target_valid = load_valid_i;
+  assign target       = load_id_i;
   assign desc_want_o  = target_valid && (out_cnt_q == '0) && !(pkt_valid_q && pkt_q == target);
   assign desc_addr_o  = target;
   assign reload       = desc_want_o && desc_grant_i;
@@ -132,15 +134,17 @@ module bfh_verdict_engine #(
   logic                 flush;
 
   assign ahead = write_ptr_i - head_q.base - BeatPtrW'(fetch_cnt_q);
-  assign fetch_want_o = loaded_q && !desc_want_o && (fetch_cnt_q != head_blocks_q) &&
+  assign fetch_want_o = loaded_q && (fetch_cnt_q != head_blocks_q) &&
       (ahead != '0) && !ahead[BeatPtrW-1] &&
       (32'(beat_count) + 32'(fetch_pending_q) < FetchDepth);
   assign fetch_addr_o = head_q.base[BeatAddrW-1:0] + BeatAddrW'(fetch_cnt_q);
-  assign fetch_issue = fetch_want_o && fetch_grant_i && !done;
-  assign fetch_through = beat_in_i && loaded_q && !desc_want_o && !fetch_pending_q &&
+  assign fetch_issue = fetch_want_o && fetch_grant_i;
+  assign fetch_through = beat_in_i && loaded_q && !fetch_pending_q &&
       (fetch_cnt_q != head_blocks_q) && (ahead == '0) && (32'(beat_count) < FetchDepth);
-  assign through_direct = fetch_through && !beat_valid;
-  assign through_push = fetch_through && !(through_direct && beat_pop);
+  // A beat read from the RAM or written through while the queue is empty
+  // can leave at once, and it is queued unless it does.
+  assign through_direct = (fetch_pending_q || fetch_through) && !beat_valid;
+  assign through_push = (fetch_pending_q || fetch_through) && !(through_direct && beat_pop);
   assign flush = done || reload || !target_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,7 +153,9 @@ module bfh_verdict_engine #(
       fetch_pending_q <= 1'b0;
       fetch_bank_q    <= 1'b0;
     end else begin
-      fetch_pending_q <= fetch_issue;
+      // A read issued as the packet changes is dropped, because the queue
+      // is flushed in that cycle and its data would belong to the old one.
+      fetch_pending_q <= fetch_issue && !flush;
       fetch_bank_q    <= fetch_addr_o[0];
       if (flush) fetch_cnt_q <= '0;
       else if (fetch_issue || fetch_through) fetch_cnt_q <= fetch_cnt_q + 1'b1;
@@ -169,7 +175,7 @@ module bfh_verdict_engine #(
     if (!rst_ni) begin
       fetch_select_q <= '0;
     end else begin
-      fetch_select_q <= {SelectCopies{fetch_issue}};
+      fetch_select_q <= {SelectCopies{fetch_issue && !flush}};
     end
   end
 
@@ -187,7 +193,7 @@ module bfh_verdict_engine #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .in_valid_i (fetch_pending_q || through_push),
+      .in_valid_i (through_push),
       .in_ready_o (beat_space),
       .in_data_i  (fetch_in),
       .out_valid_o(beat_valid),
@@ -203,7 +209,9 @@ module bfh_verdict_engine #(
   logic      out_take;
   item_hdr_t hdr;
 
-  assign head_ready = loaded_q && hand_valid_i && (hand_i.pkt_id == pkt_q);
+  // A loaded packet that is being replaced by a new load is not sent, which
+  // keeps the reload off the disposition path.
+  assign head_ready = loaded_q && hand_valid_i && (hand_i.pkt_id == pkt_q) && !desc_want_o;
   assign empty_pkt  = (head_blocks_q == '0);
   assign out_last   = empty_pkt || (out_cnt_q == head_blocks_q - 1'b1);
 
@@ -222,7 +230,7 @@ module bfh_verdict_engine #(
   always_comb begin
     out_o          = '0;
     out_o.hdr      = hdr;
-    out_o.data     = empty_pkt ? '0 : (beat_valid ? beat_out : beat_data_i);
+    out_o.data     = empty_pkt ? '0 : (beat_valid ? beat_out : fetch_in);
     out_o.first    = (out_cnt_q == '0);
     out_o.last     = out_last;
     out_o.rec_last = out_last;
@@ -264,8 +272,7 @@ module bfh_verdict_engine #(
   else $error("bfh_verdict_engine: beat changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_cnt_q != '0 |-> head_ready)
   else $error("bfh_verdict_engine: packet left its engine before its last beat");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (fetch_pending_q || through_push) && !flush |-> beat_space)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) through_push && !flush |-> beat_space)
   else $error("bfh_verdict_engine: fetch queue overrun");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fetch_select_q == {SelectCopies{fetch_pending_q}})

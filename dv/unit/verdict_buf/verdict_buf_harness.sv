@@ -84,6 +84,7 @@ module verdict_buf_harness #(
     longint             disp_cycle;
     bit                 finished;  // left, or dropped
     bit                 preset;    // action chosen by the phase
+    int                 sent;      // beats taken from an output
   } pkt_t;
 
   typedef struct {
@@ -201,6 +202,7 @@ module verdict_buf_harness #(
     p.disp_cycle = -1;
     p.finished = 0;
     p.preset = 0;
+    p.sent = 0;
     seq_index[p.d.seq] = pkts.size();
     pkts.push_back(p);
   endfunction
@@ -397,6 +399,7 @@ module verdict_buf_harness #(
     if (last !== (empty || r.beat == p.blocks - 1)) fail("last flag");
     if (out_beats == 0) out_first = cycle;
     out_beats++;
+    pkts[r.index].sent++;
     out_last_cycle = cycle;
     r.beat++;
     if (empty || r.beat == p.blocks) begin
@@ -420,9 +423,11 @@ module verdict_buf_harness #(
     beats_back += int'(credit_beats);
     if (beat_credits > int'(Cfg.HoldBeats)) fail("beat credits over capacity");
     if (pkt_credits > int'(Cfg.HoldPackets)) fail("packet credits over capacity");
-    // Space is freed in line order, and only once every older packet is finished.
+    // Space is freed in line order, and only once every older packet is
+    // finished, except that the oldest packet's beats may be freed as they leave.
     if (credits_back > free_idx - phase_base) fail("packet credit returned ahead of an unfinished packet");
-    if (beats_back > free_beats) fail("beat credits returned ahead of an unfinished packet");
+    if (beats_back > free_beats + ((free_idx < pkts.size()) ? pkts[free_idx].sent : 0))
+      fail("beat credits returned ahead of an unfinished packet");
 
     if (arb_valid && arb_ready) begin
       if (report_idx >= send_idx) begin
@@ -448,7 +453,9 @@ module verdict_buf_harness #(
         p.ticket = TicketW'($urandom);
         p.handle = CellW'($urandom);
         pkts[report_idx] = p;
-        t.due = cycle + 1 + $urandom_range(max_disp_delay);
+        // seq_arb decides in the cycle after it takes the report and
+        // registers the disposition, so it comes two cycles later at least.
+        t.due = cycle + 2 + $urandom_range(max_disp_delay);
         t.data = '0;
         t.index = report_idx;
         t.flag = 1'b0;
