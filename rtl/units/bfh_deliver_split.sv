@@ -56,6 +56,11 @@ module bfh_deliver_split #(
   logic    [   LenW-1:0]            remain;  // text bytes from the cursor on
   logic    [MsgCntW-1:0]            msg_index;
   logic    [   PosW-1:0]            cursor;
+  // Copy of the cursor for the byte select of the output beat, which keeps
+  // that wide select off the cursor that the action select reads.
+  (* keep *)
+  logic    [   PosW-1:0]            data_cursor;
+  logic    [   PosW-1:0]            data_start;
   logic                             in_body;
   logic    [   LenW-1:0]            body_left;
   logic                             discard;
@@ -103,6 +108,7 @@ module bfh_deliver_split #(
   assign now_remain = started ? remain : hdr.text_bytes;
   assign now_index = msg_index;
   assign now_cursor = cursor;
+  assign data_start = in_body ? data_cursor : data_cursor + PosW'(2);
   assign advance = !out_valid || out_ready_i;
 
   // WINDOW BYTES
@@ -226,6 +232,7 @@ module bfh_deliver_split #(
       remain    <= '0;
       msg_index <= '0;
       cursor    <= '0;
+      data_cursor <= '0;
       in_body   <= 1'b0;
       body_left <= '0;
       discard   <= 1'b0;
@@ -237,12 +244,14 @@ module bfh_deliver_split #(
             started   <= 1'b0;
             msg_index <= '0;
             cursor    <= '0;
+            data_cursor <= '0;
           end
         end
         ACT_MARKER, ACT_END: begin
           started   <= 1'b0;
           msg_index <= '0;
           cursor    <= '0;
+          data_cursor <= '0;
         end
         ACT_FAULT: begin
           discard <= 1'b1;
@@ -255,6 +264,7 @@ module bfh_deliver_split #(
           remain    <= now_remain - LenW'(2);
           msg_index <= now_index;
           cursor    <= now_cursor + PosW'(2) - PosW'(KeepW);
+          data_cursor <= now_cursor + PosW'(2) - PosW'(KeepW);
         end
         ACT_EMIT: begin
           started   <= !packet_end;
@@ -263,9 +273,11 @@ module bfh_deliver_split #(
           remain    <= next_remain;
           msg_index <= next_index;
           cursor    <= PosW'(next_cursor[$clog2(KeepW)-1:0]);
+          data_cursor <= PosW'(next_cursor[$clog2(KeepW)-1:0]);
           if (packet_end) begin
             msg_index <= '0;
             cursor    <= '0;
+            data_cursor <= '0;
           end
         end
         default: begin
@@ -379,7 +391,7 @@ module bfh_deliver_split #(
         // Wire byte j goes to tdata[8j+7:8j].
         out_keep_o <= ~(KeepW'('1) << take);
         for (int j = 0; j < KeepW; j++) begin
-          out_data_o[8*j+:8] <= (PosW'(j) < take) ? win_bytes[PosW'(32'(start)+j)] : 8'h00;
+          out_data_o[8*j+:8] <= (PosW'(j) < take) ? win_bytes[PosW'(32'(data_start)+j)] : 8'h00;
         end
       end
     end
@@ -413,6 +425,8 @@ module bfh_deliver_split #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !started |-> cursor == '0 && msg_index == '0)
   else $error("bfh_deliver_split: packet state left over between packets");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_cursor == cursor)
+  else $error("bfh_deliver_split: cursor copy differs");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    win_valid[0] |-> 32'(hdr.channel) < Cfg.Channels)
   else $error("bfh_deliver_split: channel out of range");
