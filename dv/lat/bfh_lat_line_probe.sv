@@ -25,9 +25,9 @@ module bfh_lat_line_probe #(
     input bfh_pkg::arb_verdict_t                    arb_i,
     input logic                                     disp_valid_i,
     input bfh_pkg::disp_t                           disp_i,
-    input logic                                     src_valid_i,
-    input logic                                     src_ready_i,
-    input bfh_pkg::src_beat_t                       src_i,
+    input logic               [bfh_pkg::LineStreams-1:0] src_valid_i,
+    input logic               [bfh_pkg::LineStreams-1:0] src_ready_i,
+    input bfh_pkg::src_beat_t [bfh_pkg::LineStreams-1:0] src_i,
     input logic                                     store_valid_i,
     input logic                                     store_ready_i,
     input bfh_pkg::store_beat_t                     store_i
@@ -52,7 +52,7 @@ module bfh_lat_line_probe #(
   key_t frame;
   bit open;
   bit report_seen;
-  bit src_seen;
+  bit src_seen[bfh_pkg::LineStreams];
 
   always @(posedge clk_i) begin
     key_t key;
@@ -98,13 +98,15 @@ module bfh_lat_line_probe #(
       if (disp_valid_i && disp_queue.size() != 0) begin
         event_at("D", time_i, disp_queue.pop_front(), int'(disp_i.action));
       end
-      if (src_valid_i && src_i.first) begin
-        key = '{channel: src_i.hdr.channel, seq: src_i.hdr.seq};
-        if (!src_seen) event_at("FV", time_i, key, 0);
-        src_seen = 1;
-        if (src_ready_i) begin
-          event_at("FH", time_i, key, 0);
-          src_seen = 0;
+      for (int k = 0; k < bfh_pkg::LineStreams; k++) begin
+        if (src_valid_i[k] && src_i[k].first) begin
+          key = '{channel: src_i[k].hdr.channel, seq: src_i[k].hdr.seq};
+          if (!src_seen[k]) event_at("FV", time_i, key, 0);
+          src_seen[k] = 1;
+          if (src_ready_i[k]) begin
+            event_at("FH", time_i, key, 0);
+            src_seen[k] = 0;
+          end
         end
       end
       if (store_valid_i && store_ready_i && store_i.first) begin
