@@ -256,14 +256,17 @@ packet that has no disposition yet. An engine reads the packet's descriptor
 and fetches its plaintext beats into a four-beat queue as they are written, and
 a beat written while the queue is empty goes straight to the output. A
 disposition that finds its packet loaded on the engine it takes sends the
-first beat in its arrival cycle. Any other packet is loaded when it reaches the
-head of its engine, which takes one cycle for the descriptor and one for the
-first beat.
+first beat in its arrival cycle. A disposition for a busy engine reaches it a
+cycle later, which keeps the engine lists off the disposition path, and a packet
+that is not loaded when it reaches the head of its engine has its first beat
+out three cycles later: the descriptor read, the first fetch and the beat.
 
 Slots and beats are freed in line order. A free pointer passes a finished
 packet once its plaintext is fully written, one packet per cycle, and returns
-its beat credits and its packet credit. A finished packet behind an unfinished
-one keeps its space until the older one finishes. The oldest packet always
+its beat credits and its packet credit. The oldest packet's beats are freed as
+they leave, as with a single stream, so that a long packet does not hold its
+whole space to its end. A finished packet behind an unfinished one keeps its
+space until the older one finishes. The oldest packet always
 finishes without more space, because its verdict needed every block of it and
 its disposition depends on no later packet of the line. A parked verdict keeps
 the space behind its packet until its disposition arrives. With 128-byte
@@ -281,11 +284,12 @@ and a stream whose message is not at the output stops reading once its queue
 is full. A third hungry engine lowers each to two beats in three cycles until
 one queue fills. The descriptor RAM has two copies: copy 0 serves the verdict
 report and the store engine, the report first, and copy 1 serves the three
-streams round robin. The engines cost no plaintext RAM beyond the 4 KiB, one
-more 64 x 172 descriptor RAM per line, and about 6,000 flops per line: the
-disposition table (64 x 25 bits), the engine links (64 x 6), the per-packet
-channel, blocks and flags (64 x 14), the per-channel owners (32 x 8), and four
-engines, each with a loaded descriptor and a four-beat queue (about 770 each).
+streams round robin. The engines cost no plaintext RAM beyond the 4 KiB and one
+more 64 x 172 descriptor RAM per line. The flops are the disposition table (64
+x 25 bits), the engine links (64 x 6), the per-packet channel, blocks and flags
+(64 x 14), the per-channel owners (32 x 8) and four engines, each with a loaded
+descriptor and a four-beat queue (about 770 each). Synthesis counts 6,732
+registers for the verdict buffer, against 3,250 with one stream.
 
 Sequencing core
 ---------------

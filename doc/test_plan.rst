@@ -680,11 +680,26 @@ Review findings
      - reorder unit test
      -
    * - D4, D12
-     - all four deliver sources saturated with one-beat messages, and records
-       without beats on both drain lanes. At most one drain message passes a
-       waiting line, at most two short-lane messages a waiting long lane, and
-       every drain record ends exactly once
+     - all nine deliver sources saturated with one-beat messages, and records
+       without beats on the drain lanes. At most one short or long lane message
+       passes a waiting line, at most two short-lane messages a waiting long
+       lane, and every drain record and lead lane part ends exactly once
      - deliver unit test
+     -
+   * - V1
+     - a 40-byte delivery right behind a 1400-byte delivery of another channel
+       that leaves slowly, behind a second packet of the long packet's channel,
+       behind two 1400-byte stores, and behind two 1400-byte deliveries of two
+       other channels whose streams are held back: its first beat leaves within
+       two cycles of its disposition. With three streams busy a fourth delivery
+       does not queue behind a long packet
+     - verdict_buf unit test, ``latency_streams``
+     -
+   * - V2
+     - a one-message packet on one line stream while a long packet of two-beat
+       messages leaves from another: it waits only for the message in progress.
+       No grant passes a first message that can go
+     - deliver unit test, ``latency_mixed``, ``latency_message``
      -
    * - session reset and resynchronisation behind a drain
      - reset packets and resynchronising packets decided while the channel's
