@@ -251,8 +251,9 @@ all three streams hold deliveries of three other channels. That takes output
 backpressure or a busy output, because a line brings a long packet no faster
 than one stream sends it.
 
-A free stream, the lowest one, and an idle store engine each load the oldest
-packet that has no disposition yet. An engine reads the packet's descriptor
+An idle store engine loads the oldest packet that has no disposition yet, and
+the free streams load the oldest three, one each, a stream keeping its packet
+while that packet waits. An engine reads the packet's descriptor
 and fetches its plaintext beats into a four-beat queue as they are written, and
 a beat written while the queue is empty goes straight to the output. A
 disposition that finds its packet loaded on the engine it takes sends the

@@ -511,5 +511,5 @@ Protocol models.
        and came to at least 3,400 flops, not about 3,000.
      - low
      - The architecture gives the flops of the revised verdict buffer item by
-       item, about 6,000 per line.
+       item and the register count of its synthesis.
      - ``make synth-bfh_verdict_buf`` (register count)
