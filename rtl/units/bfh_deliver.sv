@@ -43,9 +43,12 @@ module bfh_deliver #(
   // Indices that exist whatever the lane count, used only with HasLead
   localparam int unsigned SourceLead = HasLead ? LineSources + 2 : SourceLong;
   // First-message requests: the line sources, the lead lane and the due turn
-  localparam int unsigned Requests = LineSources + (HasLead ? 2 : 1);
+  localparam int unsigned Requests = LineSources + (HasLead ? 3 : 2);
   localparam int unsigned RequestLead = HasLead ? LineSources : 0;
-  localparam int unsigned RequestTurn = Requests - 1;
+  localparam int unsigned RequestTurn = Requests - 2;
+  localparam int unsigned RequestLater = Requests - 1;
+  localparam int unsigned LaterWaitMax = 2;  // first messages a waiting later message lets pass
+  localparam int unsigned LaterWaitW = $clog2(LaterWaitMax + 1);
   localparam int unsigned DrainWaitMax = 2;  // line messages a waiting drain lets pass
   localparam int unsigned LongWaitMax = 2;  // short-lane messages a waiting long lane lets pass
   localparam int unsigned DrainWaitW = $clog2(DrainWaitMax + 1);
@@ -92,6 +95,7 @@ module bfh_deliver #(
   logic locked;  // inside a message
   logic [SourceW-1:0] owner;
   logic [LineW-1:0] line_turn_q;  // line source granted last in turn
+  logic later_granted_q;  // a later line message went last cycle
   logic [DrainWaitW-1:0] drain_wait;
   logic turn_due;
   logic [LongWaitW-1:0] long_wait;
@@ -170,16 +174,23 @@ module bfh_deliver #(
   // FIRST MESSAGES
   // The first message of a line packet, the lead lane's head and the due
   // turn of the short and long lanes are granted in the order in which they
-  // became ready, ahead of the later messages of line packets.
-  logic [Requests-1:0] first_req;
-  logic [Requests-1:0] first_renew;
-  logic [Requests-1:0] first_req_go;
-  logic [Requests-1:0] first_pick;
+  // became ready, ahead of the later messages of line packets. Later messages
+  // that have let two first messages pass get a due turn among them too, so
+  // a backlog of short packets cannot hold a long packet back for ever.
+  logic [LineSources-1:0] later_go;  // a later message that can go
+  logic                   later_can_go;
+  logic [ LaterWaitW-1:0] later_wait;
+  logic                   later_due;
+  logic [   Requests-1:0] first_req;
+  logic [   Requests-1:0] first_renew;
+  logic [   Requests-1:0] first_req_go;
+  logic [   Requests-1:0] first_pick;
 
   assign drain_can_go = can_go[SourceShort] || can_go[SourceLong];
   assign turn_due     = (drain_wait == DrainWaitW'(DrainWaitMax));
   assign long_first   = (long_wait == LongWaitW'(LongWaitMax));
   assign drain_pick   = can_go[SourceLong] && (long_first || !can_go[SourceShort]);
+  assign later_due    = (later_wait == LaterWaitW'(LaterWaitMax));
 
   always_comb begin
     first_req   = '0;
@@ -194,10 +205,13 @@ module bfh_deliver #(
     end
     first_req[RequestTurn] = turn_due && (item_valid[SourceShort] || item_valid[SourceLong]);
     first_renew[RequestTurn] = grant_q[SourceShort] || grant_q[SourceLong];
+    first_req[RequestLater] = later_due;
+    first_renew[RequestLater] = later_granted_q;
     first_req_go = first_req;
     for (int s = 0; s < LineSources; s++) first_req_go[s] = first_req[s] && can_go[s];
     if (HasLead) first_req_go[RequestLead] = first_req[RequestLead] && can_go[SourceLead];
-    first_req_go[RequestTurn] = first_req[RequestTurn] && drain_can_go;
+    first_req_go[RequestTurn]  = first_req[RequestTurn] && drain_can_go;
+    first_req_go[RequestLater] = later_due && later_can_go;
   end
 
   bfh_deliver_age #(
@@ -217,6 +231,9 @@ module bfh_deliver #(
     if (HasLead) first_go[SourceLead] = first_req_go[RequestLead];
     first_go[SourceShort] = first_req_go[RequestTurn] && can_go[SourceShort];
     first_go[SourceLong]  = first_req_go[RequestTurn] && can_go[SourceLong];
+    for (int s = 0; s < LineSources; s++) begin
+      first_go[s] = first_go[s] || (first_req_go[RequestLater] && later_go[s]);
+    end
   end
 
   // SOURCE SELECT
@@ -228,11 +245,19 @@ module bfh_deliver #(
   logic                   line_can_go;
 
   always_comb begin
+    for (int s = 0; s < LineSources; s++) begin
+      later_go[s] = can_go[s] && !first_req[s];
+    end
+  end
+
+  assign later_can_go = (later_go != '0);
+
+  always_comb begin
     line_next = '0;
     for (int step = LineSources; step >= 1; step--) begin
       logic [LineW-1:0] s;
       s = LineW'((int'(line_turn_q) + step) % LineSources);
-      if (can_go[s]) begin
+      if (later_go[s]) begin
         line_next    = '0;
         line_next[s] = 1'b1;
       end
@@ -249,6 +274,7 @@ module bfh_deliver #(
       for (int s = 0; s < LineSources; s++) grant[s] = first_pick[s];
       if (HasLead) grant[SourceLead] = first_pick[RequestLead];
       if (first_pick[RequestTurn]) grant[drain_pick?SourceLong : SourceShort] = 1'b1;
+      if (first_pick[RequestLater]) grant[LineSources-1:0] = line_next;
     end else if (line_can_go) begin
       grant[LineSources-1:0] = line_next;
     end else if (drain_can_go) begin
@@ -281,15 +307,18 @@ module bfh_deliver #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      locked      <= 1'b0;
-      owner       <= '0;
-      line_turn_q <= '0;
-      drain_wait  <= '0;
-      long_wait   <= '0;
-      next_ticket <= '0;
-      grant_q     <= '0;
+      locked          <= 1'b0;
+      owner           <= '0;
+      line_turn_q     <= '0;
+      drain_wait      <= '0;
+      long_wait       <= '0;
+      next_ticket     <= '0;
+      grant_q         <= '0;
+      later_wait      <= '0;
+      later_granted_q <= 1'b0;
     end else begin
       grant_q <= grant;
+      later_granted_q <= !locked && line_granted && (first_req_go == '0 || first_pick[RequestLater]);
       if (granted) begin
         owner <= grant_index;
         if (grant[SourceShort] || grant[SourceLong]) begin
@@ -302,8 +331,13 @@ module bfh_deliver #(
         end else if (line_granted && !locked && drain_can_go && !turn_due) begin
           drain_wait <= drain_wait + 1'b1;
         end
-        if (line_granted && !locked && first_req_go == '0) begin
+        if (line_granted && !locked && (first_req_go == '0 || first_pick[RequestLater])) begin
           line_turn_q <= LineW'(grant_index);
+        end
+        if (!locked && line_granted && (first_req_go == '0 || first_pick[RequestLater])) begin
+          later_wait <= '0;
+        end else if (!locked && later_can_go && !later_due) begin
+          later_wait <= later_wait + 1'b1;
         end
         if (item_beat[grant_index]) begin
           locked <= !item_last[grant_index];
