@@ -72,7 +72,6 @@ module bfh_verdict_buf #(
   localparam int unsigned BeatPtrW = BeatAddrW + 2;
   localparam int unsigned PktAddrW = $clog2(Cfg.HoldPackets);
   localparam int unsigned PktPtrW = PktAddrW + 1;
-  localparam int unsigned LoadW = $clog2(Cfg.HoldPackets * (MaxTextBlocks + 1) + 1);
   localparam int unsigned Channels = Cfg.Channels;
 
   // Descriptor fields kept per packet
@@ -349,58 +348,94 @@ module bfh_verdict_buf #(
 
   // STREAM ASSIGNMENT
   // A store goes to the store engine. A delivery follows an unfinished
-  // delivery of its channel, and otherwise takes a free stream, the one that
-  // has loaded it first, or queues on the stream with the fewest beats left.
+  // delivery of its channel on its stream. Otherwise it takes a free stream,
+  // the one that has loaded it first, or waits in the line's pool in decision
+  // order until a stream frees. A delivery whose channel already waits in the
+  // pool goes behind it there.
+  localparam int unsigned Pool = Engines;  // the pool's index in the late slot
+  localparam int unsigned LateW = $clog2(Engines + 1);
+
   logic  [ Engines-1:0]               late_here;
+  logic                               late_pool;  // a delivery on its way into the pool
   logic                               late_valid_q;  // disposition on its way to an engine
-  logic  [ EngineW-1:0]               late_engine_q;
+  logic  [   LateW-1:0]               late_engine_q;
   disp_t                              late_q;
-  logic  [ StreamW-1:0]               least_q;  // stream with the fewest beats left
   logic  [PktAddrW-1:0]               disp_id;
   logic  [   ChanW-1:0]               disp_chan;
-  logic  [ BlkCntW-1:0]               disp_blocks;
   logic                               disp_drop;
   logic                               disp_store;
   logic                               disp_deliver;
   logic  [Channels-1:0][ PktPtrW-1:0] own_count_q;  // unfinished deliveries of the channel
   logic  [Channels-1:0]               own_any_q;
   logic  [Channels-1:0][ StreamW-1:0] own_stream_q;
-  logic  [ Streams-1:0][   LoadW-1:0] left_q;  // beats left plus one per delivery
-  logic                               book_deliver_q;  // a delivery was assigned last cycle
+  logic  [Channels-1:0][ PktPtrW-1:0] pool_chan_q;  // deliveries of the channel in the pool
+  logic                               book_deliver_q;  // a delivery entered a stream last cycle
   logic  [   ChanW-1:0]               book_chan_q;
   logic  [ StreamW-1:0]               book_stream_q;
-  logic  [ BlkCntW-1:0]               book_blocks_q;
+  logic                               book_pool_q;  // a delivery entered the pool last cycle
+  logic                               book_from_pool_q;  // the stream entry came from the pool
+  logic  [   ChanW-1:0]               book_pool_chan_q;
   logic  [ Streams-1:0]               book_done_q;
-  logic  [ Streams-1:0]               book_beat_q;
   logic  [ Streams-1:0][   ChanW-1:0] book_done_chan_q;
   logic  [ Engines-1:0]               cur_valid_q;
   logic  [ Streams-1:0]               free;
+  logic  [ Streams-1:0]               open;  // no delivery held, the splitter maybe not empty
+  logic                               any_open;
+  logic  [ StreamW-1:0]               open_first;
   logic  [ Streams-1:0]               has_disp;  // loaded with the disposition's packet
   logic                               any_free;
   logic  [ StreamW-1:0]               free_first;
   logic  [ StreamW-1:0]               free_loaded;
   logic                               free_has;
-  logic  [ StreamW-1:0]               least;
+  logic                               disp_owned;
+  logic  [ StreamW-1:0]               disp_owner;
+  logic                               disp_pooled;  // to the pool
   logic  [ StreamW-1:0]               sel_stream;
   logic  [ Engines-1:0]               assign_to;
   logic  [ Engines-1:0]               eng_loaded;
   logic  [ Engines-1:0][PktAddrW-1:0] eng_loaded_id;
+  logic  [PktAddrW-1:0]               pool_head_q;
+  logic  [PktAddrW-1:0]               pool_tail_q;
+  logic  [ PktPtrW-1:0]               pool_count_q;
+  logic                               pool_busy;
+  logic  [   ChanW-1:0]               pool_chan;  // channel of the pool's oldest delivery
+  logic                               pool_owned;
+  logic  [ StreamW-1:0]               pool_owner;
+  logic                               pool_move;  // the oldest delivery leaves the pool
+  logic  [ StreamW-1:0]               pool_target;
+  logic                               arrive_late;  // this cycle's disposition takes the late slot
 
-  assign disp_id      = disp_i.pkt_id[PktAddrW-1:0];
-  assign disp_chan    = chan_q[disp_id];
-  assign disp_blocks  = blocks_q[disp_id];
-  assign disp_drop    = disp_valid_i && (disp_i.action == DISP_DROP);
-  assign disp_store   = disp_valid_i && (disp_i.action == DISP_STORE);
+  assign disp_id = disp_i.pkt_id[PktAddrW-1:0];
+  assign disp_chan = chan_q[disp_id];
+  assign disp_drop = disp_valid_i && (disp_i.action == DISP_DROP);
+  assign disp_store = disp_valid_i && (disp_i.action == DISP_STORE);
   assign disp_deliver = disp_valid_i && (disp_i.action == DISP_DELIVER);
+
+  // An entry of the cycle before is compared directly, because the counts
+  // take it a cycle late.
+  assign pool_busy = (pool_count_q != '0) || book_pool_q;
+  assign disp_owned = (book_deliver_q && book_chan_q == disp_chan) || own_any_q[disp_chan];
+  assign disp_owner = (book_deliver_q && book_chan_q == disp_chan) ? book_stream_q :
+      own_stream_q[disp_chan];
+  assign pool_chan = chan_q[pool_head_q];
+  assign pool_owned = (book_deliver_q && book_chan_q == pool_chan) || own_any_q[pool_chan];
+  assign pool_owner = (book_deliver_q && book_chan_q == pool_chan) ? book_stream_q :
+      own_stream_q[pool_chan];
 
   always_comb begin
     any_free    = 1'b0;
     free_first  = '0;
     free_loaded = '0;
     free_has    = 1'b0;
-    least       = '0;
+    any_open   = 1'b0;
+    open_first = '0;
     for (int k = Streams - 1; k >= 0; k--) begin
-      free[k] = !cur_valid_q[k] && !late_here[k] && src_idle_i[k];
+      open[k] = !cur_valid_q[k] && !late_here[k];
+      free[k] = open[k] && src_idle_i[k];
+      if (open[k]) begin
+        any_open   = 1'b1;
+        open_first = StreamW'(k);
+      end
       has_disp[k] = eng_loaded[k] && (eng_loaded_id[k] == disp_id) && load_valid_q[k] &&
           (load_id_q[k] == disp_id);
       if (free[k]) begin
@@ -412,21 +447,16 @@ module bfh_verdict_buf #(
         free_loaded = StreamW'(k);
       end
     end
-    for (int k = Streams - 1; k >= 0; k--) begin
-      if (left_q[k] <= left_q[least]) least = StreamW'(k);
-    end
-    if (book_deliver_q && book_chan_q == disp_chan) sel_stream = book_stream_q;
-    else if (own_any_q[disp_chan]) sel_stream = own_stream_q[disp_chan];
-    else if (free_has) sel_stream = free_loaded;
-    else if (any_free) sel_stream = free_first;
-    else sel_stream = least_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      least_q <= '0;
-    end else begin
-      least_q <= least;
+    disp_pooled = 1'b0;
+    sel_stream  = free_first;
+    if ((pool_chan_q[disp_chan] != '0) || (book_pool_q && book_pool_chan_q == disp_chan)) begin
+      disp_pooled = 1'b1;
+    end else if (disp_owned) begin
+      sel_stream = disp_owner;
+    end else if (pool_busy || !any_free) begin
+      disp_pooled = 1'b1;
+    end else if (free_has) begin
+      sel_stream = free_loaded;
     end
   end
 
@@ -434,9 +464,17 @@ module bfh_verdict_buf #(
     assign_to = '0;
     assign_to[StoreEngine] = disp_store;
     for (int k = 0; k < Streams; k++) begin
-      assign_to[k] = disp_deliver && (sel_stream == StreamW'(k));
+      assign_to[k] = disp_deliver && !disp_pooled && (sel_stream == StreamW'(k));
     end
   end
+
+  // The oldest pooled delivery goes to the stream of its channel, or to the
+  // lowest stream that holds no delivery, through the late slot in a cycle
+  // without a new delivery, which keeps one entry a cycle in the counts. It
+  // does not wait for that stream's splitter to empty, because it has waited
+  // already and the splitter takes its beats behind the last packet's.
+  assign pool_target = pool_owned ? pool_owner : open_first;
+  assign pool_move = (pool_count_q != '0) && !arrive_late && !disp_deliver && (pool_owned || any_open);
 
   // ENGINE QUEUES
   // Each engine holds its current disposition in a register and queues the
@@ -468,7 +506,7 @@ module bfh_verdict_buf #(
   for (genvar e = 0; e < Engines; e++) begin : g_queue
     disp_t waiting;  // head of the waiting list
 
-    assign late_here[e] = late_valid_q && (late_engine_q == EngineW'(e));
+    assign late_here[e] = late_valid_q && (late_engine_q == LateW'(e));
     assign idle[e] = !cur_valid_q[e] && !late_here[e];
     assign bypass[e] = assign_to[e] && idle[e];
     assign arrive[e] = late_here[e] || bypass[e];
@@ -513,23 +551,45 @@ module bfh_verdict_buf #(
     end
   end
 
+  // LATE SLOT
+  // A disposition that does not find its engine idle, and every pooled one,
+  // takes the late slot. In other cycles the pool's oldest delivery may use
+  // it to reach a stream.
+  disp_t pool_entry;
+
+  always_comb begin
+    arrive_late = disp_deliver && disp_pooled;
+    for (int e = 0; e < Engines; e++) begin
+      if (assign_to[e] && !idle[e]) arrive_late = 1'b1;
+    end
+    pool_entry        = '0;
+    pool_entry.pkt_id = PktIdW'(pool_head_q);
+    pool_entry.action = order_q[pool_head_q].action;
+    pool_entry.ticket = order_q[pool_head_q].ticket;
+    pool_entry.handle = order_q[pool_head_q].handle;
+  end
+
+  assign late_pool = late_valid_q && (late_engine_q == LateW'(Pool));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_valid_q  <= 1'b0;
       late_engine_q <= '0;
     end else begin
-      late_valid_q <= 1'b0;
+      late_valid_q <= arrive_late || pool_move;
+      if (disp_deliver && disp_pooled) begin
+        late_engine_q <= LateW'(Pool);
+      end else if (pool_move && !arrive_late) begin
+        late_engine_q <= LateW'(pool_target);
+      end
       for (int e = 0; e < Engines; e++) begin
-        if (assign_to[e] && !idle[e]) begin
-          late_valid_q  <= 1'b1;
-          late_engine_q <= EngineW'(e);
-        end
+        if (assign_to[e] && !idle[e]) late_engine_q <= LateW'(e);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    late_q <= disp_i;
+    late_q <= arrive_late ? disp_i : pool_entry;
     if (late_valid_q) order_q[late_id] <= late_order;
   end
 
@@ -541,6 +601,25 @@ module bfh_verdict_buf #(
       if (late_here[e] && cur_valid_q[e] && wait_count_q[e] != '0) begin
         link_q[wait_tail_q[e]] <= late_id;
       end
+    end
+    if (late_pool && pool_count_q != '0) link_q[pool_tail_q] <= late_id;
+  end
+
+  // POOL
+  // Deliveries that found no stream wait here in decision order.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_head_q  <= '0;
+      pool_tail_q  <= '0;
+      pool_count_q <= '0;
+    end else begin
+      if (pool_move) begin
+        pool_head_q <= (pool_count_q == PktPtrW'(1)) ? late_id : link_q[pool_head_q];
+      end else if (late_pool && pool_count_q == '0) begin
+        pool_head_q <= late_id;
+      end
+      if (late_pool) pool_tail_q <= late_id;
+      pool_count_q <= pool_count_q + PktPtrW'(late_pool) - PktPtrW'(pool_move);
     end
   end
 
@@ -693,30 +772,31 @@ module bfh_verdict_buf #(
     );
   end
 
-  // OWNERS AND WORK LEFT
-  // The counts take each cycle's assignments and packet ends a cycle late, to
-  // keep them off the disposition path. The assignment of the cycle before is
-  // compared directly, so a delivery never misses its channel's stream. A
-  // count that is a cycle late after a packet end can only send a delivery to
-  // the stream that has just finished its channel.
-
+  // OWNERS AND POOL COUNTS
+  // The counts take each cycle's entries and packet ends a cycle late, to
+  // keep them off the disposition path. The entry of the cycle before is
+  // compared directly, so a delivery never misses its channel's stream or
+  // its place in the pool. A count that is a cycle late after a packet end can
+  // only send a delivery to the stream that has just finished its channel.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       book_deliver_q   <= 1'b0;
       book_chan_q      <= '0;
       book_stream_q    <= '0;
-      book_blocks_q    <= '0;
+      book_pool_q      <= 1'b0;
+      book_pool_chan_q <= '0;
+      book_from_pool_q <= 1'b0;
       book_done_q      <= '0;
-      book_beat_q      <= '0;
       book_done_chan_q <= '0;
     end else begin
-      book_deliver_q <= disp_deliver;
-      book_chan_q    <= disp_chan;
-      book_stream_q  <= sel_stream;
-      book_blocks_q  <= disp_blocks;
+      book_deliver_q   <= (disp_deliver && !disp_pooled) || pool_move;
+      book_chan_q      <= (disp_deliver && !disp_pooled) ? disp_chan : pool_chan;
+      book_stream_q    <= (disp_deliver && !disp_pooled) ? sel_stream : pool_target;
+      book_pool_q      <= disp_deliver && disp_pooled;
+      book_from_pool_q <= pool_move;
+      book_pool_chan_q <= disp_chan;
       for (int k = 0; k < Streams; k++) begin
         book_done_q[k]      <= eng_done[k];
-        book_beat_q[k]      <= eng_take[k] && !eng_empty[k];
         book_done_chan_q[k] <= eng_chan[k];
       end
     end
@@ -727,7 +807,7 @@ module bfh_verdict_buf #(
       own_count_q  <= '0;
       own_any_q    <= '0;
       own_stream_q <= '0;
-      left_q       <= '0;
+      pool_chan_q  <= '0;
     end else begin
       for (int c = 0; c < Channels; c++) begin
         logic [PktPtrW-1:0] count;
@@ -740,13 +820,10 @@ module bfh_verdict_buf #(
           if (book_done_q[k] && book_done_chan_q[k] == ChanW'(c)) count = count - 1'b1;
         end
         own_count_q[c] <= count;
-        own_any_q[c]   <= (count != '0);
-      end
-      for (int k = 0; k < Streams; k++) begin
-        left_q[k] <= left_q[k] +
-            ((book_deliver_q && book_stream_q == StreamW'(k)) ?
-             LoadW'(book_blocks_q) + LoadW'(1) : '0) -
-            LoadW'(book_beat_q[k]) - LoadW'(book_done_q[k]);
+        own_any_q[c] <= (count != '0);
+        pool_chan_q[c] <= pool_chan_q[c] +
+            PktPtrW'(book_pool_q && book_pool_chan_q == ChanW'(c)) -
+            PktPtrW'(book_deliver_q && book_from_pool_q && book_chan_q == ChanW'(c));
       end
     end
   end
