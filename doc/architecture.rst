@@ -238,18 +238,23 @@ A delivery takes a stream when its disposition arrives:
 * Any other delivery takes a free stream, one with no unfinished delivery
   whose deliver splitter is empty (``src_idle``). Among free streams the one
   that has the packet loaded wins (below), and otherwise the lowest.
-* With no stream free it queues on the stream with the fewest beats left,
-  counted as the unsent beats plus one of each unfinished delivery given to
-  it.
+* With no stream free, or while older deliveries wait, it waits in the line's
+  pool, in decision order. A delivery of a channel that waits in the pool
+  joins it there. The pool's oldest delivery goes to its channel's stream, or
+  to the lowest stream that holds no delivery, without waiting for that
+  stream's splitter to empty, in a cycle without a new delivery.
 
 The streams therefore never hold deliveries of one channel, and stores never
 hold a delivery. A short packet right behind a long packet of another channel
 takes a free stream, and so does a packet of a third channel behind a long
 packet and a second packet of the long packet's channel, which queues behind
-the long one. A delivery queues behind a packet of another channel only while
-all three streams hold deliveries of three other channels. That takes output
-backpressure or a busy output, because a line brings a long packet no faster
-than one stream sends it.
+the long one. A delivery waits behind packets of other channels only while
+all three streams hold deliveries of three other channels, or while older
+deliveries wait in the pool. That takes output backpressure or a busy output,
+because a line brings a long packet no faster than one stream sends it. The
+pool keeps the line's deliveries in decision order across the streams, so a
+record that another line's packets wait for by their tickets is not passed
+by later ones.
 
 An idle store engine loads the oldest packet that has no disposition yet, and
 the free streams load the oldest three, one each, a stream keeping its packet
@@ -597,6 +602,9 @@ boundaries. Between messages it grants in this order:
    became ready in the same cycle go by source: line A stream 0 first, then
    the other line streams, the lead lane and the due turn.
 2. Later messages of line packets, round robin over the six line streams.
+   Once they have let two first messages pass while one of them could go,
+   their turn falls due and queues with the first messages, so a backlog of
+   short packets cannot hold a long packet back.
 3. The short and long lanes, when no line message can go.
 
 A source goes only when its head carries its channel's next ticket, and one
@@ -610,15 +618,16 @@ messages takes a turn for it as well.
 A first message of a line packet therefore waits for the message in progress
 at the output and then only for what became ready before it: the first
 messages of at most five other packets, one per other line stream, one lead
-lane message and one message of the due turn, seven in all. The later messages
+lane message and one message of each of the two due turns, eight in all. The later messages
 of a long packet never hold it, and a packet that took a free stream meets
 nothing else, because a stream counts as free only once its splitter is
-empty. A later message of a line packet waits for the message in progress, the
-first messages and at most one later message of each other line stream. The
-throughput mix has messages of at most two beats, so there a first message
-waits at most 2 + 7 x 2 = 16 beats. A lead lane message, and a due turn, wait at
-most for the message in progress and the seven first messages ready before
-them.
+empty. A later message of a line packet waits for the message in progress,
+for two first messages until its turn falls due and then for the first
+messages ready before that, and for at most one later message of each other
+line stream. The throughput mix has messages of at most two beats, so there a first
+message waits at most 2 + 8 x 2 = 18 beats. A lead lane message, and a due
+turn, wait at most for the message in progress and the eight first messages
+ready before them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -704,7 +713,7 @@ A drain item waits for three things, each of which makes progress:
 An item that has not started holds nothing, so within a lane the head item
 holds the items behind it only while it waits for the first two. The drain's
 turn falls due after two line messages and then waits at most for the message
-in progress and seven first messages, the lead lane's head waits only for
+in progress and eight first messages, the lead lane's head waits only for
 those, and the long lane gets the drain's turn after two short-lane
 messages. The pipeline model checks this argument at its
 size, with both lanes and the session-reset store path, but with one release

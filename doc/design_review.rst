@@ -461,11 +461,12 @@ Protocol models.
        delivery. Deliveries have three streams, and a delivery takes a free
        stream, one with no unfinished delivery and an empty deliver splitter
        (``src_idle``). Only with all three holding deliveries of three other
-       channels does it queue, on the stream with the fewest beats left. The
-       latency row names that case. The plaintext RAM is split into two banks
-       by beat parity, so the four engines need no RAM copies.
+       channels does it wait, in the line's pool in decision order, and the
+       first stream to hold no delivery takes the oldest. The latency row
+       names that case. The plaintext RAM is split into two banks by beat
+       parity, so the four engines need no RAM copies.
      - verdict_buf unit test, phases behind stores, behind two long
-       deliveries under backpressure and fewest beats left; top-level
+       deliveries under backpressure and three streams busy; top-level
        ``latency_mixed``, ``latency_streams``
    * - V2
      - The draft latency row excused the rest of packets that arrived earlier,

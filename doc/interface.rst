@@ -405,9 +405,10 @@ boundaries.
   leaving. The lead lane's messages queue with the first messages, and so does
   the turn of the short and long lanes once it falls due, after they have let
   two line messages pass. First messages leave in the order in which they are
-  ready. Later messages of line packets go next, and the short and long lanes
-  take the output when no line message can go. Their turn goes to the short
-  lane, unless the long lane has let two short-lane messages pass.
+  ready. Later messages of line packets go next, and their turn queues with
+  the first messages once they have let two first messages pass. The short and
+  long lanes take the output when no line message can go. Their turn goes to
+  the short lane, unless the long lane has let two short-lane messages pass.
 
 A record released while every earlier record of its channel has left starts
 reading at once when its lane is idle. Otherwise its first read waits at most
@@ -1090,10 +1091,10 @@ wait until the first of the two ends, up to four cycles per gap it releases.
        beat, not counting the cycles in which the output carries messages of other
        records that were there before the packet's first message was ready: the
        message in progress, of any length, and first messages of other packets,
-       lead lane messages and a due turn of the short and long lanes that were
-       ready before it, at most one from each other source. The limit holds while
-       at most two packets of other channels that arrived before it on its line
-       are still leaving
+       lead lane messages and the due turns of the short and long lanes and of
+       later line messages that were ready before it, at most one from each other
+       source. The limit holds while at most two packets of other channels that
+       arrived before it on its line are still leaving
      - minimum and maximum over the throughput run
    * - peer fill
      - 8 cycles from the fill's verdict to the first released beat, for a fill of a

@@ -692,7 +692,7 @@ Review findings
        behind two 1400-byte stores, and behind two 1400-byte deliveries of two
        other channels whose streams are held back: its first beat leaves within
        two cycles of its disposition. With three streams busy a fourth delivery
-       does not queue behind a long packet
+       waits in the pool and does not queue behind a long packet
      - verdict_buf unit test, ``latency_streams``
      -
    * - V2

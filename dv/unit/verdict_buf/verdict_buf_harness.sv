@@ -727,9 +727,9 @@ module verdict_buf_harness #(
       fail($sformatf("delivery behind two held deliveries waited %0d cycles", wait_cycles));
     $display("MEASURE verdict_buf %s delivery behind two stores or two held deliveries: first beat within %0d cycles of its disposition",
              Name, wait_cycles);
-    // Three streams busy: the fourth queues on the stream with the fewest
-    // beats left, not behind a long packet.
-    run_directed("fewest_left", '{1400, 1400, 200, 40}, '{5, 6, 8, 7},
+    // Three streams busy: the fourth waits in the pool and takes the first
+    // stream that frees, not one behind a long packet.
+    run_directed("three_busy", '{1400, 1400, 200, 40}, '{5, 6, 8, 7},
                  '{DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER}, 30, '{0, 1}, wait_cycles);
     if (wait_cycles < 0) fail("fourth delivery queued behind a long packet");
 
