@@ -242,7 +242,7 @@ A delivery takes a stream when its disposition arrives:
   pool, in decision order. A delivery of a channel that waits in the pool
   joins it there. The pool's oldest delivery goes to its channel's stream, or
   to the lowest stream that holds no delivery, without waiting for that
-  stream's splitter to empty, in a cycle without a new delivery.
+  stream's splitter to empty, in a cycle without a disposition.
 
 The streams therefore never hold deliveries of one channel, and stores never
 hold a delivery. A short packet right behind a long packet of another channel

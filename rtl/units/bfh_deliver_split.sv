@@ -109,7 +109,7 @@ module bfh_deliver_split #(
   assign now_index = msg_index;
   assign now_cursor = cursor;
   assign data_start = in_body ? data_cursor : data_cursor + PosW'(2);
-  assign advance = !out_valid || out_ready_i;
+  assign advance = item_room;
 
   // WINDOW BYTES
   always_comb begin
@@ -355,48 +355,74 @@ module bfh_deliver_split #(
   end
 
   // OUTPUT REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid <= 1'b0;
-    end else if (emit) begin
-      out_valid <= 1'b1;
-    end else if (out_ready_i) begin
-      out_valid <= 1'b0;
-    end
-  end
+  // Items leave through a skid buffer, so the action select sees a
+  // registered ready and not the grant of deliver's arbiter. A beat's payload
+  // is chosen by the kind in the window and not by the action, so the action
+  // select drives a few bits instead of the whole beat.
+  typedef struct packed {
+    logic                beat;
+    logic [BeatW-1:0]    data;
+    logic [KeepW-1:0]    keep;
+    logic                last;
+    user_t               user;
+    logic [TicketW-1:0]  ticket;
+    logic                rec_end;
+    logic                pkt_end;
+    logic                error;
+  } item_t;
 
-  // The item fields load whenever the register is free, and out_valid says
-  // whether they hold an item. A beat's payload is chosen by the kind in the
-  // window and not by the action, so the action select drives a few bits
-  // instead of the whole beat.
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      out_beat_o            <= (action == ACT_MARKER) || (action == ACT_EMIT);
-      out_last_o            <= (action == ACT_MARKER) || (next_body == '0);
-      out_ticket_o          <= hdr.ticket;
-      out_rec_end_o         <= emit_rec_end;
-      out_pkt_end_o         <= (action == ACT_MARKER) || (action == ACT_END) ||
-          ((action == ACT_DROP) && win_last[0]) || ((action == ACT_EMIT) && packet_end);
-      out_error_o           <= emit_error;
-      out_user_o.kind       <= hdr.kind;
-      out_user_o.line       <= hdr.line;
-      out_user_o.channel    <= hdr.channel;
-      out_user_o.seq        <= hdr.seq;
-      out_user_o.msg_index  <= (hdr.kind != KIND_DATA) ? '0 : now_index;
-      out_user_o.time_stamp <= hdr.time_stamp;
-      if (hdr.kind != KIND_DATA) begin
-        out_keep_o <= '1;
-        out_data_o <= {hdr.seq_aux, hdr.seq};
-      end else begin
-        // Wire byte j goes to tdata[8j+7:8j].
-        out_keep_o <= ~(KeepW'('1) << take);
-        for (int j = 0; j < KeepW; j++) begin
-          out_data_o[8*j+:8] <= (PosW'(j) < take) ? win_bytes[PosW'(32'(data_start)+j)] : 8'h00;
-        end
+  item_t item_d;
+  item_t item_q;
+  logic  item_room;
+
+  always_comb begin
+    item_d.beat            = (action == ACT_MARKER) || (action == ACT_EMIT);
+    item_d.last            = (action == ACT_MARKER) || (next_body == '0);
+    item_d.ticket          = hdr.ticket;
+    item_d.rec_end         = emit_rec_end;
+    item_d.pkt_end         = (action == ACT_MARKER) || (action == ACT_END) ||
+        ((action == ACT_DROP) && win_last[0]) || ((action == ACT_EMIT) && packet_end);
+    item_d.error           = emit_error;
+    item_d.user.kind       = hdr.kind;
+    item_d.user.line       = hdr.line;
+    item_d.user.channel    = hdr.channel;
+    item_d.user.seq        = hdr.seq;
+    item_d.user.msg_index  = (hdr.kind != KIND_DATA) ? '0 : now_index;
+    item_d.user.time_stamp = hdr.time_stamp;
+    if (hdr.kind != KIND_DATA) begin
+      item_d.keep = '1;
+      item_d.data = {hdr.seq_aux, hdr.seq};
+    end else begin
+      // Wire byte j goes to tdata[8j+7:8j].
+      item_d.keep = ~(KeepW'('1) << take);
+      for (int j = 0; j < KeepW; j++) begin
+        item_d.data[8*j+:8] = (PosW'(j) < take) ? win_bytes[PosW'(32'(data_start)+j)] : 8'h00;
       end
     end
   end
 
+  bfh_skid #(
+      .T(item_t)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (emit),
+      .in_ready_o (item_room),
+      .in_data_i  (item_d),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready_i),
+      .out_data_o (item_q)
+  );
+
+  assign out_beat_o    = item_q.beat;
+  assign out_data_o    = item_q.data;
+  assign out_keep_o    = item_q.keep;
+  assign out_last_o    = item_q.last;
+  assign out_user_o    = item_q.user;
+  assign out_ticket_o  = item_q.ticket;
+  assign out_rec_end_o = item_q.rec_end;
+  assign out_pkt_end_o = item_q.pkt_end;
+  assign out_error_o   = item_q.error;
   assign out_valid_o = out_valid;
   assign idle_o = !out_valid && !hold_valid && (win_valid == 2'b00) && !started && !discard &&
       !in_valid_i;

@@ -470,11 +470,11 @@ module bfh_verdict_buf #(
 
   // The oldest pooled delivery goes to the stream of its channel, or to the
   // lowest stream that holds no delivery, through the late slot in a cycle
-  // without a new delivery, which keeps one entry a cycle in the counts. It
+  // without a disposition, which keeps one entry a cycle in the counts. It
   // does not wait for that stream's splitter to empty, because it has waited
   // already and the splitter takes its beats behind the last packet's.
   assign pool_target = pool_owned ? pool_owner : open_first;
-  assign pool_move = (pool_count_q != '0) && !arrive_late && !disp_deliver && (pool_owned || any_open);
+  assign pool_move   = (pool_count_q != '0) && !disp_valid_i && (pool_owned || any_open);
 
   // ENGINE QUEUES
   // Each engine holds its current disposition in a register and queues the
@@ -489,6 +489,7 @@ module bfh_verdict_buf #(
   logic   [ Engines-1:0]               hand_valid;
   disp_t  [ Engines-1:0]               hand;
   logic   [ Engines-1:0]               eng_done;
+  logic   [ Engines-1:0]               eng_held_done;  // packet end of a held disposition
   logic   [ Engines-1:0]               eng_take;
   logic   [ Engines-1:0]               eng_empty;
   logic   [ Engines-1:0][   ChanW-1:0] eng_chan;
@@ -512,8 +513,9 @@ module bfh_verdict_buf #(
     assign arrive[e] = late_here[e] || bypass[e];
     assign hand_valid[e] = cur_valid_q[e] || arrive[e];
     assign hand[e] = cur_valid_q[e] ? cur_q[e] : late_here[e] ? late_q : disp_i;
-    assign pop[e] = cur_valid_q[e] && eng_done[e] && (wait_count_q[e] != '0);
-    assign push[e] = late_here[e] && cur_valid_q[e] && !(eng_done[e] && (wait_count_q[e] == '0));
+    assign pop[e] = cur_valid_q[e] && eng_held_done[e] && (wait_count_q[e] != '0);
+    assign push[e] = late_here[e] && cur_valid_q[e] &&
+        !(eng_held_done[e] && (wait_count_q[e] == '0));
 
     always_comb begin
       waiting        = '0;
@@ -532,7 +534,7 @@ module bfh_verdict_buf #(
       end else begin
         if (!cur_valid_q[e]) begin
           cur_valid_q[e] <= arrive[e] && !eng_done[e];
-        end else if (eng_done[e]) begin
+        end else if (eng_held_done[e]) begin
           cur_valid_q[e] <= (wait_count_q[e] != '0) || late_here[e];
         end
         if (pop[e]) begin
@@ -547,7 +549,7 @@ module bfh_verdict_buf #(
 
     always_ff @(posedge clk_i) begin
       if (pop[e]) cur_q[e] <= waiting;
-      else if (!(cur_valid_q[e] && !eng_done[e])) cur_q[e] <= late_here[e] ? late_q : disp_i;
+      else if (!(cur_valid_q[e] && !eng_held_done[e])) cur_q[e] <= late_here[e] ? late_q : disp_i;
     end
   end
 
@@ -766,6 +768,9 @@ module bfh_verdict_buf #(
         .out_empty_o  (eng_empty[e]),
         .take_o       (eng_take[e]),
         .done_o       (eng_done[e]),
+        .held_valid_i (cur_valid_q[e] || late_here[e]),
+        .held_id_i    (cur_valid_q[e] ? cur_q[e].pkt_id[PktAddrW-1:0] : late_id),
+        .done_held_o  (eng_held_done[e]),
         .loaded_o     (eng_loaded[e]),
         .loaded_id_o  (eng_loaded_id[e]),
         .channel_o    (eng_chan[e])

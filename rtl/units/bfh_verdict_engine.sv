@@ -40,9 +40,13 @@ module bfh_verdict_engine #(
     output logic                           out_valid_o,
     input  logic                           out_ready_i,
     output src_beat_t                      out_o,
-    output logic                           out_empty_o,  // packet without text
-    output logic                           take_o,       // a beat or an empty packet leaves
-    output logic                           done_o,       // the packet's last beat leaves
+    output logic                           out_empty_o,   // packet without text
+    output logic                           take_o,        // a beat or an empty packet leaves
+    output logic                           done_o,        // the packet's last beat leaves
+    // The same for a disposition held in a register, without the arriving one
+    input  logic                           held_valid_i,
+    input  logic      [      PktAddrW-1:0] held_id_i,
+    output logic                           done_held_o,
     output logic                           loaded_o,
     output logic      [      PktAddrW-1:0] loaded_id_o,
     output logic      [bfh_pkg::ChanW-1:0] channel_o
@@ -252,11 +256,16 @@ module bfh_verdict_engine #(
   end
 
   assign out_empty_o = empty_pkt;
-  assign take_o      = out_take;
-  assign done_o      = done;
-  assign loaded_o    = pkt_valid_q;
+  assign take_o = out_take;
+  assign done_o = done;
+
+  // The packet end of a held disposition does not depend on the arriving
+  // one, which keeps the engine lists of bfh_verdict_buf off that path.
+  assign done_held_o = loaded_q && held_valid_i && (held_id_i == pkt_q) && !desc_want_o &&
+      (empty_pkt || beat_valid || through_direct) && out_ready_i && out_last;
+  assign loaded_o = pkt_valid_q;
   assign loaded_id_o = pkt_q;
-  assign channel_o   = head_q.channel;
+  assign channel_o = head_q.channel;
 
   // The fetch count keeps the queue from overflowing, checked below. The
   // action and the handle are the owner's.
@@ -286,6 +295,8 @@ module bfh_verdict_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    loaded_q |-> BeatPtrW'(fetch_cnt_q) <= BeatPtrW'(head_blocks_q))
   else $error("bfh_verdict_engine: fetched past the packet");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_held_o |-> done)
+  else $error("bfh_verdict_engine: packet end of a held disposition without the packet end");
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !desc_want_o)
   else $error("bfh_verdict_engine: beat offered while the packet is reloaded");
 `endif

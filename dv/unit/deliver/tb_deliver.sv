@@ -608,9 +608,9 @@ module tb_deliver;
     for (int s = 0; s < Sources; s++) measure_latency(s, 10, latency[s]);
     measure_latency(0, 40, latency_long);
     $display(
-        "MEASURE deliver source_to_output cycles A0 %0d A1 %0d B0 %0d B1 %0d short %0d long %0d lead %0d (10-byte message)",
-        latency[0], latency[1], latency[2], latency[3], latency[Short], latency[Long],
-        latency[Lead]);
+        "MEASURE deliver source_to_output cycles A %0d %0d %0d B %0d %0d %0d short %0d long %0d lead %0d (10-byte message)",
+        latency[0], latency[1], latency[2], latency[3], latency[4], latency[5], latency[Short],
+        latency[Long], latency[Lead]);
     $display("MEASURE deliver source_to_output cycles %0d (40-byte message, back-to-back beats)",
              latency_long);
 
@@ -618,8 +618,8 @@ module tb_deliver;
     // messages leaves from the other: it waits only for the message in progress.
     measure_behind_long(0, 1, behind[0]);
     measure_behind_long(1, 0, behind[1]);
-    measure_behind_long(2, 3, behind[2]);
-    measure_behind_long(0, 3, behind[3]);
+    measure_behind_long(3, 5, behind[2]);
+    measure_behind_long(0, 4, behind[3]);
     $display("MEASURE deliver behind_long cycles %0d %0d %0d %0d (short packet behind a long one, less the beats of the message in progress)",
              behind[0], behind[1], behind[2], behind[3]);
     foreach (behind[i]) begin
