@@ -588,7 +588,9 @@ one for each drain lane (``DrainLanes``: short, long and lead). Each source spli
 messages, and every message starts on a beat boundary and ends with ``tlast``.
 A splitter holds two beats of its source in a window, and a beat that finds the
 window full waits in an input register, so the ready to the source is a
-register. A zero-message packet produces no beat.
+register. Its items leave through a two-entry skid buffer, so its own select
+sees a registered ready and not the arbiter's grant. A zero-message packet
+produces no beat.
 
 A message is never interrupted: the arbiter switches sources only at message
 boundaries. Between messages it grants in this order:

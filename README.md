@@ -109,8 +109,10 @@ encrypted build only:
 - reorder buffer of 2048 cells with per-channel chains, exhaustion handling at
   `LOW_WATER`, and a per-channel drain with a short and a long lane, so one
   channel's backlog delays only that channel
-- message splitting with per-channel tickets across four sources (two lines and
-  two drain lanes), framing checks
+- three release streams per line beside a store engine, dispositions taken in
+  any order, and message splitting with per-channel tickets across the line
+  streams and the drain lanes, where a packet's first message goes ahead of the
+  later messages of packets already leaving; framing checks
 - AXI4-Lite registers, per-channel 48-bit counters, per-line error counters,
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
@@ -126,7 +128,7 @@ design. Each row names the make target that measured it.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | throughput | both lines at 25 Gb/s of back-to-back 128-byte frames while replies arrive at 5 Gb/s, nothing dropped | 24.88 and 24.84 Gb/s on lines A and B, 4.70 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput` |
-| latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 811 in-order packets (21 with seed 3, 22 with a 100-cycle server delay, 21 with a 40 us server delay); 91 for a short packet behind a 1400-byte packet of another channel (known issue) | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short`, `make top-throughput_round_trip`, `make top-latency_mixed` |
+| latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 811 in-order packets (21 with seed 3, 22 with a 100-cycle server delay, 21 with a 40 us server delay); 14 to 21 over 78 in-order packets with short packets right behind 1400-byte packets of another channel | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short`, `make top-throughput_round_trip`, `make top-latency_mixed` |
 | peer fill | within 8 cycles of the fill's verdict | 3 to 4 cycles by the port-side method of the specification, 5 while another channel drains a 40 us backlog, 2 right after another channel released 400 packets | `make top-throughput`, `make top-timing`, `make top-drain_backlog`, `make top-drain_queue` |
 | retransmission request | within 32 cycles of the wait timer expiring | at most 23 cycles, counted from the last input beat of the gap-opening copy plus the peer wait, so the verdict latency is included | `make top-timing` |
 | reorder storage | packets above a gap held for a 40 us round trip at full line rate without stalling other channels | one channel at 15 of 16 line slots with a 40 us server delay: backlog peak 865 of 2048 cells, other channels' latency 16 to 21 cycles, no MAC FIFO overflow | `make top-drain_backlog` |
@@ -144,7 +146,7 @@ they carry no tag:
 | target | measured | make target |
 |---|---|---|
 | throughput | 24.84 and 24.86 Gb/s on lines A and B, 4.69 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput_clear` |
-| latency | minimum 10, maximum 13 over 814 in-order packets (13 with a 100-cycle server delay, 14 with a 40 us server delay); 89 for a short packet behind a 1400-byte packet of another channel (known issue) | `make top-throughput_clear`, `make top-throughput_short_clear`, `make top-throughput_round_trip_clear`, `make top-latency_mixed_clear` |
+| latency | minimum 10, maximum 13 over 814 in-order packets (13 with a 100-cycle server delay, 14 with a 40 us server delay); 9 to 11 over 78 in-order packets with short packets right behind 1400-byte packets of another channel | `make top-throughput_clear`, `make top-throughput_short_clear`, `make top-throughput_round_trip_clear`, `make top-latency_mixed_clear` |
 | peer fill | 3 cycles, 3 while another channel drains a 40 us backlog, 1 right after another channel released 400 packets | `make top-timing_clear`, `make top-drain_backlog_clear`, `make top-drain_queue_clear` |
 | retransmission request | at most 13 cycles | `make top-throughput_clear`, `make top-timing_clear` |
 | reorder storage | 40 us server delay with texts of two cells: backlog peak 1730 of 2048 cells, other channels' latency 10 to 13 cycles, no MAC FIFO overflow | `make top-drain_backlog_clear` |
@@ -297,12 +299,23 @@ The missed targets and the proofs not decided are listed below.
 
 None of these is a data corruption or a hang.
 
-- The `latency_mixed` and `latency_mixed_clear` top-level tests fail. A line's
-  plaintext leaves in arrival order, so a short in-order packet right behind a
-  1400-byte packet of another channel on the same line leaves 88 to 91 cycles
-  after its last input beat (89 on the clear build), against the 24-cycle target.
-  Meeting it needs a second release stream per line. The tests stay in and are
-  reported as known failures.
+- The `random_clear.3` top-level test fails. A line whose verdict buffer is full
+  holds back the final text block of a copy whose last beat it has already
+  taken, so that copy's verdict comes about 170 cycles later, against the
+  specification's 24 cycles, and the other line's later copy wins. The same seed
+  fills line B's buffer with the earlier design too, but line A's as well, and
+  the test passed by that timing. The parser would have to take a frame's last
+  beat only with credits for the text blocks it completes.
+- The requirements name the message in progress at the output as the latency
+  target's only condition. The specification's Targets add two: first messages
+  of other packets, lead lane messages and the two due turns that were ready
+  before the packet's first message leave ahead of it, at most one from each
+  other source, which no design with one output avoids when two first messages
+  are ready together; and the target holds only while at most two packets of
+  other channels of the packet's line are still leaving, because a line has
+  three release streams and a packet is not interrupted.
+- The peer-fill row of the specification does not yet allow for first messages
+  that were ready before the fill's own (design review V3).
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
   released), and the latency and peer-fill targets do not hold then. The
