@@ -294,8 +294,8 @@ streams round robin. The engines cost no plaintext RAM beyond the 4 KiB and one
 more 64 x 172 descriptor RAM per line. The flops are the disposition table (64
 x 25 bits), the engine links (64 x 6), the per-packet channel, blocks and flags
 (64 x 14), the per-channel owners (32 x 8) and four engines, each with a loaded
-descriptor and a four-beat queue (about 770 each). Synthesis counts 6,732
-registers for the verdict buffer, against 3,250 with one stream.
+descriptor and a four-beat queue (about 770 each), and the pool. Synthesis
+counts 6,940 registers for the verdict buffer, against 3,250 with one stream.
 
 Sequencing core
 ---------------

@@ -191,12 +191,12 @@ alone with the port delays of `syn/bfh.sdc`.
 | `bfh_key_store` | 25,403 | 5,252 | 10 | +664.6 | +504.0 |
 | `bfh_aes_ctr` | 127,938 | 8,203 | 0 | +581.5 | +294.2 |
 | `bfh_ghash` | 42,324 | 3,308 | 0 | +527.7 | +543.3 |
-| `bfh_verdict_buf` | 12,591 | 3,250 | 7 | +473.2 | +390.3 |
+| `bfh_verdict_buf` | 32,769 | 6,940 | 10 | +104.2 | +65.5 |
 | `bfh_seq_arb` | 62,592 | 13,998 | 0 | +28.8 | +54.1 |
 | `bfh_gap_mgr` | 97,091 | 16,015 | 0 | +143.5 | +172.7 |
 | `bfh_retx_if` | 16,974 | 3,895 | 0 | +449.9 | +245.7 |
 | `bfh_reorder` | 85,136 | 19,981 | 58 | +61.3 | +148.7 |
-| `bfh_deliver` | 30,136 | 6,896 | 0 | +81.7 | +452.3 |
+| `bfh_deliver` | 77,612 | 17,250 | 0 | +94.5 | +300.7 |
 | `bfh_csr` | 87,151 | 20,992 | 0 | +345.6 | +419.9 |
 
 The full top misses 333 MHz (see Known issues). Each unit meets alone, with at
