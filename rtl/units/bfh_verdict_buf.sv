@@ -688,12 +688,14 @@ module bfh_verdict_buf #(
   assign eng_ready = {store_ready_i, src_ready_i};
 
   // A free stream keeps the packet that it was given while that packet is
-  // still offered, and the packets that no free stream holds go to the free
-  // streams that hold none, lowest first, so a packet is not loaded twice.
+  // still offered. The other free streams take the packets that none keeps,
+  // in order from the lowest, so a packet is not loaded twice.
   logic [Engines-1:0]               load_valid;
   logic [Engines-1:0][PktAddrW-1:0] load_id;
   logic [Engines-1:0]               load_valid_q;
   logic [Engines-1:0][PktAddrW-1:0] load_id_q;
+  logic [Streams-1:0]               keep;
+  logic [Streams-1:0]               kept;  // offered packet that a stream keeps
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -706,33 +708,44 @@ module bfh_verdict_buf #(
   end
 
   always_comb begin
-    logic [Streams-1:0] offer_held;
-    logic [Streams-1:0] stream_holds;
-    load_valid = '0;
-    load_id    = '0;
-    offer_held = '0;
-    stream_holds = '0;
-    load_valid[StoreEngine] = ahead_valid[0];
-    load_id[StoreEngine]    = ahead_id[0];
+    keep = '0;
+    kept = '0;
     for (int k = 0; k < Streams; k++) begin
       for (int c = 0; c < Streams; c++) begin
-        if (free[k] && load_valid_q[k] && ahead_valid[c] && load_id_q[k] == ahead_id[c] &&
-            !offer_held[c] && !stream_holds[k]) begin
-          offer_held[c]   = 1'b1;
-          stream_holds[k] = 1'b1;
-          load_valid[k]   = 1'b1;
-          load_id[k]      = ahead_id[c];
+        if (free[k] && load_valid_q[k] && ahead_valid[c] && load_id_q[k] == ahead_id[c]) begin
+          keep[k] = 1'b1;
+          kept[c] = 1'b1;
         end
       end
     end
+  end
+
+  always_comb begin
+    int rank;
+    int pick;
+    rank                    = 0;
+    pick                    = 0;
+    load_valid              = '0;
+    load_id                 = '0;
+    load_valid[StoreEngine] = ahead_valid[0];
+    load_id[StoreEngine]    = ahead_id[0];
     for (int k = 0; k < Streams; k++) begin
-      for (int c = 0; c < Streams; c++) begin
-        if (free[k] && !stream_holds[k] && ahead_valid[c] && !offer_held[c]) begin
-          offer_held[c]   = 1'b1;
-          stream_holds[k] = 1'b1;
-          load_valid[k]   = 1'b1;
-          load_id[k]      = ahead_id[c];
+      if (keep[k]) begin
+        load_valid[k] = 1'b1;
+        load_id[k]    = load_id_q[k];
+      end else if (free[k]) begin
+        // The rank-th offered packet that no stream keeps
+        pick = 0;
+        for (int c = 0; c < Streams; c++) begin
+          if (ahead_valid[c] && !kept[c]) begin
+            if (pick == rank) begin
+              load_valid[k] = 1'b1;
+              load_id[k]    = ahead_id[c];
+            end
+            pick = pick + 1;
+          end
         end
+        rank = rank + 1;
       end
     end
   end
