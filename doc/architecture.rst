@@ -54,7 +54,7 @@ Units
    * - ``bfh_verdict_buf``
      - 2
      - 4 KiB plaintext hold per line until verdict and disposition, then
-       deliver, store or drop.
+       deliver on three release streams, store or drop.
    * - ``bfh_seq_arb``
      - 1
      - Per-channel sequencing, the single event pipeline that changes
@@ -72,8 +72,8 @@ Units
        drain.
    * - ``bfh_deliver``
      - 1
-     - Four sources (two lines, two drain lanes) with their own message
-       splitters, ticket check per channel, output tagging.
+     - Nine sources (three streams of each line, three drain lanes) with
+       their own message splitters, ticket check per channel, output tagging.
    * - ``bfh_csr``
      - 1
      - AXI4-Lite registers, flow table, counters, interrupts, key staging.
@@ -114,17 +114,23 @@ only where the receiver always accepts.
    * - ``arb_verdict_t``
      - verdict_buf to seq_arb
      - valid/ready
-     - One per packet in line order. A failed packet has ``pass`` low.
+     - One per packet in line order, named by ``pkt_id``, the packet's slot
+       in its verdict buffer. A failed packet has ``pass`` low.
    * - ``disp_t``
      - seq_arb to verdict_buf
      - valid
-     - DROP, DELIVER with a ticket, or STORE with a packet handle. In order per
-       line.
+     - DROP, DELIVER with a ticket, or STORE with a packet handle, named by
+       the verdict's ``pkt_id``. At most one per cycle and line, in any
+       order within a line.
    * - ``src_beat_t``
-     - verdict_buf, the two reorder drain lanes to deliver
+     - the three streams of each verdict_buf, the drain lanes to deliver
      - valid/ready
      - Carries ``item_hdr_t`` on every beat. ``rec_last`` ends the ticketed
        record.
+   * - ``src_idle``
+     - deliver to verdict_buf, per line stream
+     - level
+     - Set while the stream's splitter holds nothing.
    * - ``store_beat_t``
      - verdict_buf to reorder writer
      - valid/ready
@@ -208,6 +214,88 @@ A reply is recognised by the block's unicast address and port and is tagged
 line R. The merge marks each beat with its port, so a frame of the reply MAC
 that is not a reply is dropped at the header decision (``NOT_REPLY``) and
 never reaches the flow lookup.
+
+Verdict buffer
+~~~~~~~~~~~~~~
+
+A packet takes the next of 64 descriptor slots at its START and the next beats
+of a 256-beat plaintext ring as its text is written. The slot index is the
+packet's ``pkt_id`` in its verdict report and in its disposition. Credits go
+back to the parser as slots and beats are freed.
+
+Dispositions can arrive in any order. A drop only marks its packet finished.
+A store goes to the store engine, which writes stores to the line's port of the
+reorder writer one at a time, in decision order. A delivery goes to one of
+three release streams, and each stream reads its deliveries out one at a time,
+in the order in which it was given them. Each stream is a source of its own at
+``bfh_deliver``, and all four engines run side by side.
+
+A delivery takes a stream when its disposition arrives:
+
+* A delivery of a channel that has an unfinished delivery on one stream goes
+  to that stream, behind it. It would wait for the earlier one's ticket on any
+  stream, and on the same stream it holds no other.
+* Any other delivery takes a free stream, one with no unfinished delivery
+  whose deliver splitter is empty (``src_idle``). Among free streams the one
+  that has the packet loaded wins (below), and otherwise the lowest.
+* With no stream free, or while older deliveries wait, it waits in the line's
+  pool, in decision order. A delivery of a channel that waits in the pool
+  joins it there. The pool's oldest delivery goes to its channel's stream, or
+  to the lowest stream that holds no delivery, without waiting for that
+  stream's splitter to empty, in a cycle without a disposition.
+
+The streams therefore never hold deliveries of one channel, and stores never
+hold a delivery. A short packet right behind a long packet of another channel
+takes a free stream, and so does a packet of a third channel behind a long
+packet and a second packet of the long packet's channel, which queues behind
+the long one. A delivery waits behind packets of other channels only while
+all three streams hold deliveries of three other channels, or while older
+deliveries wait in the pool. That takes output backpressure or a busy output,
+because a line brings a long packet no faster than one stream sends it. The
+pool keeps the line's deliveries in decision order across the streams, so a
+record that another line's packets wait for by their tickets is not passed
+by later ones.
+
+An idle store engine loads the oldest packet that has no disposition yet, and
+the free streams load the oldest three, one each, a stream keeping its packet
+while that packet waits. An engine reads the packet's descriptor
+and fetches its plaintext beats into a four-beat queue as they are written, and
+a beat written while the queue is empty goes straight to the output. A
+disposition that finds its packet loaded on the engine it takes sends the
+first beat in its arrival cycle. A disposition for a busy engine reaches it a
+cycle later, which keeps the engine lists off the disposition path, and a packet
+that is not loaded when it reaches the head of its engine has its first beat
+out three cycles later: the descriptor read, the first fetch and the beat.
+
+Slots and beats are freed in line order. A free pointer passes a finished
+packet once its plaintext is fully written, one packet per cycle, and returns
+its beat credits and its packet credit. The oldest packet's beats are freed as
+they leave, as with a single stream, so that a long packet does not hold its
+whole space to its end. A finished packet behind an unfinished one keeps its
+space until the older one finishes. The oldest packet always
+finishes without more space, because its verdict needed every block of it and
+its disposition depends on no later packet of the line. A parked verdict keeps
+the space behind its packet until its disposition arrives. With 128-byte
+frames at 25 Gb/s a line brings one packet of four text beats every 15.8
+cycles, so the 64 slots and 256 beats hold about 1,000 cycles of such traffic
+before the parser holds the MAC back.
+
+The plaintext sits in two banks by beat parity, each 128 x 128 with one read
+port, so the four engines share two read ports. An engine asks for its next
+beat in the bank that holds it, and each bank serves one engine a cycle, round
+robin. An engine that sends at full rate reads the banks alternately, so two
+engines can both run at full rate. That is all the line needs: the output takes
+at most one beat a cycle from all line sources, the writer one beat a cycle,
+and a stream whose message is not at the output stops reading once its queue
+is full. A third hungry engine lowers each to two beats in three cycles until
+one queue fills. The descriptor RAM has two copies: copy 0 serves the verdict
+report and the store engine, the report first, and copy 1 serves the three
+streams round robin. The engines cost no plaintext RAM beyond the 4 KiB and one
+more 64 x 172 descriptor RAM per line. The flops are the disposition table (64
+x 25 bits), the engine links (64 x 6), the per-packet channel, blocks and flags
+(64 x 14), the per-channel owners (32 x 8) and four engines, each with a loaded
+descriptor and a four-beat queue (about 770 each), and the pool. Synthesis
+counts 6,940 registers for the verdict buffer, against 3,250 with one stream.
 
 Sequencing core
 ---------------
@@ -495,17 +583,53 @@ marker each, and the ops between the room flag and the pool.
 Deliver and ordering
 --------------------
 
-``bfh_deliver`` has four sources: verdict buffer A, verdict buffer B and the
-two drain lanes. Each source splits packets into messages, and every message
-starts on a beat boundary and ends with ``tlast``. A splitter holds two beats
-of its source in a window, and a beat that finds the window full waits in an
-input register, so the ready to the source is a register. A zero-message packet
-produces no beat. The arbiter switches sources only at message boundaries.
-The lines go first. After the drain has let two line messages pass, it gets
-the next turn. A drain turn goes to the short lane, unless the long lane has
-let two short-lane messages pass. A line message therefore waits for at most
-one drain message. The end of a record that has no beat takes a turn like a
-message, so ``drain_done`` carries at most one record per cycle.
+``bfh_deliver`` has a source for each release stream of each line (six) and
+one for each drain lane (``DrainLanes``: short, long and lead). Each source splits packets into
+messages, and every message starts on a beat boundary and ends with ``tlast``.
+A splitter holds two beats of its source in a window, and a beat that finds the
+window full waits in an input register, so the ready to the source is a
+register. Its items leave through a two-entry skid buffer, so its own select
+sees a registered ready and not the arbiter's grant. A zero-message packet
+produces no beat.
+
+A message is never interrupted: the arbiter switches sources only at message
+boundaries. Between messages it grants in this order:
+
+1. First messages. A line source's head is a first message when it is the
+   first message of a packet, or the end of a packet without messages. The
+   lead lane's head is always a first message. The turn of the short and long
+   lanes joins them once it is due, which is when those lanes have let two
+   line messages pass while one of them had a message that could go. First
+   messages are granted in the order in which they became ready. Those that
+   became ready in the same cycle go by source: line A stream 0 first, then
+   the other line streams, the lead lane and the due turn.
+2. Later messages of line packets, round robin over the six line streams.
+   Once they have let two first messages pass while one of them could go,
+   their turn falls due and queues with the first messages, so a backlog of
+   short packets cannot hold a long packet back.
+3. The short and long lanes, when no line message can go.
+
+A source goes only when its head carries its channel's next ticket, and one
+that cannot go holds nothing back. The turn of the short and long lanes goes
+to the short lane, unless the long lane has let two short-lane messages pass.
+The end of a record that has no beat takes a turn like a message, so
+``drain_done`` carries at most one record per cycle. A packet end of the lead
+lane is reported as ``drain_part`` (Drain), and a packet of that lane without
+messages takes a turn for it as well.
+
+A first message of a line packet therefore waits for the message in progress
+at the output and then only for what became ready before it: the first
+messages of at most five other packets, one per other line stream, one lead
+lane message and one message of each of the two due turns, eight in all. The later messages
+of a long packet never hold it, and a packet that took a free stream meets
+nothing else, because a stream counts as free only once its splitter is
+empty. A later message of a line packet waits for the message in progress,
+for two first messages until its turn falls due and then for the first
+messages ready before that, and for at most one later message of each other
+line stream. The throughput mix has messages of at most two beats, so there a first
+message waits at most 2 + 8 x 2 = 18 beats. A lead lane message, and a due
+turn, wait at most for the message in progress and the eight first messages
+ready before them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -513,7 +637,9 @@ in decision order, and the arbiter starts a record only when its ticket is the
 channel's next. A run keeps its ticket until its last beat, also while the
 long lane reads other channels between its packets. When a record from either
 lane ends, deliver reports ``drain_done``, so that ``bfh_seq_arb`` decrements
-the channel's pending count and the drain releases the channel's lane.
+the channel's pending count and the drain releases the channel's lane. The two
+streams of a line never hold deliveries of one channel (Verdict buffer), so a
+delivery that waits for its ticket holds only its own stream.
 
 A channel with a pending drain record never gets a direct delivery. An
 in-order packet is stored and released alone, and so are the first packet of a
@@ -543,12 +669,17 @@ Flow control
    * - Verdict buffer to seq_arb
      - valid/ready, one event per cycle over all sources.
    * - seq_arb to verdict buffer, reorder, gap_mgr
-     - valid only, always accepted in order.
+     - valid only, always accepted. Dispositions of one line may arrive out of
+       line order.
    * - seq_arb events to the drain
      - An event other than a follow-up waits while the marker room flag is
        clear. Follow-ups never wait. Runs need no room.
-   * - Verdict buffer and drain lanes to deliver
+   * - Verdict buffer streams and drain lanes to deliver
      - valid/ready per source, output ``tready`` from the host.
+   * - Verdict buffer store engine to reorder writer
+     - valid/ready, stores in decision order.
+   * - Deliver to verdict buffer streams
+     - ``src_idle`` level per stream, for the stream assignment.
    * - Drain items to a lane
      - An item waits while its channel has an undelivered record in the other
        lane. The long lane holds one item per channel.
@@ -558,33 +689,45 @@ Flow control
 Deadlock freedom
 ----------------
 
-Decisions are made in order per line, and each verdict buffer releases its
-packets in the same order. Tickets follow decision order. A direct delivery is
-given only while its channel has no drain record pending, so a direct delivery
-waits only for older direct deliveries, of its own channel or ahead of it in
-its verdict buffer. The oldest direct delivery is therefore at the head of its
-verdict buffer with the channel's next ticket, and direct deliveries always
-make progress. Stores and drops leave their verdict buffers without help from
-``bfh_deliver``, because each store already holds its space.
+Each verdict buffer gives a delivery to a stream and a store to its store
+engine when the disposition arrives, and each engine releases its packets in
+that order, which is decision order. Tickets follow decision order too. A
+direct delivery is given only while its channel has no drain record pending,
+so it waits only for older direct deliveries of its own channel, on either
+line, and for the deliveries ahead of it on its stream, which are all older.
+The oldest unfinished direct delivery therefore has nothing ahead of it on its
+stream and holds its channel's next ticket, so direct deliveries always make
+progress. Stores finish without help from ``bfh_deliver``, because each
+already holds its space and the store engine waits for nothing else. Drops
+need no engine. The argument uses decision order only, so it holds while
+parked verdicts make a line's dispositions arrive out of line order. Freeing
+in line order can keep a finished packet's space behind an unfinished one, but
+the oldest packet needs no more space to finish.
 
 A drain item waits for three things, each of which makes progress:
 
 - its channel's older direct deliveries, which progress as above,
 - a cell that is not yet written, whose store was decided before the run was
-  released and is ahead of any blocked delivery in its verdict buffer,
+  released and waits only for older stores on its store engine,
 - before it starts, a record of its channel in the other lane, which that
   lane finishes because a started item waits only for the first two.
 
 An item that has not started holds nothing, so within a lane the head item
-holds the items behind it only while it waits for the first two. The arbiter gives each drain lane a turn after two messages of
-the sources ahead of it. The pipeline model checks this argument at its size,
-with both lanes and the session-reset store path.
+holds the items behind it only while it waits for the first two. The drain's
+turn falls due after two line messages and then waits at most for the message
+in progress and eight first messages, the lead lane's head waits only for
+those, and the long lane gets the drain's turn after two short-lane
+messages. The pipeline model checks this argument at its
+size, with both lanes and the session-reset store path, but with one release
+stream per verdict buffer that releases in line order. The streams, the store
+engine and out-of-order dispositions rest on the argument above and on the
+verdict buffer's unit test.
 
 This rule is the reason why the session-reset packet and a resynchronising
 packet after a flush are stored rather than delivered directly. A direct
 delivery behind its own channel's drain records could hold up a verdict
-buffer whose later packet another lane's head waits for, while the drain
-records sit behind that head.
+buffer stream whose later packet another lane's head waits for, while the
+drain records sit behind that head.
 
 Key rotation
 ------------
@@ -639,10 +782,14 @@ RAMs
      - Unit
      - Size
      - Ports
-   * - Plaintext hold
+   * - Plaintext hold, two banks by beat parity
      - verdict_buf (x2)
-     - 256 x 128
-     - 1R1W
+     - 2 x 128 x 128
+     - 1R1W each
+   * - Descriptors, two copies
+     - verdict_buf (x2)
+     - 2 x 64 x 172
+     - 1R1W each
    * - Key slots
      - key_store (one copy per line)
      - 64 x about 830
@@ -676,10 +823,13 @@ Budgets
 -------
 
 Latency is counted in cycles after the last input beat, for a 128-byte frame
-in order with an idle output. The target is at most 24 cycles as a maximum over
-the throughput run, where a packet can also wait for one message of another
-channel. The idle path must therefore stay at 21 or below, and messages in the
-throughput mix at two beats or fewer.
+in order with an idle output. The target is at most 24 cycles, not counting
+the wait for the messages already at the output when the packet's first
+message is ready: the message in progress and the first messages ready before
+it (Deliver and ordering). The idle path must stay at 21 or below. A packet
+behind a longer packet of another channel on its line takes a free release
+stream, so that packet's length adds nothing beyond its message in progress,
+while at most two packets of other channels of its line are still leaving.
 
 .. list-table::
    :header-rows: 1

@@ -399,9 +399,16 @@ boundaries.
   channel's records in the other lane have left.
 * A record released while its channel has no record waiting in the drain
   starts at once in a lane that is idle and that no queued record waits for.
-* At the output the lines go first, and the drain gets a message after every
-  two line messages. That turn goes to the short lane, unless the long lane
-  has let two short-lane messages pass.
+* At the output each line has three release streams, so up to three packets
+  of one line can leave at once, interleaved at message boundaries. The first
+  message of a line packet goes ahead of the later messages of packets already
+  leaving. The lead lane's messages queue with the first messages, and so does
+  the turn of the short and long lanes once it falls due, after they have let
+  two line messages pass. First messages leave in the order in which they are
+  ready. Later messages of line packets go next, and their turn queues with
+  the first messages once they have let two first messages pass. The short and
+  long lanes take the output when no line message can go. Their turn goes to
+  the short lane, unless the long lane has let two short-lane messages pass.
 
 A record released while every earlier record of its channel has left starts
 reading at once when its lane is idle. Otherwise its first read waits at most
@@ -529,6 +536,10 @@ Message output
 --------------
 
 Each record of a channel leaves as one or more messages on the message port.
+A message is never interrupted: no beat of another message leaves between its
+first and its last beat, except that a reset abandons the message in progress.
+Records interleave only at message boundaries (see Release order across
+channels).
 
 * A data packet leaves as its messages in order. Each message starts on a new beat,
   carries only its body bytes (the length prefix is removed) with ``tkeep`` set for
@@ -1077,7 +1088,13 @@ wait until the first of the two ends, up to four cycles per gap it releases.
      - MAC FIFO high-water mark and overflow count over the run
    * - latency
      - 24 cycles from the last input beat of an in-order packet to its first message
-       beat
+       beat, not counting the cycles in which the output carries messages of other
+       records that were there before the packet's first message was ready: the
+       message in progress, of any length, and first messages of other packets,
+       lead lane messages and the due turns of the short and long lanes and of
+       later line messages that were ready before it, at most one from each other
+       source. The limit holds while at most two packets of other channels that
+       arrived before it on its line are still leaving
      - minimum and maximum over the throughput run
    * - peer fill
      - 8 cycles from the fill's verdict to the first released beat, for a fill of a
