@@ -44,62 +44,63 @@ module bfh_deliver_split #(
   } action_e;
 
   // WINDOW
-  logic    [        1:0]            win_valid;
-  logic    [        1:0][BeatW-1:0] win_data;
-  hdr_t                             win_hdr                                     [          2];
-  logic    [        1:0]            win_last;
-  logic    [        1:0]            win_rec_last;
-  logic    [        7:0]            win_bytes                                   [WindowBytes];
+  logic      [        1:0]            win_valid;
+  logic      [        1:0][BeatW-1:0] win_data;
+  hdr_t                               win_hdr                                     [          2];
+  logic      [        1:0]            win_last;
+  logic      [        1:0]            win_rec_last;
+  logic      [        7:0]            win_bytes                                   [WindowBytes];
 
   // PACKET STATE
-  logic                             started;
-  logic    [   LenW-1:0]            remain;  // text bytes from the cursor on
-  logic    [MsgCntW-1:0]            msg_index;
-  logic    [   PosW-1:0]            cursor;
+  logic                               started;
+  logic      [   LenW-1:0]            remain;  // text bytes from the cursor on
+  logic      [MsgCntW-1:0]            msg_index;
+  logic      [   PosW-1:0]            cursor;
   // Copy of the cursor for the byte select of the output beat, which keeps
   // that wide select off the cursor that the action select reads.
   (* keep *)
-  logic    [   PosW-1:0]            data_cursor;
-  logic    [   PosW-1:0]            data_start;
-  logic                             in_body;
-  logic    [   LenW-1:0]            body_left;
-  logic                             discard;
+  logic      [   PosW-1:0]            data_cursor;
+  logic      [   PosW-1:0]            data_start;
+  logic                               in_body;
+  logic      [   LenW-1:0]            body_left;
+  logic                               discard;
 
   // INPUT REGISTER
-  logic                             hold_valid;
-  src_beat_t                        hold_beat;
-  logic                             feed_valid;  // next beat after the window
-  src_beat_t                        feed_beat;
-  logic                             win_room;
+  logic                               hold_valid;
+  src_beat_t                          hold_beat;
+  logic                               feed_valid;  // next beat after the window
+  src_beat_t                          feed_beat;
+  logic                               win_room;
 
   // OUTPUT REGISTER
-  logic                             out_valid;
-  logic                             advance;
+  logic                               out_valid;
+  logic                               advance;
 
   // ACTION
-  action_e                          action;
-  hdr_t                             hdr;
-  logic    [   LenW-1:0]            now_remain;
-  logic    [MsgCntW-1:0]            now_index;
-  logic    [   PosW-1:0]            now_cursor;
-  logic    [       15:0]            length;
-  logic    [   PosW-1:0]            start;
-  logic    [   PosW-1:0]            take;  // body bytes in this beat
-  logic    [   PosW-1:0]            used;  // window bytes consumed
-  logic    [     PosW:0]            reach;
-  logic    [   LenW-1:0]            body_total;
-  logic    [     LenW:0]            msg_end;  // window byte after the message
-  logic                             msg_held;  // message ends inside the window
-  logic    [   LenW-1:0]            next_body;
-  logic    [   LenW-1:0]            next_remain;
-  logic    [MsgCntW-1:0]            next_index;
-  logic    [     PosW:0]            next_cursor;
-  logic                             packet_end;
-  logic    [        1:0]            drop;
-  logic                             emit;
-  logic                             emit_rec_end;
-  logic                             emit_error;
-  logic                             accept;
+  action_e                            action;
+  hdr_t                               hdr;
+  logic      [   LenW-1:0]            now_remain;
+  logic      [MsgCntW-1:0]            now_index;
+  logic      [   PosW-1:0]            now_cursor;
+  logic      [       15:0]            length;
+  logic      [   PosW-1:0]            start;
+  logic      [   PosW-1:0]            take;  // body bytes in this beat
+  logic      [   PosW-1:0]            used;  // window bytes consumed
+  logic      [     PosW:0]            reach;
+  logic      [   LenW-1:0]            body_total;
+  logic      [     LenW:0]            msg_end;  // window byte after the message
+  logic                               msg_held;  // message ends inside the window
+  logic      [   LenW-1:0]            next_body;
+  logic      [   LenW-1:0]            next_remain;
+  logic      [MsgCntW-1:0]            next_index;
+  logic      [     PosW:0]            next_cursor;
+  logic                               packet_end;
+  logic      [        1:0]            drop;
+  logic                               emit;
+  logic                               emit_rec_end;
+  logic                               emit_error;
+  logic                               accept;
+  logic                               item_room;
 
   // The cursor and the message index return to zero with the packet state,
   // so they need no select on started, which would sit ahead of the window
@@ -114,8 +115,8 @@ module bfh_deliver_split #(
   // WINDOW BYTES
   always_comb begin
     for (int i = 0; i < KeepW; i++) begin
-      win_bytes[i]         = win_data[0][BeatW-1-8*i-:8];
-      win_bytes[KeepW+i]   = win_valid[1] ? win_data[1][BeatW-1-8*i-:8] : 8'h00;
+      win_bytes[i]       = win_data[0][BeatW-1-8*i-:8];
+      win_bytes[KeepW+i] = win_valid[1] ? win_data[1][BeatW-1-8*i-:8] : 8'h00;
     end
     for (int i = 2 * KeepW; i < WindowBytes; i++) begin
       win_bytes[i] = 8'h00;
@@ -360,34 +361,33 @@ module bfh_deliver_split #(
   // is chosen by the kind in the window and not by the action, so the action
   // select drives a few bits instead of the whole beat.
   typedef struct packed {
-    logic                beat;
-    logic [BeatW-1:0]    data;
-    logic [KeepW-1:0]    keep;
-    logic                last;
-    user_t               user;
-    logic [TicketW-1:0]  ticket;
-    logic                rec_end;
-    logic                pkt_end;
-    logic                error;
+    logic               beat;
+    logic [BeatW-1:0]   data;
+    logic [KeepW-1:0]   keep;
+    logic               last;
+    user_t              user;
+    logic [TicketW-1:0] ticket;
+    logic               rec_end;
+    logic               pkt_end;
+    logic               error;
   } item_t;
 
   item_t item_d;
   item_t item_q;
-  logic  item_room;
 
   always_comb begin
-    item_d.beat            = (action == ACT_MARKER) || (action == ACT_EMIT);
-    item_d.last            = (action == ACT_MARKER) || (next_body == '0);
-    item_d.ticket          = hdr.ticket;
-    item_d.rec_end         = emit_rec_end;
+    item_d.beat = (action == ACT_MARKER) || (action == ACT_EMIT);
+    item_d.last = (action == ACT_MARKER) || (next_body == '0);
+    item_d.ticket = hdr.ticket;
+    item_d.rec_end = emit_rec_end;
     item_d.pkt_end         = (action == ACT_MARKER) || (action == ACT_END) ||
         ((action == ACT_DROP) && win_last[0]) || ((action == ACT_EMIT) && packet_end);
-    item_d.error           = emit_error;
-    item_d.user.kind       = hdr.kind;
-    item_d.user.line       = hdr.line;
-    item_d.user.channel    = hdr.channel;
-    item_d.user.seq        = hdr.seq;
-    item_d.user.msg_index  = (hdr.kind != KIND_DATA) ? '0 : now_index;
+    item_d.error = emit_error;
+    item_d.user.kind = hdr.kind;
+    item_d.user.line = hdr.line;
+    item_d.user.channel = hdr.channel;
+    item_d.user.seq = hdr.seq;
+    item_d.user.msg_index = (hdr.kind != KIND_DATA) ? '0 : now_index;
     item_d.user.time_stamp = hdr.time_stamp;
     if (hdr.kind != KIND_DATA) begin
       item_d.keep = '1;
@@ -414,15 +414,15 @@ module bfh_deliver_split #(
       .out_data_o (item_q)
   );
 
-  assign out_beat_o    = item_q.beat;
-  assign out_data_o    = item_q.data;
-  assign out_keep_o    = item_q.keep;
-  assign out_last_o    = item_q.last;
-  assign out_user_o    = item_q.user;
-  assign out_ticket_o  = item_q.ticket;
+  assign out_beat_o = item_q.beat;
+  assign out_data_o = item_q.data;
+  assign out_keep_o = item_q.keep;
+  assign out_last_o = item_q.last;
+  assign out_user_o = item_q.user;
+  assign out_ticket_o = item_q.ticket;
   assign out_rec_end_o = item_q.rec_end;
   assign out_pkt_end_o = item_q.pkt_end;
-  assign out_error_o   = item_q.error;
+  assign out_error_o = item_q.error;
   assign out_valid_o = out_valid;
   assign idle_o = !out_valid && !hold_valid && (win_valid == 2'b00) && !started && !discard &&
       !in_valid_i;

@@ -411,6 +411,10 @@ module bfh_verdict_buf #(
   assign disp_store = disp_valid_i && (disp_i.action == DISP_STORE);
   assign disp_deliver = disp_valid_i && (disp_i.action == DISP_DELIVER);
 
+  // Loads registered for the disposition compare
+  logic [Engines-1:0]               load_valid_q;
+  logic [Engines-1:0][PktAddrW-1:0] load_id_q;
+
   // An entry of the cycle before is compared directly, because the counts
   // take it a cycle late.
   assign pool_busy = (pool_count_q != '0) || book_pool_q;
@@ -692,8 +696,6 @@ module bfh_verdict_buf #(
   // in order from the lowest, so a packet is not loaded twice.
   logic [Engines-1:0]               load_valid;
   logic [Engines-1:0][PktAddrW-1:0] load_id;
-  logic [Engines-1:0]               load_valid_q;
-  logic [Engines-1:0][PktAddrW-1:0] load_id_q;
   logic [Streams-1:0]               keep;
   logic [Streams-1:0]               kept;  // offered packet that a stream keeps
 
