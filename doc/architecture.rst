@@ -415,8 +415,9 @@ The cell data sits in one single-port RAM of 2048 x 512 bits. Each line writer
 gathers four beats into a cell, and the drain reads a whole cell, so each
 writer needs at most one access in four cycles. Writer A and writer B each own
 one slot in four, the drain owns the other two, and the drain may take a slot
-that a writer leaves unused. The first read of a newly released short item may
-take a writer's slot, because each writer stages two cells.
+that a writer leaves unused. The first read of an item that starts straight
+from the list pipeline may take a writer's slot, because each writer stages
+two cells.
 
 A link RAM chains the cells of each channel in sequence order, and a packet is
 a run of cells named by its first cell (its handle). A written flag per cell is
@@ -430,9 +431,16 @@ after that, so there is no initialisation sweep after reset. A detached run
 becomes a drain item of its channel, and its cells are freed as they are read.
 Loss and session-reset markers are drain items too. A flush detaches the whole
 chain as a discard run, which frees each cell once it is written and outputs
-nothing. When the free cells fall below the low-water mark, the reorder asks
+nothing.
+
+The reorder keeps its own count of the cells not yet reserved. It starts at
+2048, loses the cells of every store as its list op arrives (``bfh_seq_arb``
+gives them in the op, the figure it takes from its own reservation), and gains
+every cell freed. It is therefore the free cells less those of decided stores
+not yet written. When it falls below the low-water mark, the reorder asks
 ``bfh_seq_arb`` to declare the lowest gap of the channel holding the most cells
-LOST.
+LOST. The compare is registered, so a request is raised in the second cycle
+after the store op that takes the count below the mark.
 
 Drain
 ~~~~~
@@ -448,7 +456,7 @@ runs therefore never runs out of items, however many runs it holds.
 An item is short when it is a marker, or a run or discard run of at most four
 cells (``ShortCells``), and long otherwise. ``bfh_seq_arb`` gives the cells of
 every run in its list op, from the cells it keeps per gap entry for the
-segment above the gap, above the highest gap, or of the single packet. Two
+segment above the gap, above the highest gap, or of the single packet. Three
 lanes read the items out, each with its own walk engine, cell queue and
 deliver source:
 
@@ -459,33 +467,72 @@ deliver source:
   boundaries. A channel whose item has not yet read its first packet is fresh.
   When fresh channels and others wait, the lane alternates between the two
   groups, round robin within each, one packet per turn.
+- The lead lane takes only items that start straight from the list pipeline
+  (below) and reads the first packet of a run, or a marker. The rest of the
+  run moves to its channel's slot in the long lane.
 
-A channel has records in at most one lane at a time. An item starts only when
-no record of its channel that the other lane started is still undelivered,
+A channel's records are read in one lane at a time. An item starts only when
+no record of its channel that another lane started is still undelivered,
 which the drain counts per channel from the start of the record until
-``drain_done``. Discard runs output nothing and are not counted. Both lanes
-therefore deliver a channel's records in ticket order, and a lane never holds
-an item at its output that waits for the other lane.
+``drain_done``. A run that the lead lane starts counts as one record, which
+the long lane ends. Discard runs output nothing and are not counted. Every
+lane therefore delivers a channel's records in ticket order, and a lane never
+holds an item at its output that waits for another lane.
 
 A released item whose channel has nothing queued and no undelivered record in
-either lane starts straight from the list pipeline. It takes the short lane
-when it is short, that lane is idle and no queued short item waits for it, and
-otherwise the long lane when that lane is idle. Its first read goes out in the
-cycle of the release decision, in any slot, and a marker leaves a cycle after
-its start. A long run released while the long lane is busy takes its channel's
-slot at once. Items pushed onto the lists are written a cycle later, and the
-drain pops no channel in the cycle it pushes onto it, which keeps the release
-decision off the list updates. A channel with a pop in flight is not popped
-again until its popped item has reached its lane. Each lane's round-robin
-pick is registered as a candidate a cycle ahead of its pop and checked
-against its request again when it pops, which keeps the search off the list
+any lane starts straight from the list pipeline, in the first of these that
+fits:
+
+1. the short lane, when the item is short, that lane is idle and no queued
+   short item waits for it,
+2. the long lane, when that lane is idle, as a turn that starts at once,
+3. the lead lane, when that lane is idle and the item is a run or a marker,
+4. otherwise a run or discard run takes its long-lane slot as a fresh item,
+   and a short item is queued.
+
+Its first read goes out in the cycle of the release decision, in any slot,
+and a marker leaves a cycle after its start. Items pushed onto the lists are
+written a cycle later, and the drain pops no channel in the cycle it pushes
+onto it, which keeps the release decision off the list updates. A channel with
+a pop in flight is not popped again until its popped item has reached its
+lane. Each lane's round-robin pick is registered as a candidate a cycle ahead
+of its pop, together with the head item reference of the picked channel, and
+checked against its request again when it pops. The item RAMs are therefore
+read at an address taken from registers, and the search stays off the list
 reads. The pick ignores pushes, and a candidate is held through a push onto
 its channel, so a release chain that pushes every second cycle does not drop
 it. A queued item that finds its lane idle therefore leaves the lists a cycle
 after its request appears, or two cycles while its channel's release chain is
-still pushing, and a backlog keeps a candidate ready for the lane. The lanes share the drain's two slots, the short lane first. A cell
-read returns its data, its cell link and, for a packet's first cell, its
-descriptor and packet link to the lane that issued it.
+still pushing, and a backlog keeps a candidate ready for the lane.
+
+When the lead lane has read the first packet of a run that goes on, the rest
+takes its channel's long-lane slot with the next packet's handle, the run's
+last handle and its ticket, and is not fresh. The slot's turns may start once
+the lead lane has handed that packet's last beat to deliver. The long lane
+then reads ahead but shows the turn's cells to deliver only after deliver has
+reported the end of the lead lane's packet (``drain_part``), so two sources
+never hold messages of one record at once. Deliver reports the end of every
+packet and marker that it takes from the lead lane, a zero-message packet
+included, one report a cycle. The next packet of the run then reaches deliver
+in the cycle after that report.
+
+A cell read returns its data, its cell link and, for a packet's first cell,
+its descriptor and packet link to the lane that issued it. The lanes share the
+drain's two slots in four. A first read of an item that starts straight from
+the list pipeline goes first and may take a writer's slot, then the lead
+lane reads, then the short lane, then the long lane. Two slots in four carry
+eight beats in four cycles against the one beat a cycle of the output, so a
+granted lane's two-cell queue stays ahead of its output. A writer that lost
+its slot to a first read is served first in the next drain slot that no
+other first read takes, and each writer stages two cells, so the write is
+only delayed.
+
+A released item of a channel that has nothing in the drain waits for a lane
+only when the lead lane is busy as well, which takes a release of another
+channel less than one packet time earlier while the short and long lanes were
+busy. It then waits for the rest of that packet in the lead lane. A lead lane
+item whose channel still has an older direct delivery in a verdict buffer
+waits at deliver for it, and an item behind it in the lead lane waits too.
 
 Only markers need room. ``bfh_seq_arb`` takes no new event while fewer than 80
 marker entries are free (``MarkerReserve``), and the follow-up steps of the
@@ -550,8 +597,16 @@ Flow control
    * - Verdict buffer and drain lanes to deliver
      - valid/ready per source, output ``tready`` from the host.
    * - Drain items to a lane
-     - An item waits while its channel has an undelivered record in the other
-       lane. The long lane holds one item per channel.
+     - An item waits while its channel has an undelivered record in another
+       lane. The long lane holds one item per channel. The lead lane holds one
+       packet or marker.
+   * - Long lane to deliver, rest of a run that the lead lane started
+     - The turn's cells wait in the lane until deliver reports the end of the
+       lead lane's packet.
+   * - Deliver to drain and seq_arb
+     - ``drain_done`` at each record end from a drain lane and ``drain_part``
+       at each packet or marker end from the lead lane, valid only, at most
+       one of each a cycle.
    * - gap_mgr to retx_if to request MAC
      - valid/ready, paced.
 
@@ -572,13 +627,18 @@ A drain item waits for three things, each of which makes progress:
 - its channel's older direct deliveries, which progress as above,
 - a cell that is not yet written, whose store was decided before the run was
   released and is ahead of any blocked delivery in its verdict buffer,
-- before it starts, a record of its channel in the other lane, which that
-  lane finishes because a started item waits only for the first two.
+- before it starts, a record of its channel in another lane, which that
+  lane finishes because a started item waits only for the first two,
+- for the rest of a run in the long lane, the end of the run's first packet
+  in the lead lane, which waits only for the first two.
 
 An item that has not started holds nothing, so within a lane the head item
-holds the items behind it only while it waits for the first two. The arbiter gives each drain lane a turn after two messages of
-the sources ahead of it. The pipeline model checks this argument at its size,
-with both lanes and the session-reset store path.
+holds the items behind it only while it waits for the first two. A long-lane
+turn that waits for the lead lane holds the long lane's output, and the lead
+lane's packet does not wait for the long lane. The arbiter gives each drain
+lane a turn after two messages of the sources ahead of it. The pipeline model
+checks this argument at its size, with the short lane, the long-lane slots and
+the session-reset store path. It has no lead lane.
 
 This rule is the reason why the session-reset packet and a resynchronising
 packet after a flush are stored rather than delivered directly. A direct
@@ -707,15 +767,20 @@ throughput mix at two beats or fewer.
      - Figure
    * - Peer fill
      - The copy that fills a channel's lowest gap has its first output beat
-       within 8 cycles of its verdict. For a zero-message fill the limit applies
-       to the first released packet or marker, counted from the later of the
-       verdict and the write of that packet's first cell. This holds when the
-       channel had no drain record pending, a lane for the released item was
-       idle, and no other record's message was at the output. The drain then
-       issues its RAM read in the cycle of the release decision, taking a
-       writer's slot if needed, to leave a cycle for a same-cycle line A
-       event. Another record's message at the output adds its beats, as for
-       the latency target.
+       within 8 cycles of its verdict. A fill of a channel with nothing
+       pending in the drain leaves directly like an in-order packet, and the
+       run that it uncovers follows it through the drain. For a zero-message
+       fill the limit applies to the first released packet or marker, counted
+       from the later of the verdict and the write of that packet's first
+       cell. That record starts in a lane in the cycle of the release decision
+       whatever the other channels hold (Drain), and its first read goes out
+       in that cycle, taking a writer's slot if needed, to leave a cycle for a
+       same-cycle line A event. Its first beat reaches deliver two cycles
+       after the list op. Its own channel's earlier records and the message in
+       progress at the output add their time, and so do the messages that
+       deliver's turn order (Deliver and ordering) puts ahead of it. A release of another
+       channel into the lead lane less than one packet time earlier, while
+       the short and long lanes were busy, adds the rest of that packet.
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room

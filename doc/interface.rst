@@ -386,37 +386,43 @@ Release order across channels
 Released records (runs of held packets, loss markers and reset markers) leave
 through a drain that keeps every channel's records in their own order and
 serves the channels independently. A record is short when it is a marker or a
-run of at most four 64-byte cells, and long otherwise. The drain reads short
-and long records in two lanes, which share the message output at message
-boundaries.
+run of at most four 64-byte cells, and long otherwise. The drain reads records
+in three lanes, which share the message output at message boundaries.
 
 * Short records are read round robin over the channels, one whole record per
   turn.
 * Long records are read one packet per turn. A channel whose record has not
   yet had its first packet read is fresh. When fresh channels and others wait,
   the turns alternate between the two groups, round robin within each.
+* The lead lane reads the first packet of a record that starts at once while
+  the other two lanes are busy, and the record's later packets continue as a
+  long record.
 * A channel's records leave in order. A record starts only after the
-  channel's records in the other lane have left.
-* A record released while its channel has no record waiting in the drain
-  starts at once in a lane that is idle and that no queued record waits for.
+  channel's records in the other lanes have left.
 * At the output the lines go first, and the drain gets a message after every
   two line messages. That turn goes to the short lane, unless the long lane
   has let two short-lane messages pass.
 
-A record released while every earlier record of its channel has left starts
-reading at once when its lane is idle. Otherwise its first read waits at most
-for the following, where a packet is at most 23 cells and a four-cell record
-at most 84 messages:
+A record released while its channel has no record waiting in the drain starts
+reading at once: in the short lane when it is short, that lane is idle and no
+waiting short record is due there, otherwise in the long lane when that lane is
+idle, otherwise in the lead lane when that lane is idle. When all three are
+busy, a long record waits as a fresh long record and a short one waits for
+the short lane. Its first read then waits at most for the following, where a
+packet is at most 23 cells and a four-cell record at most 84 messages:
 
 .. list-table::
    :header-rows: 1
 
    * - record
      - first read waits for
-   * - short
+   * - any, all three lanes busy
+     - the rest of the packet being read in the lead lane, which belongs to a
+       record of another channel released less than one packet time earlier
+   * - short, waiting
      - the record being read in the short lane and one short record of each
        other channel ahead of it in the round robin
-   * - long
+   * - long, waiting
      - the rest of the packet being read in the long lane, and for each fresh
        channel ahead of it in the round robin, one packet of that channel and
        one packet of a channel that is not fresh
@@ -512,9 +518,11 @@ a loss report (Gaps). Each eviction counts in
 The reorder buffer holds 2048 cells of 64 bytes. A held packet takes one cell per
 64 bytes of text, and a heartbeat takes one cell. A packet that cannot get its cells
 is dropped and counted in ``REORDER_FULL``, and its sequence is then missing like a
-lost copy. When the free cells fall below ``LOW_WATER``, the lowest gap of the
-channel holding the most cells above its gaps (released cells not counted) is
-declared lost, which releases that channel's held data.
+lost copy. When the cells not yet promised to stored packets (the free cells
+less those of packets decided for storage and not yet written) fall below
+``LOW_WATER``, the lowest gap of the channel holding the most cells above its
+gaps (released cells not counted) is declared lost, which releases that
+channel's held data.
 
 Up to 16 requests are outstanding. A gap whose wait has ended while every request
 slot is busy waits for a slot, counted once per wait in ``SLOTS_FULL``. Waiting gaps
@@ -1080,10 +1088,9 @@ wait until the first of the two ends, up to four cycles per gap it releases.
        beat
      - minimum and maximum over the throughput run
    * - peer fill
-     - 8 cycles from the fill's verdict to the first released beat, for a fill of a
-       channel whose previous records had left the output, with no other record's
-       message at the output and, for a zero-message fill, no other record
-       released in the same or the previous cycle
+     - 8 cycles from the fill's verdict to the first released beat, plus the time
+       of the channel's own earlier records and of the message already in
+       progress at the output, which is never interrupted
      - from the last input beat of the fill, minus the verdict latency of a frame of
        that length
    * - retransmission
