@@ -127,6 +127,8 @@ module bfh_reorder #(
   hdr_t cell_hdr;
 
   // EXHAUSTION
+  logic store_op;
+  logic [CellCntW-1:0] unreserved;  // cells not yet promised to a store
   logic exhaust_valid;
   logic [WaitW-1:0] exhaust_wait;
 
@@ -404,7 +406,20 @@ module bfh_reorder #(
   assign head_written = written[head_cell];
 
   // EXHAUSTION
-  // A request is repeated at most once per interval while the free cells stay
+  // The low-water check counts the cells not yet promised. Every store's list
+  // op carries the cells that the sequencer reserved for it, so the count is
+  // the free cells less those of decided stores not yet written.
+  assign store_op = list_valid_i && (list_op_i.op inside {LIST_APPEND, LIST_INSERT});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreserved <= CellCntW'(Cells);
+    end else begin
+      unreserved <= unreserved - (store_op ? list_op_i.cells : '0) + CellCntW'(free_valid);
+    end
+  end
+
+  // A request is repeated at most once per interval while the count stays
   // under the low-water mark, so the sequencer has time to release data.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,7 +430,7 @@ module bfh_reorder #(
         exhaust_valid <= 1'b0;
         exhaust_wait  <= WaitW'(ExhaustInterval);
       end else begin
-        if (!exhaust_valid && exhaust_wait == '0 && free_count < low_water_i) begin
+        if (!exhaust_valid && exhaust_wait == '0 && unreserved < low_water_i) begin
           exhaust_valid <= 1'b1;
         end
         if (exhaust_wait != '0) begin
@@ -429,14 +444,14 @@ module bfh_reorder #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [       Cells-1:0]              shadow_used;
-  logic [Cfg.Channels-1:0]              shadow_seen;
-  logic [Cfg.Channels-1:0][TicketW-1:0] shadow_ticket;
-  logic [                1:0]           shadow_in_packet;
-  logic [                1:0]           shadow_start;  // a lane's beat starts a record
-  logic [                1:0]           shadow_take;
-  src_beat_t                            shadow_beat[2];
-  logic [                1:0][TicketW-1:0] shadow_step;
+  logic      [       Cells-1:0]              shadow_used;
+  logic      [Cfg.Channels-1:0]              shadow_seen;
+  logic      [Cfg.Channels-1:0][TicketW-1:0] shadow_ticket;
+  logic      [             1:0]              shadow_in_packet;
+  logic      [             1:0]              shadow_start;  // a lane's beat starts a record
+  logic      [             1:0]              shadow_take;
+  src_beat_t                                 shadow_beat                                    [2];
+  logic      [             1:0][TicketW-1:0] shadow_step;
 
   // Cells held by a client, kept for the checks only
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -519,6 +534,14 @@ module bfh_reorder #(
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones({read_grant, land_grant}) <= 1)
   else $error("bfh_reorder: two clients in one slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   store_op |-> list_op_i.cells != '0 && list_op_i.cells <= unreserved)
+  else $error("bfh_reorder: store op without its cells or beyond the unreserved cells");
+  // The prefetch registers hold up to three allocated cells that no store has
+  // reserved, and a store's handle leaves them a cycle before its op arrives.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(unreserved) <= 32'(free_count) + ClientHandle + 2)
+  else $error("bfh_reorder: more cells unreserved than free");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    exhaust_valid_o && !exhaust_ready_i |=> exhaust_valid_o)
   else $error("bfh_reorder: exhaustion request dropped before it was taken");

@@ -131,7 +131,14 @@ module tb_reorder;
   int unsigned exhaust_count;
   longint exhaust_last;
   int unsigned exhaust_min_gap;
-  bit exhaust_seen_valid;
+  longint exhaust_rise;  // cycle of the latest request that was raised
+  int model_unreserved;  // the low-water count as the design holds it this cycle
+  int unsigned model_wait;  // the request interval as the design holds it this cycle
+  logic model_valid;
+  logic model_ready;
+  int model_store_cells;
+  logic [CellCntW-1:0] model_low_water;
+  logic [1:0] freed_last;
 
   // Traffic controls
   int unsigned store_weight;
@@ -229,17 +236,38 @@ module tb_reorder;
       lane_beats[l]++;
       checked_beats++;
     end
-    // exhaustion
-    if (exhaust_valid && !exhaust_seen_valid) begin
-      // The design counts unallocated cells, which are at least the unreserved ones less the
-      // three cells held ready for the clients.
-      if (reserve >= int'(low_water) + 4) begin
-        $error("reorder: exhaustion raised with %0d unreserved cells, low water %0d", reserve,
-               low_water);
+    // exhaustion, against a model of the unreserved count and the request
+    // interval. Sampled at the edge, the design's registers still show the
+    // cycle that ends there, so the model runs one cycle behind and checks
+    // that cycle's request from the state of the cycle before.
+    begin
+      logic expect_valid;
+      int count;
+      int unsigned wait_left;
+      expect_valid = model_valid;
+      wait_left = (model_wait != 0) ? model_wait - 1 : 0;
+      if (model_valid && model_ready) begin
+        expect_valid = 1'b0;
+        wait_left = ExhaustInterval;
+      end else if (!model_valid && model_wait == 0 && model_unreserved < int'(model_low_water)) begin
+        expect_valid = 1'b1;
+      end
+      count = model_unreserved - model_store_cells + int'(freed_last);
+      if (exhaust_valid !== expect_valid) begin
+        $error("reorder: exhaustion request %0b, expected %0b with %0d unreserved cells, low water %0d",
+               exhaust_valid, expect_valid, model_unreserved, model_low_water);
         errors++;
       end
+      if (exhaust_valid && !model_valid) exhaust_rise = cycle - 1;
+      model_valid = exhaust_valid;
+      model_ready = exhaust_ready;
+      model_wait = wait_left;
+      model_unreserved = count;
+      model_low_water = low_water;
+      model_store_cells = (list_valid && list_op.op inside {LIST_APPEND, LIST_INSERT}) ?
+          int'(list_op.cells) : 0;
+      freed_last = cells_freed;
     end
-    exhaust_seen_valid = exhaust_valid && !exhaust_ready;
     if (exhaust_valid && exhaust_ready) begin
       if (exhaust_count != 0 && (cycle - exhaust_last) < exhaust_min_gap) begin
         exhaust_min_gap = int'(cycle - exhaust_last);
@@ -322,6 +350,7 @@ module tb_reorder;
     list_op = '0;
     list_op.channel = ChanW'(channel);
     list_op.handle = CellW'(p.handle);
+    list_op.cells = CellCntW'(p.cells());
     if (mode == 0 || chain[channel].size() == 0 && mode == 2) begin
       list_op.op = LIST_APPEND;
       chain[channel].push_back(p);
@@ -801,6 +830,41 @@ module tb_reorder;
     settle();
   endtask
 
+  // Stores are decided with both writers held, so no cell of theirs is
+  // allocated yet. The request must rise when the unreserved cells go one
+  // below the mark and not while they sit at it.
+  task automatic low_water_phase(int unsigned mark, output int rise_delay);
+    int unsigned requests;
+    longint start;
+    writer_hold[0] = 1'b1;
+    writer_hold[1] = 1'b1;
+    low_water = CellCntW'(mark);
+    while (reserve > int'(mark)) begin
+      step();
+      do_store(16 + reserve % 4, (reserve - int'(mark) >= 4) ? 200 : 64, reserve % 2, 0, -1);
+    end
+    idle(2 * ExhaustInterval);
+    requests = exhaust_count;
+    if (requests != 0 || exhaust_valid) begin
+      $error("reorder: exhaustion requested with the unreserved cells at the mark %0d", mark);
+      errors++;
+    end
+    step();
+    do_store(17, 40, 1, 0, -1);
+    start = cycle;
+    idle(8);
+    rise_delay = (exhaust_rise >= start) ? int'(exhaust_rise - start) : -1;
+    if (rise_delay < 0 || rise_delay > 2) begin
+      $error("reorder: no exhaustion request within 2 cycles of going one cell below the mark");
+      errors++;
+    end
+    low_water = '0;
+    writer_hold[0] = 1'b0;
+    writer_hold[1] = 1'b0;
+    settle();
+    exhaust_count = 0;
+  endtask
+
   // PHASES
   initial begin
     int detach_cycles;
@@ -813,6 +877,14 @@ module tb_reorder;
     errors = 0;
     cycle = 0;
     reserve = int'(Cells) - HeldCells;
+    model_unreserved = int'(Cells);
+    model_wait = 0;
+    model_valid = 1'b0;
+    model_ready = 1'b0;
+    model_store_cells = 0;
+    model_low_water = '0;
+    freed_last = '0;
+    exhaust_rise = -1;
     next_seq = 64'h1000;
     foreach (next_ticket[i]) next_ticket[i] = '0;
     store_valid = '0;
@@ -951,6 +1023,16 @@ module tb_reorder;
     low_water   = '0;
     big_packets = 1'b0;
     settle();
+
+    // Low-water mark to the cell, stores decided but not yet written
+    begin
+      int rise_delay;
+      exhaust_count = 0;
+      idle(ExhaustInterval);
+      low_water_phase(Cells - 120, rise_delay);
+      $display("MEASURE reorder low_water request %0d cycles after the store op one cell below the mark",
+               rise_delay);
+    end
 
     // Full load: both writers at one beat per cycle while the drain runs
     writer_valid_pct[0] = 100;
