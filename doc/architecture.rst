@@ -534,10 +534,11 @@ busy. It then waits for the rest of that packet in the lead lane. A lead lane
 item whose channel still has an older direct delivery in a verdict buffer
 waits at deliver for it, and an item behind it in the lead lane waits too.
 
-Only markers need room. ``bfh_seq_arb`` takes no new event while fewer than 80
-marker entries are free (``MarkerReserve``), and the follow-up steps of the
-events already taken release at most one loss marker per gap entry, one reset
-marker each, and the ops between the room flag and the pool.
+Only markers need room. ``bfh_seq_arb`` takes no new event while fewer than 104
+marker entries are free (``MarkerReserve``). The follow-up steps of the events
+already taken release at most one loss marker per gap entry (64) and one reset
+marker per session reset in flight, which is at most one per channel (32), and
+up to 8 more markers are decided between the pool count and the grant.
 
 Deliver and ordering
 --------------------
