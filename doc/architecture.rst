@@ -467,9 +467,9 @@ deliver source:
   boundaries. A channel whose item has not yet read its first packet is fresh.
   When fresh channels and others wait, the lane alternates between the two
   groups, round robin within each, one packet per turn.
-- The lead lane takes only items that start straight from the list pipeline
-  (below) and reads the first packet of a run, or a marker. The rest of the
-  run moves to its channel's slot in the long lane.
+- The lead lane takes every item that starts straight from the list pipeline
+  (below), in release order, and reads the first packet of a run, or a
+  marker. The rest of the run moves to its channel's slot in the long lane.
 
 A channel's records are read in one lane at a time. An item starts only when
 no record of its channel that another lane started is still undelivered,
@@ -480,18 +480,14 @@ lane therefore delivers a channel's records in ticket order, and a lane never
 holds an item at its output that waits for another lane.
 
 A released item whose channel has nothing queued and no undelivered record in
-any lane starts straight from the list pipeline, in the first of these that
-fits:
-
-1. the short lane, when the item is short, that lane is idle and no queued
-   short item waits for it,
-2. the long lane, when that lane is idle, as a turn that starts at once,
-3. the lead lane, when that lane is idle and the item is a run or a marker,
-4. otherwise a run or discard run takes its long-lane slot as a fresh item,
-   and a short item is queued.
-
-Its first read goes out in the cycle of the release decision, in any slot,
-and a marker leaves a cycle after its start. Items pushed onto the lists are
+any lane starts straight from the list pipeline. A run or marker goes to the
+lead lane. It starts there at once when the lane is idle and holds no earlier
+item, and its first read then goes out in the cycle of the release decision,
+in any slot. Otherwise it waits in the lead lane's queue, in release order.
+The queue holds one item per channel (32), which is as many as can ever wait,
+because a channel with an item there has an undelivered record. A discard run
+outputs nothing and takes its long-lane slot as a fresh item instead. The short
+and long lanes therefore start only items from the lists and slots. Items pushed onto the lists are
 written a cycle later, and the drain pops no channel in the cycle it pushes
 onto it, which keeps the release decision off the list updates. A channel with
 a pop in flight is not popped again until its popped item has reached its
@@ -507,7 +503,8 @@ still pushing, and a backlog keeps a candidate ready for the lane.
 
 When the lead lane has read the first packet of a run that goes on, the rest
 takes its channel's long-lane slot with the next packet's handle, the run's
-last handle and its ticket, and is not fresh. The slot's turns may start once
+last handle and its ticket, and is not fresh. The slot is free then, because
+no other item of the channel can start while the run's record is undelivered. The slot's turns may start once
 the lead lane has handed that packet's last beat to deliver. The long lane
 then reads ahead but shows the turn's cells to deliver only after deliver has
 reported the end of the lead lane's packet (``drain_part``), so two sources
@@ -518,21 +515,22 @@ in the cycle after that report.
 
 A cell read returns its data, its cell link and, for a packet's first cell,
 its descriptor and packet link to the lane that issued it. The lanes share the
-drain's two slots in four. A first read of an item that starts straight from
-the list pipeline goes first and may take a writer's slot, then the lead
-lane reads, then the short lane, then the long lane. Two slots in four carry
+drain's two slots in four, the lead lane first, then the short lane, then the
+long lane. The first read of an item that starts at once in the lead lane may
+also take a writer's slot. Two slots in four carry
 eight beats in four cycles against the one beat a cycle of the output, so a
 granted lane's two-cell queue stays ahead of its output. A writer that lost
 its slot to a first read is served first in the next drain slot that no
 other first read takes, and each writer stages two cells, so the write is
 only delayed.
 
-A released item of a channel that has nothing in the drain waits for a lane
-only when the lead lane is busy as well, which takes a release of another
-channel less than one packet time earlier while the short and long lanes were
-busy. It then waits for the rest of that packet in the lead lane. A lead lane
-item whose channel still has an older direct delivery in a verdict buffer
-waits at deliver for it, and an item behind it in the lead lane waits too.
+A released item of a channel that has nothing in the drain therefore never
+waits for the short or long lane, or for a record of another channel in the
+lists. It waits only for the first packets of the items that entered the lead
+lane before it, at most one for each other channel, and each of those can in
+turn wait at deliver for its own channel's earlier records, such as the direct
+fill that released it. At the output every lead-lane message counts as a first
+message (Deliver and ordering).
 
 Only markers need room. ``bfh_seq_arb`` takes no new event while fewer than 104
 marker entries are free (``MarkerReserve``). The follow-up steps of the events
@@ -599,8 +597,8 @@ Flow control
      - valid/ready per source, output ``tready`` from the host.
    * - Drain items to a lane
      - An item waits while its channel has an undelivered record in another
-       lane. The long lane holds one item per channel. The lead lane holds one
-       packet or marker.
+       lane. The long lane holds one item per channel. The lead lane reads one
+       packet or marker at a time, and its queue holds one item per channel.
    * - Long lane to deliver, rest of a run that the lead lane started
      - The turn's cells wait in the lane until deliver reports the end of the
        lead lane's packet.
@@ -773,15 +771,17 @@ throughput mix at two beats or fewer.
        run that it uncovers follows it through the drain. For a zero-message
        fill the limit applies to the first released packet or marker, counted
        from the later of the verdict and the write of that packet's first
-       cell. That record starts in a lane in the cycle of the release decision
-       whatever the other channels hold (Drain), and its first read goes out
-       in that cycle, taking a writer's slot if needed, to leave a cycle for a
-       same-cycle line A event. Its first beat reaches deliver two cycles
-       after the list op. Its own channel's earlier records and the message in
-       progress at the output add their time, and so do the messages that
-       deliver's turn order (Deliver and ordering) puts ahead of it. A release of another
-       channel into the lead lane less than one packet time earlier, while
-       the short and long lanes were busy, adds the rest of that packet.
+       cell, which can still be on its way from a verdict buffer. That record
+       starts in the lead lane, at once when the lane holds no earlier item,
+       and its first read goes out in the cycle of the release decision,
+       taking a writer's slot if needed, to leave a cycle for a same-cycle line
+       A event. Its first beat reaches deliver two cycles after the list op,
+       and every lead-lane message is a first message there. Its own
+       channel's earlier records and the message in progress at the output
+       add their time. Two waits remain that the target does not allow: the
+       first packets of other channels' items that entered the lead lane
+       before it, with what those wait for at deliver, and the first messages
+       of other sources that became ready before it (Deliver and ordering).
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room

@@ -8,7 +8,8 @@ path added S1 to S6, a review of the per-channel drain added D1 to D14, a
 review of the sequencing core's event arbitration added A1 to A7, a review
 of the registered gap lookup added G1 and G2, and a review of the drain's
 timing changes added D17 and D18. A proof of the select found A8 and A9, and a
-review of its ripening-order grant added P1 and P2.
+review of its ripening-order grant added P1 and P2. A review of the drain's
+lead lane added Q20 to Q23.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -445,3 +446,46 @@ Protocol models.
        granted.
      - proof of the select (``turn_passes`` in ``make formal``); no test brings
        three ripe sources to eligibility in one cycle
+   * - Q20
+     - The lead lane took a released item only when it was idle, and a fourth
+       release found the short, long and lead lanes busy. Fills on channels 1
+       to 3 in quick succession kept all three lanes, and channel 4's
+       zero-message fill queued its one-cell run for the short lane behind
+       channel 1's four packets, at least 16 beats, against a limit of 8
+       cycles.
+     - medium
+     - Every item released for a channel with nothing in the drain goes to
+       the lead lane, which queues them in release order (one per channel at
+       most) and reads only the first packet of each. The remaining wait, the
+       first packets of items that entered the lead lane earlier, is stated
+       in the peer-fill budget and listed as a known issue.
+     - reorder unit test, lead phase (one-cell and long runs released while
+       the short and long lanes read other channels) and random traffic
+   * - Q21
+     - A fresh item in the short or long lane took deliver's turn of those
+       lanes, which falls due only after two line messages, so the budget's
+       allowance for deliver's turn order exceeded the 4 cycles of slack
+       that the drain's idle path leaves.
+     - medium
+     - Fresh items go only to the lead lane, whose messages count as first
+       messages at the output. The first messages that became ready earlier
+       are stated in the budget and listed as a known issue.
+     - reorder unit test, lead phase; deliver unit test for the order of
+       first messages
+   * - Q22
+     - A zero-message fill releases a packet stored one cycle earlier, whose
+       cell is written only after its beats reach the writer and its slot
+       comes round, about 12 cycles after the fill's verdict. The budget
+       counted from that write, the Target row from the verdict.
+     - medium
+     - The Target row counts a zero-message fill from the later of its
+       verdict and the write of the released packet.
+     - reorder unit test (release in the cycle after the store); top-level
+       ``drain_fill``
+   * - Q23
+     - The specification's order at the output still gave two drain lanes, so
+       the place of lead-lane messages was not stated.
+     - low
+     - "Release order across channels" gives the output order with the lead
+       lane's messages among the first messages.
+     - deliver unit test

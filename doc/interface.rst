@@ -394,35 +394,38 @@ in three lanes, which share the message output at message boundaries.
 * Long records are read one packet per turn. A channel whose record has not
   yet had its first packet read is fresh. When fresh channels and others wait,
   the turns alternate between the two groups, round robin within each.
-* The lead lane reads the first packet of a record that starts at once while
-  the other two lanes are busy, and the record's later packets continue as a
-  long record.
+* The lead lane reads the first packet of every record released while its
+  channel has no record waiting in the drain, in release order, and the
+  record's later packets continue as a long record. A record without output
+  (the discard run of a flush) is the exception and waits as a fresh long
+  record.
 * A channel's records leave in order. A record starts only after the
   channel's records in the other lanes have left.
-* At the output the lines go first, and the drain gets a message after every
-  two line messages. That turn goes to the short lane, unless the long lane
-  has let two short-lane messages pass.
+* At the output a message is never interrupted. First messages go first, in
+  the order in which they became ready: the first message of a line packet,
+  every lead-lane message, and a turn of the short and long lanes once those
+  have let two line messages pass. Later messages of line packets come next,
+  and the short and long lanes take the cycles that are left. The turn of the
+  short and long lanes goes to the short lane, unless the long lane has let
+  two short-lane messages pass.
 
 A record released while its channel has no record waiting in the drain starts
-reading at once: in the short lane when it is short, that lane is idle and no
-waiting short record is due there, otherwise in the long lane when that lane is
-idle, otherwise in the lead lane when that lane is idle. When all three are
-busy, a long record waits as a fresh long record and a short one waits for
-the short lane. Its first read then waits at most for the following, where a
-packet is at most 23 cells and a four-cell record at most 84 messages:
+reading at once when the lead lane holds no earlier record. Otherwise its
+first read waits at most for the following, where a packet is at most 23
+cells and a four-cell record at most 84 messages:
 
 .. list-table::
    :header-rows: 1
 
    * - record
      - first read waits for
-   * - any, all three lanes busy
-     - the rest of the packet being read in the lead lane, which belongs to a
-       record of another channel released less than one packet time earlier
-   * - short, waiting
+   * - first record of a channel with nothing waiting in the drain
+     - the first packet of each record that entered the lead lane before it,
+       at most one for each other channel
+   * - short, waiting in the drain
      - the record being read in the short lane and one short record of each
        other channel ahead of it in the round robin
-   * - long, waiting
+   * - long, waiting in the drain
      - the rest of the packet being read in the long lane, and for each fresh
        channel ahead of it in the round robin, one packet of that channel and
        one packet of a channel that is not fresh
@@ -1090,7 +1093,10 @@ wait until the first of the two ends, up to four cycles per gap it releases.
    * - peer fill
      - 8 cycles from the fill's verdict to the first released beat, plus the time
        of the channel's own earlier records and of the message already in
-       progress at the output, which is never interrupted
+       progress at the output, which is never interrupted. For a zero-message
+       fill the first released beat is that of the next packet or marker, and
+       the limit counts from the later of the fill's verdict and the write of
+       that packet into the reorder buffer
      - from the last input beat of the fill, minus the verdict latency of a frame of
        that length
    * - retransmission
