@@ -40,6 +40,7 @@ rtl/units/bfh_reorder_list.sv
 rtl/units/bfh_reorder_writer.sv
 rtl/units/bfh_reorder_items.sv
 rtl/units/bfh_reorder_lane.sv
+rtl/units/bfh_reorder_lead.sv
 rtl/units/bfh_reorder_drain.sv
 rtl/units/bfh_reorder.sv
 rtl/units/bfh_deliver_split.sv

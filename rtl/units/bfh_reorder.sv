@@ -5,8 +5,9 @@ module bfh_reorder #(
     parameter type               list_op_t       = bfh_pkg::list_op_t,
     parameter type               src_beat_t      = bfh_pkg::src_beat_t,
     parameter type               hdr_t           = bfh_pkg::item_hdr_t,
+    parameter int unsigned       DrainLanes      = 3,
     parameter int unsigned       Markers         = 256,
-    parameter int unsigned       MarkerReserve   = 80,
+    parameter int unsigned       MarkerReserve   = 104,
     parameter int unsigned       ExhaustInterval = 1024
 ) (
     input  logic                              clk_i,
@@ -24,14 +25,13 @@ module bfh_reorder #(
     input  store_t                            store_b_i,
     input  logic                              list_valid_i,
     input  list_op_t                          list_op_i,
-    output logic                              short_valid_o,
-    input  logic                              short_ready_i,
-    output src_beat_t                         short_beat_o,
-    output logic                              long_valid_o,
-    input  logic                              long_ready_i,
-    output src_beat_t                         long_beat_o,
+    output logic      [       DrainLanes-1:0] lane_valid_o,          // short, long and lead lane
+    input  logic      [       DrainLanes-1:0] lane_ready_i,
+    output src_beat_t [       DrainLanes-1:0] lane_beat_o,
     input  logic                              drain_done_valid_i,
     input  logic      [   bfh_pkg::ChanW-1:0] drain_done_channel_i,
+    input  logic                              drain_part_valid_i,
+    input  logic      [   bfh_pkg::ChanW-1:0] drain_part_channel_i,
     output logic                              exhaust_valid_o,
     input  logic                              exhaust_ready_i,
     output logic                              drain_room_o
@@ -99,6 +99,8 @@ module bfh_reorder #(
   logic [SeqW-1:0] release_seq_aux;
   logic link_read;
   logic [CellW-1:0] link_handle;
+  logic [DrainLanes-1:0][CellW-1:0] link_lane_handle;
+  logic [DrainLanes-1:0] link_pick;
   logic [CellW-1:0] link_next;
 
   // DRAIN
@@ -110,8 +112,8 @@ module bfh_reorder #(
   logic release_written;
   logic [CellW-1:0] head_cell;
   logic head_written;
-  logic [1:0][CellW-1:0] flag_cell;
-  logic [1:0] flag_written;
+  logic [DrainLanes-1:0][CellW-1:0] flag_cell;
+  logic [DrainLanes-1:0] flag_written;
 
   // CELL STORAGE
   slot_e slot;
@@ -192,7 +194,8 @@ module bfh_reorder #(
   // LIST PIPELINE
   bfh_reorder_list #(
       .Cfg(Cfg),
-      .list_op_t(list_op_t)
+      .list_op_t(list_op_t),
+      .DrainLanes(DrainLanes)
   ) list (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -211,6 +214,8 @@ module bfh_reorder #(
       .release_seq_aux_o(release_seq_aux),
       .link_read_i(link_read),
       .link_handle_i(link_handle),
+      .link_lane_handle_i(link_lane_handle),
+      .link_pick_i(link_pick),
       .link_next_o(link_next),
       .land_valid_i(land_any),
       .land_cell_i(land_addr),
@@ -223,6 +228,7 @@ module bfh_reorder #(
       .Cfg(Cfg),
       .src_beat_t(src_beat_t),
       .hdr_t(hdr_t),
+      .DrainLanes(DrainLanes),
       .Markers(Markers),
       .MarkerReserve(MarkerReserve)
   ) drain (
@@ -241,6 +247,8 @@ module bfh_reorder #(
       .release_seq_aux_i(release_seq_aux),
       .done_valid_i(drain_done_valid_i),
       .done_channel_i(drain_done_channel_i),
+      .part_valid_i(drain_part_valid_i),
+      .part_channel_i(drain_part_channel_i),
       .read_valid_o(read_valid),
       .read_steal_o(read_steal),
       .read_grant_i(read_grant),
@@ -253,15 +261,14 @@ module bfh_reorder #(
       .cell_hdr_i(cell_hdr),
       .link_read_o(link_read),
       .link_handle_o(link_handle),
+      .link_lane_handle_o(link_lane_handle),
+      .link_pick_o(link_pick),
       .link_next_i(link_next),
       .free_valid_o(free_valid),
       .free_cell_o(free_cell),
-      .short_valid_o(short_valid_o),
-      .short_ready_i(short_ready_i),
-      .short_beat_o(short_beat_o),
-      .long_valid_o(long_valid_o),
-      .long_ready_i(long_ready_i),
-      .long_beat_o(long_beat_o),
+      .lane_valid_o(lane_valid_o),
+      .lane_ready_i(lane_ready_i),
+      .lane_beat_o(lane_beat_o),
       .room_o(drain_room_o)
   );
 
@@ -399,7 +406,7 @@ module bfh_reorder #(
 
   // Written flags for the drain as they stand after this cycle, and for the
   // last new chain head as it stands now
-  for (genvar l = 0; l < 2; l++) begin : gen_flag
+  for (genvar l = 0; l < DrainLanes; l++) begin : gen_flag
     assign flag_written[l] = (written[flag_cell[l]] && !(clear_valid && clear_cell == flag_cell[l])) ||
         (land_any && land_addr == flag_cell[l]);
   end
@@ -444,14 +451,13 @@ module bfh_reorder #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic      [       Cells-1:0]              shadow_used;
-  logic      [Cfg.Channels-1:0]              shadow_seen;
-  logic      [Cfg.Channels-1:0][TicketW-1:0] shadow_ticket;
-  logic      [             1:0]              shadow_in_packet;
-  logic      [             1:0]              shadow_start;  // a lane's beat starts a record
-  logic      [             1:0]              shadow_take;
-  src_beat_t                                 shadow_beat                                    [2];
-  logic      [             1:0][TicketW-1:0] shadow_step;
+  logic [       Cells-1:0]              shadow_used;
+  logic [Cfg.Channels-1:0]              shadow_seen;
+  logic [Cfg.Channels-1:0][TicketW-1:0] shadow_ticket;
+  logic [  DrainLanes-1:0]              shadow_in_packet;
+  logic [  DrainLanes-1:0]              shadow_start;  // a lane's beat starts a record
+  logic [  DrainLanes-1:0]              shadow_take;
+  logic [  DrainLanes-1:0][TicketW-1:0] shadow_step;
 
   // Cells held by a client, kept for the checks only
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -470,16 +476,14 @@ module bfh_reorder #(
   end
 
   // Last ticket per channel seen at either lane's output. A record starts at
-  // the first beat of its first packet, and the long lane interleaves
+  // the first beat of its first packet, and the long and lead lanes interleave
   // channels between packets, so a record start is a first beat whose
   // ticket moved on.
-  assign shadow_take = {long_valid_o && long_ready_i, short_valid_o && short_ready_i};
-  assign shadow_beat[0] = short_beat_o;
-  assign shadow_beat[1] = long_beat_o;
-  for (genvar l = 0; l < 2; l++) begin : gen_shadow
-    assign shadow_step[l] = shadow_beat[l].hdr.ticket - shadow_ticket[shadow_beat[l].hdr.channel];
+  assign shadow_take = lane_valid_o & lane_ready_i;
+  for (genvar l = 0; l < DrainLanes; l++) begin : gen_shadow
+    assign shadow_step[l] = lane_beat_o[l].hdr.ticket - shadow_ticket[lane_beat_o[l].hdr.channel];
     assign shadow_start[l] = shadow_take[l] && !shadow_in_packet[l] &&
-        (!shadow_seen[shadow_beat[l].hdr.channel] || shadow_step[l] != '0);
+        (!shadow_seen[lane_beat_o[l].hdr.channel] || shadow_step[l] != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -488,13 +492,13 @@ module bfh_reorder #(
       shadow_ticket    <= '0;
       shadow_in_packet <= '0;
     end else begin
-      for (int l = 0; l < 2; l++) begin
+      for (int l = 0; l < DrainLanes; l++) begin
         if (shadow_take[l]) begin
-          shadow_in_packet[l] <= !shadow_beat[l].last;
+          shadow_in_packet[l] <= !lane_beat_o[l].last;
         end
         if (shadow_start[l]) begin
-          shadow_seen[shadow_beat[l].hdr.channel]   <= 1'b1;
-          shadow_ticket[shadow_beat[l].hdr.channel] <= shadow_beat[l].hdr.ticket;
+          shadow_seen[lane_beat_o[l].hdr.channel]   <= 1'b1;
+          shadow_ticket[lane_beat_o[l].hdr.channel] <= lane_beat_o[l].hdr.ticket;
         end
       end
     end
@@ -546,21 +550,30 @@ module bfh_reorder #(
                    exhaust_valid_o && !exhaust_ready_i |=> exhaust_valid_o)
   else $error("bfh_reorder: exhaustion request dropped before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {list_valid_i, alloc_pop_i, exhaust_ready_i, short_ready_i, long_ready_i, drain_done_valid_i}
+      {
+        list_valid_i,
+        alloc_pop_i,
+        exhaust_ready_i,
+        lane_ready_i,
+        drain_done_valid_i,
+        drain_part_valid_i
+      }
   ))
   else $error("bfh_reorder: unknown handshake");
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_pop_i |-> alloc_valid_o)
   else $error("bfh_reorder: handle popped while none is offered");
-  for (genvar l = 0; l < 2; l++) begin : gen_order
+  for (genvar l = 0; l < DrainLanes; l++) begin : gen_order
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     shadow_start[l] && shadow_seen[shadow_beat[l].hdr.channel] |->
+                     shadow_start[l] && shadow_seen[lane_beat_o[l].hdr.channel] |->
                      !shadow_step[l][TicketW-1])
     else $error("bfh_reorder: drain records of a channel out of ticket order");
+    for (genvar k = l + 1; k < DrainLanes; k++) begin : gen_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(shadow_start[l] && shadow_start[k] &&
+                         lane_beat_o[l].hdr.channel == lane_beat_o[k].hdr.channel))
+      else $error("bfh_reorder: one channel's records start in two lanes at once");
+    end
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(shadow_start[0] && shadow_start[1] &&
-                     short_beat_o.hdr.channel == long_beat_o.hdr.channel))
-  else $error("bfh_reorder: one channel's records start in both lanes at once");
 `endif
 
 endmodule

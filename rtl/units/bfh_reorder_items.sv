@@ -3,21 +3,23 @@ module bfh_reorder_items #(
     parameter bfh_pkg::bfh_cfg_t Cfg           = bfh_pkg::BfhCfgEnc,
     parameter type               item_t        = logic,
     parameter int unsigned       Markers       = 256,
-    parameter int unsigned       MarkerReserve = 80
+    parameter int unsigned       MarkerReserve = 104
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  push_i,
-    input  item_t                                 push_item_i,
-    input  logic                                  push_short_i,
-    input  logic                                  pop_i,
-    input  logic               [bfh_pkg::ChanW-1:0] pop_channel_i,
-    output logic                                  pop_valid_o,   // item of last cycle's pop
-    output item_t                                 pop_item_o,
-    output logic               [Cfg.Channels-1:0] head_valid_o,
-    output logic               [Cfg.Channels-1:0] head_short_o,
-    output logic               [Cfg.Channels-1:0] queued_o,
-    output logic                                  room_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         push_i,
+    input  item_t                                        push_item_i,
+    input  logic                                         push_short_i,
+    input  logic                                         pop_i,
+    input  logic  [bfh_pkg::ChanW-1:0]                   pop_channel_i,
+    input  logic  [  bfh_pkg::CellW:0]                   pop_ref_i,      // head of that channel
+    output logic                                         pop_valid_o,    // item of last cycle's pop
+    output item_t                                        pop_item_o,
+    output logic  [  Cfg.Channels-1:0]                   head_valid_o,
+    output logic  [  Cfg.Channels-1:0]                   head_short_o,
+    output logic  [  Cfg.Channels-1:0][bfh_pkg::CellW:0] head_ref_o,
+    output logic  [  Cfg.Channels-1:0]                   queued_o,
+    output logic                                         room_o
 );
 
   import bfh_pkg::*;
@@ -53,49 +55,49 @@ module bfh_reorder_items #(
   } mark_t;
 
   // CHANNEL LISTS
-  ref_t    [Channels-1:0]             head;
-  ref_t    [Channels-1:0]             tail;
-  logic    [Channels-1:0]             head_short;
-  logic    [Channels-1:0][CountW-1:0] count;
-  logic    [Channels-1:0]             reload;  // head link read in flight
+  ref_t  [Channels-1:0]             head;
+  ref_t  [Channels-1:0]             tail;
+  logic  [Channels-1:0]             head_short;
+  logic  [Channels-1:0][CountW-1:0] count;
+  logic  [Channels-1:0]             reload;  // head link read in flight
 
   // PUSH
-  logic                               push_marker;
-  ref_t                               push_ref;
-  logic    [ ChanW-1:0]               push_channel;
-  logic                               push_link;  // list not empty, link the tail
-  link_t                              push_link_data;
-  logic                               link_we_q;  // tail link written a cycle after its push
-  logic                               link_marker_q;
-  logic    [ CellW-1:0]               link_addr_q;
-  link_t                              link_data_q;
-  logic                               pop_bypass_q;  // popped link written in the pop cycle
-  link_t                              pop_bypass_data_q;
+  logic                             push_marker;
+  ref_t                             push_ref;
+  logic  [   ChanW-1:0]             push_channel;
+  logic                             push_link;  // list not empty, link the tail
+  link_t                            push_link_data;
+  logic                             link_we_q;  // tail link written a cycle after its push
+  logic                             link_marker_q;
+  logic  [   CellW-1:0]             link_addr_q;
+  link_t                            link_data_q;
+  logic                             pop_bypass_q;  // popped link written in the pop cycle
+  link_t                            pop_bypass_data_q;
 
   // POP
-  ref_t                               pop_ref;
-  logic                               pop_last;  // the list empties
-  logic                               pop_q;
-  logic    [ ChanW-1:0]               pop_channel_q;
-  ref_t                               pop_ref_q;
-  logic                               pop_reload_q;
-  link_t                              run_link_rdata;
-  link_t                              mark_link_rdata;
-  link_t                              pop_link;
-  run_t                               run_wdata;
-  run_t                               run_rdata;
-  mark_t                              mark_wdata;
-  mark_t                              mark_rdata;
+  ref_t                             pop_ref;
+  logic                             pop_last;  // the list empties
+  logic                             pop_q;
+  logic  [   ChanW-1:0]             pop_channel_q;
+  ref_t                             pop_ref_q;
+  logic                             pop_reload_q;
+  link_t                            run_link_rdata;
+  link_t                            mark_link_rdata;
+  link_t                            pop_link;
+  run_t                             run_wdata;
+  run_t                             run_rdata;
+  mark_t                            mark_wdata;
+  mark_t                            mark_rdata;
 
   // MARKER ENTRIES
-  logic    [UsedW-1:0]                bump;
-  logic                               free_valid;
-  logic    [MarkerW-1:0]              free_index;
-  logic                               fifo_valid;
-  logic    [MarkerW-1:0]              fifo_index;
-  logic                               fifo_take;
-  logic    [UsedW-1:0]                used;
-  logic                               room;
+  logic  [   UsedW-1:0]             bump;
+  logic                             free_valid;
+  logic  [ MarkerW-1:0]             free_index;
+  logic                             fifo_valid;
+  logic  [ MarkerW-1:0]             fifo_index;
+  logic                             fifo_take;
+  logic  [   UsedW-1:0]             used;
+  logic                             room;
 
   // PUSH
   assign push_marker = (push_item_i.op == LIST_MARKER);
@@ -238,7 +240,9 @@ module bfh_reorder_items #(
   );
 
   // POP
-  assign pop_ref = head[pop_channel_i];
+  // The drain gives the popped head from the registers of its pick, so the
+  // RAM read address does not pass the channel select.
+  assign pop_ref = ref_t'(pop_ref_i);
   assign pop_last = (count[pop_channel_i] == CountW'(1));
   assign pop_link = pop_bypass_q ? pop_bypass_data_q :
       pop_ref_q.marker ? mark_link_rdata : run_link_rdata;
@@ -313,11 +317,14 @@ module bfh_reorder_items #(
   end
 
   assign head_short_o = head_short;
+  assign head_ref_o   = head;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o[pop_channel_i])
   else $error("bfh_reorder_items: pop of an empty or reloading list");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> pop_ref == head[pop_channel_i])
+  else $error("bfh_reorder_items: popped reference is not the head of its channel");
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && push_marker |-> free_valid)
   else $error("bfh_reorder_items: marker pool overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,38 +6,40 @@ module bfh_reorder_lane #(
     parameter type               hdr_t       = bfh_pkg::item_hdr_t,
     parameter bit                PacketTurns = 1'b0
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          start_i,
-    input  item_t                                         start_item_i,
-    input  logic                                          start_known_i,    // flag given
-    input  logic                                          start_written_i,
-    input  logic                                          start_steal_i,
-    input  logic                                          lookup_i,         // start needs a flag lookup
-    input  logic               [      bfh_pkg::CellW-1:0] lookup_cell_i,
-    output logic                                          idle_o,
-    output logic                                          end_valid_o,
-    output logic                                          end_item_o,       // item ended
-    output logic               [      bfh_pkg::ChanW-1:0] end_channel_o,
-    output logic               [      bfh_pkg::CellW-1:0] end_next_o,       // next packet
-    output logic                                          read_valid_o,
-    output logic                                          read_steal_o,
-    input  logic                                          read_grant_i,
-    output logic               [      bfh_pkg::CellW-1:0] read_cell_o,
-    output logic                                          read_first_o,
-    output logic               [      bfh_pkg::CellW-1:0] flag_cell_o,
-    input  logic                                          flag_written_i,
-    input  logic               [bfh_pkg::CellBytes*8-1:0] cell_data_i,
-    input  logic               [      bfh_pkg::CellW-1:0] cell_link_i,
-    input  hdr_t                                          cell_hdr_i,
-    output logic                                          link_read_o,
-    output logic               [      bfh_pkg::CellW-1:0] link_handle_o,
-    input  logic               [      bfh_pkg::CellW-1:0] link_next_i,
-    output logic                                          pending_o,
-    output logic               [      bfh_pkg::CellW-1:0] pending_cell_o,
-    output logic                                          out_valid_o,
-    input  logic                                          out_ready_i,
-    output src_beat_t                                     out_beat_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 start_i,
+    input  item_t                                start_item_i,
+    input  logic                                 start_known_i,    // flag given
+    input  logic                                 start_written_i,
+    input  logic                                 start_steal_i,
+    input  logic                                 lookup_i,         // start needs a flag lookup
+    input  logic      [      bfh_pkg::CellW-1:0] lookup_cell_i,
+    output logic                                 idle_o,
+    output logic                                 empty_o,          // idle, no cell queued
+    output logic                                 end_valid_o,
+    output logic                                 end_item_o,       // item ended
+    output logic      [      bfh_pkg::ChanW-1:0] end_channel_o,
+    output logic      [      bfh_pkg::CellW-1:0] end_next_o,       // next packet
+    output logic                                 read_valid_o,
+    output logic                                 read_steal_o,
+    input  logic                                 read_grant_i,
+    output logic      [      bfh_pkg::CellW-1:0] read_cell_o,
+    output logic                                 read_first_o,
+    output logic      [      bfh_pkg::CellW-1:0] flag_cell_o,
+    input  logic                                 flag_written_i,
+    input  logic      [bfh_pkg::CellBytes*8-1:0] cell_data_i,
+    input  logic      [      bfh_pkg::CellW-1:0] cell_link_i,
+    input  hdr_t                                 cell_hdr_i,
+    output logic                                 link_read_o,
+    output logic      [      bfh_pkg::CellW-1:0] link_handle_o,
+    input  logic      [      bfh_pkg::CellW-1:0] link_next_i,
+    output logic                                 pending_o,
+    output logic      [      bfh_pkg::CellW-1:0] pending_cell_o,
+    input  logic      [        Cfg.Channels-1:0] hold_i,           // channels not to show
+    output logic                                 out_valid_o,
+    input  logic                                 out_ready_i,
+    output src_beat_t                            out_beat_o
 );
 
   import bfh_pkg::*;
@@ -109,11 +111,13 @@ module bfh_reorder_lane #(
   logic      [$clog2(CellQueueDepth+1)-1:0] cell_count;
   logic                                     cell_room;
   logic      [                   LaneW-1:0] lane;
+  logic                                     out_take;
 
   // START
   assign start = start_i;
   assign start_item = start_item_i;
   assign idle_o = !busy;
+  assign empty_o = !busy && !cell_valid;
 
   // READ ISSUE
   // A run loads the walk registers when it starts and reads from the next
@@ -253,10 +257,10 @@ module bfh_reorder_lane #(
   assign pending_cell_o = pending_cell;
 
   // ITEM AND TURN END
-  assign end_valid_o   = marker_go || (pending && result_stop);
-  assign end_item_o    = marker_go || result_run_end;
-  assign end_channel_o = marker_item.channel;
-  assign end_next_o    = packet_next;
+  assign end_valid_o    = marker_go || (pending && result_stop);
+  assign end_item_o     = marker_go || result_run_end;
+  assign end_channel_o  = marker_item.channel;
+  assign end_next_o     = packet_next;
 
   // CELL QUEUE
   always_comb begin
@@ -297,7 +301,7 @@ module bfh_reorder_lane #(
   // takes a cycle off the first beat of a released run. It is queued as well
   // unless its only beat leaves at once.
   assign cell_direct = cell_push && !cell_valid;
-  assign cell_enqueue = cell_push && !(cell_direct && out_ready_i && (cell_push_rec.final_lane == '0));
+  assign cell_enqueue = cell_push && !(cell_direct && out_take && (cell_push_rec.final_lane == '0));
 
   bfh_fifo #(
       .T(cell_rec_t),
@@ -316,13 +320,16 @@ module bfh_reorder_lane #(
   );
 
   // BEAT OUTPUT
+  // A cell of a held channel waits at the head of the queue, and the cells
+  // behind it wait with it.
   assign out_cell = cell_valid ? cell_head : cell_push_rec;
-  assign cell_pop = out_valid_o && out_ready_i && (lane == out_cell.final_lane);
+  assign out_take = out_valid_o && out_ready_i;
+  assign cell_pop = out_take && (lane == out_cell.final_lane);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane <= '0;
-    end else if (out_valid_o && out_ready_i) begin
+    end else if (out_take) begin
       lane <= cell_pop ? '0 : lane + 1'b1;
     end
   end
@@ -336,7 +343,7 @@ module bfh_reorder_lane #(
     out_beat_o.rec_last = out_cell.rec_last && (lane == out_cell.final_lane);
   end
 
-  assign out_valid_o = cell_valid || cell_direct;
+  assign out_valid_o = (cell_valid || cell_direct) && !hold_i[out_cell.hdr.channel];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -344,6 +351,9 @@ module bfh_reorder_lane #(
   else $error("bfh_reorder_lane: unknown handshake");
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_grant_i |-> read_valid_o)
   else $error("bfh_reorder_lane: read granted without a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cell_valid && hold_i[out_cell.hdr.channel] |-> lane == '0)
+  else $error("bfh_reorder_lane: channel held in the middle of a cell");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cell_direct |-> lane == '0)
   else $error("bfh_reorder_lane: cell shown at once in the middle of another");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cell_push |-> cell_room)

@@ -1,30 +1,33 @@
 // Ordered list pipeline that keeps the per-channel packet chains.
 module bfh_reorder_list #(
-    parameter bfh_pkg::bfh_cfg_t Cfg       = bfh_pkg::BfhCfgEnc,
-    parameter type               list_op_t = bfh_pkg::list_op_t
+    parameter bfh_pkg::bfh_cfg_t Cfg        = bfh_pkg::BfhCfgEnc,
+    parameter type               list_op_t  = bfh_pkg::list_op_t,
+    parameter int unsigned       DrainLanes = 3
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      op_valid_i,
-    input  list_op_t                                  op_i,
-    output logic                                      release_valid_o,
-    output logic               [ bfh_pkg::CellCntW-1:0] release_cells_o,
-    output bfh_pkg::list_op_e                         release_op_o,
-    output logic               [  bfh_pkg::ChanW-1:0] release_channel_o,
-    output logic               [bfh_pkg::TicketW-1:0] release_ticket_o,
-    output logic               [  bfh_pkg::CellW-1:0] release_first_o,
-    output logic                                      release_written_o,
-    output logic               [  bfh_pkg::CellW-1:0] release_last_o,
-    output bfh_pkg::rec_kind_e                        release_marker_o,
-    output logic               [   bfh_pkg::SeqW-1:0] release_seq_o,
-    output logic               [   bfh_pkg::SeqW-1:0] release_seq_aux_o,
-    input  logic                                      link_read_i,
-    input  logic               [  bfh_pkg::CellW-1:0] link_handle_i,
-    output logic               [  bfh_pkg::CellW-1:0] link_next_o,
-    input  logic                                      land_valid_i,
-    input  logic               [  bfh_pkg::CellW-1:0] land_cell_i,
-    output logic               [  bfh_pkg::CellW-1:0] head_cell_o,
-    input  logic                                      head_written_i
+    input logic clk_i,
+    input logic rst_ni,
+    input logic op_valid_i,
+    input list_op_t op_i,
+    output logic release_valid_o,
+    output logic [bfh_pkg::CellCntW-1:0] release_cells_o,
+    output bfh_pkg::list_op_e release_op_o,
+    output logic [bfh_pkg::ChanW-1:0] release_channel_o,
+    output logic [bfh_pkg::TicketW-1:0] release_ticket_o,
+    output logic [bfh_pkg::CellW-1:0] release_first_o,
+    output logic release_written_o,
+    output logic [bfh_pkg::CellW-1:0] release_last_o,
+    output bfh_pkg::rec_kind_e release_marker_o,
+    output logic [bfh_pkg::SeqW-1:0] release_seq_o,
+    output logic [bfh_pkg::SeqW-1:0] release_seq_aux_o,
+    input logic link_read_i,
+    input logic [bfh_pkg::CellW-1:0] link_handle_i,
+    input logic [DrainLanes-1:0][bfh_pkg::CellW-1:0] link_lane_handle_i,  // each lane's packet
+    input logic [DrainLanes-1:0] link_pick_i,  // lane whose read goes
+    output logic [bfh_pkg::CellW-1:0] link_next_o,
+    input logic land_valid_i,
+    input logic [bfh_pkg::CellW-1:0] land_cell_i,
+    output logic [bfh_pkg::CellW-1:0] head_cell_o,
+    input logic head_written_i
 );
 
   import bfh_pkg::*;
@@ -43,49 +46,50 @@ module bfh_reorder_list #(
   } stage_op_t;
 
   // CHANNEL CHAINS
-  logic      [Channels-1:0]            chain_busy;
-  logic      [Channels-1:0][CellW-1:0] chain_head;
-  logic      [Channels-1:0][CellW-1:0] chain_tail;
+  logic      [  Channels-1:0]            chain_busy;
+  logic      [  Channels-1:0][CellW-1:0] chain_head;
+  logic      [  Channels-1:0][CellW-1:0] chain_tail;
 
   // PACKET LINKS
   // The links sit in two banks so that an insert can write both of its
   // links in one cycle. The bank select per packet says which bank holds the
   // newer link. Each bank has a second copy that only the drain reads.
-  logic      [   Cells-1:0]            bank_select;
-  logic                                write0;  // predecessor link, bank 0
-  logic      [   CellW-1:0]            write0_addr;
-  logic      [   CellW-1:0]            write0_data;
-  logic                                write1;  // new packet's link, bank 1
-  logic      [   CellW-1:0]            write1_addr;
-  logic      [   CellW-1:0]            write1_data;
-  logic      [   CellW-1:0]            read_addr;
-  logic      [   CellW-1:0]            bank0_rdata;
-  logic      [   CellW-1:0]            bank1_rdata;
-  logic      [   CellW-1:0]            drain0_rdata;
-  logic      [   CellW-1:0]            drain1_rdata;
-  logic                                drain_select;
+  logic      [     Cells-1:0]            bank_select;
+  logic                                  write0;  // predecessor link, bank 0
+  logic      [     CellW-1:0]            write0_addr;
+  logic      [     CellW-1:0]            write0_data;
+  logic                                  write1;  // new packet's link, bank 1
+  logic      [     CellW-1:0]            write1_addr;
+  logic      [     CellW-1:0]            write1_data;
+  logic      [     CellW-1:0]            read_addr;
+  logic      [     CellW-1:0]            bank0_rdata;
+  logic      [     CellW-1:0]            bank1_rdata;
+  logic      [     CellW-1:0]            drain0_rdata;
+  logic      [     CellW-1:0]            drain1_rdata;
+  logic                                  drain_select;
+  logic      [DrainLanes-1:0]            lane_select;
 
   // STAGE 2
-  logic                                stage_valid;
-  stage_op_t                           stage_op;
-  logic      [   CellW-1:0]            stage_addr;
-  logic                                stage_select;  // bank of the read link
-  logic                                last0;  // last cycle's writes, for forwarding
-  logic      [   CellW-1:0]            last0_addr;
-  logic      [   CellW-1:0]            last0_data;
-  logic                                last1;
-  logic      [   CellW-1:0]            last1_addr;
-  logic      [   CellW-1:0]            last1_data;
-  logic      [   CellW-1:0]            next_link;
-  logic                                busy;
-  logic      [   CellW-1:0]            head;
-  logic      [   CellW-1:0]            tail;
-  logic                                set_busy;
-  logic                                clear_busy;
-  logic                                set_head;
-  logic      [   CellW-1:0]            new_head;
-  logic                                set_tail;
-  logic      [   CellW-1:0]            new_tail;
+  logic                                  stage_valid;
+  stage_op_t                             stage_op;
+  logic      [     CellW-1:0]            stage_addr;
+  logic                                  stage_select;  // bank of the read link
+  logic                                  last0;  // last cycle's writes, for forwarding
+  logic      [     CellW-1:0]            last0_addr;
+  logic      [     CellW-1:0]            last0_data;
+  logic                                  last1;
+  logic      [     CellW-1:0]            last1_addr;
+  logic      [     CellW-1:0]            last1_data;
+  logic      [     CellW-1:0]            next_link;
+  logic                                  busy;
+  logic      [     CellW-1:0]            head;
+  logic      [     CellW-1:0]            tail;
+  logic                                  set_busy;
+  logic                                  clear_busy;
+  logic                                  set_head;
+  logic      [     CellW-1:0]            new_head;
+  logic                                  set_tail;
+  logic      [     CellW-1:0]            new_tail;
 
   // STAGE 1
   assign read_addr = (op_i.op == LIST_INSERT) ? op_i.after : op_i.last;
@@ -200,7 +204,7 @@ module bfh_reorder_list #(
           at_head: op_i.at_head,
           last: op_i.last
       };
-      stage_addr   <= read_addr;
+      stage_addr <= read_addr;
       stage_select <= bank_select[read_addr];
     end
   end
@@ -263,7 +267,15 @@ module bfh_reorder_list #(
   );
 
   // The select bits are storage like the banks and are never read before
-  // their packet's link is written, so they have no reset.
+  // their packet's link is written, so they have no reset. Each lane's bit is
+  // looked up at its own packet, so the lane pick only chooses among three
+  // bits and stays off the 2048-way select.
+  always_comb begin
+    for (int l = 0; l < DrainLanes; l++) begin
+      lane_select[l] = bank_select[link_lane_handle_i[l]];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (write0) begin
       bank_select[write0_addr] <= 1'b0;
@@ -272,7 +284,7 @@ module bfh_reorder_list #(
       bank_select[write1_addr] <= 1'b1;
     end
     if (link_read_i) begin
-      drain_select <= bank_select[link_handle_i];
+      drain_select <= |(lane_select & link_pick_i);
     end
   end
 
@@ -408,6 +420,12 @@ module bfh_reorder_list #(
   else $error("bfh_reorder_list: unknown list op");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write0 && write1 && write0_addr == write1_addr))
   else $error("bfh_reorder_list: both banks written at one packet");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_read_i |-> $onehot(
+      link_pick_i
+  ) && link_handle_i == link_lane_handle_i[$clog2(
+      link_pick_i
+  )])
+  else $error("bfh_reorder_list: packet link read for a lane that was not picked");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    head_pending |-> chain_head[head_pending_channel] == head_pending_cell)
   else $error("bfh_reorder_list: pending head flag looked up at a cell that is not the head");

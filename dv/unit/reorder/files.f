@@ -9,6 +9,7 @@ rtl/units/bfh_reorder_list.sv
 rtl/units/bfh_gap_rr.sv
 rtl/units/bfh_reorder_items.sv
 rtl/units/bfh_reorder_lane.sv
+rtl/units/bfh_reorder_lead.sv
 rtl/units/bfh_reorder_drain.sv
 rtl/units/bfh_reorder.sv
 dv/unit/reorder/tb_reorder.sv

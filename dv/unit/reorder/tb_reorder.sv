@@ -13,6 +13,8 @@ module tb_reorder;
   localparam int unsigned ShareWrites = 400;  // one-cell packets held at the writers
   localparam int unsigned ShareStart = 8;  // detach to first read, and one slot round
   localparam int ChainGapMax = 8;  // cycles between beats of a channel whose items wait
+  localparam int unsigned Lanes = 3;  // short, long and lead lane
+  localparam int unsigned LaneLead = 2;
   // Cells kept out of the reservation. The sequencer promises every cell,
   // and a writer that waits for a cell takes one held for another client.
   localparam int HeldCells = 0;
@@ -32,11 +34,13 @@ module tb_reorder;
   store_beat_t                store_beat    [2];
   logic                       list_valid;
   list_op_t                   list_op;
-  logic        [         1:0] lane_valid;
-  logic        [         1:0] lane_ready;
-  src_beat_t                  lane_beat     [2];
+  logic        [   Lanes-1:0] lane_valid;
+  logic        [   Lanes-1:0] lane_ready;
+  src_beat_t   [   Lanes-1:0] lane_beat;
   logic                       done_valid;
   logic        [   ChanW-1:0] done_channel;
+  logic                       part_valid;
+  logic        [   ChanW-1:0] part_channel;
   logic                       drain_room;
   logic                       exhaust_valid;
   logic                       exhaust_ready;
@@ -59,14 +63,13 @@ module tb_reorder;
       .store_b_i(store_beat[1]),
       .list_valid_i(list_valid),
       .list_op_i(list_op),
-      .short_valid_o(lane_valid[0]),
-      .short_ready_i(lane_ready[0]),
-      .short_beat_o(lane_beat[0]),
-      .long_valid_o(lane_valid[1]),
-      .long_ready_i(lane_ready[1]),
-      .long_beat_o(lane_beat[1]),
+      .lane_valid_o(lane_valid),
+      .lane_ready_i(lane_ready),
+      .lane_beat_o(lane_beat),
       .drain_done_valid_i(done_valid),
       .drain_done_channel_i(done_channel),
+      .drain_part_valid_i(part_valid),
+      .drain_part_channel_i(part_channel),
       .exhaust_valid_o(exhaust_valid),
       .exhaust_ready_i(exhaust_ready),
       .drain_room_o(drain_room)
@@ -98,6 +101,7 @@ module tb_reorder;
     bit        marker;
     bit        check_data;
     bit        short_record;  // the record belongs in the short lane
+    bit        first_packet;  // the beat belongs to its record's first packet
   } expect_t;
 
   packet_c chain[Channels][$];
@@ -106,14 +110,27 @@ module tb_reorder;
   bit store_taken[2];
   expect_t expected[Channels][$];
   int unsigned expected_total;
-  int unsigned done_due[$];  // channels of ended records, reported in order
-  longint done_at[$];
+  // Ends reported by deliver, in output order: record ends of every lane
+  // and packet ends of the lead lane
+  typedef struct {
+    int unsigned channel;
+    bit          record;
+    bit          part;
+    longint      at;
+  } report_t;
+  report_t reports[$];
+  bit part_open[Channels];  // lead lane packet started and not yet reported
+  longint part_report_at[Channels];  // cycle of the channel's latest part report
+  longint seen_valid[Channels];  // first beat shown since the watch was armed
+  int seen_lane[Channels];  // lane of that beat
+  longint long_valid_at[Channels];  // first beat shown by the long lane since then
   longint seen_first[Channels];  // first beat of a channel since the watch was armed
   bit gap_watch[Channels];  // record the longest wait between beats of the channel
   longint last_beat_at[Channels];
   int beat_gap[Channels];
   int unsigned chan_beats[Channels];
-  int unsigned lane_beats[2];
+  int unsigned lane_beats[Lanes];
+  int unsigned lead_parts;  // lead lane packets whose record goes on in the long lane
   logic [TicketW-1:0] next_ticket[Channels];
   logic [63:0] next_seq;
 
@@ -149,6 +166,7 @@ module tb_reorder;
   int unsigned drain_ready_pct;
   int unsigned writer_valid_pct[2];
   bit writer_hold[2];
+  bit lane_block[Lanes];  // deliver takes nothing from the lane
   bit big_packets;
   int unsigned follow_pct;  // stores released in the next cycle
   int follow_channel;  // detach this channel next cycle (release after store)
@@ -202,10 +220,21 @@ module tb_reorder;
       measure_result = int'(cycle - measure_start);
       measure_armed  = 1'b0;
     end
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < Lanes; l++) begin
       int unsigned c;
-      if (!(lane_valid[l] && lane_ready[l])) continue;
       c = lane_beat[l].hdr.channel;
+      if (lane_valid[l] && seen_valid[c] < 0) begin
+        seen_valid[c] = cycle;
+        seen_lane[c]  = l;
+      end
+      if (lane_valid[l] && l == 1 && long_valid_at[c] < 0) long_valid_at[c] = cycle;
+      // A lane other than the lead lane may not show a channel whose lead
+      // lane packet deliver has not yet reported as ended.
+      if (lane_valid[l] && l != LaneLead && part_open[c]) begin
+        $error("reorder: lane %0d shows channel %0d before its lead lane packet ended", l, c);
+        errors++;
+      end
+      if (!(lane_valid[l] && lane_ready[l])) continue;
       if (expected[c].size() == 0) begin
         $error("reorder: unexpected beat on lane %0d channel %0d ticket %0d", l, c,
                lane_beat[l].hdr.ticket);
@@ -216,14 +245,26 @@ module tb_reorder;
         check_beat(exp, lane_beat[l]);
         // A short record may take the long lane when it starts at once.
         if (l == 0 && !exp.short_record) begin
-          $error("reorder: channel %0d ticket %0d on the %s lane", c, exp.beat.hdr.ticket,
-                 (l == 0) ? "short" : "long");
+          $error("reorder: channel %0d ticket %0d, a long record, on the short lane", c,
+                 exp.beat.hdr.ticket);
           errors++;
         end
-        if (exp.beat.rec_last) begin
-          open_items--;
-          done_due.push_back(c);
-          done_at.push_back(cycle + 1 + $urandom_range(2));
+        if (l == LaneLead && !exp.first_packet) begin
+          $error("reorder: channel %0d ticket %0d, a later packet, on the lead lane", c,
+                 exp.beat.hdr.ticket);
+          errors++;
+        end
+        if (l == LaneLead) part_open[c] = 1'b1;
+        if (l == LaneLead && exp.beat.last && !exp.beat.rec_last) lead_parts++;
+        if (exp.beat.rec_last) open_items--;
+        if (exp.beat.rec_last || (l == LaneLead && exp.beat.last)) begin
+          report_t r;
+          r.channel = c;
+          r.record = exp.beat.rec_last;
+          r.part = (l == LaneLead) && exp.beat.last;
+          r.at = cycle + 1 + $urandom_range(4);
+          if (reports.size() != 0 && reports[$].at > r.at) r.at = reports[$].at;
+          reports.push_back(r);
         end
       end
       if (seen_first[c] < 0) seen_first[c] = cycle;
@@ -408,6 +449,7 @@ module tb_reorder;
         exp.beat.last = (b == p.beat_count() - 1);
         exp.beat.rec_last = exp.beat.last && (i == count - 1);
         exp.short_record = (cells <= 4);
+        exp.first_packet = (i == 0);
         expected[channel].push_back(exp);
         expected_total++;
       end
@@ -449,6 +491,7 @@ module tb_reorder;
     exp.beat.last = 1'b1;
     exp.beat.rec_last = 1'b1;
     exp.short_record = 1'b1;
+    exp.first_packet = 1'b1;
     expected[channel].push_back(exp);
     expected_total++;
     next_ticket[channel]++;
@@ -542,18 +585,31 @@ module tb_reorder;
     alloc_pop  = 1'b0;
     list_valid = 1'b0;
     drive_writers();
-    // Deliver takes one beat a cycle, the short lane first. Record ends go
-    // back in order, at most one a cycle.
+    // Deliver takes one beat a cycle from a lane picked at random, and
+    // reports the ends in output order, at most one a cycle.
     lane_ready = '0;
     if ($urandom_range(99) < drain_ready_pct) begin
-      if (lane_valid[0] && (!lane_valid[1] || $urandom_range(2) != 0)) lane_ready[0] = 1'b1;
-      else lane_ready[1] = 1'b1;
+      logic [Lanes-1:0] open_lanes;
+      int unsigned pick;
+      foreach (lane_block[l]) open_lanes[l] = lane_valid[l] && !lane_block[l];
+      if (open_lanes != '0) begin
+        do pick = $urandom_range(Lanes - 1); while (!open_lanes[pick]);
+        lane_ready[pick] = 1'b1;
+      end
     end
     done_valid = 1'b0;
-    if (done_due.size() != 0 && done_at[0] <= cycle) begin
-      done_valid   = 1'b1;
-      done_channel = ChanW'(done_due.pop_front());
-      void'(done_at.pop_front());
+    part_valid = 1'b0;
+    if (reports.size() != 0 && reports[0].at <= cycle) begin
+      report_t r;
+      r = reports.pop_front();
+      done_valid   = r.record;
+      done_channel = ChanW'(r.channel);
+      part_valid   = r.part;
+      part_channel = ChanW'(r.channel);
+      if (r.part) begin
+        part_open[r.channel] = 1'b0;
+        part_report_at[r.channel] = cycle;
+      end
     end
     exhaust_ready = ($urandom_range(3) != 0);
   endtask
@@ -587,25 +643,20 @@ module tb_reorder;
     list_valid = 1'b0;
     start = cycle;
     while ((expected_total != 0 || writer_q[0].size() != 0 || writer_q[1].size() != 0 ||
-            reserve != int'(Cells) - HeldCells || done_due.size() != 0) && cycle - start < TimeoutCycles) begin
+            reserve != int'(Cells) - HeldCells || reports.size() != 0) && cycle - start < TimeoutCycles) begin
       step();
     end
     if (cycle - start >= TimeoutCycles) begin
       $error("reorder: settle timeout, %0d beats expected, reserve %0d", expected_total, reserve);
-      $display("  lanes valid %b idle %b busy s %0b l %0b queued %h owned0 %0d slot_active %h done_due %0d",
-               lane_valid, dut.drain.lane_idle, dut.drain.short_lane.busy, dut.drain.long_lane.busy,
-               dut.drain.queued, dut.drain.owned[0], dut.drain.slot_active, done_due.size());
+      $display("  lanes valid %b idle %b queued %h slot_active %h lead_open %h reports %0d",
+               lane_valid, dut.drain.lane_idle, dut.drain.queued, dut.drain.slot_active,
+               dut.drain.lead_open, reports.size());
       for (int c = 0; c < Channels; c++)
         if (expected[c].size() != 0)
-          $display("  ch %0d expects %0d beats, ticket %0d, owned %0d long %0b queued %0b head_valid %0b short %0b slot %0b",
+          $display("  ch %0d expects %0d beats, ticket %0d, owned %0d lane %0d queued %0b head_valid %0b short %0b slot %0b",
                    c, expected[c].size(), expected[c][0].beat.hdr.ticket, dut.drain.owned[c],
-                   dut.drain.owned_long[c], dut.drain.queued[c], dut.drain.head_valid[c],
+                   dut.drain.owned_lane[c], dut.drain.queued[c], dut.drain.head_valid[c],
                    dut.drain.head_short[c], dut.drain.slot_active[c]);
-      $display("  short item ch %0d op %0d walk_written %0b cell %0d; long item ch %0d op %0d walk_written %0b cell %0d",
-               dut.drain.short_lane.item.channel, dut.drain.short_lane.item.op,
-               dut.drain.short_lane.walk_written, dut.drain.short_lane.walk_cell,
-               dut.drain.long_lane.item.channel, dut.drain.long_lane.item.op,
-               dut.drain.long_lane.walk_written, dut.drain.long_lane.walk_cell);
       errors++;
     end
   endtask
@@ -865,6 +916,111 @@ module tb_reorder;
     exhaust_count = 0;
   endtask
 
+  task automatic watch_start(int unsigned channel);
+    seen_valid[channel] = -1;
+    seen_lane[channel] = -1;
+    long_valid_at[channel] = -1;
+  endtask
+
+  // Release a run and count the cycles from the op to its first beat shown
+  task automatic shown_detach(int unsigned channel, int unsigned count, output int result);
+    longint start;
+    watch_start(channel);
+    step();
+    do_detach(channel, count);
+    start = cycle + 1;
+    while (seen_valid[channel] < 0 && cycle - start < 5000) idle(1);
+    result = int'(seen_valid[channel] - start);
+  endtask
+
+  // A run of an idle channel released while the short and long lanes read
+  // other channels' runs starts at once in the lead lane. A one-cell run
+  // ends there. A long run continues in the long lane, which shows its next
+  // packet only after deliver has reported the end of the first.
+  task automatic lead_phase(output int one_wait, output int long_wait, output int handoff_gap);
+    store_written(1, 4, 60);
+    store_written(2, 2, 120);
+    store_written(3, 1, 40);
+    step();
+    do_detach(1, 4);
+    step();
+    do_detach(2, 2);
+    idle(2);
+    shown_detach(3, 1, one_wait);
+    if (seen_lane[3] != LaneLead) begin
+      $error("reorder: run released while both lanes were busy took lane %0d", seen_lane[3]);
+      errors++;
+    end
+    settle();
+
+    // Deliver holds the lead lane back until the other two runs have left,
+    // so the rest of the long run finds the long lane idle.
+    store_written(5, 4, 60);
+    store_written(6, 3, 120);
+    store_written(4, 8, 150);
+    step();
+    do_detach(5, 4);
+    step();
+    do_detach(6, 3);
+    idle(2);
+    lane_block[LaneLead] = 1'b1;
+    shown_detach(4, 8, long_wait);
+    if (seen_lane[4] != LaneLead) begin
+      $error("reorder: long run released while both lanes were busy took lane %0d", seen_lane[4]);
+      errors++;
+    end
+    while (expected[5].size() != 0 || expected[6].size() != 0) idle(1);
+    idle(10);
+    if (long_valid_at[4] >= 0) begin
+      $error("reorder: rest of a lead run shown before its first packet left");
+      errors++;
+    end
+    lane_block[LaneLead] = 1'b0;
+    while (long_valid_at[4] < 0 && expected[4].size() != 0) idle(1);
+    handoff_gap = int'(long_valid_at[4] - part_report_at[4]);
+    settle();
+  endtask
+
+  // Runs of several packets are released for channels with nothing left in
+  // the drain while four backlogs keep the short and long lanes busy, so
+  // most of them go through the lead lane and hand their rest to the long
+  // lane. Deliver holds the lead lane back now and then, so the hold of the
+  // other lanes meets cells of the held channels.
+  task automatic lead_stress(int unsigned cycles);
+    int c;
+    drain_ready_pct = 70;
+    for (int b = 28; b < 32; b++) begin
+      store_written(b, 40, (b % 2 == 0) ? 40 : 300);
+      step();
+      do_detach(b, chain[b].size());
+    end
+    for (int i = 0; i < cycles; i++) begin
+      step();
+      if (i % 64 == 0) lane_block[LaneLead] = ($urandom_range(3) == 0);
+      if (i % 2000 == 1999) begin
+        for (int b = 28; b < 32; b++) begin
+          if (chain[b].size() != 0) begin
+            do_detach(b, chain[b].size());
+            break;
+          end
+        end
+        continue;
+      end
+      c = $urandom_range(27);
+      if ($urandom_range(99) < 40) begin
+        if (alloc_valid && reserve > 200 && writer_q[c % 2].size() < 16)
+          do_store(($urandom_range(3) == 0) ? 28 + c % 4 : c, $urandom_range(200, 1), c % 2, 0,
+                   -1);
+      end else if (chain[c].size() >= 2 && expected[c].size() == 0 && $urandom_range(99) < 60) begin
+        do_detach(c, chain[c].size());
+      end else if (expected[c].size() == 0 && $urandom_range(99) < 2) begin
+        do_marker(c);
+      end
+    end
+    lane_block[LaneLead] = 1'b0;
+    settle();
+  endtask
+
   // PHASES
   initial begin
     int detach_cycles;
@@ -896,10 +1052,19 @@ module tb_reorder;
     lane_ready = '0;
     done_valid = 1'b0;
     done_channel = '0;
+    part_valid = 1'b0;
+    part_channel = '0;
     expected_total = 0;
-    lane_beats = '{0, 0};
+    lane_beats = '{0, 0, 0};
+    lead_parts = 0;
     foreach (seen_first[c]) begin
       seen_first[c] = -1;
+      seen_valid[c] = -1;
+      seen_lane[c] = -1;
+      long_valid_at[c] = -1;
+      part_open[c] = 1'b0;
+      part_report_at[c] = -1;
+      if (c < Lanes) lane_block[c] = 1'b0;
       chan_beats[c] = 0;
     end
     exhaust_ready = 1'b1;
@@ -975,6 +1140,12 @@ module tb_reorder;
     writer_valid_pct[1] = 60;
     run_random(30000);
     settle();
+
+    store_weight   = 0;
+    detach_weight  = 0;
+    flush_weight   = 0;
+    marker_weight  = 0;
+    lead_stress(20000);
 
     // Flush with stores in flight on one channel while another channel stores
     store_weight   = 0;
@@ -1079,6 +1250,9 @@ module tb_reorder;
       int behind_wait;
       int long_wait;
       int pushed;
+      int lead_one;
+      int lead_long;
+      int lead_gap;
       int one_gap;
       int pair_gap;
       int long_gap;
@@ -1103,10 +1277,25 @@ module tb_reorder;
                one_gap, pair_gap, long_gap);
         errors++;
       end
+      lead_phase(lead_one, lead_long, lead_gap);
+      $display("MEASURE reorder release_to_first_beat cycles %0d (one-cell run, short and long lanes busy), %0d (long run, same), part report to next packet %0d",
+               lead_one, lead_long, lead_gap);
+      if (lead_one > detach_cycles || lead_long > detach_cycles) begin
+        $error("reorder: a run released while both lanes were busy waited %0d and %0d cycles",
+               lead_one, lead_long);
+        errors++;
+      end
+      if (lead_gap < 1 || lead_gap > 4) begin
+        $error("reorder: next packet shown %0d cycles after the lead lane's part report", lead_gap);
+        errors++;
+      end
       marker_flush_phase();
       room_phase(pushed);
       $display("MEASURE reorder marker_room cleared after %0d markers with the output held", pushed);
-      if (pushed < 176 || pushed > 190) begin
+      // The flag clears once fewer than the reserve of 104 of the 256 entries
+      // are free. Markers that start at once, one per channel, take no entry,
+      // and the short lane holds three more.
+      if (pushed < 153 || pushed > 192) begin
         $error("reorder: marker room cleared after %0d markers", pushed);
         errors++;
       end
@@ -1145,6 +1334,12 @@ module tb_reorder;
     if (detach_cycles > 4 || detach_hb_cycles > 4) begin
       $error("reorder: detach to first drain beat took %0d and %0d cycles", detach_cycles,
              detach_hb_cycles);
+      errors++;
+    end
+    $display("MEASURE reorder lane_beats short %0d long %0d lead %0d, lead packets handed on %0d",
+             lane_beats[0], lane_beats[1], lane_beats[LaneLead], lead_parts);
+    if (lead_parts < 200) begin
+      $error("reorder: only %0d runs went on from the lead lane to the long lane", lead_parts);
       errors++;
     end
     if (errors == 0 && checked_beats > 10000 && flushed_packets > 0 && heartbeats > 100) begin
