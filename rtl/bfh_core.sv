@@ -66,6 +66,7 @@ module bfh_core #(
   localparam int unsigned CreditW = $clog2(Cfg.HoldBeats + 1);
   localparam int unsigned ChanBits = $clog2(Cfg.Channels);
   localparam int unsigned LineErrPorts = 4;
+  localparam int unsigned DrainLanes = 3;  // short, long and lead lane
 
   // REGISTERS
   bfh_regs_t                                          regs;
@@ -153,12 +154,11 @@ module bfh_core #(
   line_e                                              stale_set_line;
   logic          [    ChanBits-1:0]                   stale_set_channel;
   logic          [             1:0][Cfg.Channels-1:0] line_stale;
-  logic                                               short_valid;
-  logic                                               short_ready;
-  src_beat_t                                          short_beat;
-  logic                                               long_valid;
-  logic                                               long_ready;
-  src_beat_t                                          long_beat;
+  logic          [  DrainLanes-1:0]                   lane_valid;
+  logic          [  DrainLanes-1:0]                   lane_ready;
+  src_beat_t     [  DrainLanes-1:0]                   lane_beat;
+  logic                                               drain_part_valid;
+  logic          [    ChanBits-1:0]                   drain_part_channel;
 
   // RETRANSMISSION
   logic                                               retx_req_valid;
@@ -476,7 +476,8 @@ module bfh_core #(
 
   // REORDER BUFFER
   bfh_reorder #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .DrainLanes(DrainLanes)
   ) u_reorder (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -493,14 +494,13 @@ module bfh_core #(
       .store_b_i      (store[1]),
       .list_valid_i   (list_valid),
       .list_op_i      (list_op),
-      .short_valid_o  (short_valid),
-      .short_ready_i  (short_ready),
-      .short_beat_o   (short_beat),
-      .long_valid_o   (long_valid),
-      .long_ready_i   (long_ready),
-      .long_beat_o    (long_beat),
+      .lane_valid_o   (lane_valid),
+      .lane_ready_i   (lane_ready),
+      .lane_beat_o    (lane_beat),
       .drain_done_valid_i(drain_done_valid),
       .drain_done_channel_i(drain_done_channel),
+      .drain_part_valid_i(drain_part_valid),
+      .drain_part_channel_i(drain_part_channel),
       .exhaust_valid_o(exhaust_valid),
       .exhaust_ready_i(exhaust_ready),
       .drain_room_o   (drain_room)
@@ -518,12 +518,9 @@ module bfh_core #(
       .vbuf_b_valid_i      (src_valid[1]),
       .vbuf_b_ready_o      (src_ready[1]),
       .vbuf_b_beat_i       (src[1]),
-      .short_valid_i       (short_valid),
-      .short_ready_o       (short_ready),
-      .short_beat_i        (short_beat),
-      .long_valid_i        (long_valid),
-      .long_ready_o        (long_ready),
-      .long_beat_i         (long_beat),
+      .lane_valid_i        (lane_valid),
+      .lane_ready_o        (lane_ready),
+      .lane_beat_i         (lane_beat),
       .m_axis_tvalid_o     (msg_tvalid_o),
       .m_axis_tready_i     (msg_tready_i),
       .m_axis_tdata_o      (msg_tdata_o),
@@ -532,6 +529,8 @@ module bfh_core #(
       .m_axis_tuser_o      (msg_tuser_o),
       .drain_done_valid_o  (drain_done_valid),
       .drain_done_channel_o(drain_done_channel),
+      .drain_part_valid_o  (drain_part_valid),
+      .drain_part_channel_o(drain_part_channel),
       .line_err_valid_o    (lerr_valid[3]),
       .line_err_o          (lerr[3])
   );
