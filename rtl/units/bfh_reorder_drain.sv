@@ -83,6 +83,7 @@ module bfh_reorder_drain #(
   logic                                    fast_short;
   logic                                    fast_turn;
   logic                                    lead_take;
+  logic                                    lead_free;
   logic                                    own_fast;  // record started from a release
   own_lane_e                               own_fast_lane;
   logic                                    fast_long;  // discard run takes its slot
@@ -205,19 +206,20 @@ module bfh_reorder_drain #(
 
   assign release_short = (release_op_i == LIST_MARKER) || (32'(release_cells_i) <= ShortCells);
 
-  // A release of a channel that has nothing in the drain starts at once.
-  // It takes the short lane when it is short and that lane holds nothing,
-  // otherwise the long lane when that lane holds nothing, and otherwise the
-  // lead lane, which reads the first packet of each item in release order. A
-  // discard run outputs nothing and takes its long-lane slot instead. Every
-  // other release joins its channel's list.
+  // A release of a channel that has nothing in the drain starts at once: in
+  // the lead lane when that lane is free, otherwise in the short lane when
+  // the item is short and that lane holds nothing, otherwise in the long lane
+  // when that lane holds nothing, and otherwise it waits in the lead lane's
+  // queue. The lead lane reads the first packet of each item in release
+  // order. A discard run outputs nothing and takes its long-lane slot
+  // instead. Every other release joins its channel's list.
   assign release_free = !waiting[release_channel_i] && (owned[release_channel_i] == '0) &&
       !slot_active[release_channel_i] && !pop_busy[release_channel_i];
   assign release_out = release_valid_i && release_free && (release_op_i != LIST_FLUSH);
   assign short_empty = lane_empty[LaneShort] && !(pop_valid && pop_short_q) && !short_pop;
   assign long_empty = lane_empty[LaneLong] && !turn_q;
-  assign fast_short = release_out && release_short && short_empty;
-  assign fast_turn = release_out && !fast_short && long_empty;
+  assign fast_short = release_out && !lead_free && release_short && short_empty;
+  assign fast_turn = release_out && !lead_free && !fast_short && long_empty;
   assign lead_take = release_out && !fast_short && !fast_turn;
   assign fast_long = release_valid_i && release_free && (release_op_i == LIST_FLUSH);
   assign push = release_valid_i && !release_free;
@@ -640,6 +642,7 @@ module bfh_reorder_drain #(
       .take_i(lead_take),
       .take_item_i(release_item),
       .take_written_i(release_written_i),
+      .free_o(lead_free),
       .handoff_valid_o(handoff),
       .handoff_channel_o(handoff_channel),
       .handoff_next_o(handoff_next),

@@ -10,6 +10,7 @@ module bfh_reorder_lead #(
     input  logic                                 take_i,
     input  item_t                                take_item_i,
     input  logic                                 take_written_i,
+    output logic                                 free_o,             // an item starts at once
     output logic                                 handoff_valid_o,    // the run goes on
     output logic      [      bfh_pkg::ChanW-1:0] handoff_channel_o,
     output logic      [      bfh_pkg::CellW-1:0] handoff_next_o,
@@ -73,7 +74,8 @@ module bfh_reorder_lead #(
   // An item starts at once only when nothing waits ahead of it, so the lane
   // reads the items in release order. A queued item looks up its first
   // cell's written flag as it starts.
-  assign direct      = take_i && idle && (queue_count == '0);
+  assign free_o      = idle && (queue_count == '0);
+  assign direct      = take_i && free_o;
   assign queue_push  = take_i && !direct;
   assign queue_start = idle && queue_valid;
   assign start       = direct || queue_start;

@@ -122,6 +122,8 @@ module tb_reorder;
   bit part_open[Channels];  // lead lane packet started and not yet reported
   longint part_report_at[Channels];  // cycle of the channel's latest part report
   longint seen_valid[Channels];  // first beat shown since the watch was armed
+  longint cycle_of_op;  // edge that took the latest timed op
+  longint lead_sent_at[Channels];  // last beat of the channel's lead lane packet taken
   int seen_lane[Channels];  // lane of that beat
   longint long_valid_at[Channels];  // first beat shown by the long lane since then
   longint seen_first[Channels];  // first beat of a channel since the watch was armed
@@ -255,6 +257,7 @@ module tb_reorder;
           errors++;
         end
         if (l == LaneLead) part_open[c] = 1'b1;
+        if (l == LaneLead && exp.beat.last) lead_sent_at[c] = cycle;
         if (l == LaneLead && exp.beat.last && !exp.beat.rec_last) lead_parts++;
         if (exp.beat.rec_last) open_items--;
         if (exp.beat.rec_last || (l == LaneLead && exp.beat.last)) begin
@@ -269,8 +272,9 @@ module tb_reorder;
       end
       if (seen_first[c] < 0) seen_first[c] = cycle;
       if (gap_watch[c]) begin
-        if (last_beat_at[c] >= 0 && int'(cycle - last_beat_at[c]) > beat_gap[c])
+        if (last_beat_at[c] >= 0 && int'(cycle - last_beat_at[c]) > beat_gap[c]) begin
           beat_gap[c] = int'(cycle - last_beat_at[c]);
+        end
         last_beat_at[c] = cycle;
       end
       chan_beats[c]++;
@@ -585,17 +589,17 @@ module tb_reorder;
     alloc_pop  = 1'b0;
     list_valid = 1'b0;
     drive_writers();
-    // Deliver takes one beat a cycle from a lane picked at random, and
-    // reports the ends in output order, at most one a cycle.
+    // Deliver takes one beat a cycle, the lead lane in one cycle of three
+    // when it has one, and otherwise the short lane first. It reports the
+    // ends in output order, at most one a cycle.
     lane_ready = '0;
     if ($urandom_range(99) < drain_ready_pct) begin
       logic [Lanes-1:0] open_lanes;
-      int unsigned pick;
       foreach (lane_block[l]) open_lanes[l] = lane_valid[l] && !lane_block[l];
-      if (open_lanes != '0) begin
-        do pick = $urandom_range(Lanes - 1); while (!open_lanes[pick]);
-        lane_ready[pick] = 1'b1;
-      end
+      if (open_lanes[LaneLead] && (open_lanes[1:0] == '0 || $urandom_range(2) == 0))
+        lane_ready[LaneLead] = 1'b1;
+      else if (open_lanes[0] && (!open_lanes[1] || $urandom_range(2) != 0)) lane_ready[0] = 1'b1;
+      else if (open_lanes[1]) lane_ready[1] = 1'b1;
     end
     done_valid = 1'b0;
     part_valid = 1'b0;
@@ -929,55 +933,58 @@ module tb_reorder;
     step();
     do_detach(channel, count);
     start = cycle + 1;
+    cycle_of_op = start;
     while (seen_valid[channel] < 0 && cycle - start < 5000) idle(1);
     result = int'(seen_valid[channel] - start);
   endtask
 
-  // A run of an idle channel released while the short and long lanes read
-  // other channels' runs starts at once in the lead lane. A one-cell run
-  // ends there. A long run continues in the long lane, which shows its next
+  // Runs of idle channels released in quick succession each start at once,
+  // the first in the lead lane and the next two in the empty short and long
+  // lanes. A fourth waits in the lead lane's queue for the first's first
+  // packet. A long run continues in the long lane, which shows its next
   // packet only after deliver has reported the end of the first.
-  task automatic lead_phase(output int one_wait, output int long_wait, output int handoff_gap);
-    store_written(1, 4, 60);
-    store_written(2, 2, 120);
-    store_written(3, 1, 40);
+  task automatic lead_phase(output int third_wait, output int fourth_wait,
+                            output int handoff_gap);
+    int unused;
+    store_written(1, 1, 250);
+    store_written(2, 4, 60);
+    store_written(3, 2, 200);
+    store_written(4, 1, 40);
+    watch_start(1);
+    watch_start(2);
     step();
-    do_detach(1, 4);
+    do_detach(1, 1);
     step();
-    do_detach(2, 2);
-    idle(2);
-    shown_detach(3, 1, one_wait);
-    if (seen_lane[3] != LaneLead) begin
-      $error("reorder: run released while both lanes were busy took lane %0d", seen_lane[3]);
+    do_detach(2, 4);
+    idle(1);
+    shown_detach(3, 2, third_wait);
+    watch_start(4);
+    step();
+    do_detach(4, 1);
+    cycle_of_op = cycle + 1;
+    while (seen_valid[4] < 0) idle(1);
+    fourth_wait = int'(seen_valid[4] - lead_sent_at[1]);
+    if (seen_lane[1] != LaneLead || seen_lane[2] != 0 || seen_lane[3] != 1 ||
+        seen_lane[4] != LaneLead) begin
+      $error("reorder: four releases took lanes %0d %0d %0d %0d", seen_lane[1], seen_lane[2],
+             seen_lane[3], seen_lane[4]);
       errors++;
     end
     settle();
 
-    // Deliver holds the lead lane back until the other two runs have left,
-    // so the rest of the long run finds the long lane idle.
-    store_written(5, 4, 60);
-    store_written(6, 3, 120);
-    store_written(4, 8, 150);
-    step();
-    do_detach(5, 4);
-    step();
-    do_detach(6, 3);
-    idle(2);
+    // Deliver holds the lead lane back for a while, so the rest of the run
+    // waits in the long lane.
+    store_written(5, 8, 150);
     lane_block[LaneLead] = 1'b1;
-    shown_detach(4, 8, long_wait);
-    if (seen_lane[4] != LaneLead) begin
-      $error("reorder: long run released while both lanes were busy took lane %0d", seen_lane[4]);
-      errors++;
-    end
-    while (expected[5].size() != 0 || expected[6].size() != 0) idle(1);
-    idle(10);
-    if (long_valid_at[4] >= 0) begin
+    shown_detach(5, 8, unused);
+    idle(40);
+    if (long_valid_at[5] >= 0) begin
       $error("reorder: rest of a lead run shown before its first packet left");
       errors++;
     end
     lane_block[LaneLead] = 1'b0;
-    while (long_valid_at[4] < 0 && expected[4].size() != 0) idle(1);
-    handoff_gap = int'(long_valid_at[4] - part_report_at[4]);
+    while (long_valid_at[5] < 0 && expected[5].size() != 0) idle(1);
+    handoff_gap = int'(long_valid_at[5] - part_report_at[5]);
     settle();
   endtask
 
@@ -1064,6 +1071,7 @@ module tb_reorder;
       long_valid_at[c] = -1;
       part_open[c] = 1'b0;
       part_report_at[c] = -1;
+      lead_sent_at[c] = -1;
       if (c < Lanes) lane_block[c] = 1'b0;
       chan_beats[c] = 0;
     end
@@ -1278,10 +1286,10 @@ module tb_reorder;
         errors++;
       end
       lead_phase(lead_one, lead_long, lead_gap);
-      $display("MEASURE reorder release_to_first_beat cycles %0d (one-cell run, short and long lanes busy), %0d (long run, same), part report to next packet %0d",
+      $display("MEASURE reorder release_to_first_beat cycles %0d (third run in a row, lead lane busy), %0d after the first's last beat (fourth, queued in the lead lane), part report to next packet %0d",
                lead_one, lead_long, lead_gap);
-      if (lead_one > detach_cycles || lead_long > detach_cycles) begin
-        $error("reorder: a run released while both lanes were busy waited %0d and %0d cycles",
+      if (lead_one > detach_cycles || lead_long > 2) begin
+        $error("reorder: runs released in quick succession waited %0d and %0d cycles",
                lead_one, lead_long);
         errors++;
       end
