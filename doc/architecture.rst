@@ -467,7 +467,7 @@ deliver source:
   boundaries. A channel whose item has not yet read its first packet is fresh.
   When fresh channels and others wait, the lane alternates between the two
   groups, round robin within each, one packet per turn.
-- The lead lane takes every item that starts straight from the list pipeline
+- The lead lane takes only items that start straight from the list pipeline
   (below), in release order, and reads the first packet of a run, or a
   marker. The rest of the run moves to its channel's slot in the long lane.
 
@@ -476,18 +476,28 @@ no record of its channel that another lane started is still undelivered,
 which the drain counts per channel from the start of the record until
 ``drain_done``. A run that the lead lane starts counts as one record, which
 the long lane ends. Discard runs output nothing and are not counted. Every
-lane therefore delivers a channel's records in ticket order, and a lane never
-holds an item at its output that waits for another lane.
+lane therefore delivers a channel's records in ticket order. The one
+exception is a lead-lane record of a single packet or marker: once deliver
+has taken its last beat, the channel's next item may start in the short or
+long lane, which holds the channel's cells until deliver reports that
+packet's end (below).
 
 A released item whose channel has nothing queued and no undelivered record in
-any lane starts straight from the list pipeline. A run or marker goes to the
-lead lane. It starts there at once when the lane is idle and holds no earlier
-item, and its first read then goes out in the cycle of the release decision,
-in any slot. Otherwise it waits in the lead lane's queue, in release order.
-The queue holds one item per channel (32), which is as many as can ever wait,
-because a channel with an item there has an undelivered record. A discard run
-outputs nothing and takes its long-lane slot as a fresh item instead. The short
-and long lanes therefore start only items from the lists and slots. Items pushed onto the lists are
+any lane starts straight from the list pipeline, in the first of these that
+fits:
+
+1. the lead lane, when it is idle and holds no earlier item,
+2. the short lane, when the item is short and that lane holds no cell and has
+   no pop in flight,
+3. the long lane, when it holds no cell and has no turn in flight, as a turn
+   that starts at once,
+4. the lead lane's queue, in release order.
+
+Its first read goes out in the cycle of the release decision, in any slot,
+and a marker leaves a cycle after its start. The queue holds one item per
+channel (32), which is as many as can ever wait, because a channel with an
+item there has an undelivered record. A discard run outputs nothing and takes
+its long-lane slot as a fresh item instead. Items pushed onto the lists are
 written a cycle later, and the drain pops no channel in the cycle it pushes
 onto it, which keeps the release decision off the list updates. A channel with
 a pop in flight is not popped again until its popped item has reached its
@@ -504,20 +514,24 @@ still pushing, and a backlog keeps a candidate ready for the lane.
 When the lead lane has read the first packet of a run that goes on, the rest
 takes its channel's long-lane slot with the next packet's handle, the run's
 last handle and its ticket, and is not fresh. The slot is free then, because
-no other item of the channel can start while the run's record is undelivered. The slot's turns may start once
-the lead lane has handed that packet's last beat to deliver. The long lane
-then reads ahead but shows the turn's cells to deliver only after deliver has
-reported the end of the lead lane's packet (``drain_part``), so two sources
-never hold messages of one record at once. Deliver reports the end of every
+no other item of the channel can start while the run's record is undelivered.
+The slot's turns may start once the lead lane has handed that packet's last
+beat to deliver. The long lane then reads ahead but shows the turn's cells to
+deliver only after deliver has reported the end of the lead lane's packet
+(``drain_part``), so two sources never hold messages of one record at once.
+The short lane holds a channel's cells the same way, for the next record
+after a lead-lane record of one packet. Deliver reports the end of every
 packet and marker that it takes from the lead lane, a zero-message packet
-included, one report a cycle. The next packet of the run then reaches deliver
-in the cycle after that report.
+included, one report a cycle. The next packet then reaches deliver in the
+cycle after that report when its cell is already waiting. A held cell keeps
+the cells behind it in its lane waiting as well, until deliver has passed the
+rest of one lead-lane packet.
 
 A cell read returns its data, its cell link and, for a packet's first cell,
 its descriptor and packet link to the lane that issued it. The lanes share the
-drain's two slots in four, the lead lane first, then the short lane, then the
-long lane. The first read of an item that starts at once in the lead lane may
-also take a writer's slot. Two slots in four carry
+drain's two slots in four. The first read of an item that starts straight
+from the list pipeline goes first and may take a writer's slot, then the lead
+lane reads, then the short lane, then the long lane. Two slots in four carry
 eight beats in four cycles against the one beat a cycle of the output, so a
 granted lane's two-cell queue stays ahead of its output. A writer that lost
 its slot to a first read is served first in the next drain slot that no
@@ -525,12 +539,14 @@ other first read takes, and each writer stages two cells, so the write is
 only delayed.
 
 A released item of a channel that has nothing in the drain therefore never
-waits for the short or long lane, or for a record of another channel in the
-lists. It waits only for the first packets of the items that entered the lead
-lane before it, at most one for each other channel, and each of those can in
-turn wait at deliver for its own channel's earlier records, such as the direct
-fill that released it. At the output every lead-lane message counts as a first
-message (Deliver and ordering).
+waits for a record of another channel in the lists. It starts at once unless
+the lead lane and the empty short and long lanes are all taken, and then it
+waits for the first packets of the items that entered the lead lane before it,
+at most one for each other channel. Each of those can in turn wait at deliver
+for its own channel's earlier records, such as the direct fill that released
+it. At the output every lead-lane message counts as a first message, and a
+record that starts in the short or long lane waits for the turn of those lanes
+(Deliver and ordering).
 
 Only markers need room. ``bfh_seq_arb`` takes no new event while fewer than 104
 marker entries are free (``MarkerReserve``). The follow-up steps of the events
@@ -772,16 +788,18 @@ throughput mix at two beats or fewer.
        fill the limit applies to the first released packet or marker, counted
        from the later of the verdict and the write of that packet's first
        cell, which can still be on its way from a verdict buffer. That record
-       starts in the lead lane, at once when the lane holds no earlier item,
-       and its first read goes out in the cycle of the release decision,
-       taking a writer's slot if needed, to leave a cycle for a same-cycle line
-       A event. Its first beat reaches deliver two cycles after the list op,
-       and every lead-lane message is a first message there. Its own
-       channel's earlier records and the message in progress at the output
-       add their time. Two waits remain that the target does not allow: the
-       first packets of other channels' items that entered the lead lane
-       before it, with what those wait for at deliver, and the first messages
-       of other sources that became ready before it (Deliver and ordering).
+       starts in the cycle of the release decision (Drain) unless the lead
+       lane and the empty short and long lanes are all taken. Its first read
+       goes out in that cycle, taking a writer's slot if needed, to leave a
+       cycle for a same-cycle line A event, and its first beat reaches
+       deliver two cycles after the list op. Its own channel's earlier
+       records and the message in progress at the output add their time.
+       Three waits remain that the target does not allow: the first packets
+       of other channels' items that entered the lead lane before it, with
+       what those wait for at deliver, the first messages of other sources
+       that became ready before it, and, for a record that starts in the
+       short or long lane, the two line messages before those lanes' turn
+       falls due (Deliver and ordering).
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room

@@ -454,24 +454,28 @@ Protocol models.
        channel 1's four packets, at least 16 beats, against a limit of 8
        cycles.
      - medium
-     - Every item released for a channel with nothing in the drain goes to
-       the lead lane, which queues them in release order (one per channel at
-       most) and reads only the first packet of each. The remaining wait, the
-       first packets of items that entered the lead lane earlier, is stated
-       in the peer-fill budget and listed as a known issue.
-     - reorder unit test, lead phase (one-cell and long runs released while
-       the short and long lanes read other channels) and random traffic
+     - An item released for a channel with nothing in the drain takes the
+       lead lane when it is free, otherwise an empty short or long lane, and
+       otherwise waits in the lead lane's queue, in release order (one per
+       channel at most). The lead lane reads only the first packet of each.
+       The remaining wait, the first packets of items that entered the lead
+       lane earlier, is stated in the peer-fill budget and listed as a known
+       issue.
+     - reorder unit test, lead phase (four runs released in quick
+       succession, a long run handed to the long lane) and random traffic
    * - Q21
      - A fresh item in the short or long lane took deliver's turn of those
        lanes, which falls due only after two line messages, so the budget's
        allowance for deliver's turn order exceeded the 4 cycles of slack
        that the drain's idle path leaves.
      - medium
-     - Fresh items go only to the lead lane, whose messages count as first
-       messages at the output. The first messages that became ready earlier
-       are stated in the budget and listed as a known issue.
-     - reorder unit test, lead phase; deliver unit test for the order of
-       first messages
+     - A fresh item takes the lead lane, whose messages count as first
+       messages at the output, whenever that lane is free. Only while it is
+       taken does a fresh item use an empty short or long lane, because
+       queueing it behind the lead lane's packet would cost more. The waits
+       that remain are stated in the budget and listed as a known issue.
+     - reorder unit test, lead phase; the order of first messages at deliver
+       is the line release work's
    * - Q22
      - A zero-message fill releases a packet stored one cycle earlier, whose
        cell is written only after its beats reach the writer and its slot
@@ -488,4 +492,5 @@ Protocol models.
      - low
      - "Release order across channels" gives the output order with the lead
        lane's messages among the first messages.
-     - deliver unit test
+     - no test of its own; the order at the output is checked by the deliver
+       unit test of the line release work

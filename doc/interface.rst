@@ -394,11 +394,9 @@ in three lanes, which share the message output at message boundaries.
 * Long records are read one packet per turn. A channel whose record has not
   yet had its first packet read is fresh. When fresh channels and others wait,
   the turns alternate between the two groups, round robin within each.
-* The lead lane reads the first packet of every record released while its
+* The lead lane reads the first packet of a record released while its
   channel has no record waiting in the drain, in release order, and the
-  record's later packets continue as a long record. A record without output
-  (the discard run of a flush) is the exception and waits as a fresh long
-  record.
+  record's later packets continue as a long record.
 * A channel's records leave in order. A record starts only after the
   channel's records in the other lanes have left.
 * At the output a message is never interrupted. First messages go first, in
@@ -410,16 +408,21 @@ in three lanes, which share the message output at message boundaries.
   two short-lane messages pass.
 
 A record released while its channel has no record waiting in the drain starts
-reading at once when the lead lane holds no earlier record. Otherwise its
-first read waits at most for the following, where a packet is at most 23
-cells and a four-cell record at most 84 messages:
+reading at once in the lead lane when that lane is idle, otherwise in the
+short lane when the record is short and that lane holds nothing, otherwise in
+the long lane when that lane holds nothing, and otherwise it waits in the
+lead lane. A record without output (the discard run of a flush) waits as a
+fresh long record instead. A first read waits at most for the following,
+where a packet is at most 23 cells and a four-cell record at most 84
+messages:
 
 .. list-table::
    :header-rows: 1
 
    * - record
      - first read waits for
-   * - first record of a channel with nothing waiting in the drain
+   * - first record of a channel with nothing waiting in the drain, when the
+       lead lane and the empty short and long lanes are taken
      - the first packet of each record that entered the lead lane before it,
        at most one for each other channel
    * - short, waiting in the drain
