@@ -492,5 +492,4 @@ Protocol models.
      - low
      - "Release order across channels" gives the output order with the lead
        lane's messages among the first messages.
-     - no test of its own; the order at the output is checked by the deliver
-       unit test of the line release work
+     - specification text, no test of its own
