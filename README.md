@@ -107,7 +107,7 @@ encrypted build only:
 - session reset with hold-off, where the new session's first packet is held and
   released behind the old session's data, so its line never waits
 - reorder buffer of 2048 cells with per-channel chains, exhaustion handling at
-  `LOW_WATER`, and a per-channel drain with a short and a long lane, so one
+  `LOW_WATER`, and a per-channel drain with a short, a long and a lead lane, so one
   channel's backlog delays only that channel
 - message splitting with per-channel tickets across four sources (two lines and
   two drain lanes), framing checks
@@ -172,7 +172,10 @@ Unit figures:
 | request accepted to first request beat | 2 cycles | `make unit-retx_if` |
 | release to first beat of a short run while another channel drains 300 packets | 2 cycles | `make unit-reorder` |
 | wait of another channel's verdict while a release with due gap events runs | at most 1 cycle | `make unit-seq_arb` |
-| wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 10 for two interleaved chains | `make unit-reorder` |
+| wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 14 for two interleaved chains | `make unit-reorder` |
+| release to first beat of the third of three runs of idle channels released within three cycles | 2 cycles | `make unit-reorder` |
+| rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
+| exhaustion request after the store op that takes the unreserved cells one below `LOW_WATER` | 2 cycles, none while they stand at the mark | `make unit-reorder` |
 | first request after a `PEER_WAIT` write around a gap's opening | after the new wait for a write in the cycle before the opening, after the old wait for a write in or after it | `make unit-gap_mgr` |
 
 ## Synthesis
@@ -307,8 +310,13 @@ None of these is a data corruption or a hang.
   slot of the sequencing core until the first ends (up to four cycles per gap
   released), and the latency and peer-fill targets do not hold then. The
   specification's Targets state this condition, and no test measures the overlap.
-- The peer-fill target is met for a fill of a channel whose earlier records had
-  left the output. The specification's Targets give the conditions.
+- The peer-fill target can be missed by a zero-message fill whose released
+  record finds the lead lane and the empty short and long lanes taken. It then
+  waits for the first packets of the records of other channels that entered the
+  lead lane before it, and those wait at the output for their own channels'
+  earlier records. A record that starts in the short or long lane waits at the
+  output for those lanes' turn, which falls due after two line messages. No
+  test measures these cases.
 - Synthesis misses 333 MHz on the full top (`make synth-bfh_top_enc`). The static
   figure is -146.2 ps at 13 endpoints, all in the reorder's drain from the short
   lane's pop register to the marker link RAM's read register, where one gate of
@@ -340,8 +348,10 @@ None of these is a data corruption or a hang.
   k-induction gave no unbounded result (the induction step fails from unreachable
   states), and no strengthening invariants were written. The core proofs tie the
   marker room flag to set.
-- The reorder's low-water check counts unallocated cells, which runs ahead of the
-  reservation count by the cells of decided stores not yet written.
+- The pipeline model has no lead lane. The hand-off of a run from the lead lane
+  to the long lane and the hold of a channel's cells behind its lead-lane packet
+  are checked by the drain's assertions in every simulation and by the reorder
+  unit test, but by no model.
 - The pipeline model runs only at cut sizes (three sequences, two cells), where it
   cannot reach review case S1. The seq_arb unit test and `drain_fill` cover S1.
 - The reference model's late loss check assumes that a copy is classified within
