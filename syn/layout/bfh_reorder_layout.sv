@@ -5,6 +5,7 @@ module bfh_reorder_layout #(
     parameter type               list_op_t       = bfh_pkg::list_op_t,
     parameter type               src_beat_t      = bfh_pkg::src_beat_t,
     parameter type               hdr_t           = bfh_pkg::item_hdr_t,
+    parameter int unsigned       DrainLanes      = 3,
     parameter int unsigned       Markers         = 32,
     parameter int unsigned       MarkerReserve   = 10,
     parameter int unsigned       ExhaustInterval = 1024
@@ -24,14 +25,13 @@ module bfh_reorder_layout #(
     input  store_t                            store_b_i,
     input  logic                              list_valid_i,
     input  list_op_t                          list_op_i,
-    output logic                              short_valid_o,
-    input  logic                              short_ready_i,
-    output src_beat_t                         short_beat_o,
-    output logic                              long_valid_o,
-    input  logic                              long_ready_i,
-    output src_beat_t                         long_beat_o,
+    output logic      [       DrainLanes-1:0] lane_valid_o,
+    input  logic      [       DrainLanes-1:0] lane_ready_i,
+    output src_beat_t [       DrainLanes-1:0] lane_beat_o,
     input  logic                              drain_done_valid_i,
     input  logic      [   bfh_pkg::ChanW-1:0] drain_done_channel_i,
+    input  logic                              drain_part_valid_i,
+    input  logic      [   bfh_pkg::ChanW-1:0] drain_part_channel_i,
     output logic                              exhaust_valid_o,
     input  logic                              exhaust_ready_i,
     output logic                              drain_room_o
@@ -44,25 +44,28 @@ module bfh_reorder_layout #(
   localparam int unsigned ChanBits = $clog2(Cfg.Channels);
   localparam int unsigned CellBits = $clog2(Cfg.Cells);
 
-  store_t                    store_a;
-  store_t                    store_b;
-  list_op_t                  list_op;
-  logic [bfh_pkg::ChanW-1:0] drain_done_channel;
+  store_t                        store_a;
+  store_t                        store_b;
+  list_op_t                      list_op;
+  logic     [bfh_pkg::ChanW-1:0] drain_done_channel;
+  logic     [bfh_pkg::ChanW-1:0] drain_part_channel;
 
   always_comb begin
-    store_a            = store_a_i;
-    store_b            = store_b_i;
-    list_op            = list_op_i;
-    drain_done_channel = drain_done_channel_i;
-    store_a.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
-    store_a.handle[bfh_pkg::CellW-1:CellBits]  = '0;
-    store_b.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
-    store_b.handle[bfh_pkg::CellW-1:CellBits]  = '0;
-    list_op.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
-    list_op.handle[bfh_pkg::CellW-1:CellBits]  = '0;
-    list_op.after[bfh_pkg::CellW-1:CellBits]   = '0;
-    list_op.last[bfh_pkg::CellW-1:CellBits]    = '0;
+    store_a                                       = store_a_i;
+    store_b                                       = store_b_i;
+    list_op                                       = list_op_i;
+    drain_done_channel                            = drain_done_channel_i;
+    drain_part_channel                            = drain_part_channel_i;
+    store_a.channel[bfh_pkg::ChanW-1:ChanBits]    = '0;
+    store_a.handle[bfh_pkg::CellW-1:CellBits]     = '0;
+    store_b.channel[bfh_pkg::ChanW-1:ChanBits]    = '0;
+    store_b.handle[bfh_pkg::CellW-1:CellBits]     = '0;
+    list_op.channel[bfh_pkg::ChanW-1:ChanBits]    = '0;
+    list_op.handle[bfh_pkg::CellW-1:CellBits]     = '0;
+    list_op.after[bfh_pkg::CellW-1:CellBits]      = '0;
+    list_op.last[bfh_pkg::CellW-1:CellBits]       = '0;
     drain_done_channel[bfh_pkg::ChanW-1:ChanBits] = '0;
+    drain_part_channel[bfh_pkg::ChanW-1:ChanBits] = '0;
   end
 
   bfh_reorder #(
@@ -71,6 +74,7 @@ module bfh_reorder_layout #(
       .list_op_t      (list_op_t),
       .src_beat_t     (src_beat_t),
       .hdr_t          (hdr_t),
+      .DrainLanes     (DrainLanes),
       .Markers        (Markers),
       .MarkerReserve  (MarkerReserve),
       .ExhaustInterval(ExhaustInterval)
@@ -90,14 +94,13 @@ module bfh_reorder_layout #(
       .store_b_i           (store_b),
       .list_valid_i        (list_valid_i),
       .list_op_i           (list_op),
-      .short_valid_o       (short_valid_o),
-      .short_ready_i       (short_ready_i),
-      .short_beat_o        (short_beat_o),
-      .long_valid_o        (long_valid_o),
-      .long_ready_i        (long_ready_i),
-      .long_beat_o         (long_beat_o),
+      .lane_valid_o        (lane_valid_o),
+      .lane_ready_i        (lane_ready_i),
+      .lane_beat_o         (lane_beat_o),
       .drain_done_valid_i  (drain_done_valid_i),
       .drain_done_channel_i(drain_done_channel),
+      .drain_part_valid_i  (drain_part_valid_i),
+      .drain_part_channel_i(drain_part_channel),
       .exhaust_valid_o     (exhaust_valid_o),
       .exhaust_ready_i     (exhaust_ready_i),
       .drain_room_o        (drain_room_o)
