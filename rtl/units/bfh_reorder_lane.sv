@@ -47,6 +47,7 @@ module bfh_reorder_lane #(
   localparam int unsigned LaneW = $clog2(BeatsPerCell);
   localparam int unsigned CellQueueDepth = 2;
   localparam int unsigned BeatCntW = BlkCntW;
+  localparam int unsigned ChanBits = $clog2(Cfg.Channels);
 
   typedef struct packed {
     hdr_t                               hdr;
@@ -343,7 +344,7 @@ module bfh_reorder_lane #(
     out_beat_o.rec_last = out_cell.rec_last && (lane == out_cell.final_lane);
   end
 
-  assign out_valid_o = (cell_valid || cell_direct) && !hold_i[out_cell.hdr.channel];
+  assign out_valid_o = (cell_valid || cell_direct) && !hold_i[out_cell.hdr.channel[ChanBits-1:0]];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -352,7 +353,7 @@ module bfh_reorder_lane #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_grant_i |-> read_valid_o)
   else $error("bfh_reorder_lane: read granted without a request");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cell_valid && hold_i[out_cell.hdr.channel] |-> lane == '0)
+                   cell_valid && hold_i[out_cell.hdr.channel[ChanBits-1:0]] |-> lane == '0)
   else $error("bfh_reorder_lane: channel held in the middle of a cell");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cell_direct |-> lane == '0)
   else $error("bfh_reorder_lane: cell shown at once in the middle of another");

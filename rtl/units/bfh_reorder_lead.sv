@@ -44,6 +44,7 @@ module bfh_reorder_lead #(
 
   localparam int unsigned Channels = Cfg.Channels;
   localparam int unsigned CountW = $clog2(Channels + 1);
+  localparam int unsigned ChanBits = $clog2(Channels);
 
   // QUEUE
   logic                 direct;  // starts in the cycle of its release
@@ -194,15 +195,15 @@ module bfh_reorder_lead #(
                    take_i |-> take_item_i.op inside {LIST_DETACH, LIST_MARKER})
   else $error("bfh_reorder_lead: item without output taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take_i |-> !open[take_item_i.channel] && !unsent[take_item_i.channel])
+                   take_i |-> !open[take_item_i.channel[ChanBits-1:0]] && !unsent[take_item_i.channel[ChanBits-1:0]])
   else $error("bfh_reorder_lead: second item of a channel taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> 32'(queue_count) < Channels)
   else $error("bfh_reorder_lead: queue holds more items than channels");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) part_valid_i |-> open[part_channel_i])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_valid_i |-> open[part_channel_i[ChanBits-1:0]])
   else $error("bfh_reorder_lead: end reported for a channel with no lead packet");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) part_valid_i |-> !unsent[part_channel_i])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_valid_i |-> !unsent[part_channel_i[ChanBits-1:0]])
   else $error("bfh_reorder_lead: end reported before the packet's last beat left the lane");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sent |-> unsent[sent_channel])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent |-> unsent[sent_channel[ChanBits-1:0]])
   else $error("bfh_reorder_lead: last beat of a channel with no lead packet");
 `endif
 
