@@ -668,8 +668,9 @@ Review findings
      - reorder unit test
      -
    * - D2
-     - markers pushed with the output held until the room flag clears (176 to 190
-       markers), then released
+     - markers pushed with the output held until the room flag clears (153 to 192
+       markers, of which up to one per channel started at once and took no pool
+       entry), then released
      - reorder unit test
      -
    * - D17
@@ -677,6 +678,27 @@ Review findings
        two such chains on alternate cycles while a queued long run of a third
        channel waits for its slot. Consecutive beats of a chain channel come at
        most 8 cycles apart (16 with two chains), and so do those of the long run
+     - reorder unit test
+     -
+   * - Q20, Q21
+     - runs of four idle channels released within four cycles, which take the
+       lead lane, the empty short lane, the empty long lane and the lead lane's
+       queue in that order. The third shows its first beat as fast as a run on an
+       idle drain, the fourth within 2 cycles of the first's last beat. A long run
+       in the lead lane whose first packet deliver holds back: its rest waits in
+       the long lane, unshown, until deliver reports the first packet's end. In a
+       random phase with four backlogs, runs of idle channels, lead-lane
+       backpressure and delayed end reports, no other lane shows a channel before
+       its lead-lane packet is reported, and at least 200 runs go on from the lead
+       lane to the long lane
+     - reorder unit test
+     -
+   * - low-water mark
+     - stores decided with both writers held, so their cells are not yet
+       allocated, until the unreserved cells stand at the mark: no exhaustion
+       request. One more cell: the request within 2 cycles. In every phase the
+       request is checked each cycle against a model of the unreserved cells and
+       of the request interval
      - reorder unit test
      -
    * - D4, D12
