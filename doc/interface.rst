@@ -847,7 +847,7 @@ cycle's worth of time early.
      - ``LOW_WATER``
      - RW
      - 64
-     - bits 11:0, free cells below which the fullest channel gives up a gap
+     - bits 11:0, cells not yet promised to a stored packet below which the fullest channel gives up a gap (Resources)
    * - 0x0080
      - ``LOCAL_MAC_HI``
      - RW
