@@ -10,7 +10,8 @@ of the registered gap lookup added G1 and G2, and a review of the drain's
 timing changes added D17 and D18. A proof of the select found A8 and A9, and a
 review of its ripening-order grant added P1 and P2. A review of the line
 release streams, which let a line release several packets at once and take
-dispositions in any order, added V1 to V6.
+dispositions in any order, added V1 to V6, and a review of the drain's lead
+lane added Q20 to Q23.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -514,3 +515,50 @@ Protocol models.
      - The architecture gives the flops of the revised verdict buffer item by
        item and the register count of its synthesis.
      - ``make synth-bfh_verdict_buf`` (register count)
+   * - Q20
+     - The lead lane took a released item only when it was idle, and a fourth
+       release found the short, long and lead lanes busy. Fills on channels 1
+       to 3 in quick succession kept all three lanes, and channel 4's
+       zero-message fill queued its one-cell run for the short lane behind
+       channel 1's four packets, at least 16 beats, against a limit of 8
+       cycles.
+     - medium
+     - An item released for a channel with nothing in the drain takes the
+       lead lane when it is free, otherwise an empty short or long lane, and
+       otherwise waits in the lead lane's queue, in release order (one per
+       channel at most). The lead lane reads only the first packet of each.
+       The remaining wait, the first packets of items that entered the lead
+       lane earlier, is stated in the peer-fill budget and listed as a known
+       issue.
+     - reorder unit test, lead phase (four runs released in quick
+       succession, a long run handed to the long lane) and random traffic
+   * - Q21
+     - A fresh item in the short or long lane took deliver's turn of those
+       lanes, which falls due only after two line messages, so the budget's
+       allowance for deliver's turn order exceeded the 4 cycles of slack
+       that the drain's idle path leaves.
+     - medium
+     - A fresh item takes the lead lane, whose messages count as first
+       messages at the output, whenever that lane is free. Only while it is
+       taken does a fresh item use an empty short or long lane, because
+       queueing it behind the lead lane's packet would cost more. The waits
+       that remain are stated in the budget and listed as a known issue.
+     - reorder unit test, lead phase; the order of first messages at deliver
+       is the line release work's
+   * - Q22
+     - A zero-message fill releases a packet stored one cycle earlier, whose
+       cell is written only after its beats reach the writer and its slot
+       comes round, about 12 cycles after the fill's verdict. The budget
+       counted from that write, the Target row from the verdict.
+     - medium
+     - The Target row counts a zero-message fill from the later of its
+       verdict and the write of the released packet.
+     - reorder unit test (release in the cycle after the store); top-level
+       ``drain_fill``
+   * - Q23
+     - The specification's order at the output still gave two drain lanes, so
+       the place of lead-lane messages was not stated.
+     - low
+     - "Release order across channels" gives the output order with the lead
+       lane's messages among the first messages.
+     - specification text, no test of its own

@@ -66,123 +66,123 @@ module bfh_core #(
   localparam int unsigned CreditW = $clog2(Cfg.HoldBeats + 1);
   localparam int unsigned ChanBits = $clog2(Cfg.Channels);
   localparam int unsigned LineErrPorts = 4;
+  localparam int unsigned DrainLanes = 3;  // short, long and lead lane
 
   // REGISTERS
-  bfh_regs_t                                          regs;
-  flow_entry_t                                        flows               [Cfg.FlowEntries];
-  logic                                               flush_valid;
-  logic                                               flush_ready;
-  logic          [    ChanBits-1:0]                   flush_channel;
+  bfh_regs_t                                               regs;
+  flow_entry_t                                             flows               [Cfg.FlowEntries];
+  logic                                                    flush_valid;
+  logic                                                    flush_ready;
+  logic          [         ChanBits-1:0]                   flush_channel;
   // Key signals have no reader in the clear build.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                               key_cmd_valid;
-  key_cmd_t                                           key_cmd;
+  logic                                                    key_cmd_valid;
+  key_cmd_t                                                key_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
-  key_status_t                                        key_status;
-  key_slot_t     [Cfg.Channels-1:0][             1:0] key_slots;
-  key_expiry_t   [Cfg.Channels-1:0]                   key_expiry;
+  key_status_t                                             key_status;
+  key_slot_t     [     Cfg.Channels-1:0][             1:0] key_slots;
+  key_expiry_t   [     Cfg.Channels-1:0]                   key_expiry;
 
   // LINE PATHS
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [       Lines-1:0]                   key_req_valid;
-  key_req_t      [       Lines-1:0]                   key_req;
-  logic          [       Lines-1:0]                   key_rsp_valid;
-  key_rsp_t      [       Lines-1:0]                   key_rsp;
+  logic          [            Lines-1:0]                   key_req_valid;
+  key_req_t      [            Lines-1:0]                   key_req;
+  logic          [            Lines-1:0]                   key_rsp_valid;
+  key_rsp_t      [            Lines-1:0]                   key_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [       Lines-1:0]                   blk_valid;
-  line_blk_t     [       Lines-1:0]                   blk;
-  pkt_desc_t     [       Lines-1:0]                   desc;
-  logic          [       Lines-1:0][     CreditW-1:0] credit_beats;
-  logic          [       Lines-1:0]                   credit_pkt;
-  logic          [       Lines-1:0]                   plain_valid;
-  logic          [       Lines-1:0][       BeatW-1:0] plain;
-  logic          [       Lines-1:0]                   verdict_soon;
-  logic          [       Lines-1:0]                   verdict_valid;
-  logic          [       Lines-1:0]                   verdict_pass;
-  logic          [       Lines-1:0]                   key_hit;
-  logic          [       Lines-1:0]                   arb_valid;
-  logic          [       Lines-1:0]                   arb_ready;
-  arb_verdict_t  [       Lines-1:0]                   arb;
-  logic          [       Lines-1:0]                   arb_early;
-  logic          [       Lines-1:0]                   arb_late_pass;
-  logic          [       Lines-1:0]                   disp_valid;
-  disp_t         [       Lines-1:0]                   disp;
-  logic          [Lines*LineStreams-1:0]              src_valid;
-  logic          [Lines*LineStreams-1:0]              src_ready;
-  src_beat_t     [Lines*LineStreams-1:0]              src;
-  logic          [Lines*LineStreams-1:0]              src_idle;
-  logic          [       Lines-1:0]                   store_valid;
-  logic          [       Lines-1:0]                   store_ready;
-  store_beat_t   [       Lines-1:0]                   store;
+  logic          [            Lines-1:0]                   blk_valid;
+  line_blk_t     [            Lines-1:0]                   blk;
+  pkt_desc_t     [            Lines-1:0]                   desc;
+  logic          [            Lines-1:0][     CreditW-1:0] credit_beats;
+  logic          [            Lines-1:0]                   credit_pkt;
+  logic          [            Lines-1:0]                   plain_valid;
+  logic          [            Lines-1:0][       BeatW-1:0] plain;
+  logic          [            Lines-1:0]                   verdict_soon;
+  logic          [            Lines-1:0]                   verdict_valid;
+  logic          [            Lines-1:0]                   verdict_pass;
+  logic          [            Lines-1:0]                   key_hit;
+  logic          [            Lines-1:0]                   arb_valid;
+  logic          [            Lines-1:0]                   arb_ready;
+  arb_verdict_t  [            Lines-1:0]                   arb;
+  logic          [            Lines-1:0]                   arb_early;
+  logic          [            Lines-1:0]                   arb_late_pass;
+  logic          [            Lines-1:0]                   disp_valid;
+  disp_t         [            Lines-1:0]                   disp;
+  logic          [Lines*LineStreams-1:0]                   src_valid;
+  logic          [Lines*LineStreams-1:0]                   src_ready;
+  src_beat_t     [Lines*LineStreams-1:0]                   src;
+  logic          [Lines*LineStreams-1:0]                   src_idle;
+  logic          [            Lines-1:0]                   store_valid;
+  logic          [            Lines-1:0]                   store_ready;
+  store_beat_t   [            Lines-1:0]                   store;
 
   // SEQUENCING CORE
-  logic                                               gap_evt_valid;
-  logic                                               gap_evt_ready;
-  gap_evt_t                                           gap_evt;
-  logic                                               exhaust_valid;
-  logic                                               exhaust_ready;
-  logic                                               drain_room;
-  logic                                               drain_done_valid;
-  logic          [    ChanBits-1:0]                   drain_done_channel;
-  logic                                               alloc_valid;
-  logic          [       CellW-1:0]                   alloc_handle;
-  logic                                               alloc_pop;
-  logic          [             1:0]                   cells_freed;
-  logic                                               gap_free_valid;
-  logic          [     GapIdxW-1:0]                   gap_free_index;
-  logic                                               gap_evict_req;
-  gap_lookup_t                                        gap_lookup;
-  logic                                               gap_lookup_by_index;
-  logic          [     GapIdxW-1:0]                   gap_lookup_index;
-  gap_hit_t                                           gap_hit;
-  logic          [        GenW-1:0]                   gap_hit_gen;
-  logic          [    ChanBits-1:0]                   gap_hit_channel;
-  logic                                               gap_hit_next_valid;
-  logic          [     GapIdxW-1:0]                   gap_hit_next_index;
-  logic          [     GapIdxW-1:0]                   gap_read_index;
-  gap_hit_t                                           gap_read;
-  logic                                               gap_op_valid;
-  gap_op_t                                            gap_op;
-  logic          [     GapIdxW-1:0]                   gap_op_link;
-  logic                                               list_valid;
-  list_op_t                                           list_op;
-  logic                                               reorder_full;
-  logic                                               gap_full;
-  logic                                               gap_lost_valid;
-  logic          [    ChanBits-1:0]                   gap_lost_channel;
-  logic                                               stale_set_valid;
-  line_e                                              stale_set_line;
-  logic          [    ChanBits-1:0]                   stale_set_channel;
-  logic          [             1:0][Cfg.Channels-1:0] line_stale;
-  logic                                               short_valid;
-  logic                                               short_ready;
-  src_beat_t                                          short_beat;
-  logic                                               long_valid;
-  logic                                               long_ready;
-  src_beat_t                                          long_beat;
+  logic                                                    gap_evt_valid;
+  logic                                                    gap_evt_ready;
+  gap_evt_t                                                gap_evt;
+  logic                                                    exhaust_valid;
+  logic                                                    exhaust_ready;
+  logic                                                    drain_room;
+  logic                                                    drain_done_valid;
+  logic          [         ChanBits-1:0]                   drain_done_channel;
+  logic                                                    alloc_valid;
+  logic          [            CellW-1:0]                   alloc_handle;
+  logic                                                    alloc_pop;
+  logic          [                  1:0]                   cells_freed;
+  logic                                                    gap_free_valid;
+  logic          [          GapIdxW-1:0]                   gap_free_index;
+  logic                                                    gap_evict_req;
+  gap_lookup_t                                             gap_lookup;
+  logic                                                    gap_lookup_by_index;
+  logic          [          GapIdxW-1:0]                   gap_lookup_index;
+  gap_hit_t                                                gap_hit;
+  logic          [             GenW-1:0]                   gap_hit_gen;
+  logic          [         ChanBits-1:0]                   gap_hit_channel;
+  logic                                                    gap_hit_next_valid;
+  logic          [          GapIdxW-1:0]                   gap_hit_next_index;
+  logic          [          GapIdxW-1:0]                   gap_read_index;
+  gap_hit_t                                                gap_read;
+  logic                                                    gap_op_valid;
+  gap_op_t                                                 gap_op;
+  logic          [          GapIdxW-1:0]                   gap_op_link;
+  logic                                                    list_valid;
+  list_op_t                                                list_op;
+  logic                                                    reorder_full;
+  logic                                                    gap_full;
+  logic                                                    gap_lost_valid;
+  logic          [         ChanBits-1:0]                   gap_lost_channel;
+  logic                                                    stale_set_valid;
+  line_e                                                   stale_set_line;
+  logic          [         ChanBits-1:0]                   stale_set_channel;
+  logic          [                  1:0][Cfg.Channels-1:0] line_stale;
+  logic          [       DrainLanes-1:0]                   lane_valid;
+  logic          [       DrainLanes-1:0]                   lane_ready;
+  src_beat_t     [       DrainLanes-1:0]                   lane_beat;
+  logic                                                    drain_part_valid;
+  logic          [         ChanBits-1:0]                   drain_part_channel;
 
   // RETRANSMISSION
-  logic                                               retx_req_valid;
-  logic                                               retx_req_ready;
-  retx_req_t                                          retx_req;
-  logic                                               retx_cancel_valid;
-  retx_cancel_t                                       retx_cancel;
-  logic                                               reply_seen_valid;
-  reply_seen_t                                        reply_seen;
-  logic          [GlobCounters-1:0]                   retx_glob_inc;
-  logic          [GlobCounters-1:0]                   core_glob_inc;
+  logic                                                    retx_req_valid;
+  logic                                                    retx_req_ready;
+  retx_req_t                                               retx_req;
+  logic                                                    retx_cancel_valid;
+  retx_cancel_t                                            retx_cancel;
+  logic                                                    reply_seen_valid;
+  reply_seen_t                                             reply_seen;
+  logic          [     GlobCounters-1:0]                   retx_glob_inc;
+  logic          [     GlobCounters-1:0]                   core_glob_inc;
 
   // COUNTER EVENTS
-  logic                                               cnt_valid;
-  chan_cnt_evt_t                                      cnt;
-  logic          [LineErrPorts-1:0]                   lerr_valid;
-  line_err_evt_t [LineErrPorts-1:0]                   lerr;
+  logic                                                    cnt_valid;
+  chan_cnt_evt_t                                           cnt;
+  logic          [     LineErrPorts-1:0]                   lerr_valid;
+  line_err_evt_t [     LineErrPorts-1:0]                   lerr;
 
   // PARSERS
   // Line A has no reply input, and the key store answers at a fixed latency,
   // so these outputs are left unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                               parse_a_reply_ready;
+  logic                                                    parse_a_reply_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bfh_rx_parse #(
@@ -478,53 +478,37 @@ module bfh_core #(
 
   // REORDER BUFFER
   bfh_reorder #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .DrainLanes(DrainLanes)
   ) u_reorder (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .low_water_i    (regs.low_water),
-      .alloc_valid_o  (alloc_valid),
-      .alloc_handle_o (alloc_handle),
-      .alloc_pop_i    (alloc_pop),
-      .cells_freed_o  (cells_freed),
-      .store_a_valid_i(store_valid[0]),
-      .store_a_ready_o(store_ready[0]),
-      .store_a_i      (store[0]),
-      .store_b_valid_i(store_valid[1]),
-      .store_b_ready_o(store_ready[1]),
-      .store_b_i      (store[1]),
-      .list_valid_i   (list_valid),
-      .list_op_i      (list_op),
-      .short_valid_o  (short_valid),
-      .short_ready_i  (short_ready),
-      .short_beat_o   (short_beat),
-      .long_valid_o   (long_valid),
-      .long_ready_i   (long_ready),
-      .long_beat_o    (long_beat),
-      .drain_done_valid_i(drain_done_valid),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .low_water_i         (regs.low_water),
+      .alloc_valid_o       (alloc_valid),
+      .alloc_handle_o      (alloc_handle),
+      .alloc_pop_i         (alloc_pop),
+      .cells_freed_o       (cells_freed),
+      .store_a_valid_i     (store_valid[0]),
+      .store_a_ready_o     (store_ready[0]),
+      .store_a_i           (store[0]),
+      .store_b_valid_i     (store_valid[1]),
+      .store_b_ready_o     (store_ready[1]),
+      .store_b_i           (store[1]),
+      .list_valid_i        (list_valid),
+      .list_op_i           (list_op),
+      .lane_valid_o        (lane_valid),
+      .lane_ready_i        (lane_ready),
+      .lane_beat_o         (lane_beat),
+      .drain_done_valid_i  (drain_done_valid),
       .drain_done_channel_i(drain_done_channel),
-      .exhaust_valid_o(exhaust_valid),
-      .exhaust_ready_i(exhaust_ready),
-      .drain_room_o   (drain_room)
+      .drain_part_valid_i  (drain_part_valid),
+      .drain_part_channel_i(drain_part_channel),
+      .exhaust_valid_o     (exhaust_valid),
+      .exhaust_ready_i     (exhaust_ready),
+      .drain_room_o        (drain_room)
   );
 
   // DELIVERY
-  // Drain lanes in deliver's order: short, long
-  localparam int unsigned DrainLanes = 2;
-
-  logic      [DrainLanes-1:0] lane_valid;
-  logic      [DrainLanes-1:0] lane_ready;
-  src_beat_t [DrainLanes-1:0] lane_beat;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                       drain_part_valid;
-  logic      [  ChanBits-1:0] drain_part_channel;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign lane_valid  = {long_valid, short_valid};
-  assign lane_beat   = {long_beat, short_beat};
-  assign short_ready = lane_ready[0];
-  assign long_ready  = lane_ready[1];
-
   bfh_deliver #(
       .Cfg       (Cfg),
       .DrainLanes(DrainLanes)

@@ -570,6 +570,11 @@ module bfh_seq_decide #(
         follow_o.gap_valid = hit_next_valid_i;
         follow_o.gap       = hit_next_i;
       end
+
+      // STORED CELLS
+      if (store_o) begin
+        list_o.cells = stage_i.cells;
+      end
     end
   end
 

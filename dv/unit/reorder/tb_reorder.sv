@@ -13,6 +13,8 @@ module tb_reorder;
   localparam int unsigned ShareWrites = 400;  // one-cell packets held at the writers
   localparam int unsigned ShareStart = 8;  // detach to first read, and one slot round
   localparam int ChainGapMax = 8;  // cycles between beats of a channel whose items wait
+  localparam int unsigned Lanes = 3;  // short, long and lead lane
+  localparam int unsigned LaneLead = 2;
   // Cells kept out of the reservation. The sequencer promises every cell,
   // and a writer that waits for a cell takes one held for another client.
   localparam int HeldCells = 0;
@@ -32,11 +34,13 @@ module tb_reorder;
   store_beat_t                store_beat    [2];
   logic                       list_valid;
   list_op_t                   list_op;
-  logic        [         1:0] lane_valid;
-  logic        [         1:0] lane_ready;
-  src_beat_t                  lane_beat     [2];
+  logic        [   Lanes-1:0] lane_valid;
+  logic        [   Lanes-1:0] lane_ready;
+  src_beat_t   [   Lanes-1:0] lane_beat;
   logic                       done_valid;
   logic        [   ChanW-1:0] done_channel;
+  logic                       part_valid;
+  logic        [   ChanW-1:0] part_channel;
   logic                       drain_room;
   logic                       exhaust_valid;
   logic                       exhaust_ready;
@@ -59,14 +63,13 @@ module tb_reorder;
       .store_b_i(store_beat[1]),
       .list_valid_i(list_valid),
       .list_op_i(list_op),
-      .short_valid_o(lane_valid[0]),
-      .short_ready_i(lane_ready[0]),
-      .short_beat_o(lane_beat[0]),
-      .long_valid_o(lane_valid[1]),
-      .long_ready_i(lane_ready[1]),
-      .long_beat_o(lane_beat[1]),
+      .lane_valid_o(lane_valid),
+      .lane_ready_i(lane_ready),
+      .lane_beat_o(lane_beat),
       .drain_done_valid_i(done_valid),
       .drain_done_channel_i(done_channel),
+      .drain_part_valid_i(part_valid),
+      .drain_part_channel_i(part_channel),
       .exhaust_valid_o(exhaust_valid),
       .exhaust_ready_i(exhaust_ready),
       .drain_room_o(drain_room)
@@ -98,6 +101,7 @@ module tb_reorder;
     bit        marker;
     bit        check_data;
     bit        short_record;  // the record belongs in the short lane
+    bit        first_packet;  // the beat belongs to its record's first packet
   } expect_t;
 
   packet_c chain[Channels][$];
@@ -106,14 +110,29 @@ module tb_reorder;
   bit store_taken[2];
   expect_t expected[Channels][$];
   int unsigned expected_total;
-  int unsigned done_due[$];  // channels of ended records, reported in order
-  longint done_at[$];
+  // Ends reported by deliver, in output order: record ends of every lane
+  // and packet ends of the lead lane
+  typedef struct {
+    int unsigned channel;
+    bit          record;
+    bit          part;
+    longint      at;
+  } report_t;
+  report_t reports[$];
+  bit part_open[Channels];  // lead lane packet started and not yet reported
+  longint part_report_at[Channels];  // cycle of the channel's latest part report
+  longint seen_valid[Channels];  // first beat shown since the watch was armed
+  longint cycle_of_op;  // edge that took the latest timed op
+  longint lead_sent_at[Channels];  // last beat of the channel's lead lane packet taken
+  int seen_lane[Channels];  // lane of that beat
+  longint long_valid_at[Channels];  // first beat shown by the long lane since then
   longint seen_first[Channels];  // first beat of a channel since the watch was armed
   bit gap_watch[Channels];  // record the longest wait between beats of the channel
   longint last_beat_at[Channels];
   int beat_gap[Channels];
   int unsigned chan_beats[Channels];
-  int unsigned lane_beats[2];
+  int unsigned lane_beats[Lanes];
+  int unsigned lead_parts;  // lead lane packets whose record goes on in the long lane
   logic [TicketW-1:0] next_ticket[Channels];
   logic [63:0] next_seq;
 
@@ -131,7 +150,14 @@ module tb_reorder;
   int unsigned exhaust_count;
   longint exhaust_last;
   int unsigned exhaust_min_gap;
-  bit exhaust_seen_valid;
+  longint exhaust_rise;  // cycle of the latest request that was raised
+  int model_unreserved;  // the low-water count as the design holds it this cycle
+  int unsigned model_wait;  // the request interval as the design holds it this cycle
+  logic model_valid;
+  logic model_ready;
+  int model_store_cells;
+  logic [CellCntW-1:0] model_low_water;
+  logic [1:0] freed_last;
 
   // Traffic controls
   int unsigned store_weight;
@@ -142,6 +168,7 @@ module tb_reorder;
   int unsigned drain_ready_pct;
   int unsigned writer_valid_pct[2];
   bit writer_hold[2];
+  bit lane_block[Lanes];  // deliver takes nothing from the lane
   bit big_packets;
   int unsigned follow_pct;  // stores released in the next cycle
   int follow_channel;  // detach this channel next cycle (release after store)
@@ -195,10 +222,21 @@ module tb_reorder;
       measure_result = int'(cycle - measure_start);
       measure_armed  = 1'b0;
     end
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < Lanes; l++) begin
       int unsigned c;
-      if (!(lane_valid[l] && lane_ready[l])) continue;
       c = lane_beat[l].hdr.channel;
+      if (lane_valid[l] && seen_valid[c] < 0) begin
+        seen_valid[c] = cycle;
+        seen_lane[c]  = l;
+      end
+      if (lane_valid[l] && l == 1 && long_valid_at[c] < 0) long_valid_at[c] = cycle;
+      // A lane other than the lead lane may not show a channel whose lead
+      // lane packet deliver has not yet reported as ended.
+      if (lane_valid[l] && l != LaneLead && part_open[c]) begin
+        $error("reorder: lane %0d shows channel %0d before its lead lane packet ended", l, c);
+        errors++;
+      end
+      if (!(lane_valid[l] && lane_ready[l])) continue;
       if (expected[c].size() == 0) begin
         $error("reorder: unexpected beat on lane %0d channel %0d ticket %0d", l, c,
                lane_beat[l].hdr.ticket);
@@ -209,37 +247,72 @@ module tb_reorder;
         check_beat(exp, lane_beat[l]);
         // A short record may take the long lane when it starts at once.
         if (l == 0 && !exp.short_record) begin
-          $error("reorder: channel %0d ticket %0d on the %s lane", c, exp.beat.hdr.ticket,
-                 (l == 0) ? "short" : "long");
+          $error("reorder: channel %0d ticket %0d, a long record, on the short lane", c,
+                 exp.beat.hdr.ticket);
           errors++;
         end
-        if (exp.beat.rec_last) begin
-          open_items--;
-          done_due.push_back(c);
-          done_at.push_back(cycle + 1 + $urandom_range(2));
+        if (l == LaneLead && !exp.first_packet) begin
+          $error("reorder: channel %0d ticket %0d, a later packet, on the lead lane", c,
+                 exp.beat.hdr.ticket);
+          errors++;
+        end
+        if (l == LaneLead) part_open[c] = 1'b1;
+        if (l == LaneLead && exp.beat.last) lead_sent_at[c] = cycle;
+        if (l == LaneLead && exp.beat.last && !exp.beat.rec_last) lead_parts++;
+        if (exp.beat.rec_last) open_items--;
+        if (exp.beat.rec_last || (l == LaneLead && exp.beat.last)) begin
+          report_t r;
+          r.channel = c;
+          r.record = exp.beat.rec_last;
+          r.part = (l == LaneLead) && exp.beat.last;
+          r.at = cycle + 1 + $urandom_range(4);
+          if (reports.size() != 0 && reports[$].at > r.at) r.at = reports[$].at;
+          reports.push_back(r);
         end
       end
       if (seen_first[c] < 0) seen_first[c] = cycle;
       if (gap_watch[c]) begin
-        if (last_beat_at[c] >= 0 && int'(cycle - last_beat_at[c]) > beat_gap[c])
+        if (last_beat_at[c] >= 0 && int'(cycle - last_beat_at[c]) > beat_gap[c]) begin
           beat_gap[c] = int'(cycle - last_beat_at[c]);
+        end
         last_beat_at[c] = cycle;
       end
       chan_beats[c]++;
       lane_beats[l]++;
       checked_beats++;
     end
-    // exhaustion
-    if (exhaust_valid && !exhaust_seen_valid) begin
-      // The design counts unallocated cells, which are at least the unreserved ones less the
-      // three cells held ready for the clients.
-      if (reserve >= int'(low_water) + 4) begin
-        $error("reorder: exhaustion raised with %0d unreserved cells, low water %0d", reserve,
-               low_water);
+    // exhaustion, against a model of the unreserved count and the request
+    // interval. Sampled at the edge, the design's registers still show the
+    // cycle that ends there, so the model runs one cycle behind and checks
+    // that cycle's request from the state of the cycle before.
+    begin
+      logic expect_valid;
+      int count;
+      int unsigned wait_left;
+      expect_valid = model_valid;
+      wait_left = (model_wait != 0) ? model_wait - 1 : 0;
+      if (model_valid && model_ready) begin
+        expect_valid = 1'b0;
+        wait_left = ExhaustInterval;
+      end else if (!model_valid && model_wait == 0 && model_unreserved < int'(model_low_water)) begin
+        expect_valid = 1'b1;
+      end
+      count = model_unreserved - model_store_cells + int'(freed_last);
+      if (exhaust_valid !== expect_valid) begin
+        $error("reorder: exhaustion request %0b, expected %0b with %0d unreserved cells, low water %0d",
+               exhaust_valid, expect_valid, model_unreserved, model_low_water);
         errors++;
       end
+      if (exhaust_valid && !model_valid) exhaust_rise = cycle - 1;
+      model_valid = exhaust_valid;
+      model_ready = exhaust_ready;
+      model_wait = wait_left;
+      model_unreserved = count;
+      model_low_water = low_water;
+      model_store_cells = (list_valid && list_op.op inside {LIST_APPEND, LIST_INSERT}) ?
+          int'(list_op.cells) : 0;
+      freed_last = cells_freed;
     end
-    exhaust_seen_valid = exhaust_valid && !exhaust_ready;
     if (exhaust_valid && exhaust_ready) begin
       if (exhaust_count != 0 && (cycle - exhaust_last) < exhaust_min_gap) begin
         exhaust_min_gap = int'(cycle - exhaust_last);
@@ -322,6 +395,7 @@ module tb_reorder;
     list_op = '0;
     list_op.channel = ChanW'(channel);
     list_op.handle = CellW'(p.handle);
+    list_op.cells = CellCntW'(p.cells());
     if (mode == 0 || chain[channel].size() == 0 && mode == 2) begin
       list_op.op = LIST_APPEND;
       chain[channel].push_back(p);
@@ -379,6 +453,7 @@ module tb_reorder;
         exp.beat.last = (b == p.beat_count() - 1);
         exp.beat.rec_last = exp.beat.last && (i == count - 1);
         exp.short_record = (cells <= 4);
+        exp.first_packet = (i == 0);
         expected[channel].push_back(exp);
         expected_total++;
       end
@@ -420,6 +495,7 @@ module tb_reorder;
     exp.beat.last = 1'b1;
     exp.beat.rec_last = 1'b1;
     exp.short_record = 1'b1;
+    exp.first_packet = 1'b1;
     expected[channel].push_back(exp);
     expected_total++;
     next_ticket[channel]++;
@@ -513,18 +589,31 @@ module tb_reorder;
     alloc_pop  = 1'b0;
     list_valid = 1'b0;
     drive_writers();
-    // Deliver takes one beat a cycle, the short lane first. Record ends go
-    // back in order, at most one a cycle.
+    // Deliver takes one beat a cycle, the lead lane in one cycle of three
+    // when it has one, and otherwise the short lane first. It reports the
+    // ends in output order, at most one a cycle.
     lane_ready = '0;
     if ($urandom_range(99) < drain_ready_pct) begin
-      if (lane_valid[0] && (!lane_valid[1] || $urandom_range(2) != 0)) lane_ready[0] = 1'b1;
-      else lane_ready[1] = 1'b1;
+      logic [Lanes-1:0] open_lanes;
+      foreach (lane_block[l]) open_lanes[l] = lane_valid[l] && !lane_block[l];
+      if (open_lanes[LaneLead] && (open_lanes[1:0] == '0 || $urandom_range(2) == 0))
+        lane_ready[LaneLead] = 1'b1;
+      else if (open_lanes[0] && (!open_lanes[1] || $urandom_range(2) != 0)) lane_ready[0] = 1'b1;
+      else if (open_lanes[1]) lane_ready[1] = 1'b1;
     end
     done_valid = 1'b0;
-    if (done_due.size() != 0 && done_at[0] <= cycle) begin
-      done_valid   = 1'b1;
-      done_channel = ChanW'(done_due.pop_front());
-      void'(done_at.pop_front());
+    part_valid = 1'b0;
+    if (reports.size() != 0 && reports[0].at <= cycle) begin
+      report_t r;
+      r = reports.pop_front();
+      done_valid   = r.record;
+      done_channel = ChanW'(r.channel);
+      part_valid   = r.part;
+      part_channel = ChanW'(r.channel);
+      if (r.part) begin
+        part_open[r.channel] = 1'b0;
+        part_report_at[r.channel] = cycle;
+      end
     end
     exhaust_ready = ($urandom_range(3) != 0);
   endtask
@@ -558,25 +647,20 @@ module tb_reorder;
     list_valid = 1'b0;
     start = cycle;
     while ((expected_total != 0 || writer_q[0].size() != 0 || writer_q[1].size() != 0 ||
-            reserve != int'(Cells) - HeldCells || done_due.size() != 0) && cycle - start < TimeoutCycles) begin
+            reserve != int'(Cells) - HeldCells || reports.size() != 0) && cycle - start < TimeoutCycles) begin
       step();
     end
     if (cycle - start >= TimeoutCycles) begin
       $error("reorder: settle timeout, %0d beats expected, reserve %0d", expected_total, reserve);
-      $display("  lanes valid %b idle %b busy s %0b l %0b queued %h owned0 %0d slot_active %h done_due %0d",
-               lane_valid, dut.drain.lane_idle, dut.drain.short_lane.busy, dut.drain.long_lane.busy,
-               dut.drain.queued, dut.drain.owned[0], dut.drain.slot_active, done_due.size());
+      $display("  lanes valid %b idle %b queued %h slot_active %h lead_open %h reports %0d",
+               lane_valid, dut.drain.lane_idle, dut.drain.queued, dut.drain.slot_active,
+               dut.drain.lead_open, reports.size());
       for (int c = 0; c < Channels; c++)
         if (expected[c].size() != 0)
-          $display("  ch %0d expects %0d beats, ticket %0d, owned %0d long %0b queued %0b head_valid %0b short %0b slot %0b",
+          $display("  ch %0d expects %0d beats, ticket %0d, owned %0d lane %0d queued %0b head_valid %0b short %0b slot %0b",
                    c, expected[c].size(), expected[c][0].beat.hdr.ticket, dut.drain.owned[c],
-                   dut.drain.owned_long[c], dut.drain.queued[c], dut.drain.head_valid[c],
+                   dut.drain.owned_lane[c], dut.drain.queued[c], dut.drain.head_valid[c],
                    dut.drain.head_short[c], dut.drain.slot_active[c]);
-      $display("  short item ch %0d op %0d walk_written %0b cell %0d; long item ch %0d op %0d walk_written %0b cell %0d",
-               dut.drain.short_lane.item.channel, dut.drain.short_lane.item.op,
-               dut.drain.short_lane.walk_written, dut.drain.short_lane.walk_cell,
-               dut.drain.long_lane.item.channel, dut.drain.long_lane.item.op,
-               dut.drain.long_lane.walk_written, dut.drain.long_lane.walk_cell);
       errors++;
     end
   endtask
@@ -801,6 +885,149 @@ module tb_reorder;
     settle();
   endtask
 
+  // Stores are decided with both writers held, so no cell of theirs is
+  // allocated yet. The request must rise when the unreserved cells go one
+  // below the mark and not while they sit at it.
+  task automatic low_water_phase(int unsigned mark, output int rise_delay);
+    int unsigned requests;
+    longint start;
+    writer_hold[0] = 1'b1;
+    writer_hold[1] = 1'b1;
+    low_water = CellCntW'(mark);
+    while (reserve > int'(mark)) begin
+      step();
+      do_store(16 + reserve % 4, (reserve - int'(mark) >= 4) ? 200 : 64, reserve % 2, 0, -1);
+    end
+    idle(2 * ExhaustInterval);
+    requests = exhaust_count;
+    if (requests != 0 || exhaust_valid) begin
+      $error("reorder: exhaustion requested with the unreserved cells at the mark %0d", mark);
+      errors++;
+    end
+    step();
+    do_store(17, 40, 1, 0, -1);
+    start = cycle;
+    idle(8);
+    rise_delay = (exhaust_rise >= start) ? int'(exhaust_rise - start) : -1;
+    if (rise_delay < 0 || rise_delay > 2) begin
+      $error("reorder: no exhaustion request within 2 cycles of going one cell below the mark");
+      errors++;
+    end
+    low_water = '0;
+    writer_hold[0] = 1'b0;
+    writer_hold[1] = 1'b0;
+    settle();
+    exhaust_count = 0;
+  endtask
+
+  task automatic watch_start(int unsigned channel);
+    seen_valid[channel] = -1;
+    seen_lane[channel] = -1;
+    long_valid_at[channel] = -1;
+  endtask
+
+  // Release a run and count the cycles from the op to its first beat shown
+  task automatic shown_detach(int unsigned channel, int unsigned count, output int result);
+    longint start;
+    watch_start(channel);
+    step();
+    do_detach(channel, count);
+    start = cycle + 1;
+    cycle_of_op = start;
+    while (seen_valid[channel] < 0 && cycle - start < 5000) idle(1);
+    result = int'(seen_valid[channel] - start);
+  endtask
+
+  // Runs of idle channels released in quick succession each start at once,
+  // the first in the lead lane and the next two in the empty short and long
+  // lanes. A fourth waits in the lead lane's queue for the first's first
+  // packet. A long run continues in the long lane, which shows its next
+  // packet only after deliver has reported the end of the first.
+  task automatic lead_phase(output int third_wait, output int fourth_wait,
+                            output int handoff_gap);
+    int unused;
+    store_written(1, 1, 250);
+    store_written(2, 4, 60);
+    store_written(3, 2, 200);
+    store_written(4, 1, 40);
+    watch_start(1);
+    watch_start(2);
+    step();
+    do_detach(1, 1);
+    step();
+    do_detach(2, 4);
+    idle(1);
+    shown_detach(3, 2, third_wait);
+    watch_start(4);
+    step();
+    do_detach(4, 1);
+    cycle_of_op = cycle + 1;
+    while (seen_valid[4] < 0) idle(1);
+    fourth_wait = int'(seen_valid[4] - lead_sent_at[1]);
+    if (seen_lane[1] != LaneLead || seen_lane[2] != 0 || seen_lane[3] != 1 ||
+        seen_lane[4] != LaneLead) begin
+      $error("reorder: four releases took lanes %0d %0d %0d %0d", seen_lane[1], seen_lane[2],
+             seen_lane[3], seen_lane[4]);
+      errors++;
+    end
+    settle();
+
+    // Deliver holds the lead lane back for a while, so the rest of the run
+    // waits in the long lane.
+    store_written(5, 8, 150);
+    lane_block[LaneLead] = 1'b1;
+    shown_detach(5, 8, unused);
+    idle(40);
+    if (long_valid_at[5] >= 0) begin
+      $error("reorder: rest of a lead run shown before its first packet left");
+      errors++;
+    end
+    lane_block[LaneLead] = 1'b0;
+    while (long_valid_at[5] < 0 && expected[5].size() != 0) idle(1);
+    handoff_gap = int'(long_valid_at[5] - part_report_at[5]);
+    settle();
+  endtask
+
+  // Runs of several packets are released for channels with nothing left in
+  // the drain while four backlogs keep the short and long lanes busy, so
+  // most of them go through the lead lane and hand their rest to the long
+  // lane. Deliver holds the lead lane back now and then, so the hold of the
+  // other lanes meets cells of the held channels.
+  task automatic lead_stress(int unsigned cycles);
+    int c;
+    drain_ready_pct = 70;
+    for (int b = 28; b < 32; b++) begin
+      store_written(b, 40, (b % 2 == 0) ? 40 : 300);
+      step();
+      do_detach(b, chain[b].size());
+    end
+    for (int i = 0; i < cycles; i++) begin
+      step();
+      if (i % 64 == 0) lane_block[LaneLead] = ($urandom_range(3) == 0);
+      if (i % 2000 == 1999) begin
+        for (int b = 28; b < 32; b++) begin
+          if (chain[b].size() != 0) begin
+            do_detach(b, chain[b].size());
+            break;
+          end
+        end
+        continue;
+      end
+      c = $urandom_range(27);
+      if ($urandom_range(99) < 40) begin
+        if (alloc_valid && reserve > 200 && writer_q[c % 2].size() < 16)
+          do_store(($urandom_range(3) == 0) ? 28 + c % 4 : c, $urandom_range(200, 1), c % 2, 0,
+                   -1);
+      end else if (chain[c].size() >= 2 && expected[c].size() == 0 && $urandom_range(99) < 60) begin
+        do_detach(c, chain[c].size());
+      end else if (expected[c].size() == 0 && $urandom_range(99) < 2) begin
+        do_marker(c);
+      end
+    end
+    lane_block[LaneLead] = 1'b0;
+    settle();
+  endtask
+
   // PHASES
   initial begin
     int detach_cycles;
@@ -813,6 +1040,14 @@ module tb_reorder;
     errors = 0;
     cycle = 0;
     reserve = int'(Cells) - HeldCells;
+    model_unreserved = int'(Cells);
+    model_wait = 0;
+    model_valid = 1'b0;
+    model_ready = 1'b0;
+    model_store_cells = 0;
+    model_low_water = '0;
+    freed_last = '0;
+    exhaust_rise = -1;
     next_seq = 64'h1000;
     foreach (next_ticket[i]) next_ticket[i] = '0;
     store_valid = '0;
@@ -824,10 +1059,20 @@ module tb_reorder;
     lane_ready = '0;
     done_valid = 1'b0;
     done_channel = '0;
+    part_valid = 1'b0;
+    part_channel = '0;
     expected_total = 0;
-    lane_beats = '{0, 0};
+    lane_beats = '{0, 0, 0};
+    lead_parts = 0;
     foreach (seen_first[c]) begin
       seen_first[c] = -1;
+      seen_valid[c] = -1;
+      seen_lane[c] = -1;
+      long_valid_at[c] = -1;
+      part_open[c] = 1'b0;
+      part_report_at[c] = -1;
+      lead_sent_at[c] = -1;
+      if (c < Lanes) lane_block[c] = 1'b0;
       chan_beats[c] = 0;
     end
     exhaust_ready = 1'b1;
@@ -904,6 +1149,12 @@ module tb_reorder;
     run_random(30000);
     settle();
 
+    store_weight   = 0;
+    detach_weight  = 0;
+    flush_weight   = 0;
+    marker_weight  = 0;
+    lead_stress(20000);
+
     // Flush with stores in flight on one channel while another channel stores
     store_weight   = 0;
     detach_weight  = 0;
@@ -952,6 +1203,16 @@ module tb_reorder;
     big_packets = 1'b0;
     settle();
 
+    // Low-water mark to the cell, stores decided but not yet written
+    begin
+      int rise_delay;
+      exhaust_count = 0;
+      idle(ExhaustInterval);
+      low_water_phase(Cells - 120, rise_delay);
+      $display("MEASURE reorder low_water request %0d cycles after the store op one cell below the mark",
+               rise_delay);
+    end
+
     // Full load: both writers at one beat per cycle while the drain runs
     writer_valid_pct[0] = 100;
     writer_valid_pct[1] = 100;
@@ -997,6 +1258,9 @@ module tb_reorder;
       int behind_wait;
       int long_wait;
       int pushed;
+      int lead_one;
+      int lead_long;
+      int lead_gap;
       int one_gap;
       int pair_gap;
       int long_gap;
@@ -1021,10 +1285,25 @@ module tb_reorder;
                one_gap, pair_gap, long_gap);
         errors++;
       end
+      lead_phase(lead_one, lead_long, lead_gap);
+      $display("MEASURE reorder release_to_first_beat cycles %0d (third run in a row, lead lane busy), %0d after the first's last beat (fourth, queued in the lead lane), part report to next packet %0d",
+               lead_one, lead_long, lead_gap);
+      if (lead_one > detach_cycles || lead_long > 2) begin
+        $error("reorder: runs released in quick succession waited %0d and %0d cycles",
+               lead_one, lead_long);
+        errors++;
+      end
+      if (lead_gap < 1 || lead_gap > 4) begin
+        $error("reorder: next packet shown %0d cycles after the lead lane's part report", lead_gap);
+        errors++;
+      end
       marker_flush_phase();
       room_phase(pushed);
       $display("MEASURE reorder marker_room cleared after %0d markers with the output held", pushed);
-      if (pushed < 176 || pushed > 190) begin
+      // The flag clears once fewer than the reserve of 104 of the 256 entries
+      // are free. Markers that start at once, one per channel, take no entry,
+      // and the short lane holds three more.
+      if (pushed < 153 || pushed > 192) begin
         $error("reorder: marker room cleared after %0d markers", pushed);
         errors++;
       end
@@ -1063,6 +1342,12 @@ module tb_reorder;
     if (detach_cycles > 4 || detach_hb_cycles > 4) begin
       $error("reorder: detach to first drain beat took %0d and %0d cycles", detach_cycles,
              detach_hb_cycles);
+      errors++;
+    end
+    $display("MEASURE reorder lane_beats short %0d long %0d lead %0d, lead packets handed on %0d",
+             lane_beats[0], lane_beats[1], lane_beats[LaneLead], lead_parts);
+    if (lead_parts < 200) begin
+      $error("reorder: only %0d runs went on from the lead lane to the long lane", lead_parts);
       errors++;
     end
     if (errors == 0 && checked_beats > 10000 && flushed_packets > 0 && heartbeats > 100) begin
