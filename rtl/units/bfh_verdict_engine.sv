@@ -59,7 +59,7 @@ module bfh_verdict_engine #(
   localparam int unsigned SelectCopies = 4;
   localparam int unsigned SelectBits = BeatW / SelectCopies;
 
-  function automatic logic [BlkCntW-1:0] blocks_of(input logic [LenW-1:0] text_bytes);
+  function automatic logic [BlkCntW-1:0] text_blocks(input logic [LenW-1:0] text_bytes);
     return BlkCntW'((32'(text_bytes) + 15) >> 4);
   endfunction
 
@@ -112,7 +112,7 @@ module bfh_verdict_engine #(
   always_ff @(posedge clk_i) begin
     if (reading_q) begin
       head_q        <= desc_i;
-      head_blocks_q <= blocks_of(desc_i.text_bytes);
+      head_blocks_q <= text_blocks(desc_i.text_bytes);
     end
   end
 
