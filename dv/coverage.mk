@@ -21,11 +21,12 @@ COV_RUNFLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 # known failure still runs, but its data stays out of the merge.
 # The clear build has a testbench build of its own, and its tests run in the
 # same folders as those of the encrypted build, under their own names. Runs on
-# further seeds (NAME.SEED) stay out, as they do for the encrypted build.
+# further seeds (NAME.SEED) stay out, as they do for the encrypted build, but
+# the random test runs on the coverage seed on each build.
 COV_UNITS := $(UNIT_TESTS)
-COV_TOPS := $(if $(wildcard rtl/bfh_top_enc.f),$(TOP_TESTS))
+COV_TOPS := $(if $(wildcard rtl/bfh_top_enc.f),$(TOP_TESTS) random)
 COV_CLEAR_TOPS := $(if $(wildcard rtl/bfh_top_clear.f),\
-	$(foreach test,$(TOP_CLEAR_TESTS),$(if $(suffix $(test)),,$(test))))
+	$(foreach test,$(TOP_CLEAR_TESTS),$(if $(suffix $(test)),,$(test))) random_clear)
 COV_KNOWN := $(filter $(TOP_KNOWN_FAIL),$(COV_TOPS) $(COV_CLEAR_TOPS))
 
 .PHONY: coverage cov-runs cov-build-top cov-build-clear $(COV_UNITS:%=cov-unit-%) \
