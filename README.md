@@ -187,12 +187,12 @@ alone with the port delays of `syn/bfh.sdc`.
 
 | run | cells | registers | macros | estimate | static |
 |---|---|---|---|---|---|
-| `bfh_top_enc` | 789,091 | 119,315 | 82 | +0.8 | -146.2 (13 endpoints) |
+| `bfh_top_enc` | 862,671 | 134,064 | 88 | +17.5 | +40.9 |
 | `bfh_rx_parse` | 11,080 | 1,386 | 0 | +551.4 | +742.3 |
 | `bfh_key_store` | 25,403 | 5,252 | 10 | +664.6 | +504.0 |
 | `bfh_aes_ctr` | 127,938 | 8,203 | 0 | +581.5 | +294.2 |
 | `bfh_ghash` | 42,324 | 3,308 | 0 | +527.7 | +543.3 |
-| `bfh_verdict_buf` | 32,769 | 6,940 | 10 | +104.2 | +65.5 |
+| `bfh_verdict_buf` | 32,775 | 6,940 | 10 | +105.6 | +142.7 |
 | `bfh_seq_arb` | 62,592 | 13,998 | 0 | +28.8 | +54.1 |
 | `bfh_gap_mgr` | 97,091 | 16,015 | 0 | +143.5 | +172.7 |
 | `bfh_retx_if` | 16,974 | 3,895 | 0 | +449.9 | +245.7 |
@@ -200,8 +200,8 @@ alone with the port delays of `syn/bfh.sdc`.
 | `bfh_deliver` | 77,612 | 17,250 | 0 | +94.5 | +300.7 |
 | `bfh_csr` | 87,151 | 20,992 | 0 | +345.6 | +419.9 |
 
-The full top misses 333 MHz (see Known issues). Each unit meets alone, with at
-least 25 ps in both figures.
+The full top met 333 MHz in the last run, and its figure moves between runs (see
+Known issues). Each unit meets alone, with at least 25 ps in both figures.
 
 ## Place and route
 
@@ -213,18 +213,19 @@ fails a run on a missing report or figure, an unrouted net, an open, a router DR
 violation or negative setup or hold slack, and every run ends with the
 equivalence check of its routed netlist against the RTL.
 
-Units under 40,000 cells are laid out whole, and so is `bfh_ghash`, just above
-the limit. `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are laid out
-at the reduced sizes of `syn/layout/bfh_layout_pkg.sv`, with the full build's
-record widths, and `bfh_aes_ctr` as one round stage. Slack is in ps.
+Units under 40,000 cells are laid out whole, and so are `bfh_ghash`, just above
+the limit, and `bfh_deliver` with its nine splitters. `bfh_seq_arb`,
+`bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are laid out at the reduced sizes of
+`syn/layout/bfh_layout_pkg.sv`, with the full build's record widths, and
+`bfh_aes_ctr` as one round stage. Slack is in ps.
 
 | unit | laid out | cells, synthesized / routed | macros | setup WC / BC | hold WC / BC | DRC | unrouted | equivalence |
 |---|---|---|---|---|---|---|---|---|
 | `bfh_rx_parse` | whole | 11,138 / 16,034 | 0 | +1447.3 / +1698.0 | +43.5 / +29.3 | 0 | 0 | proved |
 | `bfh_key_store` | whole | 25,403 / 33,835 | 10 | +726.5 / +1602.7 | +56.9 / +32.9 | 0 | 0 | proved |
-| `bfh_verdict_buf` | whole | 12,591 / 16,256 | 7 | +1327.6 / +1623.5 | +14.3 / +17.2 | 0 | 0 | proved |
+| `bfh_verdict_buf` | whole | 32,775 / 39,695 | 10 | +644.4 / +1238.3 | +40.6 / +30.1 | 0 | 0 | proved |
 | `bfh_retx_if` | whole | 16,974 / 19,610 | 0 | +1057.6 / +1521.5 | +29.2 / +39.2 | 0 | 0 | proved |
-| `bfh_deliver` | whole | 30,136 / 37,042 | 0 | +925.0 / +1991.5 | +19.1 / +28.4 | 0 | 0 | proved |
+| `bfh_deliver` | whole | 77,612 / 104,437 | 0 | +1065.4 / +1903.9 | +28.9 / +26.3 | 0 | 0 | proved |
 | `bfh_ghash` | whole | 42,324 / 48,230 | 0 | +1710.0 / +2101.9 | +25.9 / +27.8 | 0 | 0 | proved |
 | `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 8,199 / 9,137 | 0 | +502.1 / +1490.8 | +55.8 / +41.3 | 0 | 0 | proved |
 | `bfh_seq_arb` | reduced: 8 channels | 24,797 / 29,009 | 0 | +585.0 / +1333.9 | +52.4 / +30.2 | 0 | 0 | proved |
@@ -233,7 +234,9 @@ record widths, and `bfh_aes_ctr` as one round stage. Slack is in ps.
 | `bfh_csr` | reduced: 8 channels, 16 flow entries | 31,727 / 37,922 | 0 | +868.8 / +1573.0 | +59.5 / +32.9 | 0 | 0 | proved |
 
 All rows come from one `make -j2 pnr` on the committed design, which took 16
-minutes.
+minutes, except those of `bfh_verdict_buf` and `bfh_deliver`, which come from
+`make pnr-bfh_verdict_buf` and `make pnr-bfh_deliver` on the design with three
+release streams per line.
 
 ## Verification
 
@@ -330,18 +333,16 @@ None of these is a data corruption or a hang.
   fill of the test plan).
 - The peer-fill target is met for a fill of a channel whose earlier records had
   left the output. The specification's Targets give the conditions.
-- Synthesis misses 333 MHz on the full top (`make synth-bfh_top_enc`). The static
-  figure is -146.2 ps at 13 endpoints, all in the reorder's drain from the short
-  lane's pop register to the marker link RAM's read register, where one gate of
-  the smallest drive feeds 24 loads unbuffered in the static report. The
-  layout-aware estimate is +0.8 ps, on the sequencing core's path from a parked
-  verdict to its stage record. Every unit meets alone in both figures, and the
-  reduced reorder layout meets with +821.6 ps at the slow corner. The best full-top
-  figures seen were +12.1 ps (estimate) and +116.4 ps (static), on an earlier
-  form of the reorder's list stage. The static figure of `bfh_reorder` moved
-  between -564 and +354 ps across equivalent small RTL changes, and the
-  sequencing core's estimate by tens of ps, because synthesis spends spare time
-  on area.
+- The full top's timing is not settled. The last run of `make synth-bfh_top_enc`
+  met 333 MHz with +17.5 ps (estimate) and +40.9 ps (static), its worst static
+  path in the reorder's drain from a pop register to the marker link RAM's read
+  register. A run with release 1.0 missed with -146.2 ps at 13 endpoints on that
+  path, where one gate of the smallest drive fed 24 loads unbuffered in the
+  static report. The static figure of `bfh_reorder` moved between -564 and +354
+  ps across equivalent small RTL changes, and the sequencing core's estimate by
+  tens of ps, because synthesis spends spare time on area. Every unit meets
+  alone in both figures, and the reduced reorder layout meets with +821.6 ps at
+  the slow corner.
 - A low-priority event of the sequencing core waits at most A + 6E + 30 cycles
   (430 at the shipped size, 70 at the formal size), counting cycles with marker
   room. Assertions check it in every simulation. The proof that a ripe source is
