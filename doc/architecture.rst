@@ -191,6 +191,13 @@ sends a record only with the matching credit in hand. Backpressure therefore
 reaches the MAC through the parser's ``tready`` alone, and a stream of
 heartbeats cannot overflow the descriptor FIFO.
 
+The parser waits for credits before a frame can end, because the port's skid
+buffer takes two beats ahead of it. It takes a frame's second beat only with
+the packet credit and four beat credits in hand, and the first beat that
+carries one of the last four text blocks only with the credits of all of them.
+Once the MAC has handed over a frame's last beat, its records leave without a
+wait, and its verdict keeps the latency of a free line.
+
 A packet that the parser has announced must deliver exactly the blocks and tag
 that its descriptor promised, or AES, GHASH and the verdict buffer fall out of
 step for every later packet. On an early end or a MAC error the parser holds

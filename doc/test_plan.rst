@@ -221,6 +221,12 @@ Specification
        bound, later frames on the line unaffected
      - ``truncation``, ``clear``
      - ``c_cnt_truncated``
+   * - receive checks
+     - a whole frame's TAG record leaves at most 6 cycles after the port took
+       its last beat, also while the verdict buffer withholds packet or beat
+       credits
+     - rx_parse unit test, ``random_clear`` on seed 3
+     -
    * - authentication
      - tag, ciphertext or AAD corrupted, counted in ``AUTH_FAIL``, handled as a
        lost copy

@@ -239,19 +239,40 @@ module bfh_rx_parse #(
   assign fin_text_go = (fin_text_q != '0) && (beat_credit_q != '0);
   assign fin_tag_go  = fin_tag_q && fin_armed_q && (fin_text_q == '0);
 
+  // CREDITS HELD AHEAD
+  // The port skid buffer takes two beats ahead of the parser, so the parser
+  // waits for credits two beats before a frame could end: the packet credit
+  // and EndCredits beat credits at beat 1, and the last EndCredits blocks'
+  // credits before the first beat among them. A frame's last beat waits for
+  // all it owes. The port then never accepts a frame end whose records wait.
+  localparam int unsigned EndCredits = 4;
+  localparam logic [BeatIdxW-1:0] CreditBeat = BeatIdxW'(1);
+  localparam int unsigned NeedW = (CreditW > BlkCntW) ? CreditW : BlkCntW;
+
+  logic [BlkCntW-1:0] head_need;
+  logic [BlkCntW-1:0] body_need;
+
+  assign head_need = (in_beat.last || (hdr_text_blocks < BlkCntW'(EndCredits))) ?
+      hdr_text_blocks : BlkCntW'(EndCredits);
+  assign body_need = (in_beat.last || (text_left_q < BlkCntW'(EndCredits))) ?
+      text_left_q : BlkCntW'(EndCredits);
+
   // READY
   always_comb begin
     unique case (phase_q)
       PH_HEAD: begin
-        if (beat_idx_q != HdrBeat) begin
+        if (beat_idx_q == CreditBeat) begin
+          in_ready = (pkt_credit_q != '0) && (NeedW'(beat_credit_q) >= NeedW'(EndCredits));
+        end else if (beat_idx_q != HdrBeat) begin
           // The owed real block reads the history register, so the next
           // frame may only start in the cycle that sends it.
           in_ready = (fin_text_q == '0) || ((fin_text_q == BlkCntW'(1)) && fin_text_go);
         end else begin
-          in_ready = (fin_text_q == '0) && !fin_tag_q && (head_err || (pkt_credit_q != '0));
+          in_ready = (fin_text_q == '0) && !fin_tag_q &&
+              (head_err || ((pkt_credit_q != '0) && (NeedW'(beat_credit_q) >= NeedW'(head_need))));
         end
       end
-      PH_BODY: in_ready = (text_left_q == '0) || (beat_credit_q != '0);
+      PH_BODY: in_ready = (NeedW'(beat_credit_q) >= NeedW'(body_need));
       default: in_ready = 1'b1;
     endcase
   end
@@ -524,6 +545,8 @@ module bfh_rx_parse #(
   else $error("bfh_rx_parse: TEXT without a beat credit");
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_go |-> pkt_credit_q != '0)
   else $error("bfh_rx_parse: START without a packet credit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fin_text_q != '0 |-> beat_credit_q != '0)
+  else $error("bfh_rx_parse: owed block waits for a credit");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start_go |-> ##2 blk_valid_o && blk_o.kind == BLK_START)
   else $error("bfh_rx_parse: START not two cycles after the key request");

@@ -14,6 +14,9 @@ module rx_parse_harness #(
 
   localparam int unsigned CreditW = $clog2(Cfg.HoldBeats + 1);
   localparam int unsigned StarveCycles = 1500;
+  // A frame's last beat is taken at the port only with the credits of its
+  // text blocks, so its TAG follows within the record pipeline's cycles.
+  localparam int unsigned TagLimit = 6;
 
   // DUT
   logic                             rst_n;
@@ -116,6 +119,8 @@ module rx_parse_harness #(
   exp_rec_t         exp_recs    [$];
   exp_err_t         exp_errs    [$];
   longint           first_time  [int];
+  longint           last_cycle  [int];  // port handshake of each frame's last beat
+  int               tag_frame;  // frame of the latest START
 
   function automatic bit read_line();
     text = "";
@@ -281,6 +286,7 @@ module rx_parse_harness #(
           if (r.kind != "S") fail($sformatf("START where %c expected", r.kind));
           else begin
             pkts_out++;
+            tag_frame = r.id;
             if (pkts_out > int'(Cfg.HoldPackets)) fail("START without a packet credit");
             if (blk.data !== r.data) fail($sformatf("AAD %h expected %h", blk.data, r.data));
             if (desc.line !== line_e'(r.line) || desc.channel !== ChanW'(r.chan) ||
@@ -322,6 +328,15 @@ module rx_parse_harness #(
           if (r.kind != "G") fail($sformatf("TAG where %c expected", r.kind));
           else begin
             if (blk.bad !== r.bad) fail($sformatf("TAG bad %b expected %b", blk.bad, r.bad));
+            // Reply frames hold line frames in the merge, and a cut frame
+            // sends one filler block a cycle, so the limit holds only for
+            // whole frames in sections without replies.
+            if (!r.bad && (!ReplyMerge || frames[1].size() == 0) && last_cycle.exists(tag_frame))
+            begin
+              lat = cycle - last_cycle[tag_frame];
+              if (lat > TagLimit)
+                fail($sformatf("TAG %0d cycles after the last beat of frame %0d", lat, tag_frame));
+            end
             if (r.check && !r.bad && blk.data !== r.data)
               fail($sformatf("TAG %h expected %h", blk.data, r.data));
             if (sec_measure != 0 && last_cycles.size() != 0) begin
@@ -401,6 +416,7 @@ module rx_parse_harness #(
     end
     cur_beat[s]++;
     if (cur_beat[s] == f.beats) begin
+      last_cycle[f.id] = cycle;
       if (sec_measure != 0) last_cycles.push_back(cycle);
       cur_beat[s] = 0;
       cur_frame[s]++;

@@ -303,13 +303,6 @@ The missed targets and the proofs not decided are listed below.
 
 None of these is a data corruption or a hang.
 
-- The `random_clear.3` top-level test fails. A line whose verdict buffer is full
-  holds back the final text block of a copy whose last beat it has already
-  taken, so that copy's verdict comes about 170 cycles later, against the
-  specification's 24 cycles, and the other line's later copy wins. The same seed
-  fills line B's buffer with the earlier design too, but line A's as well, and
-  the test passed by that timing. The parser would have to take a frame's last
-  beat only with credits for the text blocks it completes.
 - The requirements name the message in progress at the output as the latency
   target's only condition. The specification's Targets add two: first messages
   of other packets, lead lane messages and the two due turns that were ready
