@@ -1,26 +1,86 @@
 [tasks]
-progress
+table
+timers
+deadlines
+past
+bound
+lemma
+cover
+report
 
 [options]
-progress: mode bmc
-progress: depth 14
+table: mode prove
+table: depth 2
+timers: mode prove
+timers: depth 2
+deadlines: mode prove
+deadlines: depth 2
+past: mode prove
+past: depth 2
+bound: mode prove
+bound: depth 2
+lemma: mode prove
+lemma: depth 1
+cover: mode cover
+cover: depth 20
+report: mode bmc
+report: depth 36
 multiclock off
 
 [engines]
-progress: abc bmc3
+table: smtbmc yices
+timers: smtbmc bitwuzla
+deadlines: smtbmc bitwuzla
+past: smtbmc bitwuzla
+bound: smtbmc bitwuzla
+lemma: smtbmc bitwuzla
+cover: smtbmc yices
+report: abc bmc3
 
 [script]
-# Bounded to depth 14. A gap opened right after reset runs its whole life
-# within that depth when its age limit is at most 11 cycles. abc pdr on the
-# same property had reached frame 11 after 24 minutes of solver time without
-# a result. k-induction (smtbmc yices) at depth 14 failed its induction step on
-# progress_bound from an unreachable state, in which an entry's age is not
-# tied to its timers. No strengthening invariant was written.
-read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_props.sv bfh_gap_fv.sv --top bfh_gap_fv
+# Every task is unbounded: k-induction at depth 2 proves its invariants from
+# any state that meets them in the cycle before. The gap table invariants
+# (table_*) are proved first, and each later task takes the invariants of the
+# tasks before it as given: the timer invariants of the watched gap
+# (timer_*), its deadline and the time past it (deadline_*), and then the
+# loss bound with the count of cycles past the bound (late_count,
+# loss_bound). lemma_shift is a fact of arithmetic that the timer tasks
+# assume, proved on its own in the lemma task.
+# Timer range: the registers are free and may change in any cycle, the time
+# runs forward by less than 2^24 units a cycle and wraps, and the watched gap
+# keeps PEER_WAIT and RETRY_INTERVAL * 2^RETRY_LIMIT below 2^29 units. With
+# yices the timer tasks ran past ten minutes, and with every timer invariant
+# in one task bitwuzla also did, so the invariants are proved in four tasks.
+# The report task fails and is a known failure. A LOST event is raised for
+# the lowest entry with a loss pending, so a loss of a higher entry waits
+# while lower entries are declared lost again and again. Even with the core
+# taking every event within 3 cycles, BMC finds entry 1 waiting through four
+# LOST events of entry 0 and an eviction, past 4 * (3 + 3) cycles.
+~report: read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_gap_fv.sv --top bfh_gap_fv
+report: read_slang -G EvtWait=3 -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_gap_fv.sv --top bfh_gap_fv
 prep -flatten -top bfh_gap_fv
-chformal -assert -remove t:$check c:u_props.g_progress* %d
+timers: chformal -assert -assert2assume c:*table_*
+deadlines: chformal -assert -assert2assume c:*table_* c:*timer_* %u
+past: chformal -assert -assert2assume c:*table_* c:*timer_* %u c:*deadline_* %u
+bound: chformal -assert -assert2assume c:*table_* c:*timer_* %u c:*deadline_* %u c:*past_bound %u
+table: chformal -assert -remove t:$check c:*table_* %d
+timers: chformal -assert -remove t:$check c:*timer_* %d
+deadlines: chformal -assert -remove t:$check c:*deadline_* %d
+past: chformal -assert -remove t:$check c:*past_bound %d
+bound: chformal -assert -remove t:$check c:*late_count c:*loss_bound %u %d
+lemma: chformal -assume -assume2assert c:*lemma_shift
+lemma: chformal -remove t:$check c:*lemma_shift %d
+cover: chformal -assert -remove
+report: chformal -assert -remove t:$check c:*report_bound %d
 # A task that lost its properties to a renamed check must not pass.
-select -assert-min 1 t:$check r:FLAVOR=assert %i
+table: select -assert-count 41 t:$check r:FLAVOR=assert %i
+timers: select -assert-count 9 t:$check r:FLAVOR=assert %i
+deadlines: select -assert-count 5 t:$check r:FLAVOR=assert %i
+past: select -assert-count 1 t:$check r:FLAVOR=assert %i
+bound: select -assert-count 2 t:$check r:FLAVOR=assert %i
+lemma: select -assert-count 1 t:$check r:FLAVOR=assert %i
+cover: select -assert-count 4 t:$check r:FLAVOR=cover %i
+report: select -assert-count 4 t:$check r:FLAVOR=assert %i
 opt_clean
 
 [files]
@@ -33,5 +93,4 @@ bfh_small_pkg.sv
 ../rtl/units/bfh_gap_evt.sv
 ../rtl/units/bfh_gap_free.sv
 ../rtl/units/bfh_gap_mgr.sv
-bfh_seq_props.sv
 bfh_gap_fv.sv
