@@ -38,19 +38,22 @@ cover: smtbmc yices
 report: abc bmc3
 
 [script]
-# Every task is unbounded: k-induction at depth 2 proves its invariants from
-# any state that meets them in the cycle before. The gap table invariants
-# (table_*) are proved first, and each later task takes the invariants of the
-# tasks before it as given: the timer invariants of the watched gap
-# (timer_*), its deadline and the time past it (deadline_*), and then the
-# loss bound with the count of cycles past the bound (late_count,
-# loss_bound). lemma_shift is a fact of arithmetic that the timer tasks
-# assume, proved on its own in the lemma task.
+# The proof tasks are unbounded: k-induction at depth 2 proves their
+# invariants from any state that meets them in the cycle before. The gap
+# table invariants (table_*) are proved first, and each later task takes the
+# invariants of the tasks before it as given: the timer invariants of the
+# watched gap (timer_*), its deadline and the time past it (deadline_*), the
+# step from the bound to the deadline (past_bound), and then the loss bound
+# with its count of cycles (late_count, loss_bound). lemma_shift is a fact of
+# arithmetic that the timer tasks assume, checked at depth 1 in the lemma
+# task, which covers every state. The cover task shows gaps that retry and
+# are declared lost, and a gap that reaches the loss bound exactly.
 # Timer range: the registers are free and may change in any cycle, the time
-# runs forward by less than 2^24 units a cycle and wraps, and the watched gap
-# keeps PEER_WAIT and RETRY_INTERVAL * 2^RETRY_LIMIT below 2^29 units. With
-# yices the timer tasks ran past ten minutes, and with every timer invariant
-# in one task bitwuzla also did, so the invariants are proved in four tasks.
+# runs forward by less than 2^24 units a cycle and wraps, and while the
+# watched gap is open it keeps PEER_WAIT and RETRY_INTERVAL * 2^RETRY_LIMIT
+# below 2^29 units. With yices the timer tasks ran past ten minutes, and with
+# every timer invariant in one task bitwuzla also did, so the invariants are
+# proved in four tasks.
 # The report task fails and is a known failure. A LOST event is raised for
 # the lowest entry with a loss pending, so a loss of a higher entry waits
 # while lower entries are declared lost again and again. Even with the core

@@ -356,12 +356,14 @@ module bfh_gap_fv
     end
   end
 
-  // Timer range of the proof: P and I * 2^L of the watched gap stay below
-  // 2^(BoundW - 1) time units, whatever limit it meets.
+  // Timer range of the proof: while the watched gap is open, its P and I * 2^L
+  // stay below 2^(BoundW - 1) time units, whatever limit it meets.
   always @(posedge clk_i) begin
-    if (watch_q) begin
+    if (live) begin
       assume (WideW'(peer_q) < WideW'(1 << (BoundW - 1)) &&
           (WideW'(interval_q) << limit) < WideW'(1 << (BoundW - 1)));
+    end
+    if (watch_q) begin
       // A larger limit never gives a smaller bound. This holds for any
       // values and is proved on its own in the lemma task.
       lemma_shift :
