@@ -170,12 +170,19 @@ def seal_clear(pkt, count=None, plaintext=None):
 
 def build_frame(payload, dst_ip, dport, vlan=None, df=True, pad=0,
                 dst_mac=None, src_ip=PUB_IP, sport=5000):
+    # The layers are chained in place, because the / operator copies every
+    # layer and took most of the generation time of the long random runs.
     eth = Ether(dst=dst_mac or mcast_mac(dst_ip), src=PUB_MAC)
+    top = eth
     if vlan is not None:
-        eth = eth / Dot1Q(vlan=vlan & 0xFFF, prio=(vlan >> 13) & 7)
+        top = Dot1Q(vlan=vlan & 0xFFF, prio=(vlan >> 13) & 7)
+        eth.add_payload(top)
     ip = IP(src=src_ip, dst=dst_ip, ttl=32, flags='DF' if df else 0)
-    frame = bytes(eth / ip / UDP(sport=sport, dport=dport) / Raw(payload))
-    return frame + bytes(pad)
+    udp = UDP(sport=sport, dport=dport)
+    top.add_payload(ip)
+    ip.add_payload(udp)
+    udp.add_payload(Raw(payload))
+    return bytes(eth) + bytes(pad)
 
 
 def random_msgs(rng, text_len, max_len=MAX_MSG, max_msgs=None):
