@@ -726,6 +726,18 @@ module tb_top;
         void'($sscanf(text, "%s %d", cmd, n));
         stall_until = cycle + n;
       end
+      "SINK": begin
+        void'($sscanf(text, "%s %d", cmd, n));
+        sink_ready_pct = n;
+      end
+      "POLL": begin
+        longint unsigned evictions, drops, t_poll;
+        t_poll = time_now;
+        read_counter(16'h0A20, 48, evictions);
+        read_counter(16'h0A30, 48, drops);
+        model.now = time_now;
+        model.note_polls(evictions, drops, t_poll, time_now);
+      end
       "NODELIVER": begin
         n = 0;
         void'($sscanf(text, "%s %d %d %d", cmd, ch, seq, n));

@@ -26,6 +26,10 @@ package tb_top_pkg;
   localparam int MarkerSlack = 64;     // free output cycles before a due loss marker leaves
   localparam int LatencyLimit = 24;
   localparam int PeerFillLimit = 8;
+  localparam int ReorderCells = 2048;
+  localparam int PressSlack = 160;     // cells the port-side count may lag the reorder buffer
+  localparam int PressHold = 200;      // cycles a pressure span lasts past its last sighting
+  localparam int MaxPacketCells = 23;
   localparam int MaxPrint = 40;
 
   // MODEL EVENTS, counted for the cover points
@@ -65,6 +69,7 @@ package tb_top_pkg;
     longint unsigned t_last;
     bit live;
     bit late;
+    bit pressed;                 // taken as either while the reorder buffer may be full
 
     function tb_frame clone();
       tb_frame f = new();
@@ -255,6 +260,40 @@ package tb_top_pkg;
     longint unsigned backlog_peak_at;
     longint unsigned backlog_left_at;  // first time below 16 cells after the peak
 
+    // RESOURCE PRESSURE
+    // With the knob pressure set, the cells of every packet whose first good
+    // copy has arrived and that has not left the output bound the reorder
+    // buffer's use from above. Spans in which that bound reaches LOW_WATER,
+    // or in which the host saw GAP_FULL grow, may end a gap early, and spans
+    // in which it nearly fills the buffer may drop a copy for want of cells.
+    int occ_cells[key_t];
+    int occ_now;
+    int occ_peak;
+    longint unsigned early_lo[$];      // a gap may have ended early in these spans
+    longint unsigned early_hi[$];
+    bit low_open;
+    bit full_open;
+    longint unsigned low_seen;
+    longint unsigned full_seen;
+    longint unsigned full_until;       // copies taken before then may be dropped
+    int low_spans;
+    int evict_spans;
+    int full_spans;
+    longint unsigned evictions_seen;
+    longint unsigned drops_seen;
+    longint unsigned poll_from;        // start of the host's last poll of the two counters
+    longint unsigned poll_to;          // and its end
+    bit polled;
+    longint unsigned drop_lo[$];       // spans in which REORDER_FULL grew
+    longint unsigned drop_hi[$];
+    tb_frame pressed[$];
+    tb_frame suspect_early[$];         // pressed copies that came before the winner
+    tb_frame suspect_win[$];
+    int press_copies;
+    int press_restored;
+    int press_losses;
+    int delivered_earlier;             // packets delivered in earlier lives of the block
+
     function new();
       errors = 0;
       quiet = 0;
@@ -397,6 +436,17 @@ package tb_top_pkg;
         return;
       end
       if (f.ch < 32 && f.ch == k("backlog_ch", -1)) backlog_in(f.ch, f.seq, f.cls);
+      if (f.ch < 32 && k("pressure") != 0) begin
+        press_update();
+        // A copy taken while the buffer may be full can be dropped for want of cells.
+        if (f.cls == ClsGood && (full_open || now <= full_until)) begin
+          f.cls = ClsMaybe;
+          f.pressed = 1;
+          pressed.push_back(f);
+          press_copies++;
+        end
+        occ_in(f);
+      end
       if (f.ch < 32 && f.cls == ClsGood && f.line != LineR) openers[f.ch].push_back(f);
       if (f.ch < 32) begin
         if (f.cls == ClsGood) n_good[f.ch]++;
@@ -443,7 +493,14 @@ package tb_top_pkg;
       for (int c = 0; c < 32; c++) begin
         flushed_ever[c] = 0;
         flush_times[c].delete();
+        delivered_earlier += delivered_total[c];
       end
+      occ_cells.delete();
+      occ_now = 0;
+      resolve_pressed(0);
+      evictions_seen = 0;
+      drops_seen = 0;
+      polled = 0;
       clear_state();
       keys.reset(now);
       live = 0;
@@ -475,6 +532,132 @@ package tb_top_pkg;
       flushed[ch] = 1;
       flushed_ever[ch] = 1;
       openers[ch].delete();
+      occ_drop(ch, -1);
+    endfunction
+
+    // The cells of a packet: one per 64 bytes of text, and one for a heartbeat
+    function int cells_of(tb_info inf);
+      int text = 0;
+      foreach (inf.exp.len[m]) text += inf.exp.len[m] + 2;
+      return text == 0 ? 1 : (text + 63) / 64;
+    endfunction
+
+    function void occ_in(tb_frame f);
+      key_t key = make_key(f.ch, f.seq);
+      tb_info inf = find(f.ch, f.seq);
+      if (k("pressure") == 0 || (f.cls != ClsGood && f.cls != ClsMaybe) || inf == null ||
+          inf.exp == null || inf.delivered || inf.lost || occ_cells.exists(key))
+        return;
+      if (synced[f.ch] && !flushed[f.ch] && f.session < session[f.ch]) return;
+      occ_cells[key] = cells_of(inf);
+      occ_now += occ_cells[key];
+      if (occ_now > occ_peak) occ_peak = occ_now;
+      press_update();
+    endfunction
+
+    function void occ_out(key_t key);
+      if (!occ_cells.exists(key)) return;
+      occ_now -= occ_cells[key];
+      occ_cells.delete(key);
+    endfunction
+
+    // Every packet of a channel (sess -1), or those of sessions before sess
+    function void occ_drop(int ch, int sess);
+      key_t key;
+      if (!occ_cells.first(key)) return;
+      do begin
+        tb_info inf = find(key[71:64], key[63:0]);
+        if (key[71:64] == ch && (sess < 0 || inf.exp.session < sess)) begin
+          occ_now -= occ_cells[key];
+          occ_cells.delete(key);
+        end
+      end while (occ_cells.next(key));
+    endfunction
+
+    function void press_update();
+      longint low_mark = ReorderCells - k("low_water", 64) - PressSlack;
+      longint full_mark = ReorderCells - MaxPacketCells - PressSlack;
+      if (k("pressure") == 0) return;
+      if (occ_now >= low_mark) begin
+        if (!low_open) begin
+          early_lo.push_back(now);
+          early_hi.push_back(Never);
+          low_spans++;
+        end
+        low_open = 1;
+        low_seen = now;
+      end else if (low_open && now > low_seen + PressHold) begin
+        low_open = 0;
+        foreach (early_hi[i]) if (early_hi[i] == Never) early_hi[i] = now;
+      end
+      if (occ_now >= full_mark) begin
+        if (!full_open) full_spans++;
+        full_open = 1;
+        full_seen = now;
+        full_until = now + PressHold;
+      end else if (full_open && now > full_seen + PressHold) begin
+        full_open = 0;
+      end
+    endfunction
+
+    // GAP_FULL and REORDER_FULL as the host polled them in this life of the block
+    // A poll's span runs from the start of the previous poll to the end of
+    // this one, so an event during the reads falls in both.
+    function void note_polls(longint unsigned evictions, longint unsigned drops,
+                             longint unsigned t_start, longint unsigned t_end);
+      longint unsigned from = polled ? poll_from : reset_time;
+      if (evictions > evictions_seen) begin
+        early_lo.push_back(from);
+        early_hi.push_back(t_end);
+        evict_spans++;
+      end
+      if (drops > drops_seen) begin
+        drop_lo.push_back(from);
+        drop_hi.push_back(t_end);
+      end
+      evictions_seen = evictions;
+      drops_seen = drops;
+      poll_from = t_start;
+      poll_to = t_end;
+      polled = 1;
+    endfunction
+
+    // A pressed copy whose decision fell in polled spans in which REORDER_FULL
+    // did not grow was not dropped, so it is good after all. Its counts move
+    // back, and a later copy that won over it is an error.
+    function void resolve_pressed(bit count);
+      foreach (pressed[i]) begin
+        tb_frame f = pressed[i];
+        bit dropped = !polled || f.t_last + VerdictMargin > poll_to;
+        foreach (drop_lo[j])
+          if (drop_lo[j] <= f.t_last + VerdictMargin && drop_hi[j] >= f.t_last) dropped = 1;
+        if (dropped || f.cls != ClsMaybe) continue;
+        f.cls = ClsGood;
+        press_restored++;
+        if (count && f.live) begin
+          n_maybe[f.ch]--;
+          n_good[f.ch]++;
+          if (f.line == LineR) begin
+            maybe_replies--;
+            good_replies++;
+          end
+        end
+      end
+      pressed.delete();
+      foreach (suspect_early[i]) begin
+        tb_frame f = suspect_early[i];
+        if (f.cls == ClsGood)
+          error($sformatf("ch %0d seq %0d: line %0d won, line %0d copy was %0d cycles earlier",
+                          f.ch, f.seq, suspect_win[i].line, f.line,
+                          suspect_win[i].t_last - f.t_last));
+      end
+      suspect_early.delete();
+      suspect_win.delete();
+    endfunction
+
+    function bit early_end_between(longint unsigned t0, longint unsigned t1);
+      foreach (early_lo[i]) if (early_lo[i] <= t1 && early_hi[i] >= t0) return 1;
+      return 0;
     endfunction
 
     // BACKLOG OF ONE CHANNEL
@@ -498,6 +681,7 @@ package tb_top_pkg;
     endfunction
 
     function void backlog_out(key_t key);
+      occ_out(key);
       if (!backlog_cells.exists(key)) return;
       backlog_now -= backlog_cells[key];
       backlog_cells.delete(key);
@@ -804,6 +988,13 @@ package tb_top_pkg;
             error($sformatf("ch %0d seq %0d: line %0d won, line %0d copy was %0d cycles earlier",
                             ch, seq, line, inf.copies[i].line,
                             win.t_last - inf.copies[i].t_last));
+          if (inf.copies[i].pressed && inf.copies[i].cls == ClsMaybe && inf.copies[i].live &&
+              inf.copies[i].line != LineR && inf.copies[i] != win &&
+              !flushed_between(ch, inf.copies[i].t_last, now) &&
+              inf.copies[i].t_last + k("winner_tol", 12) < win.t_last) begin
+            suspect_early.push_back(inf.copies[i]);
+            suspect_win.push_back(win);
+          end
         end
       end
       if (win != null) late_fill_check(ch, seq, inf.exp.session, win);
@@ -924,6 +1115,7 @@ package tb_top_pkg;
           inf.lost = 1;
           inf.loss_exempt = 0;
           inf.out_time = now;
+          occ_out(make_key(ch, s));
         end
         loss_markers[ch]++;
         next_seq[ch] = hi + 1;
@@ -960,6 +1152,10 @@ package tb_top_pkg;
         end
         reset_pending[ch] = 1;
         next_seq[ch] = lo;
+        begin
+          tb_info first = find(ch, lo);
+          if (first != null && first.exp != null) occ_drop(ch, first.exp.session);
+        end
       end
       recs[ch].push_back(r);
     endfunction
@@ -1019,6 +1215,7 @@ package tb_top_pkg;
     // The output's cycles are logged, so a record's wait can leave out the
     // cycles in which the port was stalled or carried a beat.
     function void out_cycle(longint unsigned t, bit free);
+      if (low_open || full_open) press_update();
       if (free_count.size() == 0) begin
         free_base = t;
         free_count.push_back(0);
@@ -1216,6 +1413,7 @@ package tb_top_pkg;
       end
       if (msg_beats.size() != 0) error("message port stopped inside a message");
       msg_beats.delete();
+      resolve_pressed(1);
     endfunction
 
     function void final_checks();
@@ -1262,7 +1460,10 @@ package tb_top_pkg;
             sufmin = '1;
           end
           inf = info[key];
-          if (inf.lost && !inf.loss_exempt && sufmin != '1) begin
+          if (inf.lost && !inf.loss_exempt && sufmin != '1 && k("pressure") != 0 &&
+              early_end_between(sufmin, inf.out_time)) begin
+            press_losses++;
+          end else if (inf.lost && !inf.loss_exempt && sufmin != '1) begin
             foreach (inf.copies[i]) begin
               if (inf.copies[i].cls == ClsGood && inf.copies[i].live && !inf.copies[i].late &&
                   !flushed_between(c, inf.copies[i].t_last, inf.out_time) &&
@@ -1307,6 +1508,15 @@ package tb_top_pkg;
       $display("NOTE loss bound %0d: %0d loss markers checked, the latest %0d cycles before its bound ended, at most %0d free output cycles past it (slack %0d), %0d packets delivered behind a later copy checked",
                loss_bound(), late_markers, late_margin_min, late_wait_max, MarkerSlack, late_fills);
       keys.report();
+      if (k("pressure") != 0)
+        $display("NOTE pressure: reorder bound peak %0d cells, %0d spans at LOW_WATER, %0d spans near full, %0d spans with evictions, %0d lost sequences in them left out of the early loss check, %0d copies taken as either, %0d of them good after the REORDER_FULL polls",
+                 occ_peak, low_spans, full_spans, evict_spans, press_losses, press_copies,
+                 press_restored);
+      $display("NOTE run delivered %0d packets over every life of the block", delivered_earlier +
+               delivered);
+      if (delivered_earlier + delivered < k("min_delivered"))
+        error($sformatf("run delivered %0d packets, fewer than the %0d the test asks for",
+                        delivered_earlier + delivered, k("min_delivered")));
     endfunction
 
     // The packets a fill releases follow it out. Between two of them only the
