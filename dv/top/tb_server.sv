@@ -25,6 +25,7 @@ module tb_server (
   int delay;
   int seen[32];
   int frames;
+  bit trace;
 
   // ready_pct and delay are set by the testbench top
   initial begin
@@ -32,6 +33,7 @@ module tb_server (
     keep_ended = 0;
     frames = 0;
     stall_until = 0;
+    trace = $test$plusargs("trace");
     foreach (seen[c]) seen[c] = 0;
   end
 
@@ -128,6 +130,8 @@ module tb_server (
       model.error($sformatf("request frame %0d: channel %0d count %0d", frames, ch, count));
       return;
     end
+    if (trace)
+      $display("TRACE %0d request ch %0d first %0d count %0d", first_time, ch, first, count);
     model.on_request(ch, first, count, first_time);
 
     // SERVER POLICY

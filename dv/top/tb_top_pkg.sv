@@ -116,6 +116,9 @@ package tb_top_pkg;
     int copies_due;      // good copies the scenario sends, for a flush
     bit invisible;
     longint unsigned out_time;
+    longint unsigned win_last;   // last input beat of the copy that was delivered
+    int win_line;
+    longint unsigned win_first;
   endclass
 
   // ONE RECORD ON THE MESSAGE PORT, IN OUTPUT ORDER PER CHANNEL
@@ -908,6 +911,7 @@ package tb_top_pkg;
       tb_info inf;
       tb_frame win;
       tb_record r;
+      bit again;
       if (rec_open[ch]) begin
         if (seq != rec_seq[ch] || idx != rec_idx[ch]) begin
           error($sformatf("ch %0d: message seq %0d index %0d inside record seq %0d at index %0d",
@@ -934,13 +938,25 @@ package tb_top_pkg;
         error($sformatf("ch %0d seq %0d: delivered but never published", ch, seq));
         return;
       end
+      // A flush ends the exactly-once guarantee of the session before it, so
+      // another copy of a sequence decided before the last flush may
+      // synchronise the channel again and leave a second time.
+      again = flush_times[ch].size() != 0 &&
+              ((inf.delivered && inf.win_last <= flush_times[ch][$] + VerdictMargin &&
+                (inf.win_line != line || inf.win_first != ts)) ||
+               (inf.lost && inf.out_time <= flush_times[ch][$]));
+      if (again) begin
+        inf.delivered = 0;
+        inf.lost = 0;
+      end
       if (inf.delivered) error($sformatf("ch %0d seq %0d: delivered twice", ch, seq));
       if (inf.lost) error($sformatf("ch %0d seq %0d: delivered after its loss marker", ch, seq));
       if (inf.nodeliver) error($sformatf("ch %0d seq %0d: held packet delivered after a flush",
                                          ch, seq));
-      if (!synced[ch] || (flushed[ch] && !released_before_flush(ch, seq, line, ts))) begin
-        if (flushed[ch]) model_events[EvFlushResync]++;
-        if (synced[ch] && sdiff(seq, next_seq[ch]) < 0)
+      if (!synced[ch] || again ||
+          (flushed[ch] && !released_before_flush(ch, seq, line, ts))) begin
+        if (flushed[ch] || again) model_events[EvFlushResync]++;
+        if (synced[ch] && !again && sdiff(seq, next_seq[ch]) < 0)
           error($sformatf("ch %0d seq %0d: below %0d after a flush", ch, seq, next_seq[ch]));
         synced[ch] = 1;
         flushed[ch] = 0;
@@ -1006,6 +1022,9 @@ package tb_top_pkg;
         model_events[EvHeldAfterLoss]++;
       if (win != null && held_above(ch, seq, win.t_last)) model_events[EvFillRelease]++;
       inf.delivered = 1;
+      inf.win_last = (win != null) ? win.t_last : now;
+      inf.win_line = line;
+      inf.win_first = ts;
       backlog_out(make_key(ch, seq));
       inf.out_time = now;
       delivered_total[ch]++;
