@@ -6,7 +6,7 @@ sys.dont_write_bytecode = True
 
 import feed  # noqa: E402
 from feed import AUTH_FAIL, LERR, MAYBE, REG, line_cycles  # noqa: E402
-from random_test import t_random  # noqa: E402
+from random_test import t_random, t_random_long, t_retry_range, t_winner_release  # noqa: E402
 from scenario import Channel, Scenario  # noqa: E402
 
 # SERVER MODES, as the testbench reads them
@@ -1018,6 +1018,9 @@ TESTS = {
     'lost_uncovered': t_lost_uncovered,
     'clear': t_clear,
     'random': t_random,
+    'random_long': t_random_long,
+    'winner_release': t_winner_release,
+    'retry_range': t_retry_range,
 }
 
 

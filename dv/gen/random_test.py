@@ -384,3 +384,557 @@ def t_random(sc):
     sc.knob('drain_idle', 4000)
     sc.knob('max_cycles', end + 40000)
     sc.knob('end_cycle', end)
+
+
+# LONG MODE
+LONG_PACKETS = 20000
+ROUND_KINDS = ('sparse', 'moderate', 'high', 'line', 'hot')
+
+
+def long_timers(rng):
+    """Short bounds like the short mode, or long ones that let held data pile up."""
+    if rng.random() < 0.5:
+        return rng.randint(1200, 2500), rng.randint(300, 1500), rng.randint(0, 2)
+    return rng.randint(2500, 6000), rng.randint(1500, 5000), rng.randint(1, 3)
+
+
+def far_restart(rng, seq, used):
+    """A new session sequence far from every sequence of the channel's sessions
+    so far (used holds their first and last), so no sequence is published twice."""
+    while True:
+        new = rng.choice((seq + rng.randint(10 ** 6, 10 ** 9), rng.randint(1, 1000)))
+        new %= 1 << 64
+        if all(not lo - 10 ** 5 <= new <= hi + 10 ** 5 for lo, hi in used):
+            return new
+
+
+class Rounds:
+    """Publish times of the run, round by round, each round at its own load."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.times = []             # (t, kind)
+
+    def add(self, kind, start, count, cap=None):
+        rng = self.rng
+        t = start
+        if kind == 'line':
+            period = line_cycles(128, 25)
+        elif kind == 'sparse':
+            load = rng.uniform(0.03, 0.15)
+        elif kind == 'moderate':
+            load = rng.uniform(0.25, 0.55)
+        else:
+            load = rng.uniform(0.6, 0.95)
+        for _ in range(count):
+            if cap is not None and t >= cap:
+                break
+            self.times.append((t, kind))
+            if kind == 'line':
+                t += period
+            else:
+                t += frame_cycles(230) / load * rng.uniform(0.5, 1.5)
+        return t
+
+
+def t_random_long(sc, packets=LONG_PACKETS):
+    rng = sc.rng
+    clear = sc.clear
+    if not clear:
+        sc.knob('key_model', 1)
+    sc.knob('pressure', 1)
+    sc.knob('min_delivered', packets)
+
+    # CHANNELS AND KEYS
+    count = rng.randint(7, 10)
+    order = rng.sample(range(32), count)
+    wrap_ch, beat_ch, restart_ch, flush_ch = order[:4]
+    key_chs = order[4:6]
+    hot_ch = rng.choice(order[6:])
+    aes256 = set(rng.sample(order, rng.randint(1, count - 1)))
+    chans = {}
+    keys = []
+    for ch in order:
+        if ch == wrap_ch:
+            seq = (1 << 64) - rng.randint(10, 40)
+        else:
+            seq = rng.randint(100000, 1 << 40)
+        info = sc.new_key(rng.randint(0, 254), ch in aes256)
+        chans[ch] = Channel(sc, ch, seq, {info.epoch: info}, info.epoch)
+        keys.append((ch, 0, info))
+    disabled_ch = rng.choice([ch for ch in range(32) if ch not in order])
+    disabled_key = sc.new_key(rng.randint(0, 255))
+
+    # TIMERS, LINES AND OUTSIDE DEVICES
+    peer_wait, interval, limit = long_timers(rng)
+    bound = peer_wait + interval * ((1 << limit) - 1)
+    grace = rng.randint(2500, 6000)
+    holdoff = rng.randint(4000, 20000)
+    low_water = rng.choice((64, 64, rng.randint(16, 200), rng.randint(200, 1200)))
+    timers = {'PEER_WAIT': peer_wait, 'RETRY_INTERVAL': interval, 'RETRY_LIMIT': limit,
+              'REQ_PACING': rng.randint(10, 80), 'REPLY_TIMEOUT': rng.randint(3000, 20000),
+              'HOLDOFF': holdoff, 'GRACE': grace, 'LOW_WATER': low_water}
+    sc.knob('low_water', low_water)
+    req_vlan = rng.choice((0, (1 << 16) | rng.randrange(1 << 16)))
+    irq_enable = rng.randint(0, 3)
+    lines = {'a': Line(rng, clear), 'b': Line(rng, clear)}
+    for name, line in lines.items():
+        sc.vlan[name] = line.vlan
+    max_delay = max(line.delay + line.jitter for line in lines.values())
+    for ch in order:
+        mode = rng.choice((FULL, FULL, FULL, HALF, SILENT, SKIP_FIRST, LATE))
+        sc.server_mode(ch, mode, 1 if mode == SKIP_FIRST else 2 * bound)
+    # A reply would fill a flush gap before the flush when the host runs late.
+    for ch in key_chs + [flush_ch]:
+        sc.server_mode(ch, SILENT)
+    # The hot channel's gaps live their whole bound, so its held data piles up.
+    hot_mode = rng.choice((SILENT, HALF, LATE))
+    sc.server_mode(hot_ch, hot_mode, 2 * bound)
+    sink_pct = rng.randint(70, 100)
+    sc.knob('server_delay', rng.randint(50, 1500))
+    sc.knob('sink_ready_pct', sink_pct)
+    sc.knob('mac_idle_pct', rng.randint(0, 15))
+    sc.knob('expect_no_overflow', 0)
+    sc.knob('time_start', (rng.randint(1, 1000) << 32) - rng.randint(0, 60000))
+    sc.configure(order + [disabled_ch], keys, timers, enable=order, req_vlan=req_vlan,
+                 irq_enable=irq_enable)
+    sc.go()
+
+    # TIMELINE
+    # A moderate round, a block reset as in the short mode, then rounds of drawn
+    # kinds until enough packets are published, and a clean sparse tail so
+    # that every gap ends before the run does.
+    rounds = Rounds(rng)
+    beat_at = rng.randint(1500, 2500)
+    early_stall = beat_at + 3000
+    early_stall_len = rng.randint(1500, 3000)
+    reset_at = early_stall + early_stall_len + rng.randint(500, 2000)
+    config_at = reset_at + 1000
+    live_at = config_at + 300 * count + 800
+    rounds.add('moderate', 100.0, 10 ** 6, cap=reset_at - 600)
+    t = reset_at - 80
+    while t < reset_at + 150:
+        rounds.times.append((t, 'reset'))
+        t += frame_cycles(100) + 1
+    target = int(packets * 1.15)
+    kinds = list(ROUND_KINDS) + [rng.choice(ROUND_KINDS) for _ in range(rng.randint(3, 7))]
+    rng.shuffle(kinds)
+    kinds = ['moderate'] + kinds
+    t = live_at
+    k = 0
+    while len(rounds.times) < target:
+        kind = kinds[k % len(kinds)]
+        k += 1
+        size = rng.randint(800, 3000)
+        cap = t + 40000 if kind == 'sparse' else None
+        t = rounds.add(kind, t, min(size, target - len(rounds.times)), cap)
+    tail_at = int(t)
+    t = rounds.add('sparse', t, 10 ** 6, cap=t + bound + 6000)
+    end = int(t)
+
+    # EVENTS, placed after the live point and before the tail
+    first_event = live_at + 3000
+    last_event = tail_at - 2000
+    span = last_event - first_event
+    assert span > 100000, span
+
+    def spaced(n, gap, lo=first_event, hi=last_event):
+        """n times between lo and hi, at least gap apart."""
+        room = hi - lo - gap * (n - 1)
+        assert room > 0, (n, gap, lo, hi)
+        picks = sorted(rng.uniform(0, room) for _ in range(n))
+        return [int(lo + p + gap * i) for i, p in enumerate(picks)]
+
+    after_of = lambda switch: switch + 200 + max_delay + 250 + grace + 600
+    rotations = {}
+    for ch in key_chs:
+        n = rng.randint(2, 4)
+        rotations[ch] = spaced(n, after_of(1200) + 6000)
+    restarts = spaced(rng.randint(2, 4), holdoff + 4000)
+    flushes = spaced(rng.randint(2, 4), bound + 8000, lo=first_event + peer_wait)
+    beats = spaced(rng.randint(2, 4), 3000)
+    fills = spaced(rng.randint(2, 4), 2000)
+    stalls = spaced(rng.randint(3, 6), 6000)
+    sinks = spaced(rng.randint(3, 6), 10000)
+    flush_pre = [(f - 1800, f - 300) for f in flushes]
+
+    # keep long stalls off the key switches, so the first new-epoch copy is taken
+    switch_spans = [(c + 700, c + 2600) for ch in key_chs for c in rotations[ch]]
+    stalls = [s for s in stalls if all(s + 3000 < lo or s > hi for lo, hi in switch_spans)]
+
+    pins = [(300, beat_ch), (beat_at, beat_ch), (live_at + 100, beat_ch)]
+    for ch in key_chs:
+        pins.append((live_at + 100, ch))
+        for c in rotations[ch]:
+            switch = c + 1200
+            pins += [(switch - 400, ch), (switch, ch), (after_of(switch) + 200, ch)]
+    for b in beats:
+        pins.append((b, beat_ch))
+    for f in fills:
+        pins.append((f, beat_ch))
+    pins.sort()
+
+    # SCHEDULE of publish times and channels
+    schedule = []
+    kind_of = []
+    for t, kind in rounds.times:
+        if pins and t >= pins[0][0]:
+            ch = pins.pop(0)[1]
+        elif any(lo <= t < hi for lo, hi in flush_pre) and rng.random() < 0.5:
+            ch = flush_ch
+        elif kind == 'hot' and rng.random() < 0.7:
+            ch = hot_ch
+        else:
+            ch = rng.choice(order)
+        schedule.append((t, ch))
+        kind_of.append(kind)
+
+    def first_at(ch, t0):
+        return next(i for i, (t, c) in enumerate(schedule) if c == ch and t >= t0)
+
+    def last_before(ch, t0):
+        return max(i for i, (t, c) in enumerate(schedule) if c == ch and t < t0)
+
+    # FORCED EVENTS by schedule index
+    forced = {}
+    text_of = {i: 100 for i, kind in enumerate(kind_of) if kind == 'reset'}
+    injects = []                # (cycle, channel, schedule index)
+    stale_injects = []          # (cycle, channel, schedule index, old key)
+    for t0 in (300, live_at + 100):
+        forced[first_at(beat_ch, t0)] = CLEAN
+    for ch in key_chs:
+        forced[first_at(ch, live_at + 100)] = CLEAN
+    # heartbeats lost on both lines and filled by their replies
+    for b in [beat_at] + beats:
+        beat = first_at(beat_ch, b)
+        beat_next = first_at(beat_ch, schedule[beat][0] + 1)
+        forced[beat], forced[beat_next] = LOST, CLEAN
+        text_of[beat] = 0
+        injects.append((int(schedule[beat_next][0]) + max_delay + 250, beat_ch, beat))
+    # key rotations: the old epoch lost just before each switch and its reply
+    # inside the window, the new epoch lost after the expiry and its reply still
+    # under the old epoch
+    switches = {ch: [] for ch in key_chs}
+    key_reads = []
+    for ch in key_chs:
+        for c in rotations[ch]:
+            switch = c + 1200
+            after = after_of(switch)
+            old_lost = last_before(ch, switch)
+            new_first = first_at(ch, switch)
+            forced[old_lost], forced[new_first] = LOST, CLEAN
+            inside = switch + 200 + max_delay + 450
+            injects.append((inside, ch, old_lost))
+            late_lost = first_at(ch, after + 200)
+            late_next = first_at(ch, schedule[late_lost][0] + 1)
+            forced[late_lost], forced[late_next] = LOST, CLEAN
+            switches[ch].append((c, switch, late_lost))
+            stale_injects.append((int(schedule[late_next][0]) + max_delay + 250, ch, late_lost))
+            key_reads += [(ch, inside), (ch, after)]
+    # flush gaps, each lost on both lines in its peer wait
+    flush_gaps = []
+    for f in flushes:
+        gap = last_before(flush_ch, f - peer_wait + 500)
+        forced[gap] = LOST
+        flush_gaps.append((f, gap))
+    # copies lost on the leading line and filled late by the other one
+    lead = min('ab', key=lambda name: lines[name].delay)
+    lag = 'b' if lead == 'a' else 'a'
+    peer_lost = set()
+    for f in fills:
+        i = first_at(beat_ch, f)
+        if i in forced:
+            continue
+        peer_lost.add(i)
+        forced[i] = ('lose', None) if lead == 'a' else (None, 'lose')
+        forced[first_at(beat_ch, schedule[i][0] + 1)] = CLEAN
+    # every receive error twice, after the reset
+    free = [i for i in range(len(schedule)) if i not in forced and i not in text_of and
+            first_event <= schedule[i][0] < tail_at]
+    picks = rng.sample(free, 2 * len(EVERY_RX_ERROR))
+    for i, kind in zip(picks, EVERY_RX_ERROR + EVERY_RX_ERROR):
+        forced[i] = (kind, None) if rng.random() < 0.5 else (None, kind)
+    free = [i for i in range(len(schedule)) if i not in forced and i not in text_of]
+    big, tiny = rng.sample(free, 2)
+    msgs_of = {big: [bytes(rng.getrandbits(8) for _ in range(feed.MAX_MSG))],
+               tiny: [bytes([rng.getrandbits(8)]) for _ in range(rng.randint(1, 40))]}
+
+    # PACKETS
+    line_text = 128 - sc.overhead()
+    rotation_keys = {ch: [sc.new_key((chans[ch].epoch + 1 + j) % 256, rng.random() < 0.5)
+                          for j in range(len(switches[ch]))] for ch in key_chs}
+    pending = {ch: [(s[1], info) for s, info in zip(switches[ch], rotation_keys[ch])]
+               for ch in key_chs}
+    late_of = {s[2]: ch for ch in key_chs for s in switches[ch]}
+    old_keys = {}               # key of the epoch before the last switch, and of each late loss
+    restart_left = list(restarts)
+    restart_from = []
+    session_first = chans[restart_ch].seq
+    used = []
+    sent = []
+    both_lost = 0
+    for i, (t, ch) in enumerate(schedule):
+        c = chans[ch]
+        kind = kind_of[i]
+        while ch in pending and pending[ch] and t >= pending[ch][0][0]:
+            _, info = pending[ch].pop(0)
+            old_keys[ch] = c.keys[c.epoch]
+            c.keys[info.epoch] = info
+            c.epoch = info.epoch
+        if ch == restart_ch and restart_left and t >= restart_left[0]:
+            restart_left.pop(0)
+            restart_from.append((int(t), c.seq - 1))
+            used.append((session_first, c.seq))
+            c.restart(far_restart(rng, c.seq, used))
+            session_first = c.seq
+        if i in msgs_of:
+            msgs = msgs_of[i]
+        elif kind == 'line' and i not in text_of:
+            msgs = feed.random_msgs(rng, line_text, 32, 4)
+        else:
+            msgs = message_mix(rng, text_of[i] if i in text_of else text_size(rng))
+        pkt = c.packet(msgs)
+        sent.append(pkt)
+        if i in late_of:
+            old_keys[('late', i)] = old_keys[ch]
+        how = forced.get(i)
+        if how is None and t >= tail_at:
+            how = CLEAN
+        elif how is None and both_lost:
+            both_lost -= 1
+            how = LOST
+        elif how is None:
+            roll = rng.random()
+            if kind == 'line' and roll < 1 / 55:
+                both_lost = 10
+                how = LOST
+            elif kind == 'hot' and ch == hot_ch and roll < 0.01:
+                how = LOST
+            elif roll < 0.004:
+                both_lost = rng.randint(1, 5)
+                how = LOST
+            elif roll < 0.014:
+                how = LOST
+            elif roll < 0.018:
+                how = CLEAN if clear else (rng.choice(CORRUPTIONS), rng.choice(CORRUPTIONS))
+            else:
+                how = (lines['a'].impair(), lines['b'].impair())
+        if kind == 'reset':
+            how = CLEAN
+        for name, impair in zip('ab', how):
+            at = int(t) if kind == 'reset' else lines[name].arrival(t)
+            if i in peer_lost and name == lag:
+                at += 400
+            sc.emit(name, pkt, at, impair, pad=rng.choice((0, 0, 0, 5)))
+
+    # reordering on each line, between neighbours close in time
+    for name in 'ab':
+        frames = sorted(sc.frames[name], key=lambda f: f.not_before)
+        for _ in range(len(frames) // 50):
+            j = rng.randrange(len(frames) - 1)
+            if frames[j + 1].not_before - frames[j].not_before < 150:
+                frames[j].not_before, frames[j + 1].not_before = (
+                    frames[j + 1].not_before, frames[j].not_before)
+
+    # REPLIES
+    for at, ch, i in injects:
+        sc.at(at, 'INJECT', ch, sent[i].seq)
+    # In the clear build the epoch byte is ignored and no reply is sent, so
+    # the gap is declared lost.
+    if not clear:
+        for at, ch, i in stale_injects:
+            old = old_keys[('late', i)]
+            stale = feed.Packet(ch, sent[i].seq, old.epoch, sent[i].msgs, 0)
+            stale.payload = feed.seal(stale, old)
+            fr = sc.reply_frame(stale)
+            fr.cls, fr.lerr = AUTH_FAIL, LERR['KEY_MISS']
+            sc.replies[(ch, stale.seq)] = fr
+            sc.at(at, 'INJECT', ch, stale.seq)
+    for at, seq in restart_from:
+        sc.at(at + 1500, 'INJECT', restart_ch, seq)
+
+    # KEY ROTATIONS, each into the slot that the last expiry freed
+    if not clear:
+        for ch in key_chs:
+            for j, (commit, _, _) in enumerate(switches[ch]):
+                sc.load_key(commit, ch, 1 - j % 2, rotation_keys[ch][j])
+        for ch, at in key_reads:
+            sc.at(at, 'KEYSTATE', ch)
+
+    # FLUSHES: packets held above each flush gap never leave
+    good_copies = {}
+    for name in 'ab':
+        for fr in sc.frames[name]:
+            if fr.ch == flush_ch and fr.cls == GOOD:
+                good_copies.setdefault(fr.seq, []).append(fr)
+    for f, gap in flush_gaps:
+        gap_seq = sent[gap].seq
+        sc.at(f, 'FLUSH', flush_ch)
+        for pkt in sent:
+            if pkt.ch != flush_ch or not 0 < (pkt.seq - gap_seq) % (1 << 64) < 1000:
+                continue
+            frames = good_copies.get(pkt.seq, [])
+            if frames and max(fr.not_before for fr in frames) < f - 300:
+                sc.at(0, 'NODELIVER', flush_ch, pkt.seq, len(frames))
+
+    # frames of a channel that has flows but is not enabled
+    for _ in range(rng.randint(3, 8)):
+        t = rng.randint(first_event, tail_at)
+        pkt = feed.Packet(disabled_ch, rng.randint(1, 1 << 40), disabled_key.epoch,
+                          feed.random_msgs(rng, rng.randint(10, 200)), 0)
+        pkt.payload = sc.seal(pkt, disabled_key)
+        name = rng.choice('ab')
+        data = feed.build_frame(pkt.payload, feed.group_ip(name, disabled_ch),
+                                feed.group_port(name, disabled_ch), vlan=lines[name].vlan)
+        sc.add_frame(name, feed.Frame(data, disabled_ch, pkt.seq, 0, feed.RX_DROP,
+                                      LERR['DISABLED'], t))
+
+    # REGISTER ACCESSES: refused ones, a strobed write, and a read in its write's cycle
+    at = live_at + 300
+    sc.at(at, 'WE', '%x' % feed.REG['ID'], '0')
+    sc.at(at, 'RE', '3000')
+    sc.at(at, 'WS', '%x' % feed.REG['STALE_DIST'], '12340000', '1')
+    sc.read(at, 'STALE_DIST', feed.REG_RESET['STALE_DIST'])
+    pacing = timers['REQ_PACING']
+    sc.at(at, 'WRSAME', '%x' % feed.REG['REQ_PACING'], '%x' % pacing, '%x' % pacing)
+    key_ch = key_chs[0]
+    last_commit = switches[key_ch][-1]
+    if clear:
+        sc.at(live_at + 600, 'RE', '%x' % feed.key_slot_reg(key_ch))
+        sc.at(end + 500, 'WE', '%x' % feed.REG['KEY_CMD'], '2')
+    else:
+        # a commit into the newer slot is refused, and the newer slot is retired at the end
+        newer = len(switches[key_ch]) % 2
+        refused = rotation_keys[key_ch][-1]
+        sc.at(after_of(last_commit[1]) + 300, 'KEYREF', sc.key_index(key_ch, newer, refused))
+        sc.at(end + 500, 'KEYCTRL', key_ch, newer)
+        sc.at(end + 500, 'RETIRE')
+        sc.at(end + 600, 'KEYSTATE', key_ch)
+
+    # OUTPUT STALLS AND SINK SPELLS
+    sc.at(early_stall, 'STALL', early_stall_len)
+    first = next(pkt for pkt in sent if pkt.ch != wrap_ch)
+    sc.at(early_stall + 300, 'INJECT', first.ch, first.seq)
+    live_sent = [i for i, (t, c) in enumerate(schedule) if live_at < t < tail_at and c != wrap_ch]
+    for s in stalls:
+        length = rng.randint(1500, 3000)
+        sc.at(s, 'STALL', length)
+        i = rng.choice([j for j in live_sent if schedule[j][0] < s] or live_sent[:1])
+        sc.at(s + 300, 'INJECT', sent[i].ch, sent[i].seq)
+    for s in sinks:
+        sc.at(s, 'SINK', rng.randint(15, 60))
+        sc.at(s + rng.randint(2000, 8000), 'SINK', sink_pct)
+    quiet = [(early_stall - 100, reset_at + 100)]
+    for _ in range(rng.randint(10, 30)):
+        at = rng.randint(200, end - 1000)
+        length = rng.randint(20, 400)
+        if all(at + length < lo or at > hi for lo, hi in quiet):
+            sc.at(at, 'STALL', length)
+    for at in range(live_at + 1000, end, 2000):
+        sc.at(at, 'POLL')
+
+    # BLOCK RESET in mid-traffic, then the host configures the block again
+    sc.at(reset_at, 'RESET', rng.randint(12, 60))
+    sc.read(reset_at, 'CHAN_ENABLE', 0)
+    sc.read(reset_at, 'LOCAL_IP', 0)
+    if not clear:
+        sc.read(reset_at, feed.key_slot_reg(key_chs[0]), 0)
+    sc.configure(order + [disabled_ch], keys, timers, enable=order, req_vlan=req_vlan,
+                 irq_enable=irq_enable, cycle=config_at)
+    sc.knob('low_water', low_water)
+    sc.at(config_at, 'LIVE')
+    sc.knob('reset_maybe', 1)
+
+    for ch in key_chs:
+        sc.chan_counter(ch, 'GAP_OPEN', 'ge', 2)
+        sc.chan_counter(ch, 'LOST', 'ge', 1)
+    if not clear:
+        sc.line_counter('r', 'KEY_MISS', 'ge', 1)
+    sc.line_counter('r', 'LATE_REPLY', 'ge', 1)
+    sc.knob('drain_idle', 4000)
+    sc.knob('max_cycles', end + 2 * bound + 60000)
+    sc.knob('end_cycle', end)
+
+
+# DIRECTED TESTS FROM THE LONG RUNS
+def t_winner_release(sc):
+    # Long seeds 4 to 9: while a channel's held packets were still leaving
+    # after a fill, its next in-order packet came on one line and later on
+    # the other, and the later copy won.
+    info = sc.new_key(sc.rng.randint(0, 255))
+    chan = Channel(sc, 7, sc.rng.randint(1, 1 << 40), {info.epoch: info}, info.epoch)
+    sc.configure([7], [(7, 0, info)], {'PEER_WAIT': 20000})
+    sc.go()
+    t = 100
+    for _ in range(3):
+        pkt = chan.packet(feed.random_msgs(sc.rng, 40))
+        sc.emit('a', pkt, t)
+        sc.emit('b', pkt, t + 10)
+        t += 100
+
+    # Each round loses sequence G, so that ten packets of 20 messages each
+    # are held above it on both lines, and fills it late from one line or
+    # from the server. The fill releases them while the output is held for
+    # 2000 cycles. The next packet then comes on one line and, lag cycles
+    # later, on the other. The copy taken first must win.
+    rounds = [(source, first, lag) for source in 'rab' for first in 'ab'
+              for lag in (40, 200, 1000, 3000)]
+    for source, first, lag in rounds:
+        other = 'a' if first == 'b' else 'b'
+        gap = chan.packet(feed.random_msgs(sc.rng, 40))
+        u = t
+        for _ in range(10):
+            pkt = chan.packet(feed.random_msgs(sc.rng, 400, 20, 20))
+            sc.emit('a', pkt, u)
+            sc.emit('b', pkt, u + 10)
+            u += 80
+        fill = u + 300
+        if source == 'r':
+            sc.at(fill, 'INJECT', 7, gap.seq)
+        else:
+            sc.emit(source, gap, fill)
+        sc.at(fill + 20, 'STALL', 2000)
+        pkt = chan.packet(feed.random_msgs(sc.rng, 40))
+        sc.emit(first, pkt, fill + 200)
+        sc.emit(other, pkt, fill + 200 + lag)
+        t = fill + 200 + lag + 3000
+    sc.knob('end_cycle', t)
+
+
+def t_retry_range(sc):
+    # Long seed 4: a retry that waited for the request pacing left after
+    # replies had filled the low part of its gap, and asked for the whole
+    # range it had when its interval ended.
+    info = sc.new_key(sc.rng.randint(0, 255))
+    chan = Channel(sc, 3, sc.rng.randint(1, 1 << 40), {info.epoch: info}, info.epoch)
+    timers = {'PEER_WAIT': 300, 'RETRY_INTERVAL': 300, 'RETRY_LIMIT': 3,
+              'REQ_PACING': 2000}
+    sc.configure([3], [(3, 0, info)], timers)
+    sc.go()
+    sc.server_mode(3, HALF)
+    sc.knob('server_delay', 500)
+    t = 100
+    for _ in range(3):
+        pkt = chan.packet(feed.random_msgs(sc.rng, 40))
+        sc.emit('a', pkt, t)
+        sc.emit('b', pkt, t + 10)
+        t += 100
+
+    # Each round loses `size` sequences on both lines. The first request
+    # asks for all of them and the server answers the lower half 500 cycles
+    # later. The retry is due 300 cycles after the first request but waits
+    # for the 2000-cycle pacing, so it leaves after the replies have filled
+    # the lower half, and must ask only for the rest.
+    for size in (3, 4, 6, 2):
+        gap = [chan.packet(feed.random_msgs(sc.rng, 40)) for _ in range(size)]
+        for _ in range(3):
+            pkt = chan.packet(feed.random_msgs(sc.rng, 40))
+            sc.emit('a', pkt, t)
+            sc.emit('b', pkt, t + 10)
+            t += 60
+        answered = (size + 1) // 2
+        sc.at(t + 3500, 'REQSEEN', 3, gap[0].seq, size)
+        sc.at(t + 3500, 'REQSEEN', 3, gap[answered].seq, size - answered)
+        t += 12000
+    sc.knob('drain_idle', 6000)
+    sc.knob('end_cycle', t)

@@ -106,3 +106,47 @@ random-seeds:
 	    echo "FAIL top random.$$s"; grep -m 8 -E "ERROR|Error|error" $(TOP_DIR)/random.$$s/*.log; \
 	  fi; \
 	done
+
+# LONG RANDOM RUNS
+# The long mode of the random test, outside CI: make random-long SEEDS="21 22"
+# runs each seed on both builds (LONG_BUILDS="enc clear"), one simulation per
+# seed and build, and fails when any run fails. Each run's folder keeps its
+# wall time in seconds.
+LONG_BUILDS ?= enc clear
+LONG_RUNS = $(foreach seed,$(SEEDS),$(if $(filter enc,$(LONG_BUILDS)),random_long.$(seed)) \
+	$(if $(filter clear,$(LONG_BUILDS)),random_long_clear.$(seed)))
+
+top-random_long.%:
+	@rm -rf $(TOP_DIR)/random_long.$*; mkdir -p $(TOP_DIR)/random_long.$*
+	@echo "top random_long seed $*"
+	@dir=$(TOP_DIR)/random_long.$*; start=$$(date +%s); \
+	$(PYTHON) dv/gen/gen.py --test random_long --seed $* --name random_long.$* --out $$dir \
+	  > $$dir/gen.log 2>&1 && \
+	$(PYTHON) dv/gen/check.py $$dir >> $$dir/gen.log 2>&1 && \
+	$(call sim_run,dv/top/files.f,tb_top,$*,$$dir,bfh_top_enc) > $$dir/sim.log 2>&1; \
+	echo $$? > $$dir/rc; echo $$(( $$(date +%s) - start )) > $$dir/seconds
+
+top-random_long_clear.%:
+	@rm -rf $(TOP_DIR)/random_long_clear.$*; mkdir -p $(TOP_DIR)/random_long_clear.$*
+	@echo "top random_long seed $* (clear build)"
+	@dir=$(TOP_DIR)/random_long_clear.$*; start=$$(date +%s); \
+	$(PYTHON) dv/gen/gen.py --test random_long --clear --seed $* --name random_long_clear.$* \
+	  --out $$dir > $$dir/gen.log 2>&1 && \
+	$(PYTHON) dv/gen/check.py $$dir >> $$dir/gen.log 2>&1 && \
+	$(call sim_run,dv/top/files_clear.f,tb_top,$*,$$dir,bfh_top_clear) > $$dir/sim.log 2>&1; \
+	echo $$? > $$dir/rc; echo $$(( $$(date +%s) - start )) > $$dir/seconds
+
+.PHONY: random-long
+random-long:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(LONG_RUNS:%=top-%)
+	@fail=0; for t in $(LONG_RUNS); do \
+	  delivered=$$(sed -n 's/^NOTE run delivered \([0-9]*\) .*/\1/p' $(TOP_DIR)/$$t/sim.log 2>/dev/null); \
+	  took=$$(cat $(TOP_DIR)/$$t/seconds 2>/dev/null); \
+	  if [ "$$(cat $(TOP_DIR)/$$t/rc 2>/dev/null)" = 0 ] && \
+	     grep -q "^PASS $$t$$" $(TOP_DIR)/$$t/sim.log; then \
+	    echo "PASS top $$t, $$delivered packets delivered, $$took s"; \
+	  else \
+	    echo "FAIL top $$t, $$delivered packets delivered, $$took s"; \
+	    grep -m 8 -E "ERROR|Error|error" $(TOP_DIR)/$$t/*.log; fail=1; \
+	  fi; \
+	done; exit $$fail
