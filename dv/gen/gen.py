@@ -6,7 +6,7 @@ sys.dont_write_bytecode = True
 
 import feed  # noqa: E402
 from feed import AUTH_FAIL, LERR, MAYBE, REG, line_cycles  # noqa: E402
-from random_test import t_random, t_random_long, t_retry_range, t_winner_release  # noqa: E402
+from random_test import t_auth_edges, t_random, t_random_long, t_retry_range  # noqa: E402
 from scenario import Channel, Scenario  # noqa: E402
 
 # SERVER MODES, as the testbench reads them
@@ -1019,8 +1019,8 @@ TESTS = {
     'clear': t_clear,
     'random': t_random,
     'random_long': t_random_long,
-    'winner_release': t_winner_release,
     'retry_range': t_retry_range,
+    'auth_edges': t_auth_edges,
 }
 
 

@@ -857,50 +857,6 @@ def t_random_long(sc, packets=LONG_PACKETS):
 
 
 # DIRECTED TESTS FROM THE LONG RUNS
-def t_winner_release(sc):
-    # Long seeds 4 to 9: while a channel's held packets were still leaving
-    # after a fill, its next in-order packet came on one line and later on
-    # the other, and the later copy won.
-    info = sc.new_key(sc.rng.randint(0, 255))
-    chan = Channel(sc, 7, sc.rng.randint(1, 1 << 40), {info.epoch: info}, info.epoch)
-    sc.configure([7], [(7, 0, info)], {'PEER_WAIT': 20000})
-    sc.go()
-    t = 100
-    for _ in range(3):
-        pkt = chan.packet(feed.random_msgs(sc.rng, 40))
-        sc.emit('a', pkt, t)
-        sc.emit('b', pkt, t + 10)
-        t += 100
-
-    # Each round loses sequence G, so that ten packets of 20 messages each
-    # are held above it on both lines, and fills it late from one line or
-    # from the server. The fill releases them while the output is held for
-    # 2000 cycles. The next packet then comes on one line and, lag cycles
-    # later, on the other. The copy taken first must win.
-    rounds = [(source, first, lag) for source in 'rab' for first in 'ab'
-              for lag in (40, 200, 1000, 3000)]
-    for source, first, lag in rounds:
-        other = 'a' if first == 'b' else 'b'
-        gap = chan.packet(feed.random_msgs(sc.rng, 40))
-        u = t
-        for _ in range(10):
-            pkt = chan.packet(feed.random_msgs(sc.rng, 400, 20, 20))
-            sc.emit('a', pkt, u)
-            sc.emit('b', pkt, u + 10)
-            u += 80
-        fill = u + 300
-        if source == 'r':
-            sc.at(fill, 'INJECT', 7, gap.seq)
-        else:
-            sc.emit(source, gap, fill)
-        sc.at(fill + 20, 'STALL', 2000)
-        pkt = chan.packet(feed.random_msgs(sc.rng, 40))
-        sc.emit(first, pkt, fill + 200)
-        sc.emit(other, pkt, fill + 200 + lag)
-        t = fill + 200 + lag + 3000
-    sc.knob('end_cycle', t)
-
-
 def t_retry_range(sc):
     # Long seed 4: a retry that waited for the request pacing left after
     # replies had filled the low part of its gap, and asked for the whole
@@ -937,4 +893,43 @@ def t_retry_range(sc):
         sc.at(t + 3500, 'REQSEEN', 3, gap[answered].seq, size - answered)
         t += 12000
     sc.knob('drain_idle', 6000)
+    sc.knob('end_cycle', t)
+
+
+def t_auth_edges(sc):
+    # Clear long seeds 2, 4 and 9: a channel's AUTH_FAIL came one below the
+    # failing copies that the model counted. Each copy here fails at an edge
+    # of the frame: a MAC error on a heartbeat or on a one-byte text, and a
+    # cut at the end of the clear header or one byte after it.
+    info = sc.new_key(sc.rng.randint(0, 255))
+    chan = Channel(sc, 7, sc.rng.randint(1, 1 << 40), {info.epoch: info}, info.epoch)
+    sc.configure([7], [(7, 0, info)], {'PEER_WAIT': 20000})
+    sc.go()
+    tag = 0 if sc.clear else feed.TAG
+    t = 100
+    failing = 0
+    for k in range(24):
+        kind = ('macerr', 'cut0', 'cut1', 'macerr1')[k % 4]
+        if kind == 'macerr':
+            msgs = []
+        elif kind == 'macerr1':
+            msgs = [bytes([sc.rng.getrandbits(8)])]
+        else:
+            msgs = feed.random_msgs(sc.rng, sc.rng.choice((3, 30, 200)))
+        pkt = chan.packet(msgs)
+        bad, good = ('a', 'b') if k % 8 < 4 else ('b', 'a')
+        sc.emit(good, pkt, t + 40)
+        if kind.startswith('macerr'):
+            sc.emit(bad, pkt, t, 'macerr')
+        else:
+            fr = sc.emit(bad, pkt, t)
+            vlan = sc.vlan[bad] is not None
+            cut = 58 + (4 if vlan else 0) + (0 if kind == 'cut0' else 1)
+            text_len = len(pkt.payload) - 16 - tag
+            fr.pad_budget = feed.missing_blocks(text_len, vlan, cut, tag)
+            fr.data = fr.data[:cut]
+            fr.cls, fr.lerr = AUTH_FAIL, LERR['TRUNCATED']
+        failing += 1
+        t += 300
+    sc.chan_counter(7, 'AUTH_FAIL', 'eq', failing)
     sc.knob('end_cycle', t)

@@ -30,6 +30,7 @@ package tb_top_pkg;
   localparam int PressSlack = 160;     // cells the port-side count may lag the reorder buffer
   localparam int PressHold = 200;      // cycles a pressure span lasts past its last sighting
   localparam int MaxPacketCells = 23;
+  localparam int CounterLag = 100;     // cycles a counter may lag the event it counts
   localparam int MaxPrint = 40;
 
   // MODEL EVENTS, counted for the cover points
@@ -610,7 +611,7 @@ package tb_top_pkg;
                              longint unsigned t_start, longint unsigned t_end);
       longint unsigned from = polled ? poll_from : reset_time;
       if (evictions > evictions_seen) begin
-        early_lo.push_back(from);
+        early_lo.push_back(from - CounterLag);
         early_hi.push_back(t_end);
         evict_spans++;
       end
@@ -631,9 +632,10 @@ package tb_top_pkg;
     function void resolve_pressed(bit count);
       foreach (pressed[i]) begin
         tb_frame f = pressed[i];
-        bit dropped = !polled || f.t_last + VerdictMargin > poll_to;
+        bit dropped = !polled || f.t_last + VerdictMargin + CounterLag > poll_to;
         foreach (drop_lo[j])
-          if (drop_lo[j] <= f.t_last + VerdictMargin && drop_hi[j] >= f.t_last) dropped = 1;
+          if (drop_lo[j] <= f.t_last + VerdictMargin + CounterLag && drop_hi[j] >= f.t_last)
+            dropped = 1;
         if (dropped || f.cls != ClsMaybe) continue;
         f.cls = ClsGood;
         press_restored++;

@@ -6,6 +6,8 @@ TOP_TESTS := basic loss_peer retx auth throughput throughput_short timing restar
 	throughput_round_trip latency_mixed reset_full flush_full \
 	key_rotation key_grace_reply key_grace_reset key_grace_rules drain_backlog drain_reset \
 	latency_message latency_streams release_overlap failover reply_stray udp_runt
+# Tests drawn from failures of the long random runs
+TOP_TESTS += retry_range auth_edges
 
 # Tests of the clear build, which has its own file list. NAME_clear runs the
 # scenario NAME with clear frames and no key registers, and NAME_clear.SEED
@@ -21,6 +23,7 @@ TOP_CLEAR_TESTS := clear basic_clear loss_peer_clear retx_clear throughput_clear
 	drain_backlog_clear drain_reset_clear latency_message_clear latency_streams_clear \
 	release_overlap_clear failover_clear reply_stray_clear udp_runt_clear \
 	random_clear.1 random_clear.2 random_clear.3 random_clear.7
+TOP_CLEAR_TESTS += retry_range_clear auth_edges_clear
 TOP_SEED ?= 1
 TOP_DIR = $(BUILD)/top
 
@@ -34,15 +37,25 @@ TOP_KNOWN_FAIL += latency_streams
 TOP_KNOWN_FAIL += latency_streams_clear
 TOP_KNOWN_FAIL += release_overlap
 TOP_KNOWN_FAIL += release_overlap_clear
+TOP_KNOWN_FAIL += auth_edges_clear winner_stall_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7
+# One seed of the long mode of the random test
+TOP_RERUNS += random_long.1
+
+# Stimulus kept from a long run after shrinking (dv/tests/cases/NAME), run as it
+# is on the seed of its run. NAME_clear runs on the clear build.
+TOP_CASES := winner_stall_clear
+.PHONY: $(TOP_CASES:%=top-%)
+case_seed_winner_stall_clear := 4
 
 .PHONY: top top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) \
 	$(TOP_CLEAR_TESTS:%=top-%)
 
-top: top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) $(TOP_CLEAR_TESTS:%=top-%)
-	@fail=0; for t in model_check $(TOP_TESTS) $(TOP_RERUNS) $(TOP_CLEAR_TESTS); do \
+top: top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) $(TOP_CLEAR_TESTS:%=top-%) \
+	$(TOP_CASES:%=top-%)
+	@fail=0; for t in model_check $(TOP_TESTS) $(TOP_RERUNS) $(TOP_CLEAR_TESTS) $(TOP_CASES); do \
 	  if [ "$$(cat $(TOP_DIR)/$$t/rc 2>/dev/null)" = 0 ] && \
 	     grep -q "^PASS $$t$$" $(TOP_DIR)/$$t/sim.log; then \
 	    echo "PASS top $$t"; \
@@ -107,6 +120,12 @@ random-seeds:
 	  fi; \
 	done
 
+$(TOP_CASES:%=top-%): top-%:
+	@rm -rf $(TOP_DIR)/$*; mkdir -p $(TOP_DIR); cp -r dv/tests/cases/$* $(TOP_DIR)/$*
+	@echo "top $* stored case, seed $(case_seed_$*)"
+	@$(call sim_run,$(if $(filter %_clear,$*),dv/top/files_clear.f,dv/top/files.f),tb_top,$(case_seed_$*),$(TOP_DIR)/$*,$(if $(filter %_clear,$*),bfh_top_clear,bfh_top_enc)) \
+	  > $(TOP_DIR)/$*/sim.log 2>&1; echo $$? > $(TOP_DIR)/$*/rc
+
 # LONG RANDOM RUNS
 # The long mode of the random test, outside CI: make random-long SEEDS="21 22"
 # runs each seed on both builds (LONG_BUILDS="enc clear"), one simulation per
@@ -150,3 +169,57 @@ random-long:
 	    grep -m 8 -E "ERROR|Error|error" $(TOP_DIR)/$$t/*.log; fail=1; \
 	  fi; \
 	done; exit $$fail
+
+# Coverage of the long mode alone, outside CI: make random-long-coverage SEEDS="1 2"
+# builds both testbenches as the coverage run does, runs the long mode on each
+# seed and build, and reports line, branch and cover point figures of these
+# runs alone. It fails when a run fails or the report cannot be made, not on
+# points that the long mode leaves unhit.
+LONG_COV_BUILD ?= $(BUILD)/cov_long
+LONG_COV_TIMEOUT ?= 3600
+LONG_COV_ENC = $(SEEDS:%=random_long.%)
+LONG_COV_CLEAR = $(SEEDS:%=random_long_clear.%)
+
+.PHONY: random-long-coverage long-cov-builds
+long-cov-builds:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) COV_BUILD=$(LONG_COV_BUILD) \
+	  cov-build-top cov-build-clear
+
+long-cov-random_long.%: long-cov-builds
+	@dir=$(LONG_COV_BUILD)/top/random_long.$*; rm -rf $$dir; mkdir -p $$dir; \
+	  $(PYTHON) dv/gen/gen.py --test random_long --seed $* --name random_long.$* --out $$dir \
+	    > $$dir/gen.log 2>&1; echo $$? > $$dir/gen.rc; \
+	  if [ "$$(cat $(LONG_COV_BUILD)/top/build.rc)" != 0 ]; then echo skipped > $$dir/run.rc; exit 0; fi; \
+	  echo "coverage run top random_long seed $*"; \
+	  timeout $(LONG_COV_TIMEOUT) $(LONG_COV_BUILD)/top/obj/Vtb_top $(call COV_RUNFLAGS,$*) \
+	    +verilator+coverage+file+$$dir/cov.dat +outdir=$$dir > $$dir/sim.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && ! grep -q "^PASS random_long.$*$$" $$dir/sim.log; then rc=nopass; fi; \
+	  echo $$rc > $$dir/run.rc
+
+long-cov-random_long_clear.%: long-cov-builds
+	@dir=$(LONG_COV_BUILD)/top/random_long_clear.$*; rm -rf $$dir; mkdir -p $$dir; \
+	  $(PYTHON) dv/gen/gen.py --test random_long --clear --seed $* --name random_long_clear.$* \
+	    --out $$dir > $$dir/gen.log 2>&1; echo $$? > $$dir/gen.rc; \
+	  if [ "$$(cat $(LONG_COV_BUILD)/top_clear/build.rc)" != 0 ]; then echo skipped > $$dir/run.rc; exit 0; fi; \
+	  echo "coverage run top random_long_clear seed $*"; \
+	  timeout $(LONG_COV_TIMEOUT) $(LONG_COV_BUILD)/top_clear/obj/Vtb_top $(call COV_RUNFLAGS,$*) \
+	    +verilator+coverage+file+$$dir/cov.dat +outdir=$$dir > $$dir/sim.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && ! grep -q "^PASS random_long_clear.$*$$" $$dir/sim.log; then rc=nopass; fi; \
+	  echo $$rc > $$dir/run.rc
+
+# A run that fails a check still adds its data, because the figures say what the
+# stimulus reaches, and the target then fails.
+random-long-coverage: $(LONG_COV_ENC:%=long-cov-%) $(LONG_COV_CLEAR:%=long-cov-%)
+	@mkdir -p $(LONG_COV_BUILD)/merged
+	@$(VERILATOR_COVERAGE) --write $(LONG_COV_BUILD)/merged/coverage.dat \
+	  $(LONG_COV_BUILD)/top/*/cov.dat && \
+	$(VERILATOR_COVERAGE) --write-info $(LONG_COV_BUILD)/merged/coverage.info \
+	  $(LONG_COV_BUILD)/merged/coverage.dat
+	@$(PYTHON) dv/cov_report.py --build $(LONG_COV_BUILD) --line-min 0 --branch-min 0 \
+	  --units "" --tops "$(LONG_COV_ENC)" --clear-tops "$(LONG_COV_CLEAR)" \
+	  > $(LONG_COV_BUILD)/report.txt; \
+	  grep -v "^FAIL coverage: cover point never hit" $(LONG_COV_BUILD)/report.txt; \
+	  echo "cover points hit: $$(awk '/^== cover points/{on=1; next} /^$$/{on=0} on && $$1 > 0' \
+	    $(LONG_COV_BUILD)/report.txt | wc -l) of $$(awk '/^== cover points/{on=1; next} /^$$/{on=0} on' \
+	    $(LONG_COV_BUILD)/report.txt | wc -l)"; \
+	  ! grep "^FAIL coverage:" $(LONG_COV_BUILD)/report.txt | grep -qv "cover point never hit"
