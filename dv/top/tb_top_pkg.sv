@@ -626,16 +626,42 @@ package tb_top_pkg;
       polled = 1;
     endfunction
 
-    // A pressed copy whose decision fell in polled spans in which REORDER_FULL
-    // did not grow was not dropped, so it is good after all. Its counts move
-    // back, and a later copy that won over it is an error.
+    function bit in_drop_span(tb_frame f);
+      foreach (drop_lo[j])
+        if (drop_lo[j] <= f.t_last + VerdictMargin + CounterLag && drop_hi[j] >= f.t_last)
+          return 1;
+      return 0;
+    endfunction
+
+    // The port-side bound can miss a full buffer, so any good copy whose
+    // decision fell in a span in which REORDER_FULL grew may have been
+    // dropped, and is taken as either. A pressed copy whose decision fell in
+    // polled spans in which REORDER_FULL did not grow was not dropped, so it
+    // is good after all. Counts move with them, and a later copy that won
+    // over a copy that is still good is an error.
     function void resolve_pressed(bit count);
+      foreach (info[key]) begin
+        tb_info inf = info[key];
+        foreach (inf.copies[i]) begin
+          tb_frame f = inf.copies[i];
+          if (f.cls != ClsGood || f.ch >= 32 || !in_drop_span(f)) continue;
+          f.cls = ClsMaybe;
+          f.pressed = 1;
+          press_copies++;
+          if (count && f.live) begin
+            n_good[f.ch]--;
+            n_maybe[f.ch]++;
+            if (f.line == LineR) begin
+              good_replies--;
+              maybe_replies++;
+            end
+          end
+        end
+      end
       foreach (pressed[i]) begin
         tb_frame f = pressed[i];
-        bit dropped = !polled || f.t_last + VerdictMargin + CounterLag > poll_to;
-        foreach (drop_lo[j])
-          if (drop_lo[j] <= f.t_last + VerdictMargin + CounterLag && drop_hi[j] >= f.t_last)
-            dropped = 1;
+        bit dropped = !polled || f.t_last + VerdictMargin + CounterLag > poll_to ||
+                      in_drop_span(f);
         if (dropped || f.cls != ClsMaybe) continue;
         f.cls = ClsGood;
         press_restored++;
@@ -651,7 +677,7 @@ package tb_top_pkg;
       pressed.delete();
       foreach (suspect_early[i]) begin
         tb_frame f = suspect_early[i];
-        if (f.cls == ClsGood)
+        if (f.cls == ClsGood && !in_drop_span(f))
           error($sformatf("ch %0d seq %0d: line %0d won, line %0d copy was %0d cycles earlier",
                           f.ch, f.seq, suspect_win[i].line, f.line,
                           suspect_win[i].t_last - f.t_last));
@@ -1002,10 +1028,16 @@ package tb_top_pkg;
           if (inf.copies[i].cls == ClsGood && inf.copies[i].live &&
               inf.copies[i].line != LineR && inf.copies[i] != win &&
               !flushed_between(ch, inf.copies[i].t_last, now) &&
-              inf.copies[i].t_last + k("winner_tol", 12) < win.t_last)
-            error($sformatf("ch %0d seq %0d: line %0d won, line %0d copy was %0d cycles earlier",
-                            ch, seq, line, inf.copies[i].line,
-                            win.t_last - inf.copies[i].t_last));
+              inf.copies[i].t_last + k("winner_tol", 12) < win.t_last) begin
+            if (k("pressure") != 0) begin
+              suspect_early.push_back(inf.copies[i]);
+              suspect_win.push_back(win);
+            end else begin
+              error($sformatf("ch %0d seq %0d: line %0d won, line %0d copy was %0d cycles earlier",
+                              ch, seq, line, inf.copies[i].line,
+                              win.t_last - inf.copies[i].t_last));
+            end
+          end
           if (inf.copies[i].pressed && inf.copies[i].cls == ClsMaybe && inf.copies[i].live &&
               inf.copies[i].line != LineR && inf.copies[i] != win &&
               !flushed_between(ch, inf.copies[i].t_last, now) &&

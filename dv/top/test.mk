@@ -177,6 +177,8 @@ random-long:
 # points that the long mode leaves unhit.
 LONG_COV_BUILD ?= $(BUILD)/cov_long
 LONG_COV_TIMEOUT ?= 3600
+# A model error stops a Verilator run at once, so the runs go on past errors.
+LONG_COV_RUNFLAGS = $(call COV_RUNFLAGS,$(1)) +verilator+error+limit+100000
 LONG_COV_ENC = $(SEEDS:%=random_long.%)
 LONG_COV_CLEAR = $(SEEDS:%=random_long_clear.%)
 
@@ -191,7 +193,7 @@ long-cov-random_long.%: long-cov-builds
 	    > $$dir/gen.log 2>&1; echo $$? > $$dir/gen.rc; \
 	  if [ "$$(cat $(LONG_COV_BUILD)/top/build.rc)" != 0 ]; then echo skipped > $$dir/run.rc; exit 0; fi; \
 	  echo "coverage run top random_long seed $*"; \
-	  timeout $(LONG_COV_TIMEOUT) $(LONG_COV_BUILD)/top/obj/Vtb_top $(call COV_RUNFLAGS,$*) \
+	  timeout $(LONG_COV_TIMEOUT) $(LONG_COV_BUILD)/top/obj/Vtb_top $(call LONG_COV_RUNFLAGS,$*) \
 	    +verilator+coverage+file+$$dir/cov.dat +outdir=$$dir > $$dir/sim.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && ! grep -q "^PASS random_long.$*$$" $$dir/sim.log; then rc=nopass; fi; \
 	  echo $$rc > $$dir/run.rc
@@ -202,7 +204,7 @@ long-cov-random_long_clear.%: long-cov-builds
 	    --out $$dir > $$dir/gen.log 2>&1; echo $$? > $$dir/gen.rc; \
 	  if [ "$$(cat $(LONG_COV_BUILD)/top_clear/build.rc)" != 0 ]; then echo skipped > $$dir/run.rc; exit 0; fi; \
 	  echo "coverage run top random_long_clear seed $*"; \
-	  timeout $(LONG_COV_TIMEOUT) $(LONG_COV_BUILD)/top_clear/obj/Vtb_top $(call COV_RUNFLAGS,$*) \
+	  timeout $(LONG_COV_TIMEOUT) $(LONG_COV_BUILD)/top_clear/obj/Vtb_top $(call LONG_COV_RUNFLAGS,$*) \
 	    +verilator+coverage+file+$$dir/cov.dat +outdir=$$dir > $$dir/sim.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && ! grep -q "^PASS random_long_clear.$*$$" $$dir/sim.log; then rc=nopass; fi; \
 	  echo $$rc > $$dir/run.rc
