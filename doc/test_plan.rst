@@ -894,6 +894,101 @@ points of the top-level testbench, 69 together. They leave out ``c_cnt_framing``
 ``c_cnt_reorder_full`` and ``c_tx_backpressure``, and ``c_rx_a_vlan`` when no seed
 draws a VLAN tag on line A. The random test is not yet part of the coverage run.
 
+Long mode
+~~~~~~~~~
+
+The ``random_long`` test runs the same impairments for at least 20,000
+delivered packets, and the model fails a run that delivers fewer. The seed
+draws 7 to 10 channels and their roles, and one of two timer sets: bounds of
+the short mode, or long ones (``PEER_WAIT`` up to 6000, ``RETRY_INTERVAL`` up
+to 5000, ``RETRY_LIMIT`` up to 3) under which held data piles up. It also
+draws ``LOW_WATER`` (64, or 16 to 1200), ``HOLDOFF`` and ``GRACE``. After a
+moderate round and the block reset of the short mode, the run is a sequence of
+rounds of 800 to 3000 packets, each of one kind:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - round
+     - traffic
+   * - sparse
+     - 3 % to 15 % of the line rate, at most 40,000 cycles
+   * - moderate
+     - 25 % to 55 % of the line rate
+   * - high
+     - 60 % to 95 % of the line rate
+   * - line
+     - back-to-back 128-byte frames on both lines at 25 Gb/s with at most four
+       messages of 32 bytes, and both-line bursts of ten sequences at about one
+       packet in 55, which keeps the server's replies near 5 Gb/s
+   * - hot
+     - high load with 70 % of the packets on one channel whose server is
+       silent, half or late, so its gaps live their whole bound and its held
+       data reaches ``LOW_WATER`` or fills the buffer
+   * - tail
+     - a clean sparse round as long as the bound plus 6000 cycles, so every gap
+       ends before the run does
+
+Each seed shuffles the five kinds with three to seven more drawn from them, and
+runs them in turn until enough packets are published.
+Across the rounds the seed places two to four key rotations on each of two
+channels, each a commit into the slot that the last expiry freed, a publisher
+switch, a reply under the older epoch inside the window and one after it; two
+to four session resets of one channel, each followed by a reply of the old
+session; two to four flushes of one channel, each while packets are held above
+a gap in its peer wait; two to four heartbeats lost on both lines and filled by
+their replies; two to four late peer fills; three to six output stalls of 1500
+to 3000 cycles with a reply waiting; three to six spells in which the host takes
+only 15 % to 60 % of the output beats; and every receive error twice. The
+model's key timeline classifies every copy of the rotating channels, as in the
+key tests.
+
+Gaps can end early in the long mode, so the model bounds the reorder buffer's
+use from the ports: the cells of every packet whose first good copy has arrived
+and that has not left the output. While that bound is within 160 cells of
+``LOW_WATER``, a gap may be declared lost early, and while it is within 160
+cells of a full buffer, a copy may be dropped for want of cells. The host reads
+``GAP_FULL`` and ``REORDER_FULL`` every 2000 cycles. A loss inside such a span,
+or inside a span between two polls in which ``GAP_FULL`` grew, is left out of
+the check that no good copy could still have filled the gap. A copy taken while
+the buffer may be full may pass or be dropped, unless the polls show that
+``REORDER_FULL`` did not grow around its decision, in which case it is checked
+as a good copy after all. Every copy decided in a span in which
+``REORDER_FULL`` grew may also have been dropped, because the bound missed a
+full buffer in clear seed 1. The winner check of a long run is judged at the
+end, once the polls are known. Each run prints these counts. The bound counts
+packets that wait for a stalled output in the verdict buffers too, so it runs
+well above the buffer's use during a stall, and the checks are looser then.
+
+``make random-long SEEDS="..."`` runs each seed on both builds, one simulation a
+seed and build, and prints the packets delivered and the run time of each.
+``make test`` runs seed 1 on the encrypted build (``random_long.1``).
+``make random-long-coverage SEEDS="..."`` runs the same seeds in the coverage
+build and reports what they reach alone.
+
+On its own, seed 1 on both builds reaches 95.7 % of the lines (3662 of 3826)
+and 94.4 % of the branches (1150 of 1218) of rtl/, and 72 of the 87 cover
+points. The clear run reported three winner errors under the model of that
+time, all inside spans in which ``REORDER_FULL`` grew, which the model now
+allows, and its data is merged with the encrypted run's. The long mode does
+not reach these cover points:
+
+* ``c_cnt_fill_peer``, ``c_cnt_stale``, ``c_cnt_reply_partial``,
+  ``c_cnt_slots_full`` and ``c_cnt_framing``, which need the host to read a
+  non-zero counter that the long mode does not read (it checks them through
+  the model only), or a framing fault that it never sends
+* ``c_cnt_gap_full``: seed 1 never filled the gap table, though the long timer
+  sets of other seeds do (seed 3 saw 27 spans with evictions)
+* ``c_rx_a_vlan`` and ``c_tx_request_vlan``, drawn per seed, and
+  ``c_tx_backpressure``, because the request port is always ready
+* ``c_key_grace_zero`` and ``c_model_key_zero_grace``, because ``GRACE`` is
+  never 0, and ``c_model_key_miss_after_grace``, ``c_model_key_old_no_timer``
+  and ``c_model_key_miss_retired``, because the late replies under the older
+  epoch are marked failing by the generator and the newer slot is retired
+  only at the end
+* the source select's cover point in ``bfh_seq_select``
+
 Netlists
 --------
 
