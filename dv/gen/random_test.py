@@ -933,3 +933,36 @@ def t_auth_edges(sc):
         t += 300
     sc.chan_counter(7, 'AUTH_FAIL', 'eq', failing)
     sc.knob('end_cycle', t)
+
+
+def t_reorder_cells(sc):
+    # Long seeds 1 and 8 dropped copies for want of cells while the model's
+    # count of held cells, one per 64 bytes of text, stayed well below the
+    # buffer. Texts of one-byte messages take five times their bytes in
+    # output beats, so this checks that they are held by their text.
+    info = sc.new_key(sc.rng.randint(0, 255))
+    chan = Channel(sc, 5, sc.rng.randint(1, 1 << 40), {info.epoch: info}, info.epoch)
+    timers = {'PEER_WAIT': 100000, 'RETRY_INTERVAL': 100000, 'RETRY_LIMIT': 1,
+              'LOW_WATER': 0}
+    sc.configure([5], [(5, 0, info)], timers)
+    sc.go()
+    t = 100
+    pkt = chan.packet(feed.random_msgs(sc.rng, 40))
+    sc.emit('a', pkt, t)
+    sc.emit('b', pkt, t + 10)
+    t += 200
+
+    # One sequence is lost on line A and 80 packets of 466 one-byte messages
+    # (a 1398-byte text, 22 cells) are held above it: 1760 of 2048 cells.
+    # Line B then fills the gap, and every held packet must leave.
+    gap = chan.packet(feed.random_msgs(sc.rng, 40))
+    for _ in range(80):
+        held = chan.packet([bytes([sc.rng.getrandbits(8)]) for _ in range(466)])
+        sc.emit('a', held, t)
+        t += 200
+    sc.emit('b', gap, t + 500)
+    t += 3000
+    sc.read(t, feed.global_reg(feed.GLOBAL_CNT['REORDER_FULL']), 0)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.chan_counter(5, 'LOST', 'eq', 0)
+    sc.knob('end_cycle', t + 1000)
