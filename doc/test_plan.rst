@@ -930,9 +930,9 @@ rounds of 800 to 3000 packets, each of one kind:
      - a clean sparse round as long as the bound plus 6000 cycles, so every gap
        ends before the run does
 
-Each seed shuffles the five kinds with three to seven more drawn from them, and
-runs them in turn until enough packets are published.
-Across the rounds the seed places two to four key rotations on each of two
+Each seed shuffles the first five kinds with three to seven more drawn from
+them, runs them in turn until enough packets are published, and ends with the
+tail. Across the rounds the seed places two to four key rotations on each of two
 channels, each a commit into the slot that the last expiry freed, a publisher
 switch, a reply under the older epoch inside the window and one after it; two
 to four session resets of one channel, each followed by a reply of the old
@@ -969,15 +969,19 @@ build and reports what they reach alone.
 
 On its own, seed 1 on both builds reaches 95.7 % of the lines (3662 of 3826)
 and 94.4 % of the branches (1150 of 1218) of rtl/, and 72 of the 87 cover
-points. The clear run reported three winner errors under the model of that
-time, all inside spans in which ``REORDER_FULL`` grew, which the model now
-allows, and its data is merged with the encrypted run's. The long mode does
-not reach these cover points:
+points. These figures come from the steps of ``make random-long-coverage
+SEEDS=1`` run one by one, with the same stimulus, on coverage builds of the
+testbench made before the model allowed for copies decided in
+``REORDER_FULL`` spans (and, on the encrypted build, for copies leaving again
+after a flush). The target itself has not been run end to end. The clear run
+reported three winner errors under that model, all inside spans in which
+``REORDER_FULL`` grew, which the model now allows, and its data is merged with
+the encrypted run's. The long mode does not reach these cover points:
 
-* ``c_cnt_fill_peer``, ``c_cnt_stale``, ``c_cnt_reply_partial``,
-  ``c_cnt_slots_full`` and ``c_cnt_framing``, which need the host to read a
-  non-zero counter that the long mode does not read (it checks them through
-  the model only), or a framing fault that it never sends
+* ``c_cnt_fill_peer``, ``c_cnt_stale``, ``c_cnt_reply_partial`` and
+  ``c_cnt_slots_full``, which need the host to read a counter that the long
+  mode neither reads nor checks, and ``c_cnt_framing``, because it sends no
+  framing fault
 * ``c_cnt_gap_full``: seed 1 never filled the gap table, though the long timer
   sets of other seeds do (seed 3 saw 27 spans with evictions)
 * ``c_rx_a_vlan`` and ``c_tx_request_vlan``, drawn per seed, and

@@ -78,6 +78,8 @@ equivalence checks and `make gates` the gate-level runs, all outside CI.
 | `mutants` | every row of `dv/mutants/table.csv` on its own copy of the tree |
 | `unit-NAME`, `top-NAME` | one test |
 | `random-seeds SEEDS="..."` | the random top-level test on further seeds |
+| `random-long SEEDS="..."` | the long mode of the random test on further seeds, both builds |
+| `random-long-coverage SEEDS="..."` | the long mode in the coverage build, with its line, branch and cover point figures alone |
 | `model` | the protocol models |
 | `synth`, `synth-NAME` | synthesis of the full top and of each unit |
 | `pnr`, `pnr-NAME` | place and route of each layout run, the check of its reports and the equivalence check of its routed netlist |
@@ -242,8 +244,10 @@ minutes.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 50 tests and 5 runs on further seeds, each checked by the reference model, with a self-test of the model; three known failures | `make test` |
-| top-level tests, clear build | its own test, 44 of the encrypted build's scenarios and the random test on seeds 1, 2, 3 and 7; three known failures | `make test` |
+| top-level tests, encrypted build | 53 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; three known failures | `make test` |
+| top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; five known failures | `make test` |
+| long mode of the random test, seeds 1 to 20 on both builds | see Long random runs | `make random-long SEEDS="..."` |
+| long mode alone in the coverage build, seed 1 on both builds | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
 | line coverage of rtl/ under Verilator, both builds | 99.7 % (3816 of 3829 lines) | `make coverage` |
 | branch coverage of rtl/ under Verilator, both builds | 98.9 % (1205 of 1218 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
@@ -262,7 +266,19 @@ minutes.
 
 The random top-level test turns on every line, server, host, key and reset
 impairment at once, with its parameters drawn from the seed. `make test` runs
-seeds 1, 2, 3 and 7.
+seeds 1, 2, 3 and 7, and the long mode on seed 1.
+
+### Long random runs
+
+The long mode (`random_long`) publishes about 23,000 packets per seed in rounds
+of drawn load, from sparse traffic to both lines at 25 Gb/s with replies near
+5 Gb/s, with repeated key rotations, session resets, flushes, output stalls and
+host backpressure spells on top of the short mode's impairments. A run passes
+only when the reference model finds no fault and at least 20,000 packets were
+delivered. The table lists every run of `make random-long` on the committed
+design, with the wall time of generation and simulation on a shared machine.
+
+LONG_RESULTS_TABLE
 
 ## Mutants
 
@@ -301,7 +317,8 @@ The missed targets and the proofs not decided are listed below.
 
 ## Known issues
 
-None of these is a data corruption or a hang.
+None of these is a data corruption or a hang, as far as traced. Three
+failures of the long runs, below, are not traced yet.
 
 - The `random_clear.3` top-level test fails. A line whose verdict buffer is full
   holds back the final text block of a copy whose last beat it has already
@@ -320,6 +337,34 @@ None of these is a data corruption or a hang.
   three release streams and a packet is not interrupted.
 - The peer-fill row of the specification does not yet allow for first messages
   that were ready before the fill's own (design review V3).
+- The long mode of the random test fails on most seeds (section Long random
+  runs). Its failures and their directed tests:
+  - A packet's later copy wins over the other line's copy that was verified
+    first, by 14 to 2267 cycles, on both builds. It was seen when an output
+    stall or a congested line holds one copy back. The shrunk stimulus of
+    clear seed 4 is kept as the stored case `winner_stall_clear`, which fails.
+    Hand-written variants have not reproduced it. The bytes are right, but
+    the line field, the arrival time and the `WIN_A` and `WIN_B` counters are
+    those of the wrong copy.
+  - On the clear build a copy that fails for a MAC error is not counted in its
+    channel's `AUTH_FAIL`. `auth_edges_clear` fails with 12 of 24 failing
+    copies counted, and the encrypted build passes it.
+  - A retry that left well after its deadline, behind other requests, asked
+    again for sequences that replies had filled and that had left (encrypted
+    seed 4). The specification does not say whether a waiting request's range
+    is taken at its deadline or when it leaves. `retry_range`, where the retry
+    waits for `REQ_PACING` alone, passes, so no directed test reproduces it.
+  - Not yet traced, and possibly faults of the model: on the flush channel of
+    encrypted seed 2, a packet 20 sequences above the next one left without a
+    loss marker 15,000 cycles after a flush; in encrypted seed 8 a gap was
+    declared lost although a good copy had come 56 cycles after it could open,
+    with `LOW_WATER` at 1150, which may be a `LOW_WATER` declaration that the
+    model's port-side bound missed; and in clear seed 4 `WIN_A` + `WIN_B` +
+    `WIN_R` of one channel came one above its deliveries.
+- The model's allowance for a full reorder buffer rests on a bound of the
+  buffer's use counted from the ports, which missed a full buffer once, and on
+  polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies and losses
+  in the spans it allows are checked more loosely (test plan, Long mode).
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
   released), and the latency and peer-fill targets do not hold then. The
