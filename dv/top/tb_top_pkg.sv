@@ -170,6 +170,7 @@ package tb_top_pkg;
     bit synced[32];
     bit flushed[32];
     bit flushed_ever[32];
+    bit flush_jump[32];          // a resynchronisation after the last flush is still allowed
     longint unsigned flush_times[32][$];
     longint unsigned reset_time;
     bit after_reset;
@@ -496,6 +497,7 @@ package tb_top_pkg;
       end
       for (int c = 0; c < 32; c++) begin
         flushed_ever[c] = 0;
+        flush_jump[c] = 0;
         flush_times[c].delete();
         delivered_earlier += delivered_total[c];
       end
@@ -535,6 +537,7 @@ package tb_top_pkg;
       // A packet already leaving when the flush is written is delivered whole.
       flushed[ch] = 1;
       flushed_ever[ch] = 1;
+      flush_jump[ch] = 1;
       openers[ch].delete();
       occ_drop(ch, -1);
     endfunction
@@ -997,6 +1000,16 @@ package tb_top_pkg;
         if (reset_pending[ch] && seq != next_seq[ch])
           error($sformatf("ch %0d: reset marker to %0d followed by seq %0d", ch,
                           next_seq[ch], seq));
+        // Which record after a flush is the first one decided after it can be
+        // told only within the verdict margin, so one jump to a packet whose
+        // copy came after the flush is taken as the channel's new start.
+        if (seq != next_seq[ch] && flush_jump[ch] && copy_after_flush(ch, inf, line, ts)) begin
+          flush_jump[ch] = 0;
+          model_events[EvFlushResync]++;
+          next_seq[ch] = seq;
+          s0[ch] = seq;
+          session[ch] = inf.exp.session;
+        end
         if (seq != next_seq[ch]) begin
           error($sformatf("ch %0d: seq %0d delivered where %0d was next (%s)", ch, seq,
                           next_seq[ch], sdiff(seq, next_seq[ch]) < 0 ? "out of order" :
@@ -1538,6 +1551,15 @@ package tb_top_pkg;
       end
       measure();
       summary();
+    endfunction
+
+    function bit copy_after_flush(int ch, tb_info inf, int line, longint unsigned ts);
+      if (flush_times[ch].size() == 0) return 0;
+      foreach (inf.copies[i])
+        if (inf.copies[i].line == line && inf.copies[i].t_first == ts &&
+            inf.copies[i].t_last + VerdictMargin >= flush_times[ch][$])
+          return 1;
+      return 0;
     endfunction
 
     // A flush near or after a copy discarded it with the gap it could fill.
