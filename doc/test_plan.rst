@@ -993,6 +993,32 @@ the encrypted run's. The long mode does not reach these cover points:
   only at the end
 * the source select's cover point in ``bfh_seq_select``
 
+These top-level tests come from failures of the long runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - what it checks
+   * - ``winner_stall_clear``
+     - the shrunk stimulus of clear seed 4 (``dv/tests/cases``), run as it is:
+       during an output stall a copy taken on line B must win over line A's
+       copy, which is held mid-frame and taken 2223 cycles later. It fails.
+   * - ``auth_edges``, ``auth_edges_clear``
+     - copies failing for a MAC error on a heartbeat and on a one-byte text,
+       and cut at the end of the clear header or one byte after it, each count
+       once in ``AUTH_FAIL``. The clear build fails it (MAC errors not counted).
+   * - ``retry_range``, ``retry_range_clear``
+     - a retry held back by ``REQ_PACING`` while replies fill the lower half of
+       its gap asks only for the rest. It passes, and does not reproduce the
+       stale ranges of seeds 4, 12 and 15, whose retries waited behind other
+       requests.
+   * - ``reorder_cells``, ``reorder_cells_clear``
+     - 80 held texts of 466 one-byte messages take one cell per 64 bytes of
+       text, so none is dropped. It passes, so the drops of seeds 1 and 8 are
+       not explained by texts of many short messages.
+
 Netlists
 --------
 

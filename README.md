@@ -246,7 +246,7 @@ minutes.
 |---|---|---|
 | top-level tests, encrypted build | 53 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; three known failures | `make test` |
 | top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; five known failures | `make test` |
-| long mode of the random test, seeds 1 to 20 on both builds | see Long random runs | `make random-long SEEDS="..."` |
+| long mode of the random test, seeds 1 to 20 on both builds | 6 of 40 runs pass, see Long random runs | `make random-long SEEDS="..."` |
 | long mode alone in the coverage build, seed 1 on both builds | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
 | line coverage of rtl/ under Verilator, both builds | 99.7 % (3816 of 3829 lines) | `make coverage` |
 | branch coverage of rtl/ under Verilator, both builds | 98.9 % (1205 of 1218 branches) | `make coverage` |
@@ -275,10 +275,60 @@ of drawn load, from sparse traffic to both lines at 25 Gb/s with replies near
 5 Gb/s, with repeated key rotations, session resets, flushes, output stalls and
 host backpressure spells on top of the short mode's impairments. A run passes
 only when the reference model finds no fault and at least 20,000 packets were
-delivered. The table lists every run of `make random-long` on the committed
-design, with the wall time of generation and simulation on a shared machine.
+delivered. The table lists the runs of `make random-long` on the design before the
+verdict buffers' release streams were merged, with the model as it was before
+its last allowance (one jump after a flush), and the wall time of generation
+and simulation on a shared machine. They have not been repeated on the
+current design.
 
-LONG_RESULTS_TABLE
+| seed | build | packets delivered | run time (s) | result |
+|---|---|---|---|---|
+| 1 | encrypted | 22,376 | 424 | PASS |
+| 1 | clear | 22,410 | 306 | PASS |
+| 2 | encrypted | 21,391 | 367 | FAIL: sequence skipped without a loss marker, winner inversion |
+| 2 | clear | 20,813 | 297 | FAIL: AUTH_FAIL one low |
+| 3 | encrypted | 21,753 | 297 | FAIL: winner inversion |
+| 3 | clear | 21,869 | 260 | FAIL: winner inversion |
+| 4 | encrypted | 22,001 | 232 | FAIL: stale retry range, winner inversion |
+| 4 | clear | 22,159 | 194 | FAIL: winner inversion, wins above deliveries, AUTH_FAIL one low |
+| 5 | encrypted | 21,287 | 207 | FAIL: winner inversion |
+| 5 | clear | 21,224 | 210 | FAIL: winner inversion |
+| 6 | encrypted | 22,027 | 242 | FAIL: winner inversion |
+| 6 | clear | 22,042 | 220 | FAIL: winner inversion |
+| 7 | encrypted | 21,963 | 259 | PASS |
+| 7 | clear | 21,931 | 225 | PASS |
+| 8 | encrypted | 21,978 | 304 | FAIL: winner inversion, lost with a good copy |
+| 8 | clear | 22,040 | 259 | FAIL: winner inversion, AUTH_FAIL one low |
+| 9 | encrypted | 22,334 | 263 | FAIL: winner inversion |
+| 9 | clear | 22,213 | 238 | FAIL: winner inversion, AUTH_FAIL one low |
+| 10 | encrypted | 21,605 | 199 | FAIL: sequence skipped without a loss marker |
+| 10 | clear | 21,633 | 189 | FAIL: sequence skipped without a loss marker, AUTH_FAIL one low |
+| 11 | encrypted | 22,091 | 153 | FAIL: winner inversion |
+| 11 | clear | 22,048 | 92 | FAIL: winner inversion |
+| 12 | encrypted | 22,098 | 109 | FAIL: stale retry range, winner inversion |
+| 12 | clear | 22,317 | 93 | FAIL: stale retry range, winner inversion, AUTH_FAIL one low |
+| 13 | encrypted | 21,921 | 87 | PASS |
+| 13 | clear | 22,001 | 80 | FAIL: winner inversion |
+| 14 | encrypted | 21,699 | 84 | FAIL: lost with a good copy |
+| 14 | clear | 21,756 | 77 | FAIL: loss marker late, lost with a good copy |
+| 15 | encrypted | 21,401 | 79 | FAIL: stale retry range |
+| 15 | clear | 21,391 | 77 | FAIL: stale retry range, winner inversion, AUTH_FAIL one low |
+| 16 | encrypted | 21,281 | 94 | PASS |
+| 16 | clear | 21,375 | 79 | FAIL: winner inversion, AUTH_FAIL one low |
+| 17 | encrypted | 21,727 | 95 | FAIL: loss marker late |
+| 17 | clear | 21,741 | 81 | FAIL: winner inversion |
+| 18 | encrypted | 21,999 | 93 | FAIL: winner inversion |
+| 18 | clear | 22,126 | 98 | FAIL: padding holds tready too long, winner inversion, AUTH_FAIL one low |
+| 19 | encrypted | 21,513 | 146 | FAIL: sequence skipped without a loss marker, winner inversion, good copy neither delivered nor lost |
+| 19 | clear | 21,749 | 148 | FAIL: winner inversion |
+| 20 | encrypted | 21,995 | 209 | FAIL: winner inversion |
+| 20 | clear | 21,697 | 208 | FAIL: winner inversion |
+
+Six of the 40 runs passed. The results name the failures of section Known
+issues. "Sequence skipped without a loss marker" was a fault of the model on
+the flush channel, which it has allowed since: encrypted seed 10 passes with
+the current model. The run time of seed 1 on the encrypted build comes from an
+earlier run of the same stimulus, and run times vary with the machine's load.
 
 ## Mutants
 
@@ -317,7 +367,7 @@ The missed targets and the proofs not decided are listed below.
 
 ## Known issues
 
-None of these is a data corruption or a hang, as far as traced. Three
+None of these is a data corruption or a hang, as far as traced. Some
 failures of the long runs, below, are not traced yet.
 
 - The `random_clear.3` top-level test fails. A line whose verdict buffer is full
@@ -343,24 +393,31 @@ failures of the long runs, below, are not traced yet.
     first, by 14 to 2267 cycles, on both builds. It was seen when an output
     stall or a congested line holds one copy back. The shrunk stimulus of
     clear seed 4 is kept as the stored case `winner_stall_clear`, which fails.
-    Hand-written variants have not reproduced it. The bytes are right, but
-    the line field, the arrival time and the `WIN_A` and `WIN_B` counters are
-    those of the wrong copy.
+    Hand-written variants have not reproduced it. The cause named for
+    `random_clear.3` above (a full verdict buffer holding back a taken copy's
+    final text block) fits what the ports show. The bytes are right, but the
+    line field, the arrival time and the `WIN_A` and `WIN_B` counters are those
+    of the wrong copy.
   - On the clear build a copy that fails for a MAC error is not counted in its
     channel's `AUTH_FAIL`. `auth_edges_clear` fails with 12 of 24 failing
     copies counted, and the encrypted build passes it.
   - A retry that left well after its deadline, behind other requests, asked
-    again for sequences that replies had filled and that had left (encrypted
-    seed 4). The specification does not say whether a waiting request's range
-    is taken at its deadline or when it leaves. `retry_range`, where the retry
-    waits for `REQ_PACING` alone, passes, so no directed test reproduces it.
-  - Not yet traced, and possibly faults of the model: on the flush channel of
-    encrypted seed 2, a packet 20 sequences above the next one left without a
-    loss marker 15,000 cycles after a flush; in encrypted seed 8 a gap was
-    declared lost although a good copy had come 56 cycles after it could open,
-    with `LOW_WATER` at 1150, which may be a `LOW_WATER` declaration that the
-    model's port-side bound missed; and in clear seed 4 `WIN_A` + `WIN_B` +
-    `WIN_R` of one channel came one above its deliveries.
+    again for sequences that replies had filled and that had left (seeds 4,
+    12 and 15). The specification does not say whether a waiting request's
+    range is taken at its deadline or when it leaves. `retry_range`, where the
+    retry waits for `REQ_PACING` alone, passes, so no directed test reproduces
+    it.
+  - On the clear build of seed 18, line B's `tready` stayed low 9 cycles after
+    a truncated frame, against the bound of 4 for its missing blocks.
+  - Not yet traced, and possibly faults of the model: gaps declared lost
+    although a good copy came 56 to 578 cycles after they could open, the
+    latest from the server (seeds 8 and 14), which may be declarations at
+    `LOW_WATER` that the model's port-side bound missed; a loss marker 65 free
+    output cycles after its report was due, against the model's own allowance
+    of 64 (seeds 14 and 17); `WIN_A` + `WIN_B` + `WIN_R` of one channel one
+    above its deliveries (clear seed 4); and good copies neither delivered nor
+    lost on the flush channel of encrypted seed 19, after the model fault
+    noted under Long random runs.
 - The model's allowance for a full reorder buffer rests on a bound of the
   buffer's use counted from the ports, which missed a full buffer once, and on
   polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies and losses
