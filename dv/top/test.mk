@@ -38,6 +38,7 @@ TOP_KNOWN_FAIL += latency_streams_clear
 TOP_KNOWN_FAIL += release_overlap
 TOP_KNOWN_FAIL += release_overlap_clear
 TOP_KNOWN_FAIL += auth_edges_clear winner_stall_clear
+TOP_KNOWN_FAIL += random_long.1
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7

@@ -244,7 +244,7 @@ minutes.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 53 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; three known failures | `make test` |
+| top-level tests, encrypted build | 53 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; four known failures | `make test` |
 | top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; five known failures | `make test` |
 | long mode of the random test, seeds 1 to 20 on both builds | 6 of 40 runs pass, see Long random runs | `make random-long SEEDS="..."` |
 | long mode alone in the coverage build, seed 1 on both builds | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
@@ -388,7 +388,10 @@ failures of the long runs, below, are not traced yet.
 - The peer-fill row of the specification does not yet allow for first messages
   that were ready before the fill's own (design review V3).
 - The long mode of the random test fails on most seeds (section Long random
-  runs). Its failures and their directed tests:
+  runs). Its seed in `make test`, `random_long.1`, passed on the design before
+  the release streams were merged and fails on the current one with five
+  winner inversions of 14 to 49 cycles, so it is listed as a known failure.
+  The failures of the long runs and their directed tests:
   - A packet's later copy wins over the other line's copy that was verified
     first, by 14 to 2267 cycles, on both builds. It was seen when an output
     stall or a congested line holds one copy back. The shrunk stimulus of
