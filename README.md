@@ -389,8 +389,9 @@ failures of the long runs, below, are not traced yet.
   that were ready before the fill's own (design review V3).
 - The long mode of the random test fails on most seeds (section Long random
   runs). Its seed in `make test`, `random_long.1`, passed on the design before
-  the release streams were merged and fails on the current one with five
-  winner inversions of 14 to 49 cycles, so it is listed as a known failure.
+  the release streams were merged and fails on the current one with four or
+  five winner inversions of 13 to 49 cycles, so it is listed as a known
+  failure.
   The failures of the long runs and their directed tests:
   - A packet's later copy wins over the other line's copy that was verified
     first, by 14 to 2267 cycles, on both builds. It was seen when an output
