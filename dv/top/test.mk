@@ -31,14 +31,9 @@ TOP_DIR = $(BUILD)/top
 # README's known issues. It still runs and prints its result, but does not fail
 # the target.
 TOP_KNOWN_FAIL :=
-TOP_KNOWN_FAIL += latency_mixed
-TOP_KNOWN_FAIL += latency_mixed_clear
-TOP_KNOWN_FAIL += latency_streams
-TOP_KNOWN_FAIL += latency_streams_clear
 TOP_KNOWN_FAIL += release_overlap
 TOP_KNOWN_FAIL += release_overlap_clear
-TOP_KNOWN_FAIL += auth_edges_clear winner_stall_clear
-TOP_KNOWN_FAIL += random_long.1
+TOP_KNOWN_FAIL += auth_edges_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7
