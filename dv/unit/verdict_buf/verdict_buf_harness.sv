@@ -377,7 +377,7 @@ module verdict_buf_harness #(
   endfunction
 
   // Checks one beat taken from an output, and returns 1 when its packet ends.
-  function automatic bit take_beat(ref reading_t r, input item_hdr_t h, input logic [BeatW-1:0] data,
+  function automatic bit take_beat(inout reading_t r, input item_hdr_t h, input logic [BeatW-1:0] data,
                                    input bit first, input bit last, input disp_e action);
     pkt_t p;
     bit empty;
