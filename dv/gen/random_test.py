@@ -76,6 +76,29 @@ def frame_cycles(text):
     return line_cycles(78 + text, 25)
 
 
+def disabled_frames(sc, rng, lines, channel, key, count, first, last):
+    """Frames of a channel that has flows but is not enabled, dropped as DISABLED."""
+    for _ in range(count):
+        t = rng.randint(first, last)
+        pkt = feed.Packet(channel, rng.randint(1, 1 << 40), key.epoch,
+                          feed.random_msgs(rng, rng.randint(10, 200)), 0)
+        pkt.payload = sc.seal(pkt, key)
+        name = rng.choice('ab')
+        data = feed.build_frame(pkt.payload, feed.group_ip(name, channel),
+                                feed.group_port(name, channel), vlan=lines[name].vlan)
+        sc.add_frame(name, feed.Frame(data, channel, pkt.seq, 0, feed.RX_DROP,
+                                      LERR['DISABLED'], t))
+
+
+def register_accesses(sc, at, pacing):
+    """Refused accesses, a strobed write, and a read in its write's cycle."""
+    sc.at(at, 'WE', '%x' % feed.REG['ID'], '0')
+    sc.at(at, 'RE', '3000')
+    sc.at(at, 'WS', '%x' % feed.REG['STALE_DIST'], '12340000', '1')
+    sc.read(at, 'STALE_DIST', feed.REG_RESET['STALE_DIST'])
+    sc.at(at, 'WRSAME', '%x' % feed.REG['REQ_PACING'], '%x' % pacing, '%x' % pacing)
+
+
 def t_random(sc):
     rng = sc.rng
 
@@ -315,26 +338,8 @@ def t_random(sc):
         if frames and max(f.not_before for f in frames) < flush_at - 300:
             sc.at(0, 'NODELIVER', flush_ch, pkt.seq, len(frames))
 
-    # frames of a channel that has flows but is not enabled
-    for k in range(3):
-        t = rng.randint(live_at + 3000, end - 3000)
-        pkt = feed.Packet(disabled_ch, rng.randint(1, 1 << 40), disabled_key.epoch,
-                          feed.random_msgs(rng, rng.randint(10, 200)), 0)
-        pkt.payload = sc.seal(pkt, disabled_key)
-        name = rng.choice('ab')
-        data = feed.build_frame(pkt.payload, feed.group_ip(name, disabled_ch),
-                                feed.group_port(name, disabled_ch), vlan=lines[name].vlan)
-        sc.add_frame(name, feed.Frame(data, disabled_ch, pkt.seq, 0, feed.RX_DROP,
-                                      LERR['DISABLED'], t))
-
-    # REGISTER ACCESSES: refused ones, a strobed write, and a read in its write's cycle
-    at = live_at + 300
-    sc.at(at, 'WE', '%x' % feed.REG['ID'], '0')
-    sc.at(at, 'RE', '3000')
-    sc.at(at, 'WS', '%x' % feed.REG['STALE_DIST'], '12340000', '1')
-    sc.read(at, 'STALE_DIST', feed.REG_RESET['STALE_DIST'])
-    pacing = timers['REQ_PACING']
-    sc.at(at, 'WRSAME', '%x' % feed.REG['REQ_PACING'], '%x' % pacing, '%x' % pacing)
+    disabled_frames(sc, rng, lines, disabled_ch, disabled_key, 3, live_at + 3000, end - 3000)
+    register_accesses(sc, live_at + 300, timers['REQ_PACING'])
     if sc.clear:
         sc.at(after + 300, 'RE', '%x' % feed.key_slot_reg(key_ch))
         sc.at(end + 500, 'WE', '%x' % feed.REG['KEY_CMD'], '2')
@@ -777,26 +782,9 @@ def t_random_long(sc, packets=LONG_PACKETS):
             if frames and max(fr.not_before for fr in frames) < f - 300:
                 sc.at(0, 'NODELIVER', flush_ch, pkt.seq, len(frames))
 
-    # frames of a channel that has flows but is not enabled
-    for _ in range(rng.randint(3, 8)):
-        t = rng.randint(first_event, tail_at)
-        pkt = feed.Packet(disabled_ch, rng.randint(1, 1 << 40), disabled_key.epoch,
-                          feed.random_msgs(rng, rng.randint(10, 200)), 0)
-        pkt.payload = sc.seal(pkt, disabled_key)
-        name = rng.choice('ab')
-        data = feed.build_frame(pkt.payload, feed.group_ip(name, disabled_ch),
-                                feed.group_port(name, disabled_ch), vlan=lines[name].vlan)
-        sc.add_frame(name, feed.Frame(data, disabled_ch, pkt.seq, 0, feed.RX_DROP,
-                                      LERR['DISABLED'], t))
-
-    # REGISTER ACCESSES: refused ones, a strobed write, and a read in its write's cycle
-    at = live_at + 300
-    sc.at(at, 'WE', '%x' % feed.REG['ID'], '0')
-    sc.at(at, 'RE', '3000')
-    sc.at(at, 'WS', '%x' % feed.REG['STALE_DIST'], '12340000', '1')
-    sc.read(at, 'STALE_DIST', feed.REG_RESET['STALE_DIST'])
-    pacing = timers['REQ_PACING']
-    sc.at(at, 'WRSAME', '%x' % feed.REG['REQ_PACING'], '%x' % pacing, '%x' % pacing)
+    disabled_frames(sc, rng, lines, disabled_ch, disabled_key, rng.randint(3, 8), first_event,
+                    tail_at)
+    register_accesses(sc, live_at + 300, timers['REQ_PACING'])
     key_ch = key_chs[0]
     last_commit = switches[key_ch][-1]
     if clear:
