@@ -469,7 +469,7 @@ declaration is reported within 440 cycles: it counts in ``LOST``, sets
 behind the channel's earlier records. The gap table reports declarations and
 evictions one at a time, so a declaration with ``n`` reports or evictions issued
 ahead of it is reported within ``(n + 1) * 440`` cycles. These figures count only
-cycles in which fewer than 177 loss and reset markers of all channels wait to leave
+cycles in which fewer than 153 loss and reset markers of all channels wait to leave
 the block. A gap also ends early when the table or the reorder buffer runs out, as
 below.
 

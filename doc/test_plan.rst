@@ -61,7 +61,7 @@ cycles when ``n`` reports or evictions were issued ahead of it. The model counts
 as ahead every other declaration of the same life of the block that was due no
 later than this one (plus the 64-cycle verdict margin), or that a session reset
 declared early, and that lies within the reporting span reached so far. It
-assumes fewer than 177 markers wait to leave the block, which holds in every test.
+assumes fewer than 153 markers wait to leave the block, which holds in every test.
 
 The report queues the marker behind the channel's earlier records, and the
 marker then shares the message port with every other channel. From the later of

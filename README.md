@@ -45,10 +45,11 @@ Two builds ship with the same ports. `bfh_top_enc` is the encrypted build.
 | `dv/top/`, `dv/gen/` | top-level testbench, reference model and frame generator |
 | `dv/gates/` | gate-level testbench of the reset check and the netlist file lists |
 | `dv/mutants/` | mutant table, its draw and its runner |
+| `dv/tests/cases/` | stimulus kept from long random runs after shrinking |
 | `model/` | Murphi protocol models |
-| `formal/` | formal proofs of the sequencing core |
+| `formal/` | formal proofs of the sequencing core and the gap manager |
 | `syn/` | synthesis constraints |
-| `syn/layout/` | layout config, layout tops of the reduced and stage runs, and the report check |
+| `syn/layout/` | layout config, layout tops of the reduced and stage runs, the macro placement step and the report check |
 | `tools/` | tool commands of the flow |
 
 ## Running
@@ -96,7 +97,9 @@ Built and tested at the top level on both builds, except the items marked as
 encrypted build only:
 
 - Ethernet with an optional VLAN tag, IPv4 and UDP checks, 64-entry flow lookup,
-  runt, truncation and MAC error handling with padding of announced packets
+  runt, truncation and MAC error handling with padding of announced packets, and
+  frames on the reply port that are not replies dropped and counted in
+  `NOT_REPLY`
 - AES-128 and AES-256 GCM at one block per cycle per line, four-lane GHASH, key
   store with two slots per channel, background key load, commit and retire
   (encrypted build only)
@@ -130,7 +133,7 @@ design. Each row names the make target that measured it.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | throughput | both lines at 25 Gb/s of back-to-back 128-byte frames while replies arrive at 5 Gb/s, nothing dropped | 24.88 and 24.84 Gb/s on lines A and B, 4.70 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput` |
-| latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 811 in-order packets (21 with seed 3, 22 with a 100-cycle server delay, 21 with a 40 us server delay); 14 to 21 over 78 in-order packets with short packets right behind 1400-byte packets of another channel | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short`, `make top-throughput_round_trip`, `make top-latency_mixed` |
+| latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 811 in-order packets (21 with seed 3, 23 with a 100-cycle server delay, 21 with a 40 us server delay); 14 to 21 over 78 in-order packets with short packets right behind 1400-byte packets of another channel, 14 to 22 over 97 with two packets of one channel ahead of them | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short`, `make top-throughput_round_trip`, `make top-latency_mixed`, `make top-latency_streams` |
 | peer fill | within 8 cycles of the fill's verdict | 3 to 4 cycles by the port-side method of the specification, 5 while another channel drains a 40 us backlog, 2 right after another channel released 400 packets | `make top-throughput`, `make top-timing`, `make top-drain_backlog`, `make top-drain_queue` |
 | retransmission request | within 32 cycles of the wait timer expiring | at most 23 cycles, counted from the last input beat of the gap-opening copy plus the peer wait, so the verdict latency is included | `make top-timing` |
 | reorder storage | packets above a gap held for a 40 us round trip at full line rate without stalling other channels | one channel at 15 of 16 line slots with a 40 us server delay: backlog peak 865 of 2048 cells, other channels' latency 16 to 21 cycles, no MAC FIFO overflow | `make top-drain_backlog` |
@@ -148,7 +151,7 @@ they carry no tag:
 | target | measured | make target |
 |---|---|---|
 | throughput | 24.84 and 24.86 Gb/s on lines A and B, 4.69 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput_clear` |
-| latency | minimum 10, maximum 13 over 814 in-order packets (13 with a 100-cycle server delay, 14 with a 40 us server delay); 9 to 11 over 78 in-order packets with short packets right behind 1400-byte packets of another channel | `make top-throughput_clear`, `make top-throughput_short_clear`, `make top-throughput_round_trip_clear`, `make top-latency_mixed_clear` |
+| latency | minimum 10, maximum 13 over 814 in-order packets (13 with a 100-cycle server delay, 14 with a 40 us server delay); 9 to 11 over 78 in-order packets with short packets right behind 1400-byte packets of another channel, 9 to 12 over 97 with two packets of one channel ahead of them | `make top-throughput_clear`, `make top-throughput_short_clear`, `make top-throughput_round_trip_clear`, `make top-latency_mixed_clear`, `make top-latency_streams_clear` |
 | peer fill | 3 cycles, 3 while another channel drains a 40 us backlog, 1 right after another channel released 400 packets | `make top-timing_clear`, `make top-drain_backlog_clear`, `make top-drain_queue_clear` |
 | retransmission request | at most 13 cycles | `make top-throughput_clear`, `make top-timing_clear` |
 | reorder storage | 40 us server delay with texts of two cells: backlog peak 1730 of 2048 cells, other channels' latency 10 to 13 cycles, no MAC FIFO overflow | `make top-drain_backlog_clear` |
@@ -164,7 +167,7 @@ Further top-level figures:
 | latency of another channel with the reorder buffer full | 13 to 21 cycles over 238 packets | `make top-reorder_full` |
 | loss declaration for retry limits 0, 1, 3 and 5 | 440, 830, 1280 and 1990 cycles after the last input beat above the gap, against 400, 800, 1250 and 1960 cycles of programmed bound | `make top-loss_bound` |
 | request pacing under request-port backpressure, `REQ_PACING` 150 | at least 152 cycles between first beats taken | `make top-req_pacing` |
-| latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 90 cycles (87 on the clear build), and 13 to 18 net of the messages the limit does not count (9 to 14), over 117 of 156 in-order packets | `make top-latency_message`, `make top-latency_message_clear` |
+| latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (90 on the clear build), and 13 to 14 net of the messages the limit does not count (9 to 10), over 117 of 156 in-order packets | `make top-latency_message`, `make top-latency_message_clear` |
 
 Unit figures:
 
@@ -185,28 +188,50 @@ Unit figures:
 
 ## Synthesis
 
-Synthesis at the ASAP7 slow corner and 333 MHz, with the RAMs as macros (`make
-synth`, outside CI), on the committed design. The estimate is the layout-aware
-slack and the static figure is the slack before repair, both in ps. Each unit runs
-alone with the port delays of `syn/bfh.sdc`.
+Synthesis at the ASAP7 slow corner, with the RAMs as macros (`make synth`,
+outside CI). Synthesis does not build for the clock. It frees the period at a
+fixed price of period against area, so that a netlist does not depend on how
+much room the clock leaves (`tools/README.rst`). The estimate is 3000 ps less the
+period that the layout-aware estimate reaches (given in brackets), which is its
+worst slack at 333 MHz because the port delays are fixed times. The static
+figure is the slack at 333 MHz of the netlist as written, with ideal clocks and
+before repair. Each unit runs alone with the port delays of `syn/bfh.sdc`.
+Figures are in ps.
 
-| run | cells | registers | macros | estimate | static |
+| run | cells | registers | macros | estimate (period) | static |
 |---|---|---|---|---|---|
-| `bfh_top_enc` | 862,671 | 134,064 | 88 | +17.5 | +40.9 |
-| `bfh_rx_parse` | 11,080 | 1,386 | 0 | +551.4 | +742.3 |
-| `bfh_key_store` | 25,403 | 5,252 | 10 | +664.6 | +504.0 |
-| `bfh_aes_ctr` | 127,938 | 8,203 | 0 | +581.5 | +294.2 |
-| `bfh_ghash` | 42,324 | 3,308 | 0 | +527.7 | +543.3 |
-| `bfh_verdict_buf` | 32,775 | 6,940 | 10 | +105.6 | +142.7 |
-| `bfh_seq_arb` | 62,592 | 13,998 | 0 | +28.8 | +54.1 |
-| `bfh_gap_mgr` | 97,091 | 16,015 | 0 | +143.5 | +172.7 |
-| `bfh_retx_if` | 16,974 | 3,895 | 0 | +449.9 | +245.7 |
-| `bfh_reorder` | 85,136 | 19,981 | 58 | +61.3 | +148.7 |
-| `bfh_deliver` | 77,612 | 17,250 | 0 | +94.5 | +300.7 |
-| `bfh_csr` | 87,151 | 20,992 | 0 | +345.6 | +419.9 |
+| `bfh_top_enc` | 861,421 | 138,453 | 91 | +1338.7 (1661.3) | +1140.2 |
+| `bfh_rx_parse` | 11,031 | 1,386 | 0 | +1677.7 (1322.3) | +1689.2 |
+| `bfh_key_store` | 26,712 | 5,252 | 10 | +1740.7 (1259.3) | +1432.8 |
+| `bfh_aes_ctr` | 127,732 | 8,203 | 0 | +1910.2 (1089.8) | +1808.3 |
+| `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
+| `bfh_verdict_buf` | 31,683 | 6,940 | 10 | +1035.8 (1964.2) | +909.8 |
+| `bfh_seq_arb` | 58,061 | 14,022 | 0 | +1288.1 (1711.9) | +1229.5 |
+| `bfh_gap_mgr` | 94,469 | 16,015 | 0 | +1302.0 (1698.0) | +1001.1 |
+| `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
+| `bfh_deliver` | 79,631 | 17,244 | 0 | +1812.4 (1187.6) | +1654.1 |
+| `bfh_retx_if` | 16,355 | 3,896 | 0 | +1457.8 (1542.2) | +1425.4 |
+| `bfh_csr` | 71,652 | 20,992 | 0 | +1615.0 (1385.0) | +1455.2 |
 
-The full top met 333 MHz in the last run, and its figure moves between runs (see
-Known issues). Each unit meets alone, with at least 25 ps in both figures.
+The rows of `bfh_rx_parse`, `bfh_verdict_buf`, `bfh_reorder`, `bfh_deliver`
+and the full top come from `make synth-NAME` on the committed design. The other
+rows come from one `make -j2 synth` of the design before the release streams,
+the lead lane and the parser's credit wait, whose RTL of those units is the
+committed one, except for one line of `bfh_seq_decide` that now passes a
+store's cell count to the reorder. Each run meets 333 MHz with at least 25 ps
+in both figures.
+
+The full top meets 333 MHz in both figures, with no failing endpoint (`make
+synth-bfh_top_enc`, 871 s on a loaded machine). On the design before the
+release streams its estimated period was set by the path from `rst_ni` to
+`s_axil_arready_o`, which has 600 ps of port delay at each end.
+
+Under the former settings, which built for the SDC's clock, the design before
+the release streams gave +0.9 ps (estimate) and -21.6 ps (static, one
+endpoint) on the full top, and an equivalent rewrite of one always block of
+the reorder drain moved the reorder's static slack from +148.7 to -18.3 ps.
+With the present settings the two forms gave static slacks of +1568.1 and
++1494.2 ps and estimated periods of 1263.8 and 1257.6 ps.
 
 ## Place and route
 
@@ -218,6 +243,16 @@ fails a run on a missing report or figure, an unrouted net, an open, a router DR
 violation or negative setup or hold slack, and every run ends with the
 equivalence check of its routed netlist against the RTL.
 
+The port delays of `syn/bfh.sdc` refer to a virtual clock of the neighbouring
+units' registers. From the floorplan on, the layout gives that clock the clock
+tree's arrival at the registers as its source latency (the soonest arrival as
+the early value), so a port's hold check is that of a path between registers on
+one tree, and the report check fails a run where it did not. The layouts read
+the platform's own macro abstracts. After macro placement every macro moves by
+at most 24 nm so that no M5 track runs through its column of M4 pins
+(`syn/layout/macro_pins.tcl`), the macros keep a 20 um halo, and the reduced
+reorder is laid out at 25 % utilization so that its macros keep their halos.
+
 Units under 40,000 cells are laid out whole, and so are `bfh_ghash`, just above
 the limit, and `bfh_deliver` with its nine splitters. `bfh_seq_arb`,
 `bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are laid out at the reduced sizes of
@@ -226,46 +261,58 @@ the limit, and `bfh_deliver` with its nine splitters. `bfh_seq_arb`,
 
 | unit | laid out | cells, synthesized / routed | macros | setup WC / BC | hold WC / BC | DRC | unrouted | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| `bfh_rx_parse` | whole | 11,138 / 16,034 | 0 | +1447.3 / +1698.0 | +43.5 / +29.3 | 0 | 0 | proved |
-| `bfh_key_store` | whole | 25,403 / 33,835 | 10 | +726.5 / +1602.7 | +56.9 / +32.9 | 0 | 0 | proved |
-| `bfh_verdict_buf` | whole | 32,775 / 39,695 | 10 | +644.4 / +1238.3 | +40.6 / +30.1 | 0 | 0 | proved |
-| `bfh_retx_if` | whole | 16,974 / 19,610 | 0 | +1057.6 / +1521.5 | +29.2 / +39.2 | 0 | 0 | proved |
-| `bfh_deliver` | whole | 77,612 / 104,437 | 0 | +1065.4 / +1903.9 | +28.9 / +26.3 | 0 | 0 | proved |
-| `bfh_ghash` | whole | 42,324 / 48,230 | 0 | +1710.0 / +2101.9 | +25.9 / +27.8 | 0 | 0 | proved |
-| `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 8,199 / 9,137 | 0 | +502.1 / +1490.8 | +55.8 / +41.3 | 0 | 0 | proved |
-| `bfh_seq_arb` | reduced: 8 channels | 24,797 / 29,009 | 0 | +585.0 / +1333.9 | +52.4 / +30.2 | 0 | 0 | proved |
-| `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 24,883 / 28,512 | 0 | +770.6 / +1378.4 | +58.4 / +30.7 | 0 | 0 | proved |
-| `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 36,916 / 65,580 | 31 | +821.6 / +1544.8 | +74.3 / +22.4 | 0 | 0 | proved |
-| `bfh_csr` | reduced: 8 channels, 16 flow entries | 31,727 / 37,922 | 0 | +868.8 / +1573.0 | +59.5 / +32.9 | 0 | 0 | proved |
+| `bfh_rx_parse` | whole | 10,996 / 15,717 | 0 | +1638.0 / +1688.9 | +35.3 / +31.2 | 0 | 0 | proved |
+| `bfh_key_store` | whole | 26,712 / 33,716 | 10 | +1659.0 / +1933.3 | +56.9 / +4.5 | 0 | 0 | proved |
+| `bfh_verdict_buf` | whole | 31,683 / 36,973 | 10 | +953.1 / +1324.7 | +52.5 / +14.6 | 6 (fails) | 0 | proved |
+| `bfh_retx_if` | whole | 16,355 / 18,396 | 0 | +1388.7 / +1563.0 | +45.1 / +36.6 | 0 | 0 | proved |
+| `bfh_deliver` | whole | 79,631 / 89,108 | 0 | +1637.1 / +1943.8 | +19.3 / +13.6 | 0 | 0 | proved |
+| `bfh_ghash` | whole | 41,453 / 45,389 | 0 | +1755.1 / +1994.9 | +41.4 / +24.6 | 0 | 0 | proved |
+| `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 9,225 / 10,051 | 0 | +1645.9 / +2000.5 | +40.2 / +35.0 | 0 | 0 | proved |
+| `bfh_seq_arb` | reduced: 8 channels | 26,115 / 29,450 | 0 | +1148.0 / +1443.9 | +48.0 / +24.7 | 0 | 0 | proved |
+| `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 25,231 / 28,313 | 0 | +1247.1 / +1476.7 | +53.9 / +28.9 | 0 | 0 | proved |
+| `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 37,707 / 59,541 before the lead lane; with it the run fails | 31 | +1073.9 / +1548.4 before the lead lane | +15.0 / +21.6 before the lead lane | 18 (fails) | 0 | proved before the lead lane |
+| `bfh_csr` | reduced: 8 channels, 16 flow entries | 28,922 / 34,287 | 0 | +1552.3 / +1630.0 | +58.7 / +25.4 | 0 | 0 | proved |
 
-All rows come from one `make -j2 pnr` on the committed design, which took 16
-minutes, except those of `bfh_verdict_buf` and `bfh_deliver`, which come from
-`make pnr-bfh_verdict_buf` and `make pnr-bfh_deliver` on the design with three
-release streams per line.
+The rows of `bfh_verdict_buf`, `bfh_deliver` and `bfh_reorder` come from
+`make pnr-bfh_verdict_buf`, `make pnr-bfh_deliver` and `make pnr-bfh_reorder`
+on the committed design. Two of them fail on router DRC at the pins of the
+`fakeregfile_128x64` macros, next to their power stripes on M4: the verdict
+buffer with 6 violations (4 spacing, 2 end of line) at one macro of its text
+RAM, and the reduced reorder with 18 (9 spacing, 6 end of line, 2 end-of-line
+keep-out, 1 short), mostly at the run RAM of its drain, after which the flow
+stops before its final report. The reorder's other figures in the table, and
+all other rows, come from one `make -j3 pnr` of the design before the release
+streams, the lead lane and the parser's credit wait, which passed all 11 runs
+with their equivalence checks in about 30 minutes on a loaded machine. The RTL
+of those other units is the committed one, except for the parser's credit wait
+in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 ## Verification
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 53 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; four known failures | `make test` |
-| top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; five known failures | `make test` |
-| long mode of the random test, seeds 1 to 20 on both builds | 6 of 40 runs pass, see Long random runs | `make random-long SEEDS="..."` |
-| long mode alone in the coverage build, seed 1 on both builds | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
-| line coverage of rtl/ under Verilator, both builds | 99.7 % (3816 of 3829 lines) | `make coverage` |
-| branch coverage of rtl/ under Verilator, both builds | 98.9 % (1205 of 1218 branches) | `make coverage` |
+| top-level tests, encrypted build | 53 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; two known failures | `make test` |
+| top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; two known failures | `make test` |
+| long mode of the random test, seeds 1 to 20 on both builds, on the design before the release streams | 6 of 40 runs pass, see Long random runs | `make random-long SEEDS="..."` |
+| long mode on seed 1, encrypted build | 22,263 packets delivered, PASS | `make top-random_long.1` |
+| long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
+| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.7 % (4233 of 4246 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator, both builds | 98.9 % (1341 of 1356 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
-| protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all | `make model` |
+| protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all, not run again since the release streams and the lead lane | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
-| formal, gap declared lost within its bound | bounded, depth 14 (age limits up to 11 cycles) | `make formal` |
+| formal, gap manager's table: neighbour links, chain order and first flags per channel, entry counts, free offers | proved, unbounded (k-induction, 9 to 17 s) | `make formal` |
+| formal, gap filled or declared lost within 2L + 3 cycles once P + I (2^L - 1) time units have passed since it opened (L the largest `RETRY_LIMIT` seen), registers free and changing, `PEER_WAIT` and `RETRY_INTERVAL` times 2^`RETRY_LIMIT` below 2^29 units | proved, unbounded (k-induction, four tasks of 14 s to 2.9 minutes, and a lemma of 10 s) | `make formal` |
+| formal, LOST event of a declared gap taken within 4 (W + 3) cycles with marker room, W the core's event wait | fails, counterexample at step 32 with W = 3 (known failure, 33 s) | `make formal-known` |
 | formal, invariants of the source select's pipeline model | proved, unbounded (k-induction) | `make formal` |
 | formal, a ripe low-priority source left untaken in at most two cycles in which it could be granted | proved, unbounded | `make formal` |
 | formal, low-priority source granted within A + 6E + 30 cycles with one gap entry (52 cycles), each source alone, the flush and the exhaustion request once for each channel they hold | proved, unbounded (abc pdr, 1.3 to 6.7 minutes a task) | `make formal` |
 | formal, the same bound at the formal size of four gap entries (70 cycles) | undecided, abc pdr without a result after 40 minutes | not run by a target |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
-| gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 153 s | `make synth-bfh_top_enc`, `make gates-top` |
-| reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 30 s | `make gates-reset` |
+| gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 230 s, on the netlist of the design before the release streams | `make synth-bfh_top_enc`, `make gates-top` |
+| reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 16 s, on the same netlist | `make gates-reset` |
 
 The random top-level test turns on every line, server, host, key and reset
 impairment at once, with its parameters drawn from the seed. `make test` runs
@@ -345,96 +392,71 @@ changes have left the table, and new draws added rows in their place. A row whos
 line moved verbatim to another file follows it there.
 
 The last full run (`make mutants` in `.ci/run`) gave 22 killed, 6 proved
-equivalent and 2 waived (rows 13 and 32, each with its reason in the table). Row
-26 changes a reset value and is proved equivalent from reset by an sby miter of
-both trees. Rows 7 and 27 are proved on their unit with its unchanged submodules
-boxed, row 7 at the two-channel size. The top-level test `verdict_fill` kills row
-36. Row 23 left the table when the splitter's input register removed its line,
-and row 37 was drawn in its place. The gap manager's unit test does not catch row
-37, so the row names the top-level test `gap_table`, which does.
+equivalent and 2 waived (rows 13 and 32, each with its reason in the table). Row 26 changes a reset value and is proved equivalent from reset by an
+sby miter of both trees. Rows 7 and 27 are proved on their unit with its
+unchanged submodules boxed, row 7 at the two-channel size, and row 18 on the
+splitter with its skid buffer. The top-level test `verdict_fill` kills row 36,
+and `gap_table` kills row 37, which the gap manager's unit test does not. Row
+23 left the table when the splitter's input register removed its line, and row
+37 was drawn in its place. Rows 9 and 20 left it when the release streams
+removed their lines, and rows 38 and 39 were drawn in their place.
 
 ## Release
 
-This is release 1.0 of Balsam-FH. For it we ran on the committed design:
+Release 1.0 of Balsam-FH passed `.ci/run` on a clean clone, `make model`,
+`make synth`, `make pnr` with all 11 layout runs and their equivalence checks,
+and `make gates` on the synthesized full top.
+
+Since release 1.0 the design has gained three release streams per line beside
+a store engine in each verdict buffer, dispositions taken in any order, the
+first-message order of deliver, the drain's lead lane, the parser's credit wait
+before a frame's end, the reply port's `NOT_REPLY` rule and counter, the clear
+build's runt rule, the reorder's low-water count of unreserved cells, the
+unbounded proofs of the gap manager, the long mode of the random test, and
+synthesis and layout settings that time the RTL rather than the area recovery
+of a loose clock. For this state we ran on the committed design:
 
 - `.ci/run` on a clean clone with an empty HOME, which ran `make lint test elab
-  coverage formal mutants` and passed all six targets in 27 minutes
-- `make model`, four models with no error
-- `make synth` for the full top and every unit (section Synthesis)
-- `make pnr`, all 11 layout runs passing with their equivalence checks
-  (section Place and route)
-- `make gates` on the synthesized full top, passing the `timing` test and the
-  reset check
+  coverage formal mutants` and passed all six targets in 18 minutes
+- `make synth-bfh_top_enc` and `make synth-NAME` of the four changed units
+  (section Synthesis)
+- `make pnr-NAME` of the verdict buffer, deliver and the reduced reorder, of
+  which two fail on router DRC (section Place and route)
+
+`make model`, `make gates` and the layouts of the other units ran on the design
+before the release streams.
 
 The missed targets and the proofs not decided are listed below.
 
 ## Known issues
 
-None of these is a data corruption or a hang, as far as traced. Some
-failures of the long runs, below, are not traced yet.
+None of the issues traced so far is a data corruption or a hang. Some failures
+of the long random runs, below, are not traced yet.
 
-- The requirements name the message in progress at the output as the latency
-  target's only condition. The specification's Targets add two: first messages
-  of other packets, lead lane messages and the two due turns that were ready
-  before the packet's first message leave ahead of it, at most one from each
-  other source, which no design with one output avoids when two first messages
-  are ready together; and the target holds only while at most two packets of
-  other channels of the packet's line are still leaving, because a line has
-  three release streams and a packet is not interrupted.
-- The peer-fill row of the specification does not yet allow for first messages
-  that were ready before the fill's own (design review V3).
-- The long mode of the random test fails on most seeds (section Long random
-  runs). Its seed in `make test`, `random_long.1`, passed on the design before
-  the release streams were merged and fails on the current one with four or
-  five winner inversions of 13 to 49 cycles, so it is listed as a known
-  failure.
-  The failures of the long runs and their directed tests:
-  - A packet's later copy wins over the other line's copy that was verified
-    first, by 14 to 2267 cycles, on both builds. It was seen when an output
-    stall or a congested line holds one copy back. The shrunk stimulus of
-    clear seed 4 is kept as the stored case `winner_stall_clear`, which fails.
-    Hand-written variants have not reproduced it. The cause named for
-    `random_clear.3` above (a full verdict buffer holding back a taken copy's
-    final text block) fits what the ports show. The bytes are right, but the
-    line field, the arrival time and the `WIN_A` and `WIN_B` counters are those
-    of the wrong copy.
-  - On the clear build a copy that fails for a MAC error is not counted in its
-    channel's `AUTH_FAIL`. `auth_edges_clear` fails with 12 of 24 failing
-    copies counted, and the encrypted build passes it.
-  - A retry that left well after its deadline, behind other requests, asked
-    again for sequences that replies had filled and that had left (seeds 4,
-    12 and 15). The specification does not say whether a waiting request's
-    range is taken at its deadline or when it leaves. `retry_range`, where the
-    retry waits for `REQ_PACING` alone, passes, so no directed test reproduces
-    it.
-  - On the clear build of seed 18, line B's `tready` stayed low 9 cycles after
-    a truncated frame, against the bound of 4 for its missing blocks.
-  - Not yet traced, and possibly faults of the model: gaps declared lost
-    although a good copy came 56 to 578 cycles after they could open, the
-    latest from the server (seeds 8 and 14), which may be declarations at
-    `LOW_WATER` that the model's port-side bound missed; a loss marker 65 free
-    output cycles after its report was due, against the model's own allowance
-    of 64 (seeds 14 and 17); `WIN_A` + `WIN_B` + `WIN_R` of one channel one
-    above its deliveries (clear seed 4); and good copies neither delivered nor
-    lost on the flush channel of encrypted seed 19, after the model fault
-    noted under Long random runs.
-- The model's allowance for a full reorder buffer rests on a bound of the
-  buffer's use counted from the ports, which missed a full buffer once, and on
-  polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies and losses
-  in the spans it allows are checked more loosely (test plan, Long mode).
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
-  released), and the latency and peer-fill targets do not hold then. The
-  specification's Targets state this condition. The `release_overlap` and
+  released), and a verdict whose channel is releasing holds its line. The
+  latency and peer-fill targets do not hold then, and the specification's
+  Targets state this condition. The `release_overlap` and
   `release_overlap_clear` top-level tests measure it and fail: a peer fill 40
-  cycles beyond the in-order latency of its length while two channels release
-  21 loss markers each, a latency of 59 cycles behind a session reset whose new
-  session runs on both lines in the same cycles, and a heartbeat fill 13 cycles
-  late while both drain lanes are busy (41, 48 and 15 on the clear build). All
-  are net of the messages the limits do not count (section Latency and peer
-  fill of the test plan).
-- The peer-fill target is met for a fill of a channel whose earlier records had
-  left the output. The specification's Targets give the conditions.
+  cycles late while two channels release 21 loss markers each, and a latency of
+  58 cycles behind a session reset whose new session runs on both lines in the
+  same cycles (41 and 47 on the clear build), net of the messages the limits do
+  not count. A change of the sequencing core that parks such verdicts and
+  gives waiting verdicts turns between follow-up steps passes both tests, but
+  it makes `failover_clear` fail its check of the winning line (line B's
+  verdicts reach the core about 20 cycles late while the park is full and the
+  host holds the output), so it is not in this design.
+- The requirements name the message in progress at the output as the latency
+  target's only condition. The specification's Targets add two: first messages
+  of other packets, lead lane messages and the due turns that were ready before
+  the packet's first message leave ahead of it, at most one from each other
+  source, which no design with one output avoids when two first messages are
+  ready together; and the target holds only while at most two packets of other
+  channels of the packet's line are still leaving, because a line has three
+  release streams and a packet is not interrupted. The peer-fill row takes the
+  same allowance. `latency_message` leaves out 39 of its 156 in-order packets
+  for the second condition.
 - The peer-fill target can be missed by a zero-message fill whose released
   record finds the lead lane and the empty short and long lanes taken. It then
   waits for the first packets of the records of other channels that entered the
@@ -442,33 +464,67 @@ failures of the long runs, below, are not traced yet.
   earlier records. A record that starts in the short or long lane waits at the
   output for those lanes' turn, which falls due after two line messages. No
   test measures these cases.
+- A LOST event of the gap manager goes to the lowest entry with a loss
+  pending, so a higher entry's report can wait through repeated losses of lower
+  entries without bound. The proof `gap-report` (`make formal-known`) finds it
+  at step 32 with gaps that are declared lost within a few cycles (`PEER_WAIT`
+  and `RETRY_LIMIT` near 0). No top-level test has shown it.
+- On the clear build a copy that fails for a MAC error is not counted in its
+  channel's `AUTH_FAIL`. `auth_edges_clear` fails with 12 of 24 failing copies
+  counted, and the encrypted build passes `auth_edges`.
+- The long mode of the random test ran on 20 seeds of each build only on the
+  design before the release streams, the lead lane and the parser's credit wait
+  (section Long random runs), where 6 of 40 runs passed. Most failures were
+  winner inversions, which the parser's credit wait addresses: `random_long.1`,
+  `random_clear.3` and the stored case `winner_stall_clear` fail on the earlier
+  design and pass on this one. The other failures of those runs, not re-run on
+  this design:
+  - A retry that left well after its deadline, behind other requests, asked
+    again for sequences that replies had filled and that had left (seeds 4,
+    12 and 15). The specification does not say whether a waiting request's
+    range is taken at its deadline or when it leaves. `retry_range`, where the
+    retry waits for `REQ_PACING` alone, passes.
+  - On the clear build of seed 18, line B's `tready` stayed low 9 cycles after
+    a truncated frame, against the bound of 4 for its missing blocks.
+  - Not yet traced, and possibly faults of the model: gaps declared lost
+    although a good copy came 56 to 578 cycles after they could open (seeds 8
+    and 14), a loss marker 65 free output cycles after its report was due
+    against the model's own allowance of 64 (seeds 14 and 17), `WIN_A` +
+    `WIN_B` + `WIN_R` of one channel one above its deliveries (clear seed 4),
+    and good copies neither delivered nor lost on the flush channel of
+    encrypted seed 19.
+- The model's allowance for a full reorder buffer in the long mode rests on a
+  bound of the buffer's use counted from the ports, which missed a full buffer
+  once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
+  and losses in the spans it allows are checked more loosely (test plan, Long
+  mode).
 - A low-priority event of the sequencing core waits at most A + 6E + 30 cycles
   (430 at the shipped size, 70 at the formal size), counting cycles with marker
   room. Assertions check it in every simulation. The proof that a ripe source is
   passed by at most two other ripe sources holds (`make formal`), and the bound
   itself is proved on the source select only with one gap entry (52 cycles,
   `make formal`). At the formal size of four entries abc pdr gave no result after
-  40 minutes on the whole bound or 16 minutes on a single source, and k-induction
-  fails from unreachable states. The proofs have not confirmed the step of the
-  derivation that counts a release of another channel only while two releases
-  interleave: when the marker room flag is clear between its steps, a single
-  release takes every counted cycle.
-- The pipeline rules that the source select proof takes as given, and the gap loss
-  bound, are checked as assertions in the seq_arb unit test only, not in the
-  top-level tests.
-- The proofs of at most once, order and the gap table are bounded at depth 10, and
-  the loss bound at depth 14 for age limits up to 11 cycles. abc pdr and
-  k-induction gave no unbounded result (the induction step fails from unreachable
-  states), and no strengthening invariants were written. The core proofs tie the
-  marker room flag to set.
-- The pipeline model has no lead lane. The hand-off of a run from the lead lane
-  to the long lane and the hold of a channel's cells behind its lead-lane packet
-  are checked by the drain's assertions in every simulation and by the reorder
-  unit test, but by no model.
+  40 minutes on the whole bound or 16 minutes on a single source. The proofs have
+  not confirmed the step of the derivation that counts a release of another
+  channel only while two releases interleave: when the marker room flag is clear
+  between its steps, a single release takes every counted cycle.
+- The pipeline rules that the source select proof takes as given are checked as
+  assertions in the seq_arb unit test only, not in the top-level tests.
+- The proofs of at most once, order and the gap table of the sequencing core are
+  bounded at depth 10, and the core proofs tie the marker room flag to set. The
+  gap manager's own table and its loss bound are proved unbounded, the loss
+  bound only while `PEER_WAIT` and `RETRY_INTERVAL` times 2 to the power
+  `RETRY_LIMIT` stay below 2^29 time units and the time input advances by less
+  than 2^24 units a cycle. `REPLY_TIMEOUT` is not part of these proofs.
+- The pipeline model has no lead lane and releases each verdict buffer's
+  packets in line order on one stream. The lead lane's hand-off to the long
+  lane, the three release streams, the store engine and dispositions in any
+  order are checked by assertions in every simulation and by the unit tests of
+  the reorder and the verdict buffer, but by no model.
 - The pipeline model runs only at cut sizes (three sequences, two cells), where it
   cannot reach review case S1. The seq_arb unit test and `drain_fill` cover S1.
 - The reference model's late loss check assumes that a copy is classified within
-  64 cycles of its last input beat and that fewer than 177 markers wait. It allows
+  64 cycles of its last input beat and that fewer than 153 markers wait. It allows
   a due marker 64 free output cycles, a figure of its own, because the
   specification gives none for the marker's beat.
 - The same-cycle meetings of a flush and a verdict, of lines A and B at the
@@ -477,8 +533,6 @@ failures of the long runs, below, are not traced yet.
   the meeting, the unit tests force the gap timer and counter meetings, and the key
   tests accept either outcome for a copy on an edge that the specification gives
   only as a bound.
-- The coverage run counts both builds' top-level tests on seed 1, but not the
-  random test or further seeds.
 - Some paths run from port to port through a unit by design: the gap manager's
   neighbour read and free-entry pick, the verdict buffer's report in the cycle its
   verdict arrives and its disposition and plaintext bypasses, and `req_ready` of
@@ -489,15 +543,24 @@ failures of the long runs, below, are not traced yet.
   reduced sizes, whose tops clear the unused high bits of channel, gap index and
   cell handle fields. The full top is not laid out, and the equivalence check
   covers the layout runs only.
-- The layouts read copies of the `fakeregfile_128x64` and `fakeram7_2048x39`
-  abstracts with their M4 power stripes moved from 0.048 um to 0.096 um off the
-  pin edge. With the platform's own abstracts the router left 300 to 575 shorts
-  and spacing faults at those pins. Only the router's DRC ran, with no KLayout DRC
-  and no LVS.
-- The reduced layout of `bfh_reorder` grows from 36,916 to 65,580 cells. In an
-  earlier run about 20,000 of the added cells were hold buffers, mostly on port and
-  reset paths, because the SDC's port delays refer to the ideal clock while the
-  clock tree arrives about 256 ps late at the fast corner.
+- `make pnr` fails on the committed design for `bfh_verdict_buf` (6 router DRC
+  violations) and the reduced `bfh_reorder` (18), all at the pins of
+  `fakeregfile_128x64` macros beside their M4 power stripes (section Place and
+  route). Both passed before the release streams and the lead lane added
+  register file macros. The other nine runs have not been repeated on the
+  committed design, and the gate-level runs used the netlist of the design
+  before the release streams.
+- The layouts read the platform's own macro abstracts, with each macro moved by
+  at most 24 nm off the M5 tracks that would run through its pins, a 20 um halo
+  and, for the reduced reorder, 25 % utilization. Only the router's DRC ran,
+  with no KLayout DRC and no LVS. The halo and the utilization were not tried
+  again once the macros were moved.
+- The reduced layout of `bfh_reorder` still grows by more than half in layout,
+  mostly by about 15,600 hold buffers inside the unit, whose clock tree reaches
+  its registers between 273 and 567 ps on a 557 um die.
+- Synthesis frees the period at a fixed price of area, so a figure no longer
+  follows how much room the clock leaves, but the static figure still moves by
+  up to about 190 ps across equivalent RTL forms.
 - The equivalence check takes an x of the RTL as don't care where the reference
   names one (a case without a default, a read past the end of an array, and some
   reorder list state), as synthesis does. The gate-level runs use zero delay, and
