@@ -417,7 +417,9 @@ synthesis and layout settings that time the RTL rather than the area recovery
 of a loose clock. For this state we ran on the committed design:
 
 - `.ci/run` on a clean clone with an empty HOME, which ran `make lint test elab
-  coverage formal mutants` and passed all six targets in 18 minutes
+  coverage formal mutants` and passed all six targets in 18 minutes, on the
+  committed design before a change of the random test's generator that gives
+  byte-identical stimulus
 - `make synth-bfh_top_enc` and `make synth-NAME` of the four changed units
   (section Synthesis)
 - `make pnr-NAME` of the verdict buffer, deliver and the reduced reorder, of
@@ -442,11 +444,12 @@ of the long random runs, below, are not traced yet.
   cycles late while two channels release 21 loss markers each, and a latency of
   58 cycles behind a session reset whose new session runs on both lines in the
   same cycles (41 and 47 on the clear build), net of the messages the limits do
-  not count. A change of the sequencing core that parks such verdicts and
-  gives waiting verdicts turns between follow-up steps passes both tests, but
-  it makes `failover_clear` fail its check of the winning line (line B's
-  verdicts reach the core about 20 cycles late while the park is full and the
-  host holds the output), so it is not in this design.
+  not count. A change of the sequencing core that parks such verdicts, gives
+  waiting verdicts turns between follow-up steps and orders line verdicts by
+  their verification cycle passes every top-level test, both of these
+  included, but its unit test did not build for the coverage run and the
+  sequencing core's proofs did not elaborate with it, so it is not in this
+  design.
 - The requirements name the message in progress at the output as the latency
   target's only condition. The specification's Targets add two: first messages
   of other packets, lead lane messages and the due turns that were ready before
