@@ -206,6 +206,14 @@ step for every later packet. On an early end or a MAC error the parser holds
 disagrees with the IPv4 total length, is refused before its descriptor goes
 out.
 
+A MAC error is judged by where its frame ends. A frame that ends before its
+clear header is complete has no sequence number yet, so the header check drops
+it into ``MAC_ERROR`` alone. A frame that completes its header is announced,
+padded and failed at its TAG like a truncated one, and the copy counts in its
+channel's ``AUTH_FAIL`` on both builds. This matters for the clear build,
+whose heartbeats and texts of up to six bytes (two with a VLAN tag) end in the
+header beat itself.
+
 Counter block k is issued in the cycle that ciphertext block k is accepted, so
 keystream meets ciphertext exactly one AES depth later through a fixed delay
 FIFO, whatever the MAC pacing. J0 is issued at the header. GHASH runs four lane

@@ -308,13 +308,17 @@ sequencing logic. Replies and every frame of the reply port are counted on line 
 
 A frame that meets more than one row counts only in the first.
 
-A frame that passes these checks is announced to the decrypt path. If it then ends
-before the end that its UDP length gives, it is counted ``TRUNCATED``, and if its
-last beat carries a MAC error it is counted ``MAC_ERROR``. Either way the packet
-fails authentication and is handled as a lost copy. While such a frame is padded
-out internally the port's ``tready`` stays low for at most as many cycles as the
-frame had missing 16-byte blocks plus two, and the following frames on that line are
-not affected.
+A frame that passes these checks is announced to the decrypt path, also when it
+ends in the beat that completes its clear header. If it then ends before the end
+that its UDP length gives, it is counted ``TRUNCATED``, and if its last beat carries
+a MAC error it is counted ``MAC_ERROR`` instead. Either way the packet fails
+authentication, counts in its channel's ``AUTH_FAIL`` and is handled as a lost copy.
+The rule is the same on both builds. A MAC error therefore counts in ``AUTH_FAIL``
+whenever its frame completed the clear header and passed the checks above, and only
+in ``MAC_ERROR`` when the frame ended before its clear header was complete (first
+row). While such a frame is padded out internally the port's ``tready`` stays low
+for at most as many cycles as the frame had missing 16-byte blocks plus two, and the
+following frames on that line are not affected.
 
 Authentication
 --------------

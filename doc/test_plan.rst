@@ -1014,7 +1014,8 @@ These top-level tests come from failures of the long runs:
    * - ``auth_edges``, ``auth_edges_clear``
      - copies failing for a MAC error on a heartbeat and on a one-byte text,
        and cut at the end of the clear header or one byte after it, each count
-       once in ``AUTH_FAIL``. The clear build fails it (MAC errors not counted).
+       once in ``AUTH_FAIL``. Both builds pass it. The clear build failed it
+       while the header check dropped a MAC error in the header beat.
    * - ``retry_range``, ``retry_range_clear``
      - a retry held back by ``REQ_PACING`` while replies fill the lower half of
        its gap asks only for the rest. It passes, and does not reproduce the

@@ -33,7 +33,6 @@ TOP_DIR = $(BUILD)/top
 TOP_KNOWN_FAIL :=
 TOP_KNOWN_FAIL += release_overlap
 TOP_KNOWN_FAIL += release_overlap_clear
-TOP_KNOWN_FAIL += auth_edges_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7

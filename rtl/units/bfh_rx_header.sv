@@ -261,11 +261,12 @@ module bfh_rx_header #(
   always_comb begin
     head_err   = 1'b1;
     head_cause = LERR_RUNT;
-    if (in_beat.last && in_beat.user) begin
-      head_cause = LERR_MAC_ERROR;
-    end else if (in_beat.last && (in_bytes < (vlan_q ? ByteCntW'(TextOffsetVlan) :
-                                                       ByteCntW'(TextOffset)))) begin
-      head_cause = LERR_RUNT;
+    // A MAC error drops the frame here only when the frame ends inside the
+    // clear header. A frame that completes its header is announced, and its
+    // MAC error fails the packet like one on any later beat.
+    if (in_beat.last && (in_bytes < (vlan_q ? ByteCntW'(TextOffsetVlan) :
+                                              ByteCntW'(TextOffset)))) begin
+      head_cause = in_beat.user ? LERR_MAC_ERROR : LERR_RUNT;
     end else if (format_err_q || length_mismatch_q) begin
       head_cause = LERR_IP_FORMAT;
     end else if (!csum_ok) begin

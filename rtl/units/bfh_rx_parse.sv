@@ -340,7 +340,7 @@ module bfh_rx_parse #(
         fin_zero_q  <= start_short;
         fin_tag_q   <= 1'b1;
         fin_armed_q <= 1'b1;
-        fin_bad_q   <= start_short;
+        fin_bad_q   <= start_short || in_beat.user;
       end else if (start_go && (hdr_end_beat == HdrBeat)) begin
         fin_text_q  <= hdr_text_blocks;
         fin_zero_q  <= 1'b0;
@@ -488,9 +488,9 @@ module bfh_rx_parse #(
     end else if (head_last_beat && head_err) begin
       err_now   = 1'b1;
       err_cause = head_cause;
-    end else if (head_last_beat && start_short) begin
+    end else if (head_last_beat && in_beat.last && (start_short || in_beat.user)) begin
       err_now   = 1'b1;
-      err_cause = LERR_TRUNCATED;
+      err_cause = in_beat.user ? LERR_MAC_ERROR : LERR_TRUNCATED;
     end else if (body_beat && body_short) begin
       err_now   = 1'b1;
       err_cause = in_beat.user ? LERR_MAC_ERROR : LERR_TRUNCATED;

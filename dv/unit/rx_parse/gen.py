@@ -181,10 +181,8 @@ def reference(setup, frame, enc, merge, line):
     # every frame of the reply MAC counts on line R
     from_reply = merge and frame.src == 1
     fline = LINE_R if reply or from_reply else line
-    if frame.mac_error and beats <= 4:
-        return ("err", LERR_MAC_ERROR, fline)
     if n < text_start:
-        return ("err", LERR_RUNT, fline)
+        return ("err", LERR_MAC_ERROR if frame.mac_error else LERR_RUNT, fline)
     ip0 = 14 + v
     udp0 = ip0 + 20
     dst = struct.unpack(">I", fr[ip0 + 16 : ip0 + 20])[0]

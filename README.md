@@ -472,9 +472,6 @@ of the long random runs, below, are not traced yet.
   entries without bound. The proof `gap-report` (`make formal-known`) finds it
   at step 32 with gaps that are declared lost within a few cycles (`PEER_WAIT`
   and `RETRY_LIMIT` near 0). No top-level test has shown it.
-- On the clear build a copy that fails for a MAC error is not counted in its
-  channel's `AUTH_FAIL`. `auth_edges_clear` fails with 12 of 24 failing copies
-  counted, and the encrypted build passes `auth_edges`.
 - The long mode of the random test ran on 20 seeds of each build only on the
   design before the release streams, the lead lane and the parser's credit wait
   (section Long random runs), where 6 of 40 runs passed. Most failures were
