@@ -419,7 +419,7 @@ module bfh_rx_parse #(
       rec.data = rec_block;
     end else if (fin_tag_go) begin
       rec.kind = BLK_TAG;
-      rec.data = fin_zero_q ? '0 : tag_q;
+      rec.data = (fin_zero_q || (Cfg.Encrypted == 0)) ? '0 : tag_q;
       rec.bad  = fin_bad_q;
     end else if (fin_text_go) begin
       rec.kind = BLK_TEXT;
