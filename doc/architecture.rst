@@ -908,6 +908,16 @@ A line's key read never waits, because the loader writes both copies only in
 cycles when neither line reads, and a line reads at most once every five
 cycles. Every RAM is reached through ``bfh_ram_sp`` or ``bfh_ram_1r1w``.
 
+The parser keeps the five cycles itself (``KeyReadGap``), because the format
+alone does not. A whole encrypted frame is at least five beats, but a frame cut
+in the beat of its clear header has its START in its last beat, and the next
+header can follow four cycles later. That happens when a waiting reply follows
+a cut line B frame, or when a backlog in the MAC FIFO follows a cut frame on
+either line. The parser counts the cycles since its last START and holds the
+next header beat until the gap is out, which costs one cycle after such a
+frame. An assertion at the parser's key request output checks the spacing in
+the unit and top-level tests, and the key store checks it again at its port.
+
 Budgets
 -------
 

@@ -609,7 +609,11 @@ header's epoch, and the key is read once per packet, so a packet always uses one
 consistent key. The key is read when the parser takes the input beat that completes
 the clear header, which is within 8 cycles of that beat's acceptance while the port
 is not held back, and a packet keeps that snapshot to its verdict. While the
-parser holds the port back the read waits with it, so no bound is given then.
+parser holds the port back the read waits with it, so no bound is given then. A
+line reads at most one key every five cycles, and line B counts its replies in
+that. Only a frame that ends in the beat of its clear header (a cut frame) brings
+the next header closer, and the next header beat then waits at the parser for the
+rest of the five cycles.
 
 To load a key, the host writes ``KEY_WORD0`` to ``KEY_WORD7``, ``KEY_SALT`` and
 ``KEY_CTRL`` and then writes 1 (commit) to ``KEY_CMD``. The commit is refused with

@@ -222,6 +222,15 @@ Specification
      - ``truncation``, ``clear``
      - ``c_cnt_truncated``
    * - receive checks
+     - a frame cut in the beat of its clear header, with and without a MAC
+       error, with another frame right behind it on its port and, on line B,
+       with a reply waiting behind a cut line frame and a line frame behind a
+       cut reply: the key requests of a line stay at least five cycles apart
+       (``KeyReadGap``), checked by the harness and by assertions at the
+       parser's output and the key store's port
+     - rx_parse unit test
+     -
+   * - receive checks
      - a whole frame's TAG record leaves at most 6 cycles after the port took
        its last beat, also while the verdict buffer withholds packet or beat
        credits

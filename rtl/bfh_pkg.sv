@@ -148,6 +148,8 @@ package bfh_pkg;
 
   // Key snapshot, valid KeyLatency cycles after its request
   localparam int unsigned KeyLatency = 2;
+  // Cycles between two key requests of one line, at least
+  localparam int unsigned KeyReadGap = 5;
 
   typedef struct packed {
     logic               hit;

@@ -33,7 +33,7 @@ module bfh_key_store #(
   localparam int unsigned Slots = 2;
   localparam int unsigned Entries = Channels * Slots;
   localparam int unsigned AddrW = $clog2(Entries);
-  localparam int unsigned ReadGap = 5;  // cycles between two reads of one line, at least
+  localparam int unsigned ReadGap = KeyReadGap;  // cycles between two reads of one line, at least
   // Key reads of one line path waiting for their verdicts. A read comes at
   // most every ReadGap cycles and its verdict about 20 cycles later.
   localparam int unsigned UseDepth = 8;

@@ -257,6 +257,29 @@ module bfh_rx_parse #(
   assign body_need = (in_beat.last || (text_left_q < BlkCntW'(EndCredits))) ?
       text_left_q : BlkCntW'(EndCredits);
 
+  // START SPACING
+  // A frame that ends in its header beat lets the next START follow four
+  // cycles after its own, but the key store serves each line once in
+  // KeyReadGap cycles, so the next header beat waits out the rest of the gap.
+  // The clear build reads no keys and keeps the four cycles of the format.
+  localparam int unsigned StartGap = (Cfg.Encrypted != 0) ? KeyReadGap : 32'(HdrBeat) + 1;
+  localparam int unsigned StartWaitW = $clog2(StartGap);
+
+  logic [StartWaitW-1:0] start_wait_q;  // cycles until a START may go
+  logic                  start_free;
+
+  assign start_free = (start_wait_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_wait_q <= '0;
+    end else if (start_go) begin
+      start_wait_q <= StartWaitW'(StartGap - 1);
+    end else if (!start_free) begin
+      start_wait_q <= start_wait_q - 1'b1;
+    end
+  end
+
   // READY
   always_comb begin
     unique case (phase_q)
@@ -268,7 +291,7 @@ module bfh_rx_parse #(
           // frame may only start in the cycle that sends it.
           in_ready = (fin_text_q == '0) || ((fin_text_q == BlkCntW'(1)) && fin_text_go);
         end else begin
-          in_ready = (fin_text_q == '0) && !fin_tag_q &&
+          in_ready = (fin_text_q == '0) && !fin_tag_q && start_free &&
               (head_err || ((pkt_credit_q != '0) && (NeedW'(beat_credit_q) >= NeedW'(head_need))));
         end
       end
@@ -552,6 +575,9 @@ module bfh_rx_parse #(
   else $error("bfh_rx_parse: START not two cycles after the key request");
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_go |=> !start_go [* 3])
   else $error("bfh_rx_parse: descriptor register overwritten before use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   key_req_valid_o |=> !key_req_valid_o [* (KeyReadGap - 1)])
+  else $error("bfh_rx_parse: key requests closer than %0d cycles", KeyReadGap);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start_go |-> (fin_text_q == '0) && !fin_tag_q)
   else $error("bfh_rx_parse: START before the previous packet ended");

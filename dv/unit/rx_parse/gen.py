@@ -418,6 +418,22 @@ def pad_frames(setup, enc, rng, seq):
     return out, seq
 
 
+def spacing_frames(setup, enc, rng, seq):
+    """Frames that end in the beat of their clear header, each with a good frame right behind."""
+    out = []
+    for vlan in (False, True):
+        hdr_end = 58 + (4 if vlan else 0)
+        for cut in range(hdr_end, 65):
+            for mac_error in (False, True):
+                seq += 1
+                out.append(good(setup, enc, rng, seq, text_len=rng.choice([0, 1, 4, 6, 40]),
+                                vlan=vlan, cut=cut, mac_error=mac_error))
+                seq += 1
+                out.append(good(setup, enc, rng, seq, text_len=rng.choice([0, 1, 20]),
+                                vlan=rng.random() < 0.5))
+    return out, seq
+
+
 def small_frames(setup, enc, rng, seq):
     """Short texts whose packet can end inside the header beat (clear build)."""
     out = []
@@ -452,6 +468,9 @@ def write_harness(path, rng, enc, merge, line):
 
     frames, seq = small_frames(setup, enc, rng, seq)
     w.section("small", 1, 0, 0, frames)
+
+    frames, seq = spacing_frames(setup, enc, rng, seq)
+    w.section("start_spacing", 0, 0, 0, frames)
 
     # Credit exhaustion: many packets, then many long packets, credits held back
     frames = []
@@ -595,6 +614,31 @@ def write_merge(w, setup, enc, rng, seq):
     seq += 5
     order_frames = [r0, b0, b1, r1, r2, b2, r3, b3]
     w.section("merge_order", 0, 0, 0, order_frames, order=range(len(order_frames)))
+
+    # Frames that end in their header beat, with a frame of the other port
+    # waiting behind them. A line frame wins the boundary when both arrive
+    # together, and a reply that arrives a cycle earlier goes first.
+    frames = []
+    at = 0
+    for k in range(48):
+        vlan = k % 2 == 1
+        cut = rng.randint(58 + (4 if vlan else 0), 64)
+        mac_error = k % 3 == 2
+        tl = rng.choice([0, 1, 6, 40, 200])
+        if k % 4 < 2:
+            seq += 1
+            first = timed(good(setup, enc, rng, seq, text_len=tl, vlan=vlan, cut=cut,
+                               mac_error=mac_error), 0, at)
+            second = timed(reply(rng.randint(0, 28), text_len=rng.choice([0, 1, 20])), 1, at)
+        else:
+            first = timed(reply(rng.randint(0, 28), text_len=tl, vlan=vlan, cut=cut,
+                                mac_error=mac_error), 1, at)
+            seq += 1
+            second = timed(good(setup, enc, rng, seq, text_len=rng.choice([0, 1, 20])), 0,
+                           at + 1)
+        frames += [first, second]
+        at += 40
+    w.section("merge_spacing", 0, 0, 0, frames, order=range(len(frames)))
 
 
 def main():

@@ -239,6 +239,7 @@ module rx_parse_harness #(
   longint    cycle;
   longint    sec_cycle;
   key_seen_t key_seen                                         [$];
+  longint    key_last_cycle;
   int        beats_out;  // TEXT records not yet credited back
   int        pkts_out;
   int        credit_owed_beats;
@@ -268,6 +269,9 @@ module rx_parse_harness #(
       k.req   = key_req;
       key_seen.push_back(k);
       if (Cfg.Encrypted == 0) fail("key request in the clear build");
+      if (cycle - key_last_cycle < longint'(KeyReadGap))
+        fail($sformatf("key request %0d cycles after the one before", cycle - key_last_cycle));
+      key_last_cycle = cycle;
       if (sec_measure != 0 && beat3_cycles.size() != 0) begin
         lat = cycle - beat3_cycles.pop_front();
         if (lat < key_lat_min) key_lat_min = lat;
@@ -458,6 +462,7 @@ module rx_parse_harness #(
     done = 0;
     errors = 0;
     cycle = 0;
+    key_last_cycle = -1000;
     sec_cycle = 0;
     sec_name = "reset";
     sec_measure = 0;
