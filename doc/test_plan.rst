@@ -231,6 +231,15 @@ Specification
      - rx_parse unit test
      -
    * - receive checks
+     - ``tready`` after the last beat of a failing frame (cut or MAC error)
+       stays low at most its missing blocks plus two cycles, while credits come
+       back at once: every cut of a long frame back to back with the next
+       frame, a frame cut early in a long text with a frame cut near its header
+       right behind, cuts in the header beat, and cut frames on both ports of
+       line B
+     - rx_parse unit test
+     -
+   * - receive checks
      - a whole frame's TAG record leaves at most 6 cycles after the port took
        its last beat, also while the verdict buffer withholds packet or beat
        credits

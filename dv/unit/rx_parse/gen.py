@@ -111,6 +111,7 @@ class Frame:
         self.src = src
         self.at = 0
         self.gap = 0
+        self.missing = -1
 
 
 def build(setup, enc, channel, seq, text_len=None, vlan=False, epoch=1, **over):
@@ -241,6 +242,11 @@ def reference(setup, frame, enc, merge, line):
         recs += [("T", None)] * blocks
         recs.append(("G", 1, None))
         cause = LERR_MAC_ERROR if frame.mac_error else LERR_TRUNCATED
+        # blocks of text and tag that the frame did not complete
+        ends = [min(16 * k + 16, text_len) for k in range(blocks)]
+        if enc:
+            ends.append(text_len + 16)
+        frame.missing = sum(1 for e in ends if n - text_start < e)
         return ("rec", recs, (cause, fline))
     for k in range(blocks):
         block = fr[text_start + 16 * k : min(text_start + 16 * k + 16, text_start + text_len)]
@@ -267,6 +273,9 @@ class Writer:
 
     def section(self, name, jitter, credit_mode, measure, frames, order=None):
         self.out.write("SEC %s %d %d %d\n" % (name, jitter, credit_mode, measure))
+        expect_order = order if order is not None else range(len(frames))
+        results = {idx: reference(self.setup, frames[idx], self.enc, self.merge, self.line)
+                   for idx in expect_order}
         ids = []
         for frame in frames:
             fid = self.next_id
@@ -274,7 +283,8 @@ class Writer:
             ids.append(fid)
             data = frame.data
             beats = (len(data) + 15) // 16
-            self.out.write("F %d %d %d %d %d\n" % (fid, frame.src, frame.at, frame.gap, beats))
+            self.out.write("F %d %d %d %d %d %d\n" % (fid, frame.src, frame.at, frame.gap, beats,
+                                                     frame.missing))
             for b in range(beats):
                 chunk = data[16 * b : 16 * b + 16]
                 keep = (1 << len(chunk)) - 1
@@ -282,9 +292,8 @@ class Writer:
                 user = int(last and frame.mac_error)
                 word = int.from_bytes(chunk, "little")
                 self.out.write("B %032x %04x %d %d\n" % (word, keep, last, user))
-        expect_order = order if order is not None else range(len(frames))
         for idx in expect_order:
-            kind, *rest = reference(self.setup, frames[idx], self.enc, self.merge, self.line)
+            kind, *rest = results[idx]
             if kind == "err":
                 cause, err_line = rest
                 self.out.write("XE %d %d\n" % (cause, err_line))
@@ -434,6 +443,23 @@ def spacing_frames(setup, enc, rng, seq):
     return out, seq
 
 
+def pair_frames(setup, enc, rng, seq):
+    """A frame cut early in a long text, with a frame cut near its header right behind."""
+    out = []
+    for k in range(24):
+        vlan = k % 2 == 1
+        hdr_end = 58 + (4 if vlan else 0)
+        seq += 1
+        out.append(good(setup, enc, rng, seq, text_len=rng.choice([300, 800, 1440]), vlan=vlan,
+                        cut=rng.randint(hdr_end, 200), mac_error=k % 5 == 4))
+        seq += 1
+        out.append(good(setup, enc, rng, seq, text_len=rng.choice([0, 6, 40, 100]),
+                        vlan=rng.random() < 0.5, cut=rng.randint(hdr_end + 4, 90)))
+        seq += 1
+        out.append(good(setup, enc, rng, seq, text_len=rng.choice([0, 20, 64])))
+    return out, seq
+
+
 def small_frames(setup, enc, rng, seq):
     """Short texts whose packet can end inside the header beat (clear build)."""
     out = []
@@ -463,6 +489,11 @@ def write_harness(path, rng, enc, merge, line):
     frames, seq = trunc_frames(setup, enc, rng, seq)
     w.section("truncation", 1, 1, 0, frames)
 
+    # The same cuts back to back with every credit returned at once, where
+    # the padding bound holds at the port
+    frames, seq = trunc_frames(setup, enc, rng, seq)
+    w.section("truncation_packed", 0, 0, 0, frames)
+
     frames, seq = pad_frames(setup, enc, rng, seq)
     w.section("padding", 1, 1, 0, frames)
 
@@ -471,6 +502,9 @@ def write_harness(path, rng, enc, merge, line):
 
     frames, seq = spacing_frames(setup, enc, rng, seq)
     w.section("start_spacing", 0, 0, 0, frames)
+
+    frames, seq = pair_frames(setup, enc, rng, seq)
+    w.section("truncation_pairs", 0, 0, 0, frames)
 
     # Credit exhaustion: many packets, then many long packets, credits held back
     frames = []

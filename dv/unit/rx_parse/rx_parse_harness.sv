@@ -82,6 +82,7 @@ module rx_parse_harness #(
     int gap;
     int first;  // index of its first beat
     int beats;
+    int missing;  // blocks a failing frame did not complete, or -1
   } frame_t;
 
   typedef struct {
@@ -183,7 +184,7 @@ module rx_parse_harness #(
         void'($sscanf(text, "SEC %s %d %d %d", sec_name, sec_jitter, sec_credit, sec_measure));
         found = 1;
       end else if (tag == "F") begin
-        void'($sscanf(text, "F %d %d %d %d %d", f.id, f.src, f.at, f.gap, f.beats));
+        void'($sscanf(text, "F %d %d %d %d %d %d", f.id, f.src, f.at, f.gap, f.beats, f.missing));
         f.first = beat_data.size();
         frames[f.src].push_back(f);
       end else if (tag == "B") begin
@@ -371,6 +372,32 @@ module rx_parse_harness #(
     end
   endfunction
 
+  // PADDING BOUND
+  // After the last beat of a failing frame, tready may stay low for its
+  // missing blocks plus two cycles. Sections that hold credits back are
+  // left out, because there the wait is the verdict buffer's.
+  int pad_budget[2];
+  int pad_low[2];
+  int pad_id[2];
+  int pad_checked;
+  int pad_excess;  // most cycles of tready low beyond the missing blocks
+
+  function automatic void watch_padding(int s);
+    if (pad_budget[s] < 0) return;
+    if (!tready[s]) begin
+      pad_low[s]++;
+      return;
+    end
+    if (sec_credit == 0) begin
+      pad_checked++;
+      if (pad_low[s] - pad_budget[s] > pad_excess) pad_excess = pad_low[s] - pad_budget[s];
+      if (pad_low[s] > pad_budget[s] + 2)
+        fail($sformatf("tready low %0d cycles after failing frame %0d with %0d missing blocks",
+                       pad_low[s], pad_id[s], pad_budget[s]));
+    end
+    pad_budget[s] = -1;
+  endfunction
+
   // DRIVERS
   int cur_frame[2];
   int cur_beat[2];
@@ -421,6 +448,11 @@ module rx_parse_harness #(
     cur_beat[s]++;
     if (cur_beat[s] == f.beats) begin
       last_cycle[f.id] = cycle;
+      if (f.missing >= 0) begin
+        pad_budget[s] = f.missing;
+        pad_low[s] = 0;
+        pad_id[s] = f.id;
+      end
       if (sec_measure != 0) last_cycles.push_back(cycle);
       cur_beat[s] = 0;
       cur_frame[s]++;
@@ -463,6 +495,8 @@ module rx_parse_harness #(
     errors = 0;
     cycle = 0;
     key_last_cycle = -1000;
+    pad_checked = 0;
+    pad_excess = -1000;
     sec_cycle = 0;
     sec_name = "reset";
     sec_measure = 0;
@@ -481,6 +515,7 @@ module rx_parse_harness #(
       cur_beat[s] = 0;
       wait_cycles[s] = 0;
       presenting[s] = 0;
+      pad_budget[s] = -1;
       tdata[s] = '1;
       tkeep[s] = '1;
       tlast[s] = 1'b0;
@@ -545,7 +580,10 @@ module rx_parse_harness #(
         @(posedge clk);
         cycle++;
         sec_cycle++;
-        for (int s = 0; s < 2; s++) sample_source(s);
+        for (int s = 0; s < 2; s++) begin
+          watch_padding(s);
+          sample_source(s);
+        end
         check_outputs();
         if (blk_valid) credit_owed_beats += (blk.kind == BLK_TEXT);
         if (blk_valid) credit_owed_pkts += (blk.kind == BLK_START);
@@ -587,6 +625,9 @@ module rx_parse_harness #(
           fail("back-to-back frames not taken at one beat per cycle");
       end
     end
+    $display("MEASURE rx_parse %s padding: %0d failing frames, tready low at most %0d cycles beyond their missing blocks",
+             Name, pad_checked, pad_excess);
+    if (pad_checked == 0) fail("no failing frame with prompt credits");
     done = 1;
   end
 
