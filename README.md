@@ -485,7 +485,18 @@ of the long random runs, below, are not traced yet.
     range is taken at its deadline or when it leaves. `retry_range`, where the
     retry waits for `REQ_PACING` alone, passes.
   - On the clear build of seed 18, line B's `tready` stayed low 9 cycles after
-    a truncated frame, against the bound of 4 for its missing blocks.
+    a truncated frame, against the bound of 4 for its missing blocks. Seed 18
+    of the clear build passes on this design, and a rerun on the tree of the
+    commit that lists these runs did not show it either (22,149 packets
+    delivered against the table's 22,126, so that run differs from the listed
+    one). The parser's unit test checks the bound with credits at hand, for
+    cut frames back to back, in pairs and on both ports of line B. The port
+    takes a cut frame's last beat while the parser may still wait for credits
+    on the beat before it, so the bound is exceeded while the verdict buffer
+    withholds those credits (seen in a trial of the parser's unit test with
+    every credit withheld, which is not part of the test). The specification
+    does not exempt that backpressure, and no top-level test has shown it on
+    this design.
   - Not yet traced, and possibly faults of the model: gaps declared lost
     although a good copy came 56 to 578 cycles after they could open (seeds 8
     and 14), a loss marker 65 free output cycles after its report was due
