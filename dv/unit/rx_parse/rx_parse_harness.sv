@@ -80,7 +80,7 @@ module rx_parse_harness #(
     int src;
     int at;
     int gap;
-    int first;  // index of its first beat
+    int first;    // index of its first beat
     int beats;
     int missing;  // blocks a failing frame did not complete, or -1
   } frame_t;
@@ -392,8 +392,12 @@ module rx_parse_harness #(
       pad_checked++;
       if (pad_low[s] - pad_budget[s] > pad_excess) pad_excess = pad_low[s] - pad_budget[s];
       if (pad_low[s] > pad_budget[s] + 2)
-        fail($sformatf("tready low %0d cycles after failing frame %0d with %0d missing blocks",
-                       pad_low[s], pad_id[s], pad_budget[s]));
+        fail($sformatf(
+             "tready low %0d cycles after failing frame %0d with %0d missing blocks",
+             pad_low[s],
+             pad_id[s],
+             pad_budget[s]
+             ));
     end
     pad_budget[s] = -1;
   endfunction
@@ -625,8 +629,9 @@ module rx_parse_harness #(
           fail("back-to-back frames not taken at one beat per cycle");
       end
     end
-    $display("MEASURE rx_parse %s padding: %0d failing frames, tready low at most %0d cycles beyond their missing blocks",
-             Name, pad_checked, pad_excess);
+    $display(
+        "MEASURE rx_parse %s padding: %0d failing frames, tready low at most %0d cycles beyond their missing blocks",
+        Name, pad_checked, pad_excess);
     if (pad_checked == 0) fail("no failing frame with prompt credits");
     done = 1;
   end
