@@ -168,6 +168,11 @@ only where the receiver always accepts.
      - gap_mgr to retx_if
      - valid/ready, valid
      - A request names its entry by index and generation.
+   * - ``retx_range_req_t``, ``retx_range_t``
+     - retx_if to gap_mgr and back
+     - query, registered answer
+     - The range of a request's entry, read as its frame is built. The
+       answer comes from a register of gap_mgr in the next cycle.
    * - ``reply_seen_t``
      - seq_arb to retx_if
      - valid
@@ -381,10 +386,43 @@ and the release then emits its loss marker and frees it. When a new gap finds
 the table full, the lowest entry of the channel holding the most entries is
 evicted (declared LOST and released at once).
 
+Declarations and evictions leave gap_mgr through one event register. An
+eviction takes the register first. Entries with a loss pending are taken round
+robin, from the entry after the one taken last, with the same pick as the
+request service. The pick works on the pending flags and the pointer, both
+registers, so the event's ready only enables the load and the pointer step.
+While an entry waits with its loss pending, the pointer passes every other
+entry at most once before it reaches the waiting one. An eviction needs the
+event register to have stayed empty for five cycles since the last eviction,
+which never happens while a loss is pending, so at most one eviction goes
+ahead. A declaration therefore waits for at most E + 1 events: the one in the
+register when it is declared, one eviction and one of each other entry.
+That is 65 at E = 64, and the report bound is taken from it (Event
+arbitration).
+
 ``bfh_retx_if`` owns 16 request slots, the pacing interval and the frame
 template. A slot frees when its range is fully answered, when its entry leaves
-REQUESTED, or when its reply timeout expires. A retry asks for whatever is
-still open.
+REQUESTED, or when its reply timeout expires.
+
+A request carries the entry's range at its deadline, which the slot uses to
+match replies until its frame is built. The frame itself asks only for what is
+still open. When a slot's turn comes and the pacing interval has passed,
+retx_if sends the slot's index and generation to gap_mgr, which answers in the
+next cycle from its entry registers with the entry's current lo and count, or
+with a miss when the entry is no longer open under that generation or has been
+declared lost. On a hit the frame starts in that cycle with the new range, and
+the slot takes it for matching and for its answer count. On a miss no frame
+starts and the slot frees as it would on a cancel, and the next slot gets its
+turn in the cycle after. With the read, a request's first beat is valid 3
+cycles after retx_if accepts it.
+
+A fill inside an entry whose frame has not been built would leave the upper
+part's sequences out of the frame. gap_mgr keeps a flag per entry that is set
+when the request service hands the entry's request on and cleared when
+retx_if reads its range, or when the entry is closed, declared lost or freed.
+A split copies it into the upper part as a pending request, next to the
+parent's own pending request flag. The upper part keeps the parent's retry
+count, so the extra request does not bring its loss any closer.
 
 Event arbitration
 ~~~~~~~~~~~~~~~~~
@@ -467,7 +505,20 @@ every simulation (``low_wait``), and written as one immediate assertion for
 the proof (``low_wait_bound``). The gap table raises the
 event of a declaration within two cycles, and the decision and the output
 registers take two more, so a declaration whose event is raised first is
-reported within 440 cycles.
+reported within 440 cycles. Each event ahead of it in the gap table adds the
+same 440 cycles, and at most E + 1 = 65 go ahead (the gap manager's report
+order above), so a declaration is reported within 66 x 440 = 29,040 cycles
+whatever else is declared meanwhile.
+
+The report order is proved at the formal size (E = 4) with the core's event
+wait as a parameter W. The proof top counts, for every entry with a loss
+pending, the cycles with marker room until its event is taken, and shows by
+k-induction that they stay within (E + 2)(W + 1) + 1. The strengthening
+invariants give, for each waiting entry, the cycles that the events still
+ahead of it can take: the rest of the one in the register, one eviction while
+the eviction timer allows it, and one event of each entry between the
+pointer and the waiting one. The task runs with W = 70, the core's
+low-priority wait at that size.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
 their channel until granted and a small model of the rest of the core. In the
@@ -960,12 +1011,18 @@ while at most two packets of other channels of its line are still leaving.
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room
        flag set (Event arbitration). A loss declaration is then reported
-       within 440 cycles. A ripe low-priority source costs a verdict one
-       cycle, and two interleaved releases delay verdicts as stated there.
+       within 440 cycles when no other event of the gap table is ahead of it,
+       and within 29,040 cycles with the 65 that can be. A ripe low-priority
+       source costs a verdict one cycle, and two interleaved releases delay
+       verdicts as stated there.
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed
-       and the MAC ready. Sixteen slots over a 40 us round trip carry 0.4 M
+       and the MAC ready. gap_mgr registers the due flag, steps the entry,
+       picks the pending request and offers it, 4 cycles. retx_if takes it
+       into a slot, reads the range and starts the frame, whose first beat is
+       valid 3 cycles after acceptance. The path takes 7 cycles from the first
+       cycle in which the time reaches the deadline. Sixteen slots over a 40 us round trip carry 0.4 M
        requests a second against 4.2 Mpps of replies at 5 Gb/s, so that load
        needs ranges of at least 11 sequences on average or a shorter server
        delay. The throughput test's loss model states which.
@@ -1145,7 +1202,8 @@ follow them:
 - An expiry in the cycle in which seq_arb closes the entry is ignored.
 - A split gives the upper part the state and retry count of the original and no
   request slot. The slot stays with the lower part, whose index and generation
-  it names, and the upper part asks for a slot at its next retry.
+  it names, and the upper part asks for a slot at its next retry, or at once
+  when the original's frame has not been built.
 - A retry that finds no free slot still counts toward the retry limit, so every
   entry reaches LOST in bounded time.
 - A copy that needs a new entry while the table is full waits at the head of

@@ -460,18 +460,28 @@ marker for its range is delivered, followed by the held packets above it, and
 channel's bit in ``LOST_STATUS``.
 
 A fill inside a gap splits it. Both parts keep the gap's state, deadline and retry
-count, and the part above the fill asks for its own range at its next request.
+count. The part above the fill asks for its own range at its next deadline, or at
+once when the gap's request is still waiting for its frame (Retransmission
+requests).
 
 The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
 ``P + I * (2^L - 1)`` time units from its opening to its loss declaration. The
-declaration is reported within 440 cycles: it counts in ``LOST``, sets
-``LOST_STATUS`` and, when the gap is the channel's lowest, queues its loss marker
-behind the channel's earlier records. The gap table reports declarations and
-evictions one at a time, so a declaration with ``n`` reports or evictions issued
-ahead of it is reported within ``(n + 1) * 440`` cycles. These figures count only
-cycles in which fewer than 153 loss and reset markers of all channels wait to leave
-the block. A gap also ends early when the table or the reorder buffer runs out, as
-below.
+declaration is then reported: it counts in ``LOST``, sets ``LOST_STATUS`` and,
+when the gap is the channel's lowest, queues its loss marker behind the
+channel's earlier records.
+
+The gap table issues reports and evictions one at a time, and a declaration with
+``n`` reports or evictions issued ahead of it is reported within ``(n + 1) * 440``
+cycles. An eviction is issued before any report. Reports are issued round robin
+over the 64 table entries, starting after the entry issued last, so while a
+declaration waits, every other entry issues at most one report ahead of it, and
+at most one eviction goes ahead of it. With the report or eviction that was
+already issued when it was declared, ``n`` is at most 65. Every declaration is
+therefore reported within 29,040 cycles, however often other gaps are declared
+lost meanwhile, and within 440 cycles when nothing was pending ahead of it.
+These figures count only cycles in which fewer than 153 loss and reset markers
+of all channels wait to leave the block. A gap also ends early when the table or
+the reorder buffer runs out, as below.
 
 Every gap counts once in ``GAP_OPEN``. A fill from line A or B counts in
 ``FILL_PEER`` and a fill from a reply in ``FILL_RETX``. Each accepted packet counts
@@ -533,14 +543,41 @@ less those of packets decided for storage and not yet written) fall below
 gaps (released cells not counted) is declared lost, which releases that
 channel's held data.
 
-Up to 16 requests are outstanding. A gap whose wait has ended while every request
-slot is busy waits for a slot, counted once per wait in ``SLOTS_FULL``. Waiting gaps
-queue for the slots one at a time, and a wait is counted when its gap reaches the
-head of that queue and finds every slot busy. A slot frees when its whole range has
-been answered, when its gap is filled, closed or declared lost, or
-``REPLY_TIMEOUT`` after the request. A request leaves when the first beat of its
-frame is taken on the request port, and requests leave at least ``REQ_PACING``
-time units apart.
+Retransmission requests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Up to 16 requests are outstanding, one for each gap. A gap whose wait has ended
+while every request slot is busy waits for a slot, counted once per wait in
+``SLOTS_FULL``. Waiting gaps queue for the slots one at a time, and a wait is
+counted when its gap reaches the head of that queue and finds every slot busy. A
+request leaves when the first beat of its frame is taken on the request port, and
+requests leave at least ``REQ_PACING`` time units apart.
+
+A gap makes its request at its deadline, but the range is read again when the
+frame is built. The frame asks for the gap's range at that moment, from its
+lowest to its highest open sequence, so sequences filled while the request
+waited for a slot, for the pacing interval or behind other requests are not asked
+for. The range is read 2 cycles before the frame's first beat is offered
+(``tvalid`` rises). It leaves out every fill whose verdict came at least 6 cycles
+before the first beat is offered, so a sequence whose copy has left the output
+by then is never asked for.
+
+When a fill inside the gap splits it before the frame is built, the frame asks
+for the lower part, and the upper part makes a request of its own at once,
+whose frame is built in the same way. Both parts keep the retry count, so the
+extra request counts no retry. After the frame has left, a split leaves the
+upper part to ask at its next deadline (Gaps).
+
+A request whose gap has been filled completely, flushed or declared lost by the
+time its frame would be built sends no frame and is not counted in
+``REQ_SENT``. Its slot frees as it does when the gap closes. The gap's retries
+are counted at its deadlines whether or not a frame leaves, as they are while a
+gap waits for a slot.
+
+A slot's range is the range of its request until the frame is built, and the
+range of the frame from then on. A slot frees when its whole range has been
+answered, when its gap is filled, closed or declared lost, or ``REPLY_TIMEOUT``
+after its frame left.
 
 Message output
 --------------
@@ -1047,7 +1084,7 @@ the clear build the key registers are unmapped.
      - ``NOT_REPLY``
      -
 
-``REPLY_MATCHED`` counts verified replies that fall in an outstanding request,
+``REPLY_MATCHED`` counts verified replies that fall in the range of a request slot,
 ``REPLY_PARTIAL`` counts requests that freed with part of their range unanswered, and
 ``REPLY_UNMATCHED`` counts verified replies outside every outstanding request.
 
