@@ -168,7 +168,7 @@ only where the receiver always accepts.
      - gap_mgr to retx_if
      - valid/ready, valid
      - A request names its entry by index and generation.
-   * - ``retx_range_req_t``, ``retx_range_t``
+   * - ``retx_read_t``, ``retx_range_t``
      - retx_if to gap_mgr and back
      - query, registered answer
      - The range of a request's entry, read as its frame is built. The

@@ -558,9 +558,9 @@ frame is built. The frame asks for the gap's range at that moment, from its
 lowest to its highest open sequence, so sequences filled while the request
 waited for a slot, for the pacing interval or behind other requests are not asked
 for. The range is read 2 cycles before the frame's first beat is offered
-(``tvalid`` rises). It leaves out every fill whose verdict came at least 6 cycles
-before the first beat is offered, so a sequence whose copy has left the output
-by then is never asked for.
+(``tvalid`` rises). It leaves out every fill classified at least 4 cycles before
+the first beat is offered, so a sequence whose copy has left the output by then
+is never asked for.
 
 When a fill inside the gap splits it before the frame is built, the frame asks
 for the lower part, and the upper part makes a request of its own at once,
