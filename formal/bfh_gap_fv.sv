@@ -24,7 +24,9 @@ module bfh_gap_fv
     input logic                             room_i,
     input logic                             watch_open_i,
     input logic                             watch_split_i,
-    input logic                             req_ready_i
+    input logic                             req_ready_i,
+    input logic                             range_valid_i,
+    input retx_read_t                       range_req_i
 );
 
   import bfh_pkg::DeadlineW;
@@ -70,6 +72,7 @@ module bfh_gap_fv
   retx_req_t                  req;
   logic                       cancel_valid;
   retx_cancel_t               cancel;
+  retx_range_t                range;
 
   bfh_gap_mgr #(
       .Cfg     (Cfg),
@@ -79,7 +82,9 @@ module bfh_gap_fv
       .op_t    (gap_op_t),
       .evt_t   (gap_evt_t),
       .req_t   (retx_req_t),
-      .cancel_t(retx_cancel_t)
+      .cancel_t(retx_cancel_t),
+      .read_t  (retx_read_t),
+      .range_t (retx_range_t)
   ) u_gap (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -110,7 +115,10 @@ module bfh_gap_fv
       .req_ready_i      (req_ready_i),
       .req_o            (req),
       .cancel_valid_o   (cancel_valid),
-      .cancel_o         (cancel)
+      .cancel_o         (cancel),
+      .range_valid_i    (range_valid_i),
+      .range_req_i      (range_req_i),
+      .range_o          (range)
   );
 
   // ENVIRONMENT

@@ -162,7 +162,9 @@ module bfh_seq_core_fv
       .op_t    (gap_op_t),
       .evt_t   (gap_evt_t),
       .req_t   (retx_req_t),
-      .cancel_t(retx_cancel_t)
+      .cancel_t(retx_cancel_t),
+      .read_t  (retx_read_t),
+      .range_t (retx_range_t)
   ) u_gap (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -193,7 +195,10 @@ module bfh_seq_core_fv
       .req_ready_i      (req_ready_i),
       .req_o            (req_o),
       .cancel_valid_o   (cancel_valid_o),
-      .cancel_o         (cancel_o)
+      .cancel_o         (cancel_o),
+      .range_valid_i    (1'b0),
+      .range_req_i      ('0),
+      .range_o          ()
   );
 
 endmodule

@@ -106,6 +106,18 @@ package bfh_small_pkg;
   } retx_cancel_t;
 
   typedef struct packed {
+    logic [GapIdxW-1:0] index;
+    logic [GenW-1:0]    gen;
+  } retx_read_t;
+
+  typedef struct packed {
+    logic               hit;         // entry open under that generation, loss not declared
+    logic               split;       // split since the request, frame runs to the request's end
+    logic [SeqW-1:0]    lo;
+    logic [15:0]        count;
+  } retx_range_t;
+
+  typedef struct packed {
     logic [ChanW-1:0]                 channel;
     logic [bfh_pkg::ChanCounters-1:0] inc;
   } chan_cnt_evt_t;

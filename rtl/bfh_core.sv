@@ -167,6 +167,9 @@ module bfh_core #(
   retx_req_t                                               retx_req;
   logic                                                    retx_cancel_valid;
   retx_cancel_t                                            retx_cancel;
+  logic                                                    retx_range_valid;
+  retx_read_t                                              retx_range_req;
+  retx_range_t                                             retx_range;
   logic                                                    reply_seen_valid;
   reply_seen_t                                             reply_seen;
   logic          [     GlobCounters-1:0]                   retx_glob_inc;
@@ -473,7 +476,10 @@ module bfh_core #(
       .req_ready_i      (retx_req_ready),
       .req_o            (retx_req),
       .cancel_valid_o   (retx_cancel_valid),
-      .cancel_o         (retx_cancel)
+      .cancel_o         (retx_cancel),
+      .range_valid_i    (retx_range_valid),
+      .range_req_i      (retx_range_req),
+      .range_o          (retx_range)
   );
 
   // REORDER BUFFER
@@ -580,6 +586,9 @@ module bfh_core #(
       .req_i         (retx_req),
       .cancel_valid_i(retx_cancel_valid),
       .cancel_i      (retx_cancel),
+      .range_valid_o (retx_range_valid),
+      .range_req_o   (retx_range_req),
+      .range_i       (retx_range),
       .reply_valid_i (reply_seen_valid),
       .reply_i       (reply_seen),
       .tx_tvalid_o   (tx_r_tvalid_o),

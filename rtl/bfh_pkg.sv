@@ -349,6 +349,18 @@ package bfh_pkg;
   } retx_cancel_t;
 
   typedef struct packed {
+    logic [GapIdxW-1:0] index;
+    logic [GenW-1:0]    gen;
+  } retx_read_t;
+
+  typedef struct packed {
+    logic               hit;         // entry open under that generation, loss not declared
+    logic               split;       // split since the request, frame runs to the request's end
+    logic [SeqW-1:0]    lo;
+    logic [15:0]        count;
+  } retx_range_t;
+
+  typedef struct packed {
     logic [ChanW-1:0]   channel;
     logic [SeqW-1:0]    seq;
   } reply_seen_t;

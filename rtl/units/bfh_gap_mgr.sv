@@ -7,7 +7,9 @@ module bfh_gap_mgr #(
     parameter type               op_t     = bfh_pkg::gap_op_t,
     parameter type               evt_t    = bfh_pkg::gap_evt_t,
     parameter type               req_t    = bfh_pkg::retx_req_t,
-    parameter type               cancel_t = bfh_pkg::retx_cancel_t
+    parameter type               cancel_t = bfh_pkg::retx_cancel_t,
+    parameter type               read_t   = bfh_pkg::retx_read_t,
+    parameter type               range_t  = bfh_pkg::retx_range_t
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
@@ -45,7 +47,11 @@ module bfh_gap_mgr #(
     input  logic                                                   req_ready_i,
     output req_t                                                   req_o,
     output logic                                                   cancel_valid_o,
-    output cancel_t                                                cancel_o
+    output cancel_t                                                cancel_o,
+    // range read as a request's frame is built, answered in the next cycle
+    input  logic                                                   range_valid_i,
+    input  read_t                                                  range_req_i,
+    output range_t                                                 range_o
 );
 
   import bfh_pkg::*;
@@ -87,6 +93,8 @@ module bfh_gap_mgr #(
   logic   [  Entries-1:0] req_pend_d;
   logic   [  Entries-1:0] cancel_pend_q;
   logic   [  Entries-1:0] cancel_pend_d;
+  logic   [  Entries-1:0] split_q;
+  logic   [  Entries-1:0] split_d;
   logic   [  Entries-1:0] due_q;
   logic   [DeadlineW-1:0] now;
 
@@ -246,6 +254,7 @@ module bfh_gap_mgr #(
   // REQUESTS AND CANCELS
   logic               pend_clear;
   logic [IdxBits-1:0] pend_clear_index;
+  logic               req_issue;
   logic               cancel_take;
   logic [IdxBits-1:0] cancel_index;
 
@@ -253,23 +262,30 @@ module bfh_gap_mgr #(
       .Cfg     (Cfg),
       .entry_t (entry_t),
       .req_t   (req_t),
-      .cancel_t(cancel_t)
+      .cancel_t(cancel_t),
+      .read_t  (read_t),
+      .range_t (range_t)
   ) u_req (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .entry_i           (entry_q),
       .req_pend_i        (req_pend_q),
+      .split_i           (split_q),
       .cancel_pend_i     (cancel_pend_q),
       .kill_i            (kill_vec),
       .pend_clear_o      (pend_clear),
       .pend_clear_index_o(pend_clear_index),
+      .issue_o           (req_issue),
       .cancel_take_o     (cancel_take),
       .cancel_index_o    (cancel_index),
       .req_valid_o       (req_valid_o),
       .req_ready_i       (req_ready_i),
       .req_o             (req_o),
       .cancel_valid_o    (cancel_valid_o),
-      .cancel_o          (cancel_o)
+      .cancel_o          (cancel_o),
+      .range_valid_i     (range_valid_i),
+      .range_req_i       (range_req_i),
+      .range_o           (range_o)
   );
 
   // EVENTS
@@ -348,6 +364,7 @@ module bfh_gap_mgr #(
     loss_pend_d   = loss_pend_q;
     req_pend_d    = req_pend_q;
     cancel_pend_d = cancel_pend_q;
+    split_d       = split_q;
     target        = op_i.index;
     parent        = op_link_i;
 
@@ -377,6 +394,9 @@ module bfh_gap_mgr #(
     end
     if (pend_clear) begin
       req_pend_d[pend_clear_index] = 1'b0;
+    end
+    if (req_issue) begin
+      split_d[pend_clear_index] = 1'b0;
     end
     if (loss_take) begin
       loss_pend_d[loss_index] = 1'b0;
@@ -409,6 +429,7 @@ module bfh_gap_mgr #(
           };
           loss_pend_d[target] = 1'b0;
           req_pend_d[target] = 1'b0;
+          split_d[target] = 1'b0;
           for (int i = 0; i < Entries; i++) begin
             if (last_vec[i] && !op_i.cell_none) begin
               entry_d[i].next_valid = 1'b1;
@@ -424,7 +445,11 @@ module bfh_gap_mgr #(
           entry_d[target].hi = hi_step(entry_q[target].lo, entry_q[target].hi);
         end
         // The upper part keeps the parent's timers, so the split does not
-        // extend the time until the range is declared lost.
+        // extend the time until the range is declared lost. A request that
+        // the parent has issued already covers the upper part, and its frame
+        // runs to the request's end. The split is marked after the issue
+        // clears the mark, because a request issued in this cycle read the
+        // range before the split.
         GAP_OP_SPLIT: begin
           entry_d[target]            = entry_d[parent];
           entry_d[target].lo         = seq_inc(op_i.seq);
@@ -438,6 +463,8 @@ module bfh_gap_mgr #(
           entry_d[target].next       = entry_q[parent].next;
           loss_pend_d[target]        = entry_d[parent].expired;
           req_pend_d[target]         = req_pend_d[parent];
+          split_d[target]            = 1'b0;
+          split_d[parent]            = 1'b1;
           entry_d[parent].hi         = seq_dec(op_i.seq);
           entry_d[parent].next_valid = 1'b1;
           entry_d[parent].next       = target;
@@ -494,6 +521,7 @@ module bfh_gap_mgr #(
       loss_pend_q   <= '0;
       req_pend_q    <= '0;
       cancel_pend_q <= '0;
+      split_q       <= '0;
       for (int i = 0; i < Entries; i++) begin
         entry_q[i] <= '{state: GAP_FREE, default: '0};
       end
@@ -501,6 +529,7 @@ module bfh_gap_mgr #(
       loss_pend_q   <= loss_pend_d;
       req_pend_q    <= req_pend_d;
       cancel_pend_q <= cancel_pend_d;
+      split_q       <= split_d;
       for (int i = 0; i < Entries; i++) begin
         entry_q[i] <= entry_d[i];
       end

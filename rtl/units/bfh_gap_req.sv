@@ -1,10 +1,12 @@
-// Request service of the gap table: one pending request at a time to retx_if, then its cancels.
+// Request service of the gap table: requests to retx_if one at a time, cancels and range reads.
 module bfh_gap_req #(
     parameter bfh_pkg::bfh_cfg_t Cfg      = bfh_pkg::BfhCfgEnc,
     // Entry record of bfh_gap_mgr, whose widths follow Cfg
     parameter type               entry_t  = logic,
     parameter type               req_t    = bfh_pkg::retx_req_t,
-    parameter type               cancel_t = bfh_pkg::retx_cancel_t
+    parameter type               cancel_t = bfh_pkg::retx_cancel_t,
+    parameter type               read_t   = bfh_pkg::retx_read_t,
+    parameter type               range_t  = bfh_pkg::retx_range_t
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -13,11 +15,13 @@ module bfh_gap_req #(
     input  entry_t                               entry_i           [Cfg.GapEntries],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [        Cfg.GapEntries-1:0] req_pend_i,
+    input  logic    [        Cfg.GapEntries-1:0] split_i,
     input  logic    [        Cfg.GapEntries-1:0] cancel_pend_i,
     input  logic    [        Cfg.GapEntries-1:0] kill_i,
     // flags that the service clears
     output logic                                 pend_clear_o,
     output logic    [$clog2(Cfg.GapEntries)-1:0] pend_clear_index_o,
+    output logic                                 issue_o,
     output logic                                 cancel_take_o,
     output logic    [$clog2(Cfg.GapEntries)-1:0] cancel_index_o,
     // retransmission
@@ -25,7 +29,10 @@ module bfh_gap_req #(
     input  logic                                 req_ready_i,
     output req_t                                 req_o,
     output logic                                 cancel_valid_o,
-    output cancel_t                              cancel_o
+    output cancel_t                              cancel_o,
+    input  logic                                 range_valid_i,
+    input  read_t                                range_req_i,
+    output range_t                               range_o
 );
 
   import bfh_pkg::*;
@@ -97,6 +104,7 @@ module bfh_gap_req #(
   // flags that a split copies from its parent.
   assign pend_clear_o = (svc_live && req_free) || (svc_valid_q && !svc_live);
   assign pend_clear_index_o = svc_index_q;
+  assign issue_o = svc_request;
 
   always_comb begin
     pick_req = req_pend_i;
@@ -178,6 +186,34 @@ module bfh_gap_req #(
     end
   end
 
+  // RANGE READ
+  // retx_if reads a request's range as it builds the frame. The answer is
+  // registered, so it shows the entry as it was in the cycle of the read. An
+  // entry split since its request was issued tells retx_if to keep the
+  // request's end, which covers the part above the split.
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t range_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   range_live;
+
+  assign range_entry = entry_i[range_req_i.index];
+  assign range_live = is_open(
+      range_entry.state
+  ) && !range_entry.expired && (range_entry.gen == range_req_i.gen);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_o <= '0;
+    end else begin
+      range_o.hit <= range_valid_i && range_live;
+      if (range_valid_i) begin
+        range_o.split <= split_i[range_req_i.index];
+        range_o.lo    <= range_entry.lo;
+        range_o.count <= request_count(range_entry.lo[OffBits-1:0], range_entry.hi[OffBits-1:0]);
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -188,8 +224,8 @@ module bfh_gap_req #(
       req_o
   ))
   else $error("bfh_gap_req: request changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(req_ready_i))
-  else $error("bfh_gap_req: unknown request ready");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({req_ready_i, range_valid_i}))
+  else $error("bfh_gap_req: unknown request ready or range read");
 `endif
 
 endmodule

@@ -4,6 +4,8 @@ module bfh_retx_if #(
     parameter type               regs_t   = bfh_pkg::bfh_regs_t,
     parameter type               req_t    = bfh_pkg::retx_req_t,
     parameter type               cancel_t = bfh_pkg::retx_cancel_t,
+    parameter type               read_t   = bfh_pkg::retx_read_t,
+    parameter type               range_t  = bfh_pkg::retx_range_t,
     parameter type               reply_t  = bfh_pkg::reply_seen_t
 ) (
     input  logic                                clk_i,
@@ -19,6 +21,10 @@ module bfh_retx_if #(
     input  req_t                                req_i,
     input  logic                                cancel_valid_i,
     input  cancel_t                             cancel_i,
+    // range read as a frame is built, answered in the next cycle
+    output logic                                range_valid_o,
+    output read_t                               range_req_o,
+    input  range_t                              range_i,
     // verified replies
     input  logic                                reply_valid_i,
     input  reply_t                              reply_i,
@@ -173,9 +179,11 @@ module bfh_retx_if #(
   logic [Slots-1:0] expired_q;
   logic [Slots-1:0] touched;
   logic [Slots-1:0] release_slot;
+  logic [Slots-1:0] release_base;  // freed by a reply, cancel or timeout
   logic [Slots-1:0] partial;
   logic             start;
   logic [Slots-1:0] start_slot;
+  logic [Slots-1:0] drop_slot;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -200,14 +208,20 @@ module bfh_retx_if #(
   // in that cycle.
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      release_slot[s] = slot_valid_q[s] && !alloc[s] &&
+      release_base[s] = slot_valid_q[s] && !alloc[s] &&
           (complete[s] || cancel_hit[s] || expired_q[s]);
+      release_slot[s] = release_base[s] || (drop_slot[s] && !alloc[s]);
       partial[s] = release_slot[s] && slot_sent_q[s] && !complete[s];
     end
   end
 
-  // PACING AND FRAME START
+  // PACING, RANGE READ AND FRAME START
+  // The slot whose turn it is has its range read from gap_mgr, and its frame
+  // starts with the answer in the next cycle. A miss means the gap is gone,
+  // so the slot frees without a frame. The read may go out in the last cycle
+  // of the pacing interval, so that the read costs no time between frames.
   logic                 pace_ok_q;
+  logic                 pace_due;
   logic                 first_wait_q;  // frame started, first beat not yet taken
   logic [DeadlineW-1:0] last_start_q;
   logic                 frame_busy;
@@ -216,6 +230,10 @@ module bfh_retx_if #(
   logic [    Slots-1:0] pend_upper;
   logic [ SlotBits-1:0] rr_next_q;
   logic [ SlotBits-1:0] pick;
+  logic                 ask;
+  logic                 ask_q;
+  logic [ SlotBits-1:0] ask_slot_q;
+  logic                 ask_live;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -224,13 +242,46 @@ module bfh_retx_if #(
     end
   end
 
-  assign pick  = (pend_upper != '0) ? lowest(pend_upper) : lowest(pend_vec);
-  assign start = (pend_vec != '0) && pace_ok_q && !frame_busy;
+  assign pick = (pend_upper != '0) ? lowest(pend_upper) : lowest(pend_vec);
+  assign pace_due = !first_wait_q && (now_q - last_start_q >= pacing_q);
+  assign ask = (pend_vec != '0) && (pace_ok_q || pace_due) && !frame_busy && !ask_q;
+  assign range_valid_o = ask;
+  assign range_req_o.index = slot_req_q[pick].index;
+  assign range_req_o.gen = slot_req_q[pick].gen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ask_q      <= 1'b0;
+      ask_slot_q <= '0;
+    end else begin
+      ask_q      <= ask;
+      ask_slot_q <= pick;
+    end
+  end
+
+  assign ask_live = ask_q && pend_vec[ask_slot_q] && !release_base[ask_slot_q];
+  assign start = ask_live && range_i.hit;
+
+  // A gap split since its request keeps the request's end, because the part
+  // above the split has no request of its own until its next deadline. Both
+  // ends lie in one window, so 16-bit offsets are exact.
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_t        ask_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [15:0] frame_count;
+
+  assign ask_req = slot_req_q[ask_slot_q];
+  assign frame_count = range_i.split ? ask_req.count - (range_i.lo[15:0] - ask_req.lo[15:0]) :
+      range_i.count;
 
   always_comb begin
     start_slot = '0;
+    drop_slot  = '0;
     if (start) begin
-      start_slot[pick] = 1'b1;
+      start_slot[ask_slot_q] = 1'b1;
+    end
+    if (ask_live && !range_i.hit) begin
+      drop_slot[ask_slot_q] = 1'b1;
     end
   end
 
@@ -244,16 +295,18 @@ module bfh_retx_if #(
       last_start_q <= '0;
       rr_next_q    <= '0;
     end else begin
+      if (ask) begin
+        rr_next_q <= pick + 1'b1;
+      end
       if (start) begin
         pace_ok_q    <= 1'b0;
         first_wait_q <= 1'b1;
-        rr_next_q    <= pick + 1'b1;
       end else if (first_wait_q) begin
         if (tx_tvalid_o && tx_tready_i) begin
           first_wait_q <= 1'b0;
           last_start_q <= now_q;
         end
-      end else if (now_q - last_start_q >= pacing_q) begin
+      end else if (pace_due) begin
         pace_ok_q <= 1'b1;
       end
     end
@@ -261,8 +314,9 @@ module bfh_retx_if #(
 
   // ANSWER COUNT
   // A new slot loads its count in the cycle after it was written, from the
-  // stored request. The count then does not depend on the slot choice, which
-  // synthesis would otherwise place in front of the decrement.
+  // stored request, and again after its frame starts with the range read.
+  // The count then does not depend on the slot choice, which synthesis would
+  // otherwise place in front of the decrement.
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       slot_left_now[s] = slot_fresh_q[s] ? slot_req_q[s].count : slot_left_q[s];
@@ -277,7 +331,7 @@ module bfh_retx_if #(
       end
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        slot_fresh_q[s] <= alloc[s];
+        slot_fresh_q[s] <= alloc[s] || start_slot[s];
         if (slot_fresh_q[s]) begin
           slot_left_q[s] <= slot_req_q[s].count - 16'(match[s]);
         end else if (match[s]) begin
@@ -317,11 +371,16 @@ module bfh_retx_if #(
           slot_sent_q[s]  <= 1'b0;
           slot_armed_q[s] <= 1'b0;
         end else begin
+          // the frame's range replaces the request's for matching
           if (start_slot[s]) begin
-            slot_pend_q[s]     <= 1'b0;
-            slot_sent_q[s]     <= 1'b1;
-            slot_armed_q[s]    <= 1'b1;
-            slot_deadline_q[s] <= now_q + timeout_q;
+            slot_req_q[s].lo    <= range_i.lo;
+            slot_req_q[s].count <= frame_count;
+            slot_next_blk_q[s]  <= range_i.lo[SeqBits-1:16] + 1'b1;
+            slot_end_q[s]       <= 17'(range_i.lo[15:0]) + 17'(frame_count);
+            slot_pend_q[s]      <= 1'b0;
+            slot_sent_q[s]      <= 1'b1;
+            slot_armed_q[s]     <= 1'b1;
+            slot_deadline_q[s]  <= now_q + timeout_q;
           end
         end
       end
@@ -337,9 +396,9 @@ module bfh_retx_if #(
       .rst_ni     (rst_ni),
       .regs_i     (regs_i),
       .start_i    (start),
-      .channel_i  (slot_req_q[pick].channel),
-      .lo_i       (slot_req_q[pick].lo),
-      .count_i    (slot_req_q[pick].count),
+      .channel_i  (ask_req.channel),
+      .lo_i       (range_i.lo),
+      .count_i    (frame_count),
       .busy_o     (frame_busy),
       .sent_o     (frame_sent),
       .tx_tvalid_o(tx_tvalid_o),
@@ -424,8 +483,17 @@ module bfh_retx_if #(
       alloc
   ) && ((alloc != '0) == req_take) && (!req_take || alloc[alloc_slot]))
   else $error("bfh_retx_if: slot choice disagrees with the accepted request");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> pend_vec[pick])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> pend_vec[ask_slot_q])
   else $error("bfh_retx_if: frame for a slot without a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start |-> frame_count != '0 && frame_count <= ask_req.count)
+  else $error("bfh_retx_if: frame for no sequences or beyond its request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ask |=> !frame_busy && pace_ok_q)
+  else $error("bfh_retx_if: range read while a frame may not start next");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ask |=> !ask)
+  else $error("bfh_retx_if: range reads in consecutive cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ask_q ? range_i.hit : 1'b0))
+  else $error("bfh_retx_if: unknown range answer");
   assert property (@(posedge clk_i) disable iff (!rst_ni) {1'b0, partial_pend_q} + {1'b0, partial_new} < {1'b1, PendBits'(0)})
   else $error("bfh_retx_if: partial count queue overflow");
   for (genvar s = 0; s < Slots; s++) begin : g_slot_check

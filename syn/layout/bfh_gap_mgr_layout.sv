@@ -7,7 +7,9 @@ module bfh_gap_mgr_layout #(
     parameter type               op_t     = bfh_pkg::gap_op_t,
     parameter type               evt_t    = bfh_pkg::gap_evt_t,
     parameter type               req_t    = bfh_pkg::retx_req_t,
-    parameter type               cancel_t = bfh_pkg::retx_cancel_t
+    parameter type               cancel_t = bfh_pkg::retx_cancel_t,
+    parameter type               read_t   = bfh_pkg::retx_read_t,
+    parameter type               range_t  = bfh_pkg::retx_range_t
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
@@ -45,7 +47,10 @@ module bfh_gap_mgr_layout #(
     input  logic                                                   req_ready_i,
     output req_t                                                   req_o,
     output logic                                                   cancel_valid_o,
-    output cancel_t                                                cancel_o
+    output cancel_t                                                cancel_o,
+    input  logic                                                   range_valid_i,
+    input  read_t                                                  range_req_i,
+    output range_t                                                 range_o
 );
 
   // IN-RANGE INDEXES
@@ -57,10 +62,13 @@ module bfh_gap_mgr_layout #(
 
   lookup_t lookup;
   op_t     op;
+  read_t   ask;
 
   always_comb begin
     lookup = lookup_i;
     op     = op_i;
+    ask    = range_req_i;
+    ask.index[bfh_pkg::GapIdxW-1:IndexBits]   = '0;
     lookup.channel[bfh_pkg::ChanW-1:ChanBits] = '0;
     op.channel[bfh_pkg::ChanW-1:ChanBits]     = '0;
     op.index[bfh_pkg::GapIdxW-1:IndexBits]    = '0;
@@ -74,7 +82,9 @@ module bfh_gap_mgr_layout #(
       .op_t    (op_t),
       .evt_t   (evt_t),
       .req_t   (req_t),
-      .cancel_t(cancel_t)
+      .cancel_t(cancel_t),
+      .read_t  (read_t),
+      .range_t (range_t)
   ) u_gap_mgr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -105,7 +115,10 @@ module bfh_gap_mgr_layout #(
       .req_ready_i      (req_ready_i),
       .req_o            (req_o),
       .cancel_valid_o   (cancel_valid_o),
-      .cancel_o         (cancel_o)
+      .cancel_o         (cancel_o),
+      .range_valid_i    (range_valid_i),
+      .range_req_i      (ask),
+      .range_o          (range_o)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Gap timers of the gap manager against fills that close the gap in the cycle the timer acts.
+// Gap manager timers against fills in the timer's cycle, and request range reads.
 module tb_gap_mgr;
 
   import bfh_pkg::*;
@@ -22,28 +22,34 @@ module tb_gap_mgr;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic         [   TimeW-1:0]                   now_time;
-  bfh_regs_t                                     regs;
-  gap_lookup_t                                   lookup;
-  logic                                          lookup_by_index;
-  logic         [    IdxW-1:0]                   lookup_index;
-  gap_hit_t                                      hit;
-  logic         [    GenW-1:0]                   hit_gen;
-  logic         [ChanBits-1:0]                   hit_channel;
-  logic                                          hit_next_valid;
-  logic         [    IdxW-1:0]                   hit_next;
-  gap_hit_t                                      read;
-  logic                                          op_valid;
-  gap_op_t                                       op;
-  logic                                          free_valid;
-  logic         [    IdxW-1:0]                   free_index;
-  logic                                          evt_valid;
-  gap_evt_t                                      evt;
-  logic                                          gap_full;
-  logic                                          req_valid;
-  retx_req_t                                     req;
-  logic                                          cancel_valid;
-  retx_cancel_t                                  cancel;
+  logic         [   TimeW-1:0] now_time;
+  bfh_regs_t                   regs;
+  gap_lookup_t                 lookup;
+  logic                        lookup_by_index;
+  logic         [    IdxW-1:0] lookup_index;
+  gap_hit_t                    hit;
+  logic         [    GenW-1:0] hit_gen;
+  logic         [ChanBits-1:0] hit_channel;
+  logic                        hit_next_valid;
+  logic         [    IdxW-1:0] hit_next;
+  gap_hit_t                    read;
+  logic                        op_valid;
+  gap_op_t                     op;
+  logic                        free_valid;
+  logic         [    IdxW-1:0] free_index;
+  logic                        evt_valid;
+  gap_evt_t                    evt;
+  logic                        gap_full;
+  logic                        req_valid;
+  retx_req_t                   req;
+  logic                        cancel_valid;
+  retx_cancel_t                cancel;
+  logic                        evt_ready;
+  logic                        req_ready;
+  logic         [    IdxW-1:0] op_link;
+  logic                        range_valid;
+  retx_read_t                  range_req;
+  retx_range_t                 range_ans;
 
   bfh_gap_mgr #(
       .Cfg(Cfg)
@@ -65,33 +71,38 @@ module tb_gap_mgr;
       .read_o           (read),
       .op_valid_i       (op_valid),
       .op_i             (op),
-      .op_link_i        ('0),
+      .op_link_i        (op_link),
       .free_valid_o     (free_valid),
       .free_index_o     (free_index),
       .evict_req_i      (1'b0),
       .evt_valid_o      (evt_valid),
-      .evt_ready_i      (1'b1),
+      .evt_ready_i      (evt_ready),
       .evt_o            (evt),
       .gap_full_o       (gap_full),
       .req_valid_o      (req_valid),
-      .req_ready_i      (1'b1),
+      .req_ready_i      (req_ready),
       .req_o            (req),
       .cancel_valid_o   (cancel_valid),
-      .cancel_o         (cancel)
+      .cancel_o         (cancel),
+      .range_valid_i    (range_valid),
+      .range_req_i      (range_req),
+      .range_o          (range_ans)
   );
 
   // TIME AND MONITORS
   // Time advances one unit a cycle. Every request and loss event is kept
   // with its cycle.
   typedef struct {
-    longint     cycle;
-    int         index;
-    int         gen;
+    longint      cycle;
+    int          index;
+    int          gen;
+    logic [63:0] lo;
+    int          count;
   } seen_t;
 
   longint cycle = 0;
-  seen_t  requests[$];
-  seen_t  losses  [$];
+  seen_t  requests   [$];
+  seen_t  losses     [$];
   int     errors = 0;
 
   always @(posedge clk) begin
@@ -100,9 +111,13 @@ module tb_gap_mgr;
       now_time <= '0;
     end else begin
       now_time <= now_time + 1'b1;
-      if (req_valid) requests.push_back('{cycle: cycle, index: int'(req.index), gen: int'(req.gen)});
-      if (evt_valid && evt.kind == GAP_EVT_LOST) begin
-        losses.push_back('{cycle: cycle, index: int'(evt.index), gen: int'(evt.gen)});
+      if (req_valid && req_ready) begin
+        requests.push_back('{cycle: cycle, index: int'(req.index), gen: int'(req.gen),
+                           lo: req.lo, count: int'(req.count)});
+      end
+      if (evt_valid && evt_ready && evt.kind == GAP_EVT_LOST) begin
+        losses.push_back('{cycle: cycle, index: int'(evt.index), gen: int'(evt.gen), lo: '0,
+                         count: 0});
       end
     end
   end
@@ -145,7 +160,8 @@ module tb_gap_mgr;
   // by index, whose hit comes a cycle after the lookup.
   task automatic open_gap(input int channel, input int round, output int index, output int gen,
                           output longint opened, input int write_at = 2,
-                          input int unsigned new_wait = 0);
+                          input int unsigned new_wait = 0, input longint lo = -1,
+                          input int span = 3);
     while (!free_valid) step(1);
     index = int'(free_index);
     if (write_at == -1) regs.peer_wait = DeadlineW'(new_wait);
@@ -156,36 +172,36 @@ module tb_gap_mgr;
     op.op        = GAP_OP_OPEN;
     op.index     = IdxW'(index);
     op.channel   = ChanW'(channel);
-    op.lo        = SeqW'(64'd1000 * round + 5);
-    op.hi        = SeqW'(64'd1000 * round + 7);
+    op.lo        = (lo < 0) ? SeqW'(64'd1000 * round + 5) : SeqW'(lo);
+    op.hi        = op.lo + SeqW'(span - 1);
     op.cell_none = 1'b1;
     op.line      = LINE_A;
     opened       = cycle;
     step(1);
     if (write_at == 1) regs.peer_wait = DeadlineW'(new_wait);
-    op_valid              = 1'b0;
-    op                    = '0;
-    lookup                = '0;
-    lookup.valid          = 1'b1;
-    lookup_by_index       = 1'b1;
-    lookup_index          = IdxW'(index);
+    op_valid        = 1'b0;
+    op              = '0;
+    lookup          = '0;
+    lookup.valid    = 1'b1;
+    lookup_by_index = 1'b1;
+    lookup_index    = IdxW'(index);
     step(1);
-    gen                   = int'(hit_gen);
-    lookup                = '0;
-    lookup_by_index       = 1'b0;
+    gen             = int'(hit_gen);
+    lookup          = '0;
+    lookup_by_index = 1'b0;
   endtask
 
   // Closes the gap in the current cycle and reports whether its timer acts
   // in that cycle, which the testbench reads from the timer flags.
   task automatic close_gap(input int channel, input int index, output bit met,
                            output longint closed);
-    met         = u_dut.step_vec[index] || u_dut.lose_vec[index];
-    op_valid    = 1'b1;
-    op          = '0;
-    op.op       = GAP_OP_CLOSE;
-    op.index    = IdxW'(index);
-    op.channel  = ChanW'(channel);
-    closed      = cycle;
+    met        = u_dut.step_vec[index] || u_dut.lose_vec[index];
+    op_valid   = 1'b1;
+    op         = '0;
+    op.op      = GAP_OP_CLOSE;
+    op.index   = IdxW'(index);
+    op.channel = ChanW'(channel);
+    closed     = cycle;
     step(1);
     op_valid = 1'b0;
     op       = '0;
@@ -195,7 +211,7 @@ module tb_gap_mgr;
   // One gap per offset: the fill closes the gap at the nominal time of the
   // timer event plus the offset. A round whose close meets the timer must see
   // no request, retry or loss for that gap afterwards.
-  int met_count[4];
+  int met_count [4];
   int round = 0;
 
   task automatic run_meet(input meet_e kind);
@@ -207,7 +223,7 @@ module tb_gap_mgr;
       longint closed;
       longint target;
       bit     met;
-      channel = round % Cfg.Channels;
+      channel             = round % Cfg.Channels;
       regs.peer_wait      = DeadlineW'(PeerWait);
       regs.retry_interval = DeadlineW'(Interval);
       regs.retry_limit    = (kind == MEET_WAIT_LOSS) ? 4'd0 : (kind == MEET_LAST) ? 4'd1 : 4'd3;
@@ -231,15 +247,15 @@ module tb_gap_mgr;
       end
       if (!met && closed < target - 2) begin
         // A fill well before the timer: nothing follows at all.
-        if (count_after(requests, index, gen, opened + PeerWait - 1) != 0 &&
-            kind inside {MEET_WAIT_REQUEST, MEET_WAIT_LOSS}) begin
+        if (count_after(
+                requests, index, gen, opened + PeerWait - 1
+            ) != 0 && kind inside {MEET_WAIT_REQUEST, MEET_WAIT_LOSS}) begin
           $error("tb_gap_mgr: %s round %0d: request after an early fill", kind.name(), round);
           errors++;
         end
       end
       if (kind == MEET_RETRY && count_after(requests, index, gen, opened) == 0) begin
-        $error("tb_gap_mgr: %s round %0d: no first request before the retry", kind.name(),
-               round);
+        $error("tb_gap_mgr: %s round %0d: no first request before the retry", kind.name(), round);
         errors++;
       end
       round++;
@@ -338,6 +354,305 @@ module tb_gap_mgr;
     round++;
   endtask
 
+  // RANGE READS
+  // A request's range is read again as its frame is built. A split after the
+  // request was issued is flagged, so the frame keeps the request's end.
+  localparam int RangeSpan = 10;
+
+  longint range_reads = 0;
+
+  task automatic read_range(input int index, input int gen, output bit hit, output logic [63:0] lo,
+                            output int count, output bit split);
+    range_valid     = 1'b1;
+    range_req.index = IdxW'(index);
+    range_req.gen   = GenW'(gen);
+    step(1);
+    range_valid = 1'b0;
+    range_req   = '0;
+    hit         = range_ans.hit;
+    lo          = 64'(range_ans.lo);
+    count       = int'(range_ans.count);
+    split       = range_ans.split;
+    range_reads++;
+  endtask
+
+  task automatic expect_range(input string what, input int index, input int gen, input bit want_hit,
+                              input longint want_lo = 0, input int want_count = 0,
+                              input bit want_split = 1'b0);
+    bit          hit;
+    logic [63:0] lo;
+    int          count;
+    bit          split;
+    read_range(index, gen, hit, lo, count, split);
+    if (hit != want_hit || (want_hit && (lo != 64'(want_lo) || count != want_count ||
+                                         split != want_split))) begin
+      $error(
+          "tb_gap_mgr: %s: range read hit %0d lo %0d count %0d split %0d, expected %0d %0d %0d %0d",
+          what, hit, lo, count, split, want_hit, want_lo, want_count, want_split);
+      errors++;
+    end
+  endtask
+
+  task automatic fill(input gap_op_e kind, input int index, input int channel,
+                      input longint seq = 0, input int link = 0, output int target);
+    target = index;
+    if (kind == GAP_OP_SPLIT) begin
+      while (!free_valid) step(1);
+      target = int'(free_index);
+      step(1);
+    end
+    op_valid   = 1'b1;
+    op         = '0;
+    op.op      = kind;
+    op.index   = IdxW'(target);
+    op.channel = ChanW'(channel);
+    op.seq     = SeqW'(seq);
+    op_link    = IdxW'(link);
+    step(1);
+    op_valid = 1'b0;
+    op       = '0;
+    op_link  = '0;
+  endtask
+
+  function automatic int requests_of(input int index, input longint after);
+    int found = 0;
+    foreach (requests[k]) if (requests[k].index == index && requests[k].cycle > after) found++;
+    return found;
+  endfunction
+
+  task automatic wait_request(input int index, input longint after, input int limit);
+    int waited = 0;
+    while (requests_of(
+        index, after
+    ) == 0 && waited < limit) begin
+      step(1);
+      waited++;
+    end
+  endtask
+
+  task automatic run_range();
+    int     index;
+    int     gen;
+    int     upper;
+    int     dummy;
+    longint opened;
+    longint mark;
+    longint base;
+    bit     met;
+    longint closed;
+    regs.peer_wait      = DeadlineW'(4);
+    regs.retry_interval = DeadlineW'(5000);
+    regs.retry_limit    = 4'd3;
+    step(2);
+
+    // a fill at lo after the request: the read gives the rest
+    base = 64'd50000;
+    open_gap(1, round, index, gen, opened, 2, 0, base, RangeSpan);
+    wait_request(index, opened, 40);
+    if (requests_of(
+            index, opened
+        ) != 1 || requests[$].lo != 64'(base) || requests[$].count != RangeSpan) begin
+      $error("tb_gap_mgr: no request for the whole range of a new gap");
+      errors++;
+    end
+    fill(GAP_OP_LO, index, 1, 0, 0, dummy);
+    fill(GAP_OP_HI, index, 1, 0, 0, dummy);
+    expect_range("after fills at both ends", index, gen, 1'b1, base + 1, RangeSpan - 2);
+    expect_range("older generation", index, (gen + 15) % 16, 1'b0);
+
+    // a split once the range is read: the upper part waits for its deadline
+    mark = cycle;
+    fill(GAP_OP_SPLIT, index, 1, base + 4, index, upper);
+    step(40);
+    if (requests_of(upper, mark) != 0) begin
+      $error("tb_gap_mgr: upper part of a split after the range read asked at once");
+      errors++;
+    end
+    expect_range("lower part after a later split", index, gen, 1'b1, base + 1, 3, 1'b1);
+    close_gap(1, upper, met, closed);
+    close_gap(1, index, met, closed);
+    round++;
+
+    // a split after the request was issued and before the read: the upper
+    // part makes no request, the read gives the lower part and flags the
+    // split, and both parts keep the retry count
+    base = 64'd60000;
+    open_gap(2, round, index, gen, opened, 2, 0, base, RangeSpan);
+    wait_request(index, opened, 40);
+    mark = cycle;
+    fill(GAP_OP_SPLIT, index, 2, base + 6, index, upper);
+    step(40);
+    if (requests_of(upper, mark) != 0) begin
+      $error("tb_gap_mgr: upper part of a split under an issued request asked on its own");
+      errors++;
+    end
+    if (u_dut.entry_q[upper].retries != u_dut.entry_q[index].retries ||
+        u_dut.entry_q[upper].retries != 1) begin
+      $error("tb_gap_mgr: split parts count %0d and %0d retries, expected 1 each",
+             u_dut.entry_q[index].retries, u_dut.entry_q[upper].retries);
+      errors++;
+    end
+    expect_range("lower part of an early split", index, gen, 1'b1, base, 6, 1'b1);
+    expect_range("upper part of an early split", upper, int'(u_dut.entry_q[upper].gen), 1'b1,
+                 base + 7, 3, 1'b0);
+    close_gap(2, upper, met, closed);
+    close_gap(2, index, met, closed);
+    round++;
+
+    // a split while the issued request waits in gap_mgr's own register
+    base = 64'd70000;
+    req_ready = 1'b0;
+    open_gap(3, round, index, gen, opened, 2, 0, base, RangeSpan);
+    while (!req_valid) step(1);
+    step(2);
+    mark = cycle;
+    fill(GAP_OP_SPLIT, index, 3, base + 2, index, upper);
+    step(3);
+    req_ready = 1'b1;
+    step(12);
+    if (requests_of(
+            index, opened
+        ) != 1 || requests_of(
+            upper, mark
+        ) != 0 || requests[$].lo != 64'(base) || requests[$].count != RangeSpan) begin
+      $error("tb_gap_mgr: split under a held request gave %0d and %0d requests", requests_of(
+             index, opened), requests_of(upper, mark));
+      errors++;
+    end
+    expect_range("lower part under a held request", index, gen, 1'b1, base, 2, 1'b1);
+    close_gap(3, upper, met, closed);
+    close_gap(3, index, met, closed);
+    round++;
+
+    // a split while the request is still pending behind another gap's held
+    // request: it will read the lower part only, so the upper part asks too
+    base = 64'd75000;
+    req_ready = 1'b0;
+    begin
+      int     first;
+      int     first_gen;
+      longint first_opened;
+      open_gap(6, round, first, first_gen, first_opened, 2, 0, base + 1000, RangeSpan);
+      while (!req_valid) step(1);
+      open_gap(7, round, index, gen, opened, 2, 0, base, RangeSpan);
+      while (!u_dut.req_pend_q[index]) step(1);
+      step(2);
+      mark = cycle;
+      fill(GAP_OP_SPLIT, index, 7, base + 3, index, upper);
+      step(3);
+      req_ready = 1'b1;
+      step(12);
+      if (requests_of(
+              first, first_opened
+          ) != 1 || requests_of(
+              index, opened
+          ) != 1 || requests_of(
+              upper, mark
+          ) != 1) begin
+        $error("tb_gap_mgr: split under a pending request gave %0d and %0d requests", requests_of(
+               index, opened), requests_of(upper, mark));
+        errors++;
+      end
+      foreach (requests[k]) begin
+        if (requests[k].cycle > mark && requests[k].index == index &&
+            (requests[k].lo != 64'(base) || requests[k].count != 3)) begin
+          $error("tb_gap_mgr: lower part asked for lo %0d count %0d", requests[k].lo,
+                 requests[k].count);
+          errors++;
+        end
+        if (requests[k].cycle > mark && requests[k].index == upper &&
+            (requests[k].lo != 64'(base + 4) || requests[k].count != RangeSpan - 4)) begin
+          $error("tb_gap_mgr: upper part asked for lo %0d count %0d", requests[k].lo,
+                 requests[k].count);
+          errors++;
+        end
+      end
+      expect_range("lower part of a split before its issue", index, gen, 1'b1, base, 3, 1'b0);
+      close_gap(6, first, met, closed);
+      close_gap(7, upper, met, closed);
+      close_gap(7, index, met, closed);
+      round++;
+    end
+
+    // a split in the cycle the request is issued: the request carries the
+    // whole range, and the read flags the split
+    base = 64'd77000;
+    open_gap(8, round, index, gen, opened, 2, 0, base, RangeSpan);
+    while (!(u_dut.u_req.svc_valid_q && int'(u_dut.u_req.svc_index_q) == index)) step(1);
+    if (!u_dut.req_issue) begin
+      $error("tb_gap_mgr: request service not issuing in the cycle it holds the entry");
+      errors++;
+    end
+    mark = cycle;
+    while (!free_valid) step(1);
+    upper      = int'(free_index);
+    op_valid   = 1'b1;
+    op         = '0;
+    op.op      = GAP_OP_SPLIT;
+    op.index   = IdxW'(upper);
+    op.channel = ChanW'(8);
+    op.seq     = SeqW'(base + 5);
+    op_link    = IdxW'(index);
+    if (!u_dut.req_issue) begin
+      $error("tb_gap_mgr: split did not meet the issue");
+      errors++;
+    end
+    step(1);
+    op_valid = 1'b0;
+    op       = '0;
+    op_link  = '0;
+    step(20);
+    if (requests_of(index, opened) != 1 || requests_of(upper, mark) != 0) begin
+      $error("tb_gap_mgr: split in the issue cycle gave %0d and %0d requests", requests_of(
+             index, opened), requests_of(upper, mark));
+      errors++;
+    end
+    expect_range("lower part of a split in the issue cycle", index, gen, 1'b1, base, 5, 1'b1);
+    close_gap(8, upper, met, closed);
+    close_gap(8, index, met, closed);
+    round++;
+
+    // a read in the cycle of a fill sees the range before it
+    base = 64'd80000;
+    open_gap(4, round, index, gen, opened, 2, 0, base, RangeSpan);
+    wait_request(index, opened, 40);
+    range_valid     = 1'b1;
+    range_req.index = IdxW'(index);
+    range_req.gen   = GenW'(gen);
+    op_valid        = 1'b1;
+    op              = '0;
+    op.op           = GAP_OP_LO;
+    op.index        = IdxW'(index);
+    op.channel      = ChanW'(4);
+    step(1);
+    op_valid    = 1'b0;
+    op          = '0;
+    range_valid = 1'b0;
+    if (!range_ans.hit || range_ans.lo != SeqW'(base) || range_ans.count != 16'(RangeSpan)) begin
+      $error("tb_gap_mgr: read in the cycle of a fill gave lo %0d count %0d", range_ans.lo,
+             range_ans.count);
+      errors++;
+    end
+    expect_range("read after the fill", index, gen, 1'b1, base + 1, RangeSpan - 1);
+
+    // closed and declared lost: the read misses
+    close_gap(4, index, met, closed);
+    expect_range("closed gap", index, gen, 1'b0);
+    round++;
+    regs.retry_limit = 4'd0;
+    open_gap(5, round, index, gen, opened, 2, 0, 64'd90000, RangeSpan);
+    step(12);
+    if (!u_dut.entry_q[index].expired) begin
+      $error("tb_gap_mgr: gap with no retries not declared lost");
+      errors++;
+    end
+    expect_range("gap declared lost", index, gen, 1'b0);
+    close_gap(5, index, met, closed);
+    round++;
+    regs.retry_limit = 4'd3;
+    step(4);
+  endtask
+
   // MAIN
   initial begin
     regs            = '0;
@@ -346,6 +661,11 @@ module tb_gap_mgr;
     lookup_index    = '0;
     op_valid        = 1'b0;
     op              = '0;
+    op_link         = '0;
+    evt_ready       = 1'b1;
+    req_ready       = 1'b1;
+    range_valid     = 1'b0;
+    range_req       = '0;
     step(4);
     rst_n = 1'b1;
     step(4);
@@ -355,6 +675,7 @@ module tb_gap_mgr;
     run_meet(MEET_RETRY);
     run_meet(MEET_LAST);
     run_writes();
+    run_range();
 
     for (int k = 0; k < 4; k++) begin
       meet_e kind;

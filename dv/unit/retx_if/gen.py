@@ -70,6 +70,22 @@ class Writer:
         self.out.write("R %d %d %d %016x %d %d %s\n" % (
             index, gen, channel, lo & SEQ_MASK, count, len(frame), frame.hex()))
 
+    # A request made for a wider range at its deadline, whose gap holds only
+    # lo to lo + count - 1 when its frame is built. A count of 0 means the gap
+    # is closed by then, or reused by a newer gap, and no frame is expected.
+    def trimmed(self, index, gen, channel, wide_lo, wide_count, lo, count, reused=False,
+                split=None):
+        self.out.write("W %016x %d\n" % (wide_lo & SEQ_MASK, wide_count))
+        if split is not None:
+            # the gap split after the request: its lower part holds split[0]
+            # to split[0] + split[1] - 1, and the frame keeps the request's end
+            self.out.write("S %016x %d\n" % (split[0] & SEQ_MASK, split[1]))
+        if count == 0:
+            self.out.write("R %d %d %d %016x 0 0 %s\n" % (index, gen, channel, lo & SEQ_MASK,
+                                                          "+" if reused else "-"))
+        else:
+            self.request(index, gen, channel, lo, count)
+
     def close(self):
         self.out.write("E\n")
         self.out.close()
@@ -151,6 +167,24 @@ def main():
     top = rng.getrandbits(64)
     w.request(11, 5, 6, top, 10)
     w.request(11, 5, 6, top, 4)
+
+    # requests held by the pacing while their gaps shrink, split or close
+    w.phase("trim", Template(rng, False))
+    base = rng.getrandbits(64)
+    w.request(30, 1, 4, base, 6)
+    w.trimmed(31, 2, 4, base + 100, 12, base + 103, 9)
+    w.trimmed(32, 3, 5, base + 200, 5, base + 200, 2)
+    w.trimmed(33, 4, 6, base + 300, 7, base + 300, 0)
+    w.trimmed(34, 5, 6, base + 400, 9, base + 404, 1)
+    block = rng.getrandbits(40) << 16
+    w.trimmed(35, 6, 7, block | 0xFFFD, 6, (block | 0xFFFD) + 4, 2)
+    # a gap split after its request, its lower part also filled at lo
+    w.trimmed(38, 9, 10, base + 500, 10, base + 502, 8, split=(base + 502, 2))
+    # a retry after a frame that left, whose gap fills before the retry's frame
+    w.request(36, 7, 8, base + 600, 4)
+    w.trimmed(36, 7, 8, base + 601, 3, base + 601, 0)
+    # a retry whose gap was freed and taken by a new gap of the same index
+    w.trimmed(37, 8, 9, base + 700, 3, base + 700, 0, reused=True)
 
     w.close()
 

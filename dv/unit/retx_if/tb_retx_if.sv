@@ -1,4 +1,4 @@
-// Request slots and frames against scapy frames and a slot model.
+// Request slots and frames against scapy frames, a slot model and a model of the gaps' ranges.
 module tb_retx_if;
 
   import bfh_pkg::*;
@@ -17,6 +17,12 @@ module tb_retx_if;
     int          count;
     int          length;
     logic [7:0]  frame[MaxFrame];
+    logic [63:0] wide_lo;          // range at the deadline, sent in the request
+    int          wide_count;
+    bit          reused;           // no frame: the index holds a newer gap by then
+    bit          split;            // the gap split after the request
+    logic [63:0] split_lo;         // its lower part when the frame is built
+    int          split_count;
   } vreq_t;
 
   typedef struct {
@@ -45,6 +51,14 @@ module tb_retx_if;
     int          left;
     bit          sent;
   } mslot_t;
+
+  typedef struct {
+    bit          open;
+    int          gen;
+    logic [63:0] lo;
+    int          count;
+    bit          split;
+  } mgap_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -75,6 +89,9 @@ module tb_retx_if;
   logic                            tx_tlast;
   logic         [GlobCounters-1:0] glob;
   logic         [       TimeW-1:0] time_in;
+  logic                            range_valid;
+  retx_read_t                      range_req;
+  retx_range_t                     range_ans;
 
   assign time_in = TimeW'(time_now);
 
@@ -88,6 +105,9 @@ module tb_retx_if;
       .req_i         (req),
       .cancel_valid_i(cancel_valid),
       .cancel_i      (cancel),
+      .range_valid_o (range_valid),
+      .range_req_o   (range_req),
+      .range_i       (range_ans),
       .reply_valid_i (reply_valid),
       .reply_i       (reply),
       .tx_tvalid_o   (tx_tvalid),
@@ -111,6 +131,10 @@ module tb_retx_if;
     vreq_t r;
     template_t t;
     vreq_t none[$];
+    logic [63:0] wide_lo = '0;
+    int wide_count = 0;
+    logic [63:0] split_lo = '0;
+    int split_count = 0;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     forever begin
@@ -135,10 +159,24 @@ module tb_retx_if;
         );
         if (n != 8) $fatal(1, "bad template line");
         phase_template.push_back(t);
+      end else if (kind == "W") begin
+        n = $fscanf(fd, "%h %d", wide_lo, wide_count);
+        if (n != 2) $fatal(1, "bad range line");
+      end else if (kind == "S") begin
+        n = $fscanf(fd, "%h %d", split_lo, split_count);
+        if (n != 2) $fatal(1, "bad split line");
       end else if (kind == "R") begin
         n = $fscanf(fd, "%d %d %d %h %d %d %s", r.index, r.gen, r.channel, r.lo, r.count, r.length,
                     text);
-        if (n != 7 || text.len() != 2 * r.length) $fatal(1, "bad request line");
+        if (n != 7 || (r.length != 0 && text.len() != 2 * r.length)) $fatal(1, "bad request line");
+        r.wide_lo = (wide_count != 0) ? wide_lo : r.lo;
+        r.wide_count = (wide_count != 0) ? wide_count : r.count;
+        r.reused = (text == "+");
+        r.split = (split_count != 0);
+        r.split_lo = split_lo;
+        r.split_count = split_count;
+        split_count = 0;
+        wide_count = 0;
         for (int i = 0; i < MaxFrame; i++) r.frame[i] = 8'h00;
         for (int i = 0; i < r.length; i++) begin
           n = $sscanf(text.substr(2 * i, 2 * i + 1), "%h", r.frame[i]);
@@ -159,6 +197,8 @@ module tb_retx_if;
 
   // SLOT MODEL
   mslot_t mslot      [     Indexes];
+  mgap_t  mgap       [     Indexes];
+  int     misses = 0;
   longint expected   [GlobCounters];
   longint counted    [GlobCounters];
   int     errors = 0;
@@ -185,13 +225,14 @@ module tb_retx_if;
   endfunction
 
   function automatic void model_request(input vreq_t r);
-    mslot[r.index].sent    = mslot[r.index].valid && mslot[r.index].sent;
-    mslot[r.index].valid   = 1'b1;
-    mslot[r.index].gen     = r.gen;
+    mslot[r.index].sent = mslot[r.index].valid && mslot[r.index].sent;
+    mslot[r.index].valid = 1'b1;
+    mslot[r.index].gen = r.gen;
     mslot[r.index].channel = r.channel;
-    mslot[r.index].lo      = r.lo;
-    mslot[r.index].count   = r.count;
-    mslot[r.index].left    = r.count;
+    mslot[r.index].lo = r.wide_lo;
+    mslot[r.index].count = r.wide_count;
+    mslot[r.index].left = r.wide_count;
+    mgap[r.index] = '{open: 1'b1, gen: r.gen, lo: r.wide_lo, count: r.wide_count, split: 1'b0};
   endfunction
 
   function automatic void model_reply(input int channel, input logic [63:0] seq);
@@ -217,6 +258,32 @@ module tb_retx_if;
   function automatic void model_cancel(input int index, input int gen);
     if (mslot[index].valid && mslot[index].gen == gen) model_free(index);
   endfunction
+
+  // GAP MODEL
+  // The range read is answered in the next cycle from the modelled gap, as
+  // gap_mgr answers from its entry registers. A miss frees the slot as a
+  // cancel does.
+  always @(posedge clk) begin
+    if (rst_n && range_valid) begin
+      automatic int index = int'(range_req.index);
+      automatic mgap_t g = mgap[index];
+      if (!mslot[index].valid || mslot[index].gen != int'(range_req.gen)) begin
+        $error("retx_if: range read for index %0d gen %0d, which holds no request", index,
+               range_req.gen);
+        errors++;
+      end
+      range_ans <= '0;
+      if (g.open && g.gen == int'(range_req.gen)) begin
+        range_ans.hit   <= 1'b1;
+        range_ans.lo    <= g.lo;
+        range_ans.count <= 16'(g.count);
+        range_ans.split <= g.split;
+      end else begin
+        misses++;
+        model_free(index);
+      end
+    end
+  end
 
   function automatic void model_timeout_all();
     for (int i = 0; i < Indexes; i++) begin
@@ -264,7 +331,10 @@ module tb_retx_if;
       if (latency_count == 0 || latency > latency_max) latency_max = latency;
       latency_count++;
     end
-    mslot[pool[found].req.index].sent = 1'b1;
+    mslot[pool[found].req.index].sent  = 1'b1;
+    mslot[pool[found].req.index].lo    = pool[found].req.lo;
+    mslot[pool[found].req.index].count = pool[found].req.count;
+    mslot[pool[found].req.index].left  = pool[found].req.count;
     expected[GERR_REQ_SENT]++;
     pool.delete(found);
   endtask
@@ -331,8 +401,8 @@ module tb_retx_if;
     req.index = GapIdxW'(r.index);
     req.gen = GenW'(r.gen);
     req.channel = ChanW'(r.channel);
-    req.lo = r.lo;
-    req.count = 16'(r.count);
+    req.lo = r.wide_lo;
+    req.count = 16'(r.wide_count);
     request_edges = 0;
     forever begin
       @(posedge clk);
@@ -341,7 +411,7 @@ module tb_retx_if;
     end
     accepted = cycle;
     model_request(r);
-    pool.push_back('{req: r, accept_cycle: cycle, measure: measure});
+    if (r.length != 0) pool.push_back('{req: r, accept_cycle: cycle, measure: measure});
     #0.2;
     req_valid = 1'b0;
     req = '0;
@@ -633,6 +703,93 @@ module tb_retx_if;
     finish_phase("retry");
   endtask
 
+  // The gap of a request shrinks, moves up or splits before the frame is
+  // built, or is gone: closed, or taken by a new gap of the same index.
+  task automatic trim_gap(input vreq_t r);
+    if (r.split) begin
+      mgap[r.index].lo    = r.split_lo;
+      mgap[r.index].count = r.split_count;
+      mgap[r.index].split = 1'b1;
+    end else if (r.length != 0) begin
+      mgap[r.index].lo    = r.lo;
+      mgap[r.index].count = r.count;
+    end else if (r.reused) begin
+      mgap[r.index].gen = (r.gen + 1) % 16;
+    end else begin
+      mgap[r.index].open = 1'b0;
+    end
+  endtask
+
+  task automatic run_trim();
+    int     p = phase_of("trim");
+    int     misses_before;
+    int     want_misses = 0;
+    longint accepted;
+    vreq_t  first;
+    vreq_t  retry;
+    set_template(phase_template[p]);
+    ready_random = 1'b0;
+    regs.req_pacing = 150;
+    time_step = 1;
+    misses_before = misses;
+    first = phase_req[p][0];
+
+    // the first request leaves at once, and the pacing holds the rest while
+    // their gaps change
+    for (int i = 0; i < phase_req[p].size(); i++) begin
+      vreq_t r = phase_req[p][i];
+      if (r.index == 36) continue;
+      send_request(r, 1'b0, accepted);
+      trim_gap(r);
+      want_misses += (r.length == 0);
+    end
+    wait_frames();
+    step(400);
+    if (misses - misses_before != want_misses) begin
+      $error("retx_if: %0d requests went without a frame, expected %0d", misses - misses_before,
+             want_misses);
+      errors++;
+    end
+    check_counts("trim frames");
+
+    // replies to the trimmed ranges, and one to a sequence trimmed off
+    for (int i = 1; i < phase_req[p].size(); i++) begin
+      vreq_t r = phase_req[p][i];
+      if (r.index == 36) continue;
+      if (r.count > 0 && r.lo != r.wide_lo) send_reply(r.channel, r.wide_lo);
+      for (int k = 0; k < r.count; k++) send_reply(r.channel, r.lo + 64'(k));
+    end
+    check_counts("trim replies");
+
+    // a retry after a frame that left with one of four answered, whose gap
+    // fills before the retry's frame is built
+    foreach (phase_req[p][i]) begin
+      if (phase_req[p][i].index == 36 && phase_req[p][i].length != 0) begin
+        send_request(phase_req[p][i], 1'b0, accepted);
+      end
+      if (phase_req[p][i].index == 36 && phase_req[p][i].length == 0) retry = phase_req[p][i];
+    end
+    wait_frames();
+    send_reply(retry.channel, retry.wide_lo - 64'(1));
+    send_request(retry, 1'b0, accepted);
+    trim_gap(retry);
+    step(400);
+    if (misses - misses_before != want_misses + 1) begin
+      $error("retx_if: retry of a filled gap sent a frame or kept its slot");
+      errors++;
+    end
+    check_counts("trim retry");
+
+    // every slot must be free again, so sixteen more requests need no wait
+    send_cancel(first.index, first.gen);
+    set_template(phase_template[phase_of("exhaust")]);
+    regs.req_pacing = 0;
+    for (int i = 0; i < Slots; i++) begin
+      send_request(phase_req[phase_of("exhaust")][i], 1'b0, accepted);
+    end
+    finish_phase("trim");
+  endtask
+
   // MAIN
   initial begin
     string  outdir;
@@ -687,6 +844,7 @@ module tb_retx_if;
     run_cancel();
     run_timeout();
     run_retry();
+    run_trim();
 
     $display(
         "MEASURE retx_if request accept to first beat min %0d max %0d cycles over %0d requests",

@@ -167,7 +167,10 @@ module tb_seq_arb;
       .req_ready_i      (req_ready),
       .req_o            (req),
       .cancel_valid_o   (cancel_valid),
-      .cancel_o         (cancel)
+      .cancel_o         (cancel),
+      .range_valid_i    (1'b0),
+      .range_req_i      ('0),
+      .range_o          ()
   );
 
   int errors = 0;
