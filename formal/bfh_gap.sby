@@ -23,8 +23,8 @@ lemma: mode prove
 lemma: depth 1
 cover: mode cover
 cover: depth 20
-report: mode bmc
-report: depth 36
+report: mode prove
+report: depth 2
 multiclock off
 
 [engines]
@@ -35,7 +35,7 @@ past: smtbmc bitwuzla
 bound: smtbmc bitwuzla
 lemma: smtbmc bitwuzla
 cover: smtbmc yices
-report: abc bmc3
+report: smtbmc yices
 
 [script]
 # The proof tasks are unbounded: k-induction at depth 2 proves their
@@ -54,13 +54,15 @@ report: abc bmc3
 # below 2^29 units. With yices the timer tasks ran past ten minutes, and with
 # every timer invariant in one task bitwuzla also did, so the invariants are
 # proved in four tasks.
-# The report task fails and is a known failure. A LOST event is raised for
-# the lowest entry with a loss pending, so a loss of a higher entry waits
-# while lower entries are declared lost again and again. Even with the core
-# taking every event within 3 cycles, BMC finds entry 1 waiting through four
-# LOST events of entry 0 and an eviction, past 4 * (3 + 3) cycles.
-~report: read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_gap_fv.sv --top bfh_gap_fv
-report: read_slang -G EvtWait=3 -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_gap_fv.sv --top bfh_gap_fv
+# The report task proves by k-induction that a declared loss is taken within
+# (E + 2)(W + 1) + 1 cycles with marker room, W being the core's event wait
+# of A + 6E + 30 cycles. report_cost gives each waiting entry the cycles
+# that the events still ahead of it can take, report_held places its own
+# event, report_start ties the round-robin pointer to the held event, and
+# report_evict keeps the eviction timer running while an eviction is held.
+# report_evict_wait bounds the wait of an eviction the table asks for, with
+# report_evict_cost and report_evict_timer as its strengthening.
+read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_argmax.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_gap_fv.sv --top bfh_gap_fv
 prep -flatten -top bfh_gap_fv
 timers: chformal -assert -assert2assume c:*table_*
 deadlines: chformal -assert -assert2assume c:*table_* c:*timer_* %u
@@ -74,7 +76,7 @@ bound: chformal -assert -remove t:$check c:*late_count c:*loss_bound %u %d
 lemma: chformal -assume -assume2assert c:*lemma_shift
 lemma: chformal -remove t:$check c:*lemma_shift %d
 cover: chformal -assert -remove
-report: chformal -assert -remove t:$check c:*report_bound %d
+report: chformal -assert -remove t:$check c:*report_* %d
 # A task that lost its properties to a renamed check must not pass.
 table: select -assert-count 41 t:$check r:FLAVOR=assert %i
 timers: select -assert-count 9 t:$check r:FLAVOR=assert %i
@@ -83,7 +85,7 @@ past: select -assert-count 1 t:$check r:FLAVOR=assert %i
 bound: select -assert-count 2 t:$check r:FLAVOR=assert %i
 lemma: select -assert-count 1 t:$check r:FLAVOR=assert %i
 cover: select -assert-count 4 t:$check r:FLAVOR=cover %i
-report: select -assert-count 4 t:$check r:FLAVOR=assert %i
+report: select -assert-count 17 t:$check r:FLAVOR=assert %i
 opt_clean
 
 [files]

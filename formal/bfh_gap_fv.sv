@@ -41,6 +41,7 @@ module bfh_gap_fv
   import bfh_pkg::GAP_OP_LOST;
   import bfh_pkg::GAP_OP_FLUSH;
   import bfh_pkg::GAP_EVT_LOST;
+  import bfh_pkg::GAP_EVT_EVICT;
   import bfh_pkg::LINE_B;
 
   localparam int unsigned Channels = Cfg.Channels;
@@ -420,23 +421,51 @@ module bfh_gap_fv
   // LOSS REPORTS
   // A declared loss waits for its LOST event to be taken, counting cycles
   // with marker room. An event of an earlier use of the entry does not count.
-  localparam int unsigned ReportMax = Entries * (EvtWait + 3);
+  // Losses are taken round robin from the entry after the one taken last, and
+  // after an eviction a pending loss goes next. Ahead of a waiting entry are
+  // at most the event in the register, one event of each other entry and an
+  // eviction before each of those and before its own, each taken within
+  // EvtWait + 1 cycles with room, and one cycle may pass with the register
+  // empty.
+  localparam int unsigned ReportMax = (2 * Entries + 1) * (EvtWait + 1) + 1;
+  localparam int unsigned CostW = ReportW + 1;
 
   logic [Entries-1:0] told_q;
   logic [Entries-1:0] told_d;
   logic [Entries-1:0] waiting;
-  logic [ReportW-1:0] report_q   [Entries];
-  logic [ReportW-1:0] report_d   [Entries];
+  logic [Entries-1:0] own_held;  // its own event is in the register
+  logic [ReportW-1:0] report_q                                                     [Entries];
+  logic [ReportW-1:0] report_d                                                     [Entries];
+  logic [  CostW-1:0] cost                                                         [Entries];
   logic               lost_taken;
+  logic               evt_held;
+  logic               lost_held;
+  logic               evict_held;
+  logic [  CostW-1:0] held_left;  // cycles with room the held event can still take
+  logic [GapIdxW-1:0] start;
 
   assign lost_taken = evt_valid && evt_ready_i && evt.kind == GAP_EVT_LOST &&
       u_gap.entry_q[evt.index].gen == evt.gen;
+  assign evt_held = u_gap.u_evt.evt_valid_q;
+  assign lost_held = evt_held && u_gap.u_evt.evt_q.kind == GAP_EVT_LOST;
+  assign start = u_gap.u_evt.u_loss.start_q;
+  assign evict_held = evt_held && u_gap.u_evt.evt_q.kind == GAP_EVT_EVICT;
+  assign held_left = evt_held ? CostW'(EvtWait + 1) - CostW'(evt_stall_q) : CostW'(!evt_held);
 
   always_comb begin
+    // events that can still load before an entry's own, its own included
+    logic [CostW-1:0] ahead;
     for (int i = 0; i < Entries; i++) begin
       waiting[i] = (u_gap.entry_q[i].state == GAP_WAIT_PEER ||
           u_gap.entry_q[i].state == GAP_REQUESTED) && u_gap.entry_q[i].expired && !told_q[i];
-      told_d[i] = told_q[i] || (lost_taken && evt.index == GapIdxW'(i));
+      own_held[i] = lost_held && u_gap.u_evt.evt_q.index == GapIdxW'(i) &&
+          u_gap.u_evt.evt_q.gen == u_gap.entry_q[i].gen;
+      ahead = CostW'(2) * (CostW'(GapIdxW'(GapIdxW'(i) - start)) + 1'b1) - CostW'(evict_held);
+      cost[i] = held_left;
+      if (!own_held[i]) begin
+        cost[i] = cost[i] + CostW'(EvtWait + 1) * ahead;
+      end
+      told_d[i]   = told_q[i] || (lost_taken && evt.index == GapIdxW'(i));
       report_d[i] = '0;
       if (waiting[i]) begin
         report_d[i] = (room_i && report_q[i] != '1) ? report_q[i] + 1'b1 : report_q[i];
@@ -462,10 +491,54 @@ module bfh_gap_fv
     end
   end
 
+  // An eviction that the table asks for waits for at most the event in the
+  // register, or for the rest of the wait after an earlier eviction and one
+  // report loaded meanwhile. Cycles with room are counted while it is asked
+  // for and no eviction is held.
+  localparam int unsigned EvictMax = 2 * (EvtWait + 1) + 5;
+
+  logic               evict_asked;
+  logic [ReportW-1:0] evict_stall_q;
+  logic [  CostW-1:0] evict_rest;  // the rest of the timer and one report, or the held event
+
+  assign evict_asked = evict_req_i && !free_valid && u_gap.u_evt.cand_valid_q && !evict_held;
+  assign evict_rest = (u_gap.u_evt.evict_wait_q != '0) ?
+      CostW'(u_gap.u_evt.evict_wait_q) + CostW'(EvtWait + 2) : held_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_stall_q <= '0;
+    end else if (!evict_asked) begin
+      evict_stall_q <= '0;
+    end else if (room_i && evict_stall_q != '1) begin
+      evict_stall_q <= evict_stall_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      report_evict_wait : assert (evict_stall_q <= ReportW'(EvictMax));
+      report_evict_timer : assert (u_gap.u_evt.evict_wait_q <= 3'd5);
+      report_evict_cost :
+      assert (!evict_asked || CostW'(evict_stall_q) + evict_rest <= CostW'(EvictMax));
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      report_start : assert (!lost_held || start == u_gap.u_evt.evt_q.index + 1'b1);
+      report_evict :
+      assert (!(evt_held && u_gap.u_evt.evt_q.kind == GAP_EVT_EVICT) ||
+          u_gap.u_evt.evict_wait_q != '0);
+    end
+  end
+
   for (genvar i = 0; i < Entries; i++) begin : g_report
     always @(posedge clk_i) begin
       if (rst_ni) begin
         report_bound : assert (report_q[i] <= ReportW'(ReportMax));
+        report_held : assert (!waiting[i] || u_gap.loss_pend_q[i] || own_held[i]);
+        report_cost : assert (!waiting[i] || CostW'(report_q[i]) + cost[i] <= CostW'(ReportMax));
       end
     end
   end

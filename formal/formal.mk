@@ -7,15 +7,13 @@
 FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= $(shell nproc)
 FORMAL_SEQ_TASKS := generation bounded cover
-FORMAL_GAP_TASKS := table timers deadlines past bound lemma cover
+FORMAL_GAP_TASKS := table timers deadlines past bound lemma report cover
 FORMAL_SELECT_TASKS := helpers passes small_helpers wait_gap wait_flush_0 wait_flush_1 \
   wait_exhaust_0 wait_exhaust_1 wait
 
 # Known failures and undecided proofs, each with its reason. They run apart
 # from the gating target and fail until they prove.
-FORMAL_KNOWN := gap-report
-FORMAL_REASON_gap-report := a LOST event goes to the lowest entry with a loss pending, so a \
-  higher entry's report can wait through repeated losses of lower entries
+FORMAL_KNOWN :=
 
 .PHONY: formal formal-runs formal-known
 formal: | $(filter lint test elab coverage,$(MAKECMDGOALS))

@@ -34,6 +34,7 @@ module bfh_gap_evt #(
   localparam int unsigned CountBits = $clog2(Entries + 1);
   // Cycles from an accepted eviction until its entry is offered as free
   localparam logic [2:0] EvictGap = 3'd5;
+  localparam int unsigned AheadBits = $clog2(2 * Entries + 1);
 
   function automatic logic [IdxBits-1:0] lowest(input logic [Entries-1:0] vec);
     logic [IdxBits-1:0] index;
@@ -121,12 +122,26 @@ module bfh_gap_evt #(
   logic       evt_load;
   logic       evict_go;
   logic [2:0] evict_wait_q;
+  logic       loss_any;
 
   assign evt_load = !evt_valid_q || evt_ready_i;
   assign evict_go = !free_valid_i && evict_req_i && cand_valid_q && (evict_wait_q == '0) &&
       !(evt_valid_q && evt_q.kind == GAP_EVT_EVICT);
-  assign loss_index_o = lowest(loss_pend_i);
-  assign loss_take_o = evt_load && !evict_go && (|loss_pend_i);
+  assign loss_take_o = evt_load && !evict_go && loss_any;
+
+  // Pending losses are taken round robin from the entry after the one taken
+  // last. Taking the lowest first let an entry that was declared lost again
+  // and again hold back every entry above it.
+  bfh_gap_rr #(
+      .Requests(Entries)
+  ) u_loss (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (loss_pend_i),
+      .take_i (loss_take_o),
+      .valid_o(loss_any),
+      .index_o(loss_index_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,7 +170,10 @@ module bfh_gap_evt #(
         end else if (evt_load) begin
           evt_valid_q <= 1'b0;
         end
-        if (!evt_valid_q && evict_wait_q != '0) begin
+        // The wait runs once the eviction is taken, also while a report
+        // holds the register. The eviction cannot load again while it runs,
+        // so after an eviction a pending report always goes next.
+        if (!(evt_valid_q && evt_q.kind == GAP_EVT_EVICT) && evict_wait_q != '0) begin
           evict_wait_q <= evict_wait_q - 1'b1;
         end
       end
@@ -176,6 +194,32 @@ module bfh_gap_evt #(
       {op_valid_i, evt_ready_i, evict_req_i}
   ))
   else $error("bfh_gap_evt: unknown control input");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) loss_take_o |-> loss_pend_i[loss_index_o])
+  else $error("bfh_gap_evt: loss taken for an entry with none pending");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   evt_valid_q && evt_q.kind == GAP_EVT_EVICT |-> evict_wait_q != '0)
+  else $error("bfh_gap_evt: eviction held with its wait run out");
+
+  // report order: while a loss waits, one report of each other entry and an
+  // eviction before each report, its own included, are loaded ahead of it at most
+
+  for (genvar i = 0; i < Entries; i++) begin : g_ahead
+    logic [AheadBits-1:0] ahead_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ahead_q <= '0;
+      end else if (!loss_pend_i[i]) begin
+        ahead_q <= '0;
+      end else if (evt_load && (evict_go || loss_take_o) && ahead_q != '1 &&
+                   !(loss_take_o && loss_index_o == IdxBits'(i))) begin
+        ahead_q <= ahead_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_q <= AheadBits'(2 * Entries - 1))
+    else $error("bfh_gap_evt: loss of entry %0d passed by %0d events", i, ahead_q);
+  end
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Gap manager timers against fills in the timer's cycle, and request range reads.
+// Gap manager timers against fills in the timer's cycle, loss report order and request range reads.
 module tb_gap_mgr;
 
   import bfh_pkg::*;
@@ -118,6 +118,55 @@ module tb_gap_mgr;
       if (evt_valid && evt_ready && evt.kind == GAP_EVT_LOST) begin
         losses.push_back('{cycle: cycle, index: int'(evt.index), gen: int'(evt.gen), lo: '0,
                          count: 0});
+      end
+    end
+  end
+
+  // LOSS REPORT ORDER
+  // Every entry whose loss turns pending is followed until its own event is
+  // taken, and no more than 2 * Entries events may be taken ahead of it: the
+  // one already issued, one of each other entry, and an eviction before each
+  // of those and before its own.
+  localparam int unsigned Entries = Cfg.GapEntries;
+
+  bit     report_wait          [Entries];
+  int     report_ahead         [Entries];
+  longint report_since         [Entries];
+  bit     pend_before          [Entries];
+  int     report_max_ahead = 0;
+  longint report_max_wait = 0;
+  int     reports_followed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit taken = evt_valid && evt_ready;
+      for (int i = 0; i < Entries; i++) begin
+        automatic bit own = taken && int'(evt.index) == i && evt.gen == u_dut.entry_q[i].gen;
+        if (report_wait[i]) begin
+          if (own) begin
+            report_wait[i] = 1'b0;
+            reports_followed++;
+            if (report_ahead[i] > report_max_ahead) report_max_ahead = report_ahead[i];
+            if (cycle - report_since[i] > report_max_wait)
+              report_max_wait = cycle - report_since[i];
+          end else if (u_dut.entry_q[i].state == GAP_FREE || u_dut.entry_q[i].state == GAP_LOST)
+          begin
+            report_wait[i] = 1'b0;
+          end else if (taken) begin
+            report_ahead[i]++;
+            if (report_ahead[i] == 2 * Entries + 1) begin
+              $error("tb_gap_mgr: entry %0d passed by %0d events while its loss waited", i,
+                     report_ahead[i]);
+              errors++;
+            end
+          end
+        end
+        if (u_dut.loss_pend_q[i] && !pend_before[i] && !own) begin
+          report_wait[i]  = 1'b1;
+          report_ahead[i] = 0;
+          report_since[i] = cycle;
+        end
+        pend_before[i] = u_dut.loss_pend_q[i];
       end
     end
   end
@@ -352,6 +401,140 @@ module tb_gap_mgr;
     close_gap(channel, index, met, closed);
     step(4);
     round++;
+  endtask
+
+  // REPORT ORDER
+  // A small model of the core takes each event ReportHold cycles after it is
+  // raised and closes the entry. Two gaps on low entries are declared lost
+  // and opened again over and over, with no peer wait and no retries, while a
+  // gap on a higher entry waits with its own loss declared. Taking the lowest
+  // pending entry first never reaches it.
+  localparam int unsigned ReportHold = 8;
+  localparam int unsigned ReportCycles = 3000;
+  localparam int Churn[2] = '{20, 21};
+  localparam int HighChannel = 22;
+
+  typedef struct {
+    bit close;
+    int index;
+    int channel;
+  } action_t;
+
+  longint high_report_wait = -1;
+  int     high_report_ahead = -1;
+
+  task automatic run_report();
+    action_t todo                 [$];
+    int      hold = 0;
+    int      last_index = -1;
+    int      last_gen = -1;
+    int      high_index = -1;
+    int      high_gen = -1;
+    longint  high_declared = -1;
+    bit      high_done = 1'b0;
+    bit      offered_valid = 1'b0;
+    int      offered = 0;
+    longint  started;
+    regs.peer_wait      = '0;
+    regs.retry_interval = DeadlineW'(Interval);
+    regs.retry_limit    = 4'd0;
+    step(4);
+    foreach (Churn[k]) todo.push_back('{close: 1'b0, index: 0, channel: Churn[k]});
+    todo.push_back('{close: 1'b0, index: 0, channel: HighChannel});
+    started = cycle;
+
+    while (cycle < started + ReportCycles && !(high_done && todo.size() == 0)) begin
+      op_valid  = 1'b0;
+      op        = '0;
+      evt_ready = 1'b0;
+
+      // core model: hold each event, then take it and close a live entry
+      if (evt_valid) begin
+        if (int'(evt.index) != last_index || int'(evt.gen) != last_gen) hold = 0;
+        last_index = int'(evt.index);
+        last_gen   = int'(evt.gen);
+        if (hold >= ReportHold) begin
+          evt_ready = 1'b1;
+          if (u_dut.entry_q[evt.index].gen == evt.gen &&
+              u_dut.entry_q[evt.index].state != GAP_FREE) begin
+            todo.push_front('{close: 1'b1, index: int'(evt.index),
+                            channel: int'(u_dut.entry_q[evt.index].channel)});
+            if (int'(evt.index) == high_index && int'(evt.gen) == high_gen) begin
+              high_done = 1'b1;
+              high_report_wait = cycle - high_declared;
+              high_report_ahead = report_ahead[high_index];
+            end
+          end
+          last_index = -1;
+        end
+        hold++;
+      end
+
+      // one operation a cycle; an open takes the entry offered a cycle ago,
+      // and the low gaps reopen only below the high one
+      if (todo.size() != 0) begin
+        action_t a = todo[0];
+        if (a.close) begin
+          op_valid   = 1'b1;
+          op.op      = GAP_OP_CLOSE;
+          op.index   = IdxW'(a.index);
+          op.channel = ChanW'(a.channel);
+          void'(todo.pop_front());
+          if (a.channel != HighChannel) begin
+            todo.push_back('{close: 1'b0, index: 0, channel: a.channel});
+          end
+        end else if (offered_valid && (high_index < 0 || offered < high_index)) begin
+          op_valid     = 1'b1;
+          op.op        = GAP_OP_OPEN;
+          op.index     = IdxW'(offered);
+          op.channel   = ChanW'(a.channel);
+          op.lo        = SeqW'(64'd1000 * round + 5);
+          op.hi        = SeqW'(64'd1000 * round + 5);
+          op.cell_none = 1'b1;
+          op.line      = LINE_A;
+          round++;
+          if (a.channel == HighChannel) begin
+            high_index = offered;
+            high_gen   = int'(u_dut.entry_q[offered].gen + 1'b1) % 16;
+          end
+          void'(todo.pop_front());
+        end
+      end
+      offered_valid = free_valid && !(op_valid && op.op == GAP_OP_OPEN && op.index == free_index);
+      offered       = int'(free_index);
+      step(1);
+      if (high_index >= 0 && high_declared < 0 && u_dut.loss_pend_q[high_index]) begin
+        high_declared = cycle;
+      end
+    end
+    op_valid  = 1'b0;
+    op        = '0;
+    evt_ready = 1'b1;
+    step(ReportHold + 4);
+
+    if (!high_done) begin
+      $error("tb_gap_mgr: loss of entry %0d, declared at cycle %0d, not reported in %0d cycles",
+             high_index, high_declared, ReportCycles);
+      errors++;
+    end else if (high_report_wait > (2 * Entries + 1) * (ReportHold + 2) + 1) begin
+      $error("tb_gap_mgr: loss of entry %0d reported %0d cycles after it was declared", high_index,
+             high_report_wait);
+      errors++;
+    end
+    // close what the churn left open
+    for (int i = 0; i < Entries; i++) begin
+      if (u_dut.entry_q[i].state != GAP_FREE) begin
+        op_valid   = 1'b1;
+        op         = '0;
+        op.op      = GAP_OP_CLOSE;
+        op.index   = IdxW'(i);
+        op.channel = u_dut.entry_q[i].channel;
+        step(1);
+      end
+    end
+    op_valid = 1'b0;
+    op       = '0;
+    step(8);
   endtask
 
   // RANGE READS
@@ -675,6 +858,7 @@ module tb_gap_mgr;
     run_meet(MEET_RETRY);
     run_meet(MEET_LAST);
     run_writes();
+    run_report();
     run_range();
 
     for (int k = 0; k < 4; k++) begin
@@ -691,6 +875,12 @@ module tb_gap_mgr;
                losses.size());
       $display("MEASURE gap_mgr peer_wait_write request delays %0d %0d %0d (waits held: %0d %0d)",
                write_seen[0], write_seen[1], write_seen[2], delay_held[0], delay_held[1]);
+      $display(
+          "MEASURE gap_mgr report_order high entry reported %0d cycles after its loss, %0d events ahead, each held %0d cycles",
+          high_report_wait, high_report_ahead, ReportHold);
+      $display(
+          "MEASURE gap_mgr reports followed %0d, most events ahead %0d, longest wait %0d cycles",
+          reports_followed, report_max_ahead, report_max_wait);
     end else begin
       $error("tb_gap_mgr: %0d errors", errors);
     end
