@@ -386,43 +386,52 @@ and the release then emits its loss marker and frees it. When a new gap finds
 the table full, the lowest entry of the channel holding the most entries is
 evicted (declared LOST and released at once).
 
-Declarations and evictions leave gap_mgr through one event register. An
-eviction takes the register first. Entries with a loss pending are taken round
-robin, from the entry after the one taken last, with the same pick as the
-request service. The pick works on the pending flags and the pointer, both
-registers, so the event's ready only enables the load and the pointer step.
-While an entry waits with its loss pending, the pointer passes every other
-entry at most once before it reaches the waiting one. An eviction needs the
-event register to have stayed empty for five cycles since the last eviction,
-which never happens while a loss is pending, so at most one eviction goes
-ahead. A declaration therefore waits for at most E + 1 events: the one in the
-register when it is declared, one eviction and one of each other entry.
-That is 65 at E = 64, and the report bound is taken from it (Event
-arbitration).
+Declarations and evictions leave gap_mgr through one event register. Entries
+with a loss pending are taken round robin, from the entry after the one taken
+last, with the same pick as the request service. The pick works on the pending
+flags and the pointer, both registers, so the event's ready only enables the
+load and the pointer step. An eviction takes the register ahead of a pending
+loss and leaves the pointer alone. After an eviction is taken, a timer of five
+cycles keeps the next eviction back until the evicted entry can be offered as
+free. The timer runs in every cycle in which no eviction is held, so a loss that
+is pending when the eviction is taken always loads next. While an entry waits
+with its loss pending, the pointer passes every other entry at most once before
+it reaches the waiting one, and at most one eviction loads before each loss,
+its own included. A declaration therefore waits for at most 2E events: the one
+in the register when it is declared, one of each other entry and E evictions.
+That is 128 at E = 64, and the report bound is taken from it (Event
+arbitration). An eviction in turn waits for at most the event in the register,
+or for the rest of the timer and the loss loaded meanwhile.
 
 ``bfh_retx_if`` owns 16 request slots, the pacing interval and the frame
 template. A slot frees when its range is fully answered, when its entry leaves
 REQUESTED, or when its reply timeout expires.
 
-A request carries the entry's range at its deadline, which the slot uses to
-match replies until its frame is built. The frame itself asks only for what is
-still open. When a slot's turn comes and the pacing interval has passed,
-retx_if sends the slot's index and generation to gap_mgr, which answers in the
-next cycle from its entry registers with the entry's current lo and count, or
-with a miss when the entry is no longer open under that generation or has been
-declared lost. On a hit the frame starts in that cycle with the new range, and
-the slot takes it for matching and for its answer count. On a miss no frame
-starts and the slot frees as it would on a cancel, and the next slot gets its
-turn in the cycle after. With the read, a request's first beat is valid 3
-cycles after retx_if accepts it.
+A request carries the entry's range when the request service issues it, which
+the slot uses to match replies until its frame is built. The frame itself asks
+only for what is still open. When a slot's turn comes and the pacing interval
+has passed, or passes in that cycle, retx_if sends the slot's index and
+generation to gap_mgr, which answers in the next cycle from its entry
+registers with the entry's current lo and count, or with a miss when the entry
+is no longer open under that generation or has been declared lost. On a hit
+the frame starts in that cycle, and the slot takes the frame's range for
+matching and for its answer count. On a miss no frame starts and the slot frees
+as it would on a cancel, and the next slot gets its turn in the cycle after.
+With the read, a request's first beat is valid 3 cycles after retx_if accepts
+it, and frames still start REQ_PACING apart.
 
-A fill inside an entry whose frame has not been built would leave the upper
-part's sequences out of the frame. gap_mgr keeps a flag per entry that is set
-when the request service hands the entry's request on and cleared when
-retx_if reads its range, or when the entry is closed, declared lost or freed.
-A split copies it into the upper part as a pending request, next to the
-parent's own pending request flag. The upper part keeps the parent's retry
-count, so the extra request does not bring its loss any closer.
+A split leaves the upper part without a slot, so a frame that asked only for
+the lower part would leave the upper part's sequences to its next deadline,
+which can be the last. gap_mgr therefore keeps a flag per entry that a split
+sets on the lower part and the issue of the entry's request clears, with the
+split winning in a cycle that has both, because that request read the range
+before the split. The read returns the flag, and retx_if then keeps the end of
+the request's range and trims only from below: the count is the request's
+count less the distance from the request's lo to the entry's current lo, both
+within one window, so a 16-bit subtract is exact. A request still pending in
+the table when the entry splits reads only the lower part at its issue, so the
+split copies the pending flag into the upper part, which then asks for its own
+range.
 
 Event arbitration
 ~~~~~~~~~~~~~~~~~
@@ -506,18 +515,21 @@ the proof (``low_wait_bound``). The gap table raises the
 event of a declaration within two cycles, and the decision and the output
 registers take two more, so a declaration whose event is raised first is
 reported within 440 cycles. Each event ahead of it in the gap table adds the
-same 440 cycles, and at most E + 1 = 65 go ahead (the gap manager's report
-order above), so a declaration is reported within 66 x 440 = 29,040 cycles
-whatever else is declared meanwhile.
+same 440 cycles, and at most 2E = 128 go ahead (the gap manager's report
+order above), so a declaration is reported within 129 x 440 = 56,760 cycles
+whatever else is declared or evicted meanwhile.
 
 The report order is proved at the formal size (E = 4) with the core's event
 wait as a parameter W. The proof top counts, for every entry with a loss
 pending, the cycles with marker room until its event is taken, and shows by
-k-induction that they stay within (E + 2)(W + 1) + 1. The strengthening
+k-induction that they stay within (2E + 1)(W + 1) + 1. The strengthening
 invariants give, for each waiting entry, the cycles that the events still
-ahead of it can take: the rest of the one in the register, one eviction while
-the eviction timer allows it, and one event of each entry between the
-pointer and the waiting one. The task runs with W = 70, the core's
+ahead of it can take: the rest of the one in the register, one event of each
+entry between the pointer and the waiting one, and an eviction before each of
+those and before its own unless an eviction is held. They also tie the pointer
+to a held loss and keep the eviction timer running while an eviction is held.
+The same task proves that an eviction the table asks for is loaded within
+2(W + 1) + 5 cycles with marker room. The task runs with W = 70, the core's
 low-priority wait at that size.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
@@ -1012,7 +1024,7 @@ while at most two packets of other channels of its line are still leaving.
        cycles, 430 at the shipped size, counting cycles with the marker room
        flag set (Event arbitration). A loss declaration is then reported
        within 440 cycles when no other event of the gap table is ahead of it,
-       and within 29,040 cycles with the 65 that can be. A ripe low-priority
+       and within 56,760 cycles with the 128 that can be. A ripe low-priority
        source costs a verdict one cycle, and two interleaved releases delay
        verdicts as stated there.
    * - Retransmission
@@ -1202,8 +1214,9 @@ follow them:
 - An expiry in the cycle in which seq_arb closes the entry is ignored.
 - A split gives the upper part the state and retry count of the original and no
   request slot. The slot stays with the lower part, whose index and generation
-  it names, and the upper part asks for a slot at its next retry, or at once
-  when the original's frame has not been built.
+  it names, and the upper part asks for a slot at its next retry. Until the
+  lower part's frame is built, that frame keeps the end of the original
+  request, so it covers the upper part too.
 - A retry that finds no free slot still counts toward the retry limit, so every
   entry reaches LOST in bounded time.
 - A copy that needs a new entry while the table is full waits at the head of

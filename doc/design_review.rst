@@ -11,7 +11,8 @@ timing changes added D17 and D18. A proof of the select found A8 and A9, and a
 review of its ripening-order grant added P1 and P2. A review of the line
 release streams, which let a line release several packets at once and take
 dispositions in any order, added V1 to V6, and a review of the drain's lead
-lane added Q20 to Q23.
+lane added Q20 to Q23. A review of the round-robin order of loss reports and of
+the range read when a request's frame is built added L1 to L9.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -562,3 +563,88 @@ Protocol models.
      - "Release order across channels" gives the output order with the lead
        lane's messages among the first messages.
      - specification text, no test of its own
+   * - L1
+     - After an eviction, a report was loaded at once and the next eviction
+       waited for the register to stay empty for five cycles, which never
+       happens while reports are pending. A second eviction, and the line
+       parked behind it, waited for every pending report, up to about 28,000
+       cycles.
+     - medium
+     - The eviction timer runs in every cycle in which no eviction is held.
+       After an eviction a pending report loads next, and an eviction then
+       waits for at most that report. A report waits for at most 128 events,
+       and the specification states 56,760 cycles for a report and 885 for an
+       eviction.
+     - formal ``gap-report`` (``report_cost``, ``report_evict_wait``),
+       bfh_gap_evt assertion on the events loaded ahead of a loss, top-level
+       ``gap_table``
+   * - L2
+     - The upper part of a split got no request when the parent's request was
+       still pending in the gap table, or when the split came in the cycle the
+       request was issued.
+     - medium
+     - A pending request is copied into the upper part. A split in the cycle
+       of the issue marks the lower part, because the request read the range
+       before the split, so its frame keeps the request's end.
+     - gap_mgr unit test (split under a pending request, split in the issue
+       cycle)
+   * - L3
+     - With every slot busy, the upper part's own request found no slot, and
+       the lower part's frame asked only for the lower part, so the upper
+       part could be declared lost without having been asked for.
+     - high
+     - A split no longer makes a request. The lower part's frame keeps the
+       end of the request's range and is trimmed from below only, so one
+       frame covers both parts.
+     - gap_mgr unit test (split flag of the range read), retx_if unit test
+       (trim phase, frame of a split gap)
+   * - L4
+     - The fill tolerance counted from the verdict, which can wait for other
+       events before its decision, and gave no rule for a flush or loss
+       declaration near the read.
+     - medium
+     - The specification states at the ports that a sequence that has left
+       the output is never asked for, and lists a fill, flush or loss
+       declaration in the last 4 cycles before the first beat among the
+       meetings whose order is free.
+     - top-level ``retry_range`` (the reference model's check of each request
+       against delivered sequences), gap_mgr unit test (read in the cycle of a
+       fill)
+   * - L5
+     - The counters did not say how a request without a frame counts, so
+       ``REPLY_PARTIAL`` could exceed ``REQ_SENT``.
+     - medium
+     - ``REPLY_PARTIAL`` counts only slots that had sent a frame, and a
+       request without a frame counts in no counter.
+     - retx_if unit test (trim phase counter checks)
+   * - L6
+     - The interface did not say that an eviction leaves the report pointer
+       alone, and its 440-cycle case ignored an eviction issued after the
+       declaration.
+     - medium
+     - The interface states both, and the 440 cycles hold when no report or
+       eviction is issued ahead.
+     - formal ``gap-report`` (``report_start``); specification text
+   * - L7
+     - The test plan's loss model counts as ahead only declarations due
+       earlier, which round robin does not follow.
+     - medium
+     - The specification counts every report or eviction issued between the
+       declaration and its report, at most 128. The model belongs to the test
+       plan and is not changed by this revision.
+     - specification, section Gaps; the model's count is open
+   * - L8
+     - A split in the cycle of the range read gave a frame for the whole
+       range and a second frame for the upper part.
+     - low
+     - A split after the gap's request is made gives the upper part no
+       request of its own, so only the frame of the whole range leaves.
+     - gap_mgr unit test (no request of the upper part after a split under an
+       issued request)
+   * - L9
+     - Gaps still counted the retry limit in requests sent, while a request
+       without a frame also counts.
+     - low
+     - Gaps and the ``RETRY_LIMIT`` row of Where requests meet count requests
+       made at the deadlines.
+     - specification text; gap_mgr unit test (limit writes)

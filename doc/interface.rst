@@ -449,7 +449,8 @@ A new gap waits ``PEER_WAIT`` time units for the other line to fill it. When the
 that did not open the gap is stale for the channel, it does not wait. It then asks
 for a retransmission of its whole remaining range, and repeats the request after
 ``RETRY_INTERVAL``, ``2 * RETRY_INTERVAL``, ``4 * RETRY_INTERVAL`` and so on, as long
-as fewer than ``RETRY_LIMIT`` requests have been sent. When the last interval ends,
+as it has made fewer than ``RETRY_LIMIT`` requests. A request counts at its deadline,
+whether or not a frame leaves for it (Retransmission requests). When the last interval ends,
 or right after the peer wait when ``RETRY_LIMIT`` is 0, the gap is declared lost.
 A gap keeps the ``PEER_WAIT`` and ``RETRY_INTERVAL`` values that it takes when it
 opens, and every open gap reads ``RETRY_LIMIT`` at each of its deadlines.
@@ -460,9 +461,8 @@ marker for its range is delivered, followed by the held packets above it, and
 channel's bit in ``LOST_STATUS``.
 
 A fill inside a gap splits it. Both parts keep the gap's state, deadline and retry
-count. The part above the fill asks for its own range at its next deadline, or at
-once when the gap's request is still waiting for its frame (Retransmission
-requests).
+count, and the part above the fill asks for its own range at its next deadline. A
+request that the gap has made already covers both parts (Retransmission requests).
 
 The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
 ``P + I * (2^L - 1)`` time units from its opening to its loss declaration. The
@@ -472,13 +472,16 @@ channel's earlier records.
 
 The gap table issues reports and evictions one at a time, and a declaration with
 ``n`` reports or evictions issued ahead of it is reported within ``(n + 1) * 440``
-cycles. An eviction is issued before any report. Reports are issued round robin
-over the 64 table entries, starting after the entry issued last, so while a
-declaration waits, every other entry issues at most one report ahead of it, and
-at most one eviction goes ahead of it. With the report or eviction that was
-already issued when it was declared, ``n`` is at most 65. Every declaration is
-therefore reported within 29,040 cycles, however often other gaps are declared
-lost meanwhile, and within 440 cycles when nothing was pending ahead of it.
+cycles. Reports are issued round robin over the 64 table entries, starting after
+the entry whose report was issued last, and an eviction does not move that point.
+An eviction is issued ahead of pending reports, but after an eviction a pending
+report is issued before the next eviction. While a declaration waits, every other
+entry therefore issues at most one report ahead of it, and at most one eviction
+goes ahead of each of those reports and of its own. With the report or eviction
+that was already issued when it was declared, ``n`` is at most 128. Every
+declaration is reported within 129 * 440 = 56,760 cycles, however often other
+gaps are declared lost or evicted meanwhile, and within 440 cycles when no report
+or eviction is issued ahead of it.
 These figures count only cycles in which fewer than 153 loss and reset markers
 of all channels wait to leave the block. A gap also ends early when the table or
 the reorder buffer runs out, as below.
@@ -530,9 +533,10 @@ Resources
 
 The gap table has 64 entries shared by all channels. When a new gap finds it full,
 the lowest gap of the channel holding the most entries is declared lost at once,
-and the new gap takes an entry once that gap is released, within the 440 cycles of
-a loss report (Gaps). Each eviction counts in
-``GAP_FULL``.
+and the new gap takes an entry once that gap is released. The eviction waits for
+the report or eviction already issued, or, in the 5 cycles after an earlier
+eviction, for one report, so the new gap takes an entry within 2 * 440 + 5 = 885
+cycles (Gaps). Each eviction counts in ``GAP_FULL``.
 
 The reorder buffer holds 2048 cells of 64 bytes. A held packet takes one cell per
 64 bytes of text, and a heartbeat takes one cell. A packet that cannot get its cells
@@ -553,26 +557,26 @@ counted when its gap reaches the head of that queue and finds every slot busy. A
 request leaves when the first beat of its frame is taken on the request port, and
 requests leave at least ``REQ_PACING`` time units apart.
 
-A gap makes its request at its deadline, but the range is read again when the
-frame is built. The frame asks for the gap's range at that moment, from its
-lowest to its highest open sequence, so sequences filled while the request
-waited for a slot, for the pacing interval or behind other requests are not asked
-for. The range is read 2 cycles before the frame's first beat is offered
-(``tvalid`` rises). It leaves out every fill classified at least 4 cycles before
-the first beat is offered, so a sequence whose copy has left the output by then
-is never asked for.
+A gap's request falls due at its deadline and is made when it reaches the head of
+the queue for the slots, 3 cycles after the deadline when no other request
+waits. It carries the gap's range at that moment. The range is read
+again when the frame is built, 2 cycles before the frame's first beat is offered
+(``tvalid`` rises). The frame starts at the gap's lowest open sequence at that
+moment. It ends at the gap's highest open sequence, or at the end of the
+request's range when a fill inside the gap has split it since the request was
+made, so that the part above the fill is asked for in the same frame. Sequences
+filled while the request waited for a slot, for the pacing interval or behind
+other requests are therefore not asked for, apart from those inside a split
+range. A sequence whose copy has left the output before the first beat is
+offered is never asked for.
 
-When a fill inside the gap splits it before the frame is built, the frame asks
-for the lower part, and the upper part makes a request of its own at once,
-whose frame is built in the same way. Both parts keep the retry count, so the
-extra request counts no retry. After the frame has left, a split leaves the
-upper part to ask at its next deadline (Gaps).
+When the gap splits after its deadline but before its request is made, each part
+makes a request for its own range. A split after the frame has left leaves the
+part above the fill to ask at its next deadline (Gaps).
 
-A request whose gap has been filled completely, flushed or declared lost by the
-time its frame would be built sends no frame and is not counted in
-``REQ_SENT``. Its slot frees as it does when the gap closes. The gap's retries
-are counted at its deadlines whether or not a frame leaves, as they are while a
-gap waits for a slot.
+A request whose gap has been filled completely, flushed or declared lost when its
+range is read sends no frame and is not counted in ``REQ_SENT``. Its slot frees
+as it does when the gap closes.
 
 A slot's range is the range of its request until the frame is built, and the
 range of the frame from then on. A slot frees when its whole range has been
@@ -774,9 +778,13 @@ Where requests meet
      - the order is free: the gap takes the old or the new value of each register.
        Gaps that open later take the new value, and open gaps keep theirs
    * - a write to ``RETRY_LIMIT`` while gaps are open
-     - the new limit applies at once to every open gap. A gap that has already sent
+     - the new limit applies at once to every open gap. A gap that has already made
        as many requests as the new limit is declared lost at its next deadline
        instead of asking again
+   * - a fill, flush or loss declaration of a gap in the 4 cycles before the first
+       beat of its request's frame is offered
+     - the order is free: the frame's range may or may not reflect it, and a
+       frame that leaves counts in ``REQ_SENT``
 
 Registers
 ---------
@@ -1085,7 +1093,8 @@ the clear build the key registers are unmapped.
      -
 
 ``REPLY_MATCHED`` counts verified replies that fall in the range of a request slot,
-``REPLY_PARTIAL`` counts requests that freed with part of their range unanswered, and
+``REPLY_PARTIAL`` counts slots that freed with part of their range unanswered after
+a frame of theirs had left, and
 ``REPLY_UNMATCHED`` counts verified replies outside every outstanding request.
 
 Interrupts

@@ -108,7 +108,9 @@ encrypted build only:
   invalidated, with grace bits in `KEY_SLOTc` and the expiry in `KEY_GRACEc`
   (encrypted build only)
 - first verified copy wins, duplicate and stale drops, gaps with peer wait,
-  retransmission requests with backoff, pacing, reply timeout and loss declaration
+  retransmission requests with backoff, pacing, reply timeout and loss declaration,
+  request ranges read again when the frame is built, and loss reports taken round
+  robin over the gap table
 - session reset with hold-off, where the new session's first packet is held and
   released behind the old session's data, so its line never waits
 - reorder buffer of 2048 cells with per-channel chains, exhaustion handling at
@@ -135,7 +137,7 @@ design. Each row names the make target that measured it.
 | throughput | both lines at 25 Gb/s of back-to-back 128-byte frames while replies arrive at 5 Gb/s, nothing dropped | 24.88 and 24.84 Gb/s on lines A and B, 4.70 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput` |
 | latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 811 in-order packets (21 with seed 3, 23 with a 100-cycle server delay, 21 with a 40 us server delay); 14 to 21 over 78 in-order packets with short packets right behind 1400-byte packets of another channel, 14 to 22 over 97 with two packets of one channel ahead of them | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short`, `make top-throughput_round_trip`, `make top-latency_mixed`, `make top-latency_streams` |
 | peer fill | within 8 cycles of the fill's verdict | 3 to 4 cycles by the port-side method of the specification, 5 while another channel drains a 40 us backlog, 2 right after another channel released 400 packets | `make top-throughput`, `make top-timing`, `make top-drain_backlog`, `make top-drain_queue` |
-| retransmission request | within 32 cycles of the wait timer expiring | at most 23 cycles, counted from the last input beat of the gap-opening copy plus the peer wait, so the verdict latency is included | `make top-timing` |
+| retransmission request | within 32 cycles of the wait timer expiring | at most 24 cycles, counted from the last input beat of the gap-opening copy plus the peer wait, so the verdict latency is included | `make top-timing` |
 | reorder storage | packets above a gap held for a 40 us round trip at full line rate without stalling other channels | one channel at 15 of 16 line slots with a 40 us server delay: backlog peak 865 of 2048 cells, other channels' latency 16 to 21 cycles, no MAC FIFO overflow | `make top-drain_backlog` |
 
 The loss model of the throughput test drops bursts of 11 sequences on both lines,
@@ -153,7 +155,7 @@ they carry no tag:
 | throughput | 24.84 and 24.86 Gb/s on lines A and B, 4.69 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput_clear` |
 | latency | minimum 10, maximum 13 over 814 in-order packets (13 with a 100-cycle server delay, 14 with a 40 us server delay); 9 to 11 over 78 in-order packets with short packets right behind 1400-byte packets of another channel, 9 to 12 over 97 with two packets of one channel ahead of them | `make top-throughput_clear`, `make top-throughput_short_clear`, `make top-throughput_round_trip_clear`, `make top-latency_mixed_clear`, `make top-latency_streams_clear` |
 | peer fill | 3 cycles, 3 while another channel drains a 40 us backlog, 1 right after another channel released 400 packets | `make top-timing_clear`, `make top-drain_backlog_clear`, `make top-drain_queue_clear` |
-| retransmission request | at most 13 cycles | `make top-throughput_clear`, `make top-timing_clear` |
+| retransmission request | at most 14 cycles | `make top-throughput_clear`, `make top-timing_clear` |
 | reorder storage | 40 us server delay with texts of two cells: backlog peak 1730 of 2048 cells, other channels' latency 10 to 13 cycles, no MAC FIFO overflow | `make top-drain_backlog_clear` |
 | latency of other channels | 9 to 12 cycles during reorder exhaustion, 9 to 11 with the reorder buffer full, 9 to 12 while a session reset releases a 400-packet backlog | `make top-reorder_low_water_clear`, `make top-reorder_full_clear`, `make top-drain_reset_clear` |
 | loss declaration and request pacing | 430, 830, 1280 and 1990 cycles for retry limits 0, 1, 3 and 5; at least 152 cycles between requests with `REQ_PACING` 150 | `make top-loss_bound_clear`, `make top-req_pacing_clear` |
@@ -177,7 +179,8 @@ Unit figures:
 | AES and GHASH rate | 1.000 record per cycle | `make unit-aes_ghash` |
 | last input beat to verdict, 128-byte frame | 12 to 15 cycles (budget 15) | latency probe, `make -f Makefile -f dv/lat/lat.mk lat-throughput` |
 | key load, commit to slot valid | 143 to 145 cycles (AES-128), 158 (AES-256) | `make unit-key_store` |
-| request accepted to first request beat | 2 cycles | `make unit-retx_if` |
+| request accepted to first request beat, with the range read from the gap table | 3 cycles | `make unit-retx_if` |
+| loss report of a higher gap entry while two lower entries are declared lost again and again, each event taken 8 cycles after it is raised | 23 cycles after its declaration, 2 events ahead of it | `make unit-gap_mgr` |
 | release to first beat of a short run while another channel drains 300 packets | 2 cycles | `make unit-reorder` |
 | wait of another channel's verdict while a release with due gap events runs | at most 1 cycle | `make unit-seq_arb` |
 | wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 14 for two interleaved chains | `make unit-reorder` |
@@ -304,7 +307,7 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
 | formal, gap manager's table: neighbour links, chain order and first flags per channel, entry counts, free offers | proved, unbounded (k-induction, 9 to 17 s) | `make formal` |
 | formal, gap filled or declared lost within 2L + 3 cycles once P + I (2^L - 1) time units have passed since it opened (L the largest `RETRY_LIMIT` seen), registers free and changing, `PEER_WAIT` and `RETRY_INTERVAL` times 2^`RETRY_LIMIT` below 2^29 units | proved, unbounded (k-induction, four tasks of 14 s to 2.9 minutes, and a lemma of 10 s) | `make formal` |
-| formal, LOST event of a declared gap taken within 4 (W + 3) cycles with marker room, W the core's event wait | fails, counterexample at step 32 with W = 3 (known failure, 33 s) | `make formal-known` |
+| formal, LOST event of a declared gap taken within (2E + 1)(W + 1) + 1 cycles with marker room, and an eviction that the table asks for loaded within 2 (W + 1) + 5, W = 70 the core's event wait at the formal size of four entries | proved, unbounded (k-induction, 8 to 10 s) | `make formal` |
 | formal, invariants of the source select's pipeline model | proved, unbounded (k-induction) | `make formal` |
 | formal, a ripe low-priority source left untaken in at most two cycles in which it could be granted | proved, unbounded | `make formal` |
 | formal, low-priority source granted within A + 6E + 30 cycles with one gap entry (52 cycles), each source alone, the flush and the exhaustion request once for each channel they hold | proved, unbounded (abc pdr, 1.3 to 6.7 minutes a task) | `make formal` |
@@ -467,11 +470,6 @@ of the long random runs, below, are not traced yet.
   earlier records. A record that starts in the short or long lane waits at the
   output for those lanes' turn, which falls due after two line messages. No
   test measures these cases.
-- A LOST event of the gap manager goes to the lowest entry with a loss
-  pending, so a higher entry's report can wait through repeated losses of lower
-  entries without bound. The proof `gap-report` (`make formal-known`) finds it
-  at step 32 with gaps that are declared lost within a few cycles (`PEER_WAIT`
-  and `RETRY_LIMIT` near 0). No top-level test has shown it.
 - On the clear build a copy that fails for a MAC error is not counted in its
   channel's `AUTH_FAIL`. `auth_edges_clear` fails with 12 of 24 failing copies
   counted, and the encrypted build passes `auth_edges`.
@@ -484,9 +482,8 @@ of the long random runs, below, are not traced yet.
   this design:
   - A retry that left well after its deadline, behind other requests, asked
     again for sequences that replies had filled and that had left (seeds 4,
-    12 and 15). The specification does not say whether a waiting request's
-    range is taken at its deadline or when it leaves. `retry_range`, where the
-    retry waits for `REQ_PACING` alone, passes.
+    12 and 15). The specification now reads the range when the frame is
+    built, and `retry_range` passes, but these seeds have not been run again.
   - On the clear build of seed 18, line B's `tready` stayed low 9 cycles after
     a truncated frame, against the bound of 4 for its missing blocks.
   - Not yet traced, and possibly faults of the model: gaps declared lost
@@ -515,8 +512,8 @@ of the long random runs, below, are not traced yet.
   assertions in the seq_arb unit test only, not in the top-level tests.
 - The proofs of at most once, order and the gap table of the sequencing core are
   bounded at depth 10, and the core proofs tie the marker room flag to set. The
-  gap manager's own table and its loss bound are proved unbounded, the loss
-  bound only while `PEER_WAIT` and `RETRY_INTERVAL` times 2 to the power
+  gap manager's own table, its loss bound and its report order are proved
+  unbounded at four entries, the loss bound only while `PEER_WAIT` and `RETRY_INTERVAL` times 2 to the power
   `RETRY_LIMIT` stay below 2^29 time units and the time input advances by less
   than 2^24 units a cycle. `REPLY_TIMEOUT` is not part of these proofs.
 - The pipeline model has no lead lane and releases each verdict buffer's
