@@ -418,7 +418,8 @@ the frame starts in that cycle, and the slot takes the frame's range for
 matching and for its answer count. On a miss no frame starts and the slot frees
 as it would on a cancel, and the next slot gets its turn in the cycle after.
 With the read, a request's first beat is valid 3 cycles after retx_if accepts
-it, and frames still start REQ_PACING apart.
+it. Under pacing the read goes out in the cycle in which the interval passes, so
+the read adds nothing to the spacing of frames.
 
 A split leaves the upper part without a slot, so a frame that asked only for
 the lower part would leave the upper part's sequences to its next deadline,

@@ -559,9 +559,9 @@ requests leave at least ``REQ_PACING`` time units apart.
 
 A gap's request falls due at its deadline and is made when it reaches the head of
 the queue for the slots, 3 cycles after the deadline when no other request
-waits. It carries the gap's range at that moment. The range is read
-again when the frame is built, 2 cycles before the frame's first beat is offered
-(``tvalid`` rises). The frame starts at the gap's lowest open sequence at that
+waits. It carries the gap's range at that moment. The range is read again when
+the frame is built, 2 cycles before the frame's first beat is offered (``tvalid``
+rises). The frame starts at the gap's lowest open sequence at that
 moment. It ends at the gap's highest open sequence, or at the end of the
 request's range when a fill inside the gap has split it since the request was
 made, so that the part above the fill is asked for in the same frame. Sequences
@@ -571,7 +571,7 @@ range. A sequence whose copy has left the output before the first beat is
 offered is never asked for.
 
 When the gap splits after its deadline but before its request is made, each part
-makes a request for its own range. A split after the frame has left leaves the
+makes a request for its own range. A split after the frame is built leaves the
 part above the fill to ask at its next deadline (Gaps).
 
 A request whose gap has been filled completely, flushed or declared lost when its
