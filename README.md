@@ -210,14 +210,16 @@ Figures are in ps.
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
 | `bfh_verdict_buf` | 31,683 | 6,940 | 10 | +1035.8 (1964.2) | +909.8 |
 | `bfh_seq_arb` | 58,061 | 14,022 | 0 | +1288.1 (1711.9) | +1229.5 |
-| `bfh_gap_mgr` | 94,469 | 16,015 | 0 | +1302.0 (1698.0) | +1001.1 |
+| `bfh_gap_mgr` | 99,583 | 16,167 | 0 | +1303.7 (1696.3) | +979.7 |
 | `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
 | `bfh_deliver` | 79,631 | 17,244 | 0 | +1812.4 (1187.6) | +1654.1 |
-| `bfh_retx_if` | 16,355 | 3,896 | 0 | +1457.8 (1542.2) | +1425.4 |
+| `bfh_retx_if` | 17,460 | 3,901 | 0 | +1450.9 (1549.1) | +1455.4 |
 | `bfh_csr` | 71,652 | 20,992 | 0 | +1615.0 (1385.0) | +1455.2 |
 
-The rows of `bfh_rx_parse`, `bfh_verdict_buf`, `bfh_reorder`, `bfh_deliver`
-and the full top come from `make synth-NAME` on the committed design. The other
+The rows of `bfh_rx_parse`, `bfh_verdict_buf`, `bfh_reorder`, `bfh_deliver`,
+`bfh_gap_mgr`, `bfh_retx_if` and the full top come from `make synth-NAME` on the
+committed design, the full top before the range read and the report order of the
+gap manager. The other
 rows come from one `make -j2 synth` of the design before the release streams,
 the lead lane and the parser's credit wait, whose RTL of those units is the
 committed one, except for one line of `bfh_seq_decide` that now passes a
@@ -383,6 +385,13 @@ the flush channel, which it has allowed since: encrypted seed 10 passes with
 the current model. The run time of seed 1 on the encrypted build comes from an
 earlier run of the same stimulus, and run times vary with the machine's load.
 
+Seeds 4, 12 and 15, whose encrypted runs failed on a stale retry range, ran
+again on both builds once requests read their range when the frame is built
+(`make random-long SEEDS="4 12 15"`). The three encrypted runs pass, with
+21,957, 22,093 and 21,387 packets delivered. The clear runs report no request
+fault and fail on `AUTH_FAIL` one low, and seed 4 also on wins above
+deliveries, both among the known issues.
+
 ## Mutants
 
 `dv/mutants/table.csv` holds 30 deliberate one-line test bugs, drawn with `shuf`
@@ -480,10 +489,6 @@ of the long random runs, below, are not traced yet.
   `random_clear.3` and the stored case `winner_stall_clear` fail on the earlier
   design and pass on this one. The other failures of those runs, not re-run on
   this design:
-  - A retry that left well after its deadline, behind other requests, asked
-    again for sequences that replies had filled and that had left (seeds 4,
-    12 and 15). The specification now reads the range when the frame is
-    built, and `retry_range` passes, but these seeds have not been run again.
   - On the clear build of seed 18, line B's `tready` stayed low 9 cycles after
     a truncated frame, against the bound of 4 for its missing blocks.
   - Not yet traced, and possibly faults of the model: gaps declared lost
