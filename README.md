@@ -389,8 +389,9 @@ Seeds 4, 12 and 15, whose encrypted runs failed on a stale retry range, ran
 again on both builds once requests read their range when the frame is built
 (`make random-long SEEDS="4 12 15"`). The three encrypted runs pass, with
 21,957, 22,093 and 21,387 packets delivered. The clear runs report no request
-fault and fail on `AUTH_FAIL` one low, and seed 4 also on wins above
-deliveries, both among the known issues.
+fault. They fail on `AUTH_FAIL` one low, on a design without the clear build's
+later fix of that count, and seed 4 also on wins above deliveries (Known
+issues).
 
 ## Mutants
 
