@@ -318,7 +318,12 @@ whenever its frame completed the clear header and passed the checks above, and o
 in ``MAC_ERROR`` when the frame ended before its clear header was complete (first
 row). While such a frame is padded out internally the port's ``tready`` stays low
 for at most as many cycles as the frame had missing 16-byte blocks plus two, and the
-following frames on that line are not affected.
+following frames on that line are not affected. The bound holds while the output
+backpressure does not reach the line. When the host holds ``msg_tready_i`` low long
+enough for the line's buffering to fill, the port is held back for a cut frame as for
+any other frame (Message output), and the bound counts only from the first cycle in
+which the line's buffering has room for the frame's missing blocks again, which is
+not visible at the ports.
 
 Authentication
 --------------
