@@ -468,6 +468,7 @@ module bfh_core #(
       .free_valid_o     (gap_free_valid),
       .free_index_o     (gap_free_index),
       .evict_req_i      (gap_evict_req),
+      .gap_hold_i       ('0),
       .evt_valid_o      (gap_evt_valid),
       .evt_ready_i      (gap_evt_ready),
       .evt_o            (gap_evt),

@@ -37,6 +37,8 @@ module bfh_gap_mgr #(
     output logic                                                   free_valid_o,
     output logic    [$clog2(Cfg.GapEntries)-1:0]                   free_index_o,
     input  logic                                                   evict_req_i,
+    // channels whose deadline declarations wait, from a register of seq_arb
+    input  logic    [          Cfg.Channels-1:0]                   gap_hold_i,
     // events
     output logic                                                   evt_valid_o,
     input  logic                                                   evt_ready_i,
@@ -208,6 +210,8 @@ module bfh_gap_mgr #(
   logic [Entries-1:0] final_vec;
   logic [Entries-1:0] lose_vec;
   logic [Entries-1:0] step_vec;
+  logic [Entries-1:0] hold_vec;
+  logic [Entries-1:0] declare_vec;  // loss due, whether held or not
 
   // An entry whose deadline moves this cycle, by a step or by the peer wait,
   // is not due in the next one, as its compare still sees the old deadline.
@@ -239,14 +243,19 @@ module bfh_gap_mgr #(
   // timer step is applied regardless and the operation then overrides it,
   // which keeps the operation off the deadline adders. A close, loss or
   // flush clears every pending flag that the step sets.
+  // A held declaration leaves the entry due, because its deadline stays
+  // reached, so it is made in the first cycle the channel's hold is low.
+  // Retry steps are not held.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
+      hold_vec[i] = gap_hold_i[entry_q[i].channel];
       kill_vec[i] = op_valid_i && ((((op_i.op == GAP_OP_CLOSE) || (op_i.op == GAP_OP_LOST)) &&
           (op_i.index == IdxBits'(i))) || ((op_i.op == GAP_OP_FLUSH) &&
           (op_i.channel == entry_q[i].channel)));
       final_vec[i] = ((entry_q[i].state == GAP_WAIT_PEER) && (regs_i.retry_limit == '0)) ||
           ((entry_q[i].state == GAP_REQUESTED) && (entry_q[i].retries >= regs_i.retry_limit));
-      lose_vec[i] = due_q[i] && is_open(entry_q[i].state) && !entry_q[i].expired && final_vec[i];
+      declare_vec[i] = due_q[i] && is_open(entry_q[i].state) && !entry_q[i].expired && final_vec[i];
+      lose_vec[i] = declare_vec[i] && !hold_vec[i];
       step_vec[i] = due_q[i] && is_open(entry_q[i].state) && !entry_q[i].expired && !final_vec[i];
     end
   end
@@ -592,8 +601,8 @@ module bfh_gap_mgr #(
       last_vec
   ))
   else $error("bfh_gap_mgr: channel has two last entries");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(op_valid_i))
-  else $error("bfh_gap_mgr: unknown operation valid");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({op_valid_i, gap_hold_i}))
+  else $error("bfh_gap_mgr: unknown operation valid or hold");
 
   // Links stay consistent: a live entry's neighbours are live, on its channel.
   for (genvar i = 0; i < Entries; i++) begin : g_link
@@ -607,6 +616,9 @@ module bfh_gap_mgr #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      entry_q[i].state != GAP_FREE |-> entry_q[i].first == !entry_q[i].prev_valid)
     else $error("bfh_gap_mgr: first flag disagrees with links at entry %0d", i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     declare_vec[i] && hold_vec[i] && !kill_vec[i] |=> due_q[i])
+    else $error("bfh_gap_mgr: held declaration of entry %0d no longer due", i);
   end
 `endif
 

@@ -37,6 +37,7 @@ module bfh_gap_mgr_layout #(
     output logic                                                   free_valid_o,
     output logic    [$clog2(Cfg.GapEntries)-1:0]                   free_index_o,
     input  logic                                                   evict_req_i,
+    input  logic    [          Cfg.Channels-1:0]                   gap_hold_i,
     // events
     output logic                                                   evt_valid_o,
     input  logic                                                   evt_ready_i,
@@ -107,6 +108,7 @@ module bfh_gap_mgr_layout #(
       .free_valid_o     (free_valid_o),
       .free_index_o     (free_index_o),
       .evict_req_i      (evict_req_i),
+      .gap_hold_i       (gap_hold_i),
       .evt_valid_o      (evt_valid_o),
       .evt_ready_i      (evt_ready_i),
       .evt_o            (evt_o),
