@@ -1,4 +1,4 @@
-// Gap manager timers against fills in the timer's cycle, loss report order and request range reads.
+// Gap manager timers against fills, loss report order, range reads and held declarations.
 module tb_gap_mgr;
 
   import bfh_pkg::*;
@@ -22,34 +22,36 @@ module tb_gap_mgr;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic         [   TimeW-1:0] now_time;
-  bfh_regs_t                   regs;
-  gap_lookup_t                 lookup;
-  logic                        lookup_by_index;
-  logic         [    IdxW-1:0] lookup_index;
-  gap_hit_t                    hit;
-  logic         [    GenW-1:0] hit_gen;
-  logic         [ChanBits-1:0] hit_channel;
-  logic                        hit_next_valid;
-  logic         [    IdxW-1:0] hit_next;
-  gap_hit_t                    read;
-  logic                        op_valid;
-  gap_op_t                     op;
-  logic                        free_valid;
-  logic         [    IdxW-1:0] free_index;
-  logic                        evt_valid;
-  gap_evt_t                    evt;
-  logic                        gap_full;
-  logic                        req_valid;
-  retx_req_t                   req;
-  logic                        cancel_valid;
-  retx_cancel_t                cancel;
-  logic                        evt_ready;
-  logic                        req_ready;
-  logic         [    IdxW-1:0] op_link;
-  logic                        range_valid;
-  retx_read_t                  range_req;
-  retx_range_t                 range_ans;
+  logic         [       TimeW-1:0] now_time;
+  bfh_regs_t                       regs;
+  gap_lookup_t                     lookup;
+  logic                            lookup_by_index;
+  logic         [        IdxW-1:0] lookup_index;
+  gap_hit_t                        hit;
+  logic         [        GenW-1:0] hit_gen;
+  logic         [    ChanBits-1:0] hit_channel;
+  logic                            hit_next_valid;
+  logic         [        IdxW-1:0] hit_next;
+  gap_hit_t                        read;
+  logic                            op_valid;
+  gap_op_t                         op;
+  logic                            free_valid;
+  logic         [        IdxW-1:0] free_index;
+  logic                            evt_valid;
+  gap_evt_t                        evt;
+  logic                            gap_full;
+  logic                            req_valid;
+  retx_req_t                       req;
+  logic                            cancel_valid;
+  retx_cancel_t                    cancel;
+  logic                            evt_ready;
+  logic                            req_ready;
+  logic         [        IdxW-1:0] op_link;
+  logic                            range_valid;
+  retx_read_t                      range_req;
+  retx_range_t                     range_ans;
+  logic         [Cfg.Channels-1:0] hold;
+  logic                            evict_req;
 
   bfh_gap_mgr #(
       .Cfg(Cfg)
@@ -74,7 +76,8 @@ module tb_gap_mgr;
       .op_link_i        (op_link),
       .free_valid_o     (free_valid),
       .free_index_o     (free_index),
-      .evict_req_i      (1'b0),
+      .evict_req_i      (evict_req),
+      .gap_hold_i       (hold),
       .evt_valid_o      (evt_valid),
       .evt_ready_i      (evt_ready),
       .evt_o            (evt),
@@ -171,8 +174,36 @@ module tb_gap_mgr;
     end
   end
 
+  // DECLARATIONS
+  // Every declaration is kept with its cycle. None may be made while the
+  // hold of its channel is set, and the cycle in which each channel's hold
+  // was last seen to fall is kept for the hold phase.
+  seen_t                     declares         [           $];
+  longint                    hold_fell        [Cfg.Channels];
+  logic   [Cfg.Channels-1:0] hold_before = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < Cfg.GapEntries; i++) begin
+        if (u_dut.lose_vec[i]) begin
+          declares.push_back('{cycle: cycle, index: i, gen: int'(u_dut.entry_q[i].gen), lo: '0,
+                             count: 0});
+          if (hold[u_dut.entry_q[i].channel]) begin
+            $error("tb_gap_mgr: entry %0d declared lost while channel %0d is held", i,
+                   u_dut.entry_q[i].channel);
+            errors++;
+          end
+        end
+      end
+      for (int c = 0; c < Cfg.Channels; c++) begin
+        if (hold_before[c] && !hold[c]) hold_fell[c] = cycle;
+      end
+      hold_before = hold;
+    end
+  end
+
   initial begin
-    #200000;
+    #400000;
     $fatal(1, "tb_gap_mgr: watchdog, still running after %0d cycles", cycle);
   end
 
@@ -210,7 +241,7 @@ module tb_gap_mgr;
   task automatic open_gap(input int channel, input int round, output int index, output int gen,
                           output longint opened, input int write_at = 2,
                           input int unsigned new_wait = 0, input longint lo = -1,
-                          input int span = 3);
+                          input int span = 3, input bit chained = 1'b0);
     while (!free_valid) step(1);
     index = int'(free_index);
     if (write_at == -1) regs.peer_wait = DeadlineW'(new_wait);
@@ -223,7 +254,7 @@ module tb_gap_mgr;
     op.channel   = ChanW'(channel);
     op.lo        = (lo < 0) ? SeqW'(64'd1000 * round + 5) : SeqW'(lo);
     op.hi        = op.lo + SeqW'(span - 1);
-    op.cell_none = 1'b1;
+    op.cell_none = !chained;
     op.line      = LINE_A;
     opened       = cycle;
     step(1);
@@ -836,6 +867,254 @@ module tb_gap_mgr;
     step(4);
   endtask
 
+  // HELD DECLARATIONS
+  // A gap whose deadline passes while its channel is held is declared in
+  // the first cycle the hold is low. The expected cycle comes from a gap run
+  // first without a hold under the same registers. Retry steps, fills,
+  // evictions and the reports of losses already declared go on under a hold.
+  localparam int HoldChannel = 10;
+  localparam int OtherChannel = 11;
+  localparam int FullChannel = 12;
+  localparam int HoldPast = 25;
+
+  longint hold_nominal = -1;  // open to declaration with no hold
+  longint hold_late = -1;  // fall of the hold to declaration
+  int     hold_evicted = 0;
+  int     hold_released = 0;
+
+  function automatic longint declared_at(input int index, input int gen, input longint after);
+    foreach (declares[k]) begin
+      if (declares[k].index == index && declares[k].gen == gen && declares[k].cycle >= after) begin
+        return declares[k].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int declares_of(input int index, input int gen, input longint after);
+    return count_after(declares, index, gen, after - 1);
+  endfunction
+
+  task automatic expect_declared(input string what, input int index, input int gen,
+                                 input longint after, input longint want);
+    longint got = declared_at(index, gen, after);
+    if (got != want || declares_of(index, gen, after) != 1) begin
+      $error("tb_gap_mgr: %s: declared at cycle %0d (%0d times), expected cycle %0d", what, got,
+             declares_of(index, gen, after), want);
+      errors++;
+    end
+  endtask
+
+  task automatic run_hold();
+    int     index;
+    int     gen;
+    bit     met;
+    longint opened;
+    longint closed;
+    longint fall;
+    longint requests_nominal[$];
+    longint lose_nominal;
+    int     full_index      [$];
+    int     full_gen        [$];
+    regs.peer_wait      = DeadlineW'(PeerWait);
+    regs.retry_interval = DeadlineW'(Interval);
+    regs.retry_limit    = 4'd0;
+    hold                = '0;
+    step(4);
+
+    // reference with no hold
+    open_gap(HoldChannel, round, index, gen, opened);
+    step(PeerWait + 8);
+    hold_nominal = declared_at(index, gen, opened) - opened;
+    if (declared_at(index, gen, opened) < 0) begin
+      $error("tb_gap_mgr: reference gap of the hold phase not declared");
+      errors++;
+    end
+    close_gap(HoldChannel, index, met, closed);
+    round++;
+
+    // held across the deadline: declared in the cycle the hold falls
+    open_gap(HoldChannel, round, index, gen, opened);
+    hold[HoldChannel] = 1'b1;
+    while (cycle < opened + hold_nominal + HoldPast) step(1);
+    if (declares_of(index, gen, opened) != 0 || count_after(losses, index, gen, opened) != 0) begin
+      $error("tb_gap_mgr: held gap declared or reported before the hold fell");
+      errors++;
+    end
+    hold[HoldChannel] = 1'b0;
+    fall = cycle;
+    step(8);
+    expect_declared("held across the deadline", index, gen, opened, fall);
+    hold_late = declared_at(index, gen, opened) - hold_fell[HoldChannel];
+    expect_outcome("held across the deadline", index, gen, opened, 0, 1);
+    close_gap(HoldChannel, index, met, closed);
+    round++;
+
+    // hold that ends before the deadline, and a hold of another channel
+    open_gap(HoldChannel, round, index, gen, opened);
+    hold[HoldChannel]  = 1'b1;
+    hold[OtherChannel] = 1'b1;
+    while (cycle < opened + hold_nominal - 4) step(1);
+    hold[HoldChannel] = 1'b0;
+    step(PeerWait + 8);
+    hold[OtherChannel] = 1'b0;
+    expect_declared("hold ended before the deadline", index, gen, opened, opened + hold_nominal);
+    close_gap(HoldChannel, index, met, closed);
+    round++;
+
+    // a fill during the hold after the deadline: never declared
+    open_gap(HoldChannel, round, index, gen, opened);
+    hold[HoldChannel] = 1'b1;
+    while (cycle < opened + hold_nominal + 10) step(1);
+    close_gap(HoldChannel, index, met, closed);
+    step(10);
+    hold[HoldChannel] = 1'b0;
+    step(8);
+    expect_outcome("filled under the hold", index, gen, opened, 0, 0);
+    if (declares_of(index, gen, opened) != 0) begin
+      $error("tb_gap_mgr: gap filled under the hold was declared");
+      errors++;
+    end
+    round++;
+
+    // retries go on under the hold, and only the last deadline waits
+    regs.retry_limit = 4'd2;
+    step(2);
+    open_gap(HoldChannel, round, index, gen, opened);
+    step(PeerWait + 3 * Interval + 12);
+    foreach (requests[k]) begin
+      if (requests[k].index == index && requests[k].gen == gen && requests[k].cycle > opened) begin
+        requests_nominal.push_back(requests[k].cycle - opened);
+      end
+    end
+    lose_nominal = declared_at(index, gen, opened) - opened;
+    close_gap(HoldChannel, index, met, closed);
+    round++;
+    if (requests_nominal.size() != 2 || lose_nominal < 0) begin
+      $error("tb_gap_mgr: reference gap with two retries gave %0d requests, declared %0d",
+             requests_nominal.size(), lose_nominal);
+      errors++;
+    end
+    open_gap(HoldChannel, round, index, gen, opened);
+    hold[HoldChannel] = 1'b1;
+    while (cycle < opened + lose_nominal + HoldPast) step(1);
+    hold[HoldChannel] = 1'b0;
+    fall = cycle;
+    step(8);
+    begin
+      int got = 0;
+      foreach (requests[k]) begin
+        if (requests[k].index == index && requests[k].gen == gen && requests[k].cycle > opened)
+        begin
+          if (got >= requests_nominal.size() ||
+              requests[k].cycle - opened != requests_nominal[got]) begin
+            $error("tb_gap_mgr: request %0d of a held gap after %0d cycles", got,
+                   requests[k].cycle - opened);
+            errors++;
+          end
+          got++;
+        end
+      end
+      if (got != requests_nominal.size()) begin
+        $error("tb_gap_mgr: held gap made %0d requests, expected %0d", got,
+               requests_nominal.size());
+        errors++;
+      end
+    end
+    expect_declared("held after two retries", index, gen, opened, fall);
+    close_gap(HoldChannel, index, met, closed);
+    round++;
+
+    // a loss already declared is reported under the hold
+    regs.retry_limit = 4'd0;
+    evt_ready = 1'b0;
+    step(2);
+    open_gap(HoldChannel, round, index, gen, opened);
+    while (!u_dut.loss_pend_q[index] && cycle < opened + PeerWait + 20) step(1);
+    hold[HoldChannel] = 1'b1;
+    step(4);
+    evt_ready = 1'b1;
+    step(8);
+    if (count_after(losses, index, gen, opened) != 1) begin
+      $error("tb_gap_mgr: declared loss not reported under the hold");
+      errors++;
+    end
+    hold[HoldChannel] = 1'b0;
+    close_gap(HoldChannel, index, met, closed);
+    round++;
+
+    // a full table under the hold: the eviction goes on, and every gap whose
+    // deadline passed is declared in the cycle the hold falls
+    hold[FullChannel] = 1'b1;
+    while (full_index.size() < Cfg.GapEntries) begin
+      open_gap(FullChannel, round, index, gen, opened, 2, 0, 64'd100000 + 10 * full_index.size(), 3,
+               full_index.size() != 0);
+      full_index.push_back(index);
+      full_gen.push_back(gen);
+      round++;
+    end
+    step(PeerWait + 8);
+    if (free_valid) begin
+      $error("tb_gap_mgr: table not full with %0d gaps", full_index.size());
+      errors++;
+    end
+    opened = cycle;
+    evict_req = 1'b1;
+    while (!(evt_valid && evt.kind == GAP_EVT_EVICT) && cycle < opened + 40) step(1);
+    if (evt_valid && evt.kind == GAP_EVT_EVICT && int'(evt.channel) == FullChannel) begin
+      hold_evicted++;
+      index = int'(evt.index);
+      step(1);
+      evict_req  = 1'b0;
+      op_valid   = 1'b1;
+      op         = '0;
+      op.op      = GAP_OP_LOST;
+      op.index   = IdxW'(index);
+      op.channel = ChanW'(FullChannel);
+      step(1);
+      op_valid = 1'b0;
+      op       = '0;
+    end else begin
+      $error("tb_gap_mgr: no eviction of the held channel within 40 cycles");
+      errors++;
+    end
+    evict_req = 1'b0;
+    step(HoldPast);
+    hold[FullChannel] = 1'b0;
+    fall = cycle;
+    step(2 * Cfg.GapEntries * (ReportHold + 2));
+    foreach (full_index[k]) begin
+      if (full_index[k] == index) continue;
+      if (declared_at(
+              full_index[k], full_gen[k], fall
+          ) == fall && declares_of(
+              full_index[k], full_gen[k], opened
+          ) == 1 && count_after(
+              losses, full_index[k], full_gen[k], fall
+          ) == 1) begin
+        hold_released++;
+      end
+    end
+    if (hold_released != Cfg.GapEntries - 1) begin
+      $error("tb_gap_mgr: %0d of %0d held gaps declared at the fall and reported", hold_released,
+             Cfg.GapEntries - 1);
+      errors++;
+    end
+    for (int i = 0; i < Cfg.GapEntries; i++) begin
+      if (u_dut.entry_q[i].state != GAP_FREE) begin
+        op_valid   = 1'b1;
+        op         = '0;
+        op.op      = GAP_OP_CLOSE;
+        op.index   = IdxW'(i);
+        op.channel = u_dut.entry_q[i].channel;
+        step(1);
+      end
+    end
+    op_valid = 1'b0;
+    op       = '0;
+    step(8);
+  endtask
+
   // MAIN
   initial begin
     regs            = '0;
@@ -849,6 +1128,8 @@ module tb_gap_mgr;
     req_ready       = 1'b1;
     range_valid     = 1'b0;
     range_req       = '0;
+    hold            = '0;
+    evict_req       = 1'b0;
     step(4);
     rst_n = 1'b1;
     step(4);
@@ -860,6 +1141,7 @@ module tb_gap_mgr;
     run_writes();
     run_report();
     run_range();
+    run_hold();
 
     for (int k = 0; k < 4; k++) begin
       meet_e kind;
@@ -881,6 +1163,9 @@ module tb_gap_mgr;
       $display(
           "MEASURE gap_mgr reports followed %0d, most events ahead %0d, longest wait %0d cycles",
           reports_followed, report_max_ahead, report_max_wait);
+      $display(
+          "MEASURE gap_mgr hold declared %0d cycles after the fall (%0d with no hold), %0d evicted and %0d released under a hold",
+          hold_late, hold_nominal, hold_evicted, hold_released);
     end else begin
       $error("tb_gap_mgr: %0d errors", errors);
     end
