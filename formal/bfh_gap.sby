@@ -47,13 +47,19 @@ report: smtbmc yices
 # with its count of cycles (late_count, loss_bound). lemma_shift is a fact of
 # arithmetic that the timer tasks assume, checked at depth 1 in the lemma
 # task, which covers every state. The cover task shows gaps that retry and
-# are declared lost, and a gap that reaches the loss bound exactly.
+# are declared lost, a gap that reaches the loss bound exactly, and a
+# declaration made after a hold.
 # Timer range: the registers are free and may change in any cycle, the time
 # runs forward by less than 2^24 units a cycle and wraps, and while the
 # watched gap is open it keeps PEER_WAIT and RETRY_INTERVAL * 2^RETRY_LIMIT
 # below 2^29 units. With yices the timer tasks ran past ten minutes, and with
 # every timer invariant in one task bitwuzla also did, so the invariants are
 # proved in four tasks.
+# Hold: the channel hold input is free. A cycle in which the watched gap's
+# declaration is due and held does not count as late, and such cycles are
+# assumed to number at most 16 for the gap (HoldMax in bfh_gap_fv.sv). The
+# deadline and elapsed-time invariants allow one time step more for each, so
+# the time past a deadline still stays below 2^31 units.
 # The report task proves by k-induction that a declared loss is taken within
 # (E + 2)(W + 1) + 1 cycles with marker room, W being the core's event wait
 # of A + 6E + 30 cycles. report_cost gives each waiting entry the cycles
@@ -79,12 +85,12 @@ cover: chformal -assert -remove
 report: chformal -assert -remove t:$check c:*report_* %d
 # A task that lost its properties to a renamed check must not pass.
 table: select -assert-count 41 t:$check r:FLAVOR=assert %i
-timers: select -assert-count 9 t:$check r:FLAVOR=assert %i
+timers: select -assert-count 10 t:$check r:FLAVOR=assert %i
 deadlines: select -assert-count 5 t:$check r:FLAVOR=assert %i
 past: select -assert-count 1 t:$check r:FLAVOR=assert %i
 bound: select -assert-count 2 t:$check r:FLAVOR=assert %i
 lemma: select -assert-count 1 t:$check r:FLAVOR=assert %i
-cover: select -assert-count 4 t:$check r:FLAVOR=cover %i
+cover: select -assert-count 5 t:$check r:FLAVOR=cover %i
 report: select -assert-count 17 t:$check r:FLAVOR=assert %i
 opt_clean
 

@@ -12,6 +12,7 @@ module bfh_gap_fv
     input bfh_regs_t                        regs_i,
     input logic        [  Cfg.Channels-1:0] stale_a_i,
     input logic        [  Cfg.Channels-1:0] stale_b_i,
+    input logic        [  Cfg.Channels-1:0] hold_i,
     input gap_lookup_t                      lookup_i,
     input logic                             lookup_by_index_i,
     input logic        [       GapIdxW-1:0] lookup_index_i,
@@ -56,6 +57,9 @@ module bfh_gap_fv
   localparam int unsigned Bias = 1 << TimeStepW;
   localparam int unsigned LateW = 6;
   localparam int unsigned ReportW = 10;
+  // Cycles in which the watched gap's declaration may be held in all
+  localparam int unsigned HoldMax = 16;
+  localparam int unsigned HoldW = $clog2(HoldMax + 1);
 
   // DESIGN
   gap_hit_t                   hit;
@@ -108,6 +112,7 @@ module bfh_gap_fv
       .free_valid_o     (free_valid),
       .free_index_o     (free_index),
       .evict_req_i      (evict_req_i),
+      .gap_hold_i       (hold_i),
       .evt_valid_o      (evt_valid),
       .evt_ready_i      (evt_ready_i),
       .evt_o            (evt),
@@ -236,6 +241,7 @@ module bfh_gap_fv
   logic [WideW-1:0] offset_q;  // deadline less the time of the open, plus Bias
   logic reached_q;  // deadline passed in the cycle before
   logic [LateW-1:0] late_q;
+  logic [HoldW-1:0] withheld_q;  // cycles its declaration was held
   logic watch_d;
   logic [GapIdxW-1:0] watch_index_d;
   logic [DeadlineW-1:0] open_d;
@@ -247,6 +253,7 @@ module bfh_gap_fv
   logic [WideW-1:0] offset_d;
   logic reached_d;
   logic [LateW-1:0] late_d;
+  logic [HoldW-1:0] withheld_d;
 
   bfh_pkg::gap_state_e state;
   logic expired;
@@ -256,6 +263,7 @@ module bfh_gap_fv
   logic due;
   logic stepping;
   logic losing;
+  logic withheld;  // declaration due and held
   logic live;
   logic passed;  // current deadline passed, not in the peer wait cycle
   logic [DeadlineW-1:0] deadline;
@@ -278,6 +286,8 @@ module bfh_gap_fv
   assign due = u_gap.due_q[watch_index_q];
   assign stepping = u_gap.step_vec[watch_index_q];
   assign losing = u_gap.lose_vec[watch_index_q];
+  assign withheld = live && u_gap.declare_vec[watch_index_q] &&
+      hold_i[u_gap.entry_q[watch_index_q].channel];
   assign live = watch_q && (state == GAP_WAIT_PEER || state == GAP_REQUESTED) && !expired;
   assign deadline = wait_add ? u_gap.wait_deadline_q : u_gap.entry_q[watch_index_q].deadline;
   assign elapsed = now - open_q;
@@ -290,7 +300,7 @@ module bfh_gap_fv
 
   always_comb begin
     late = '0;
-    if (live && WideW'(elapsed) >= bound) begin
+    if (live && WideW'(elapsed) >= bound && !withheld) begin
       late = (late_q == '1) ? late_q : late_q + 1'b1;
     end
   end
@@ -314,6 +324,7 @@ module bfh_gap_fv
       offset_d = offset_q + WideW'(step);
     end
     late_d = late;
+    withheld_d = withheld ? withheld_q + 1'b1 : withheld_q;
     if (op_valid_i && alloc && op_i.index == watch_index_q) begin
       watch_d = 1'b0;
     end
@@ -334,6 +345,7 @@ module bfh_gap_fv
           WideW'(regs_q.peer_wait) + WideW'(Bias) - WideW'(time_step);
       reached_d = 1'b0;
       late_d = '0;
+      withheld_d = '0;
     end
   end
 
@@ -350,6 +362,7 @@ module bfh_gap_fv
       offset_q      <= '0;
       reached_q     <= 1'b0;
       late_q        <= '0;
+      withheld_q    <= '0;
     end else begin
       watch_q       <= watch_d;
       watch_index_q <= watch_index_d;
@@ -362,6 +375,7 @@ module bfh_gap_fv
       offset_q      <= offset_d;
       reached_q     <= reached_d;
       late_q        <= late_d;
+      withheld_q    <= withheld_d;
     end
   end
 
@@ -378,6 +392,11 @@ module bfh_gap_fv
       lemma_shift :
       assume (retries > limit || (WideW'(interval_q) << retries) <= (WideW'(interval_q) << limit));
     end
+    // The hold of the gap's channel is released before its declaration has
+    // waited HoldMax cycles.
+    if (withheld) begin
+      assume (withheld_q < HoldW'(HoldMax));
+    end
   end
 
   always @(posedge clk_i) begin
@@ -386,7 +405,8 @@ module bfh_gap_fv
     end
     if (rst_ni) begin
       // Once P + I * (2^L - 1) has passed since the open, with L the largest
-      // limit seen, the gap is filled or declared lost within 2L + 3 cycles.
+      // limit seen, the gap is filled or declared lost within 2L + 3 cycles
+      // that are not held.
       loss_bound : assert (late <= late_max);
 
       timer_wait :
@@ -400,18 +420,20 @@ module bfh_gap_fv
       timer_room : assert (!live || (offset_q <= stage_q + WideW'(Bias) && offset_q != '0));
       timer_stage : assert (!live || stage_q + WideW'(interval_q) == WideW'(peer_q) + pow_q);
       timer_step : assert (!live || WideW'(step) <= pow_q);
+      timer_withheld : assert (withheld_q <= HoldW'(HoldMax));
       timer_retries :
       assert (!live || (retries <= limit_q && (state == GAP_WAIT_PEER) == (retries == '0)));
       deadline_behind :
       assert (!live || wait_add || behind < $signed(
-          DeadlineW'((2 * retries + reached_q + 3) << TimeStepW)
+          DeadlineW'((2 * retries + reached_q + 3 + withheld_q) << TimeStepW)
       ));
       deadline_due : assert (!(watch_q && reached_q) || due);
       deadline_early : assert (!(live && due) || !behind[DeadlineW-1]);
       deadline_elapsed :
-      assert (!live || elapsed < DeadlineW'(1 << BoundW) + DeadlineW'(40 << TimeStepW));
+      assert (!live ||
+          elapsed < DeadlineW'(1 << BoundW) + DeadlineW'((40 + withheld_q) << TimeStepW));
       past_bound : assert (!(live && !wait_add && WideW'(elapsed) >= bound) || passed);
-      deadline_passed : assert (!(reached_q && passed) || stepping || losing);
+      deadline_passed : assert (!(reached_q && passed) || stepping || losing || withheld);
       late_count :
       assert (!live ||
           late <= LateW'(2) * LateW'(retries) + LateW'(passed) + LateW'(reached_q) + 1'b1);
@@ -554,6 +576,7 @@ module bfh_gap_fv
       cover (split_now && watch_split_i && op_link_i == watch_index_q && state == GAP_REQUESTED);
       cover_late_max : cover (live && late == late_max && limit != '0);
       cover_lost_taken : cover (lost_taken);
+      cover_held_loss : cover (losing && withheld_q != '0 && peer_q != '0);
     end
   end
 
