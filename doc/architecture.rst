@@ -411,6 +411,27 @@ That is 128 at E = 64, and the report bound is taken from it (Event
 arbitration). An eviction in turn waits for at most the event in the register,
 or for the rest of the timer and the loss loaded meanwhile.
 
+seq_arb passes gap_mgr one hold bit per channel (``gap_hold_i``), from a
+register. While a channel's bit is set, none of its entries is declared lost at
+a deadline. The loss of an entry is gated by the bit of its channel, a 32-to-1
+select on the entry's channel field, and nothing else changes. The entry stays
+due, because its deadline stays reached, so the declaration is made in the
+first cycle in which the bit is low. Retry steps, fills, splits, evictions, the
+exhaustion request and the reports of entries already declared are not held.
+Evictions must not be held, because a verdict that waits for a free entry can
+be of the channel that the eviction picks, and its channel's bit then stays
+set until the eviction frees an entry. The wait this adds to a declaration is
+given in the specification (Gaps).
+
+The loss bound proof takes the hold as a free input. A cycle in which the
+watched gap's declaration is due and held does not count towards its late
+cycles, so the bound of 2L + 3 cycles counts cycles without the hold. The
+proof assumes that the gap is held for at most 16 cycles in all. Its time may
+advance by up to 2^24 units a cycle, and the deadline compare is wrap-safe only
+while the time is less than 2^31 units past the deadline, so a longer hold
+would need a smaller time step in the proof. With fixed registers a gap is
+held at most once, since the first cycle without the hold declares it.
+
 ``bfh_retx_if`` owns 16 request slots, the pacing interval and the frame
 template. A slot frees when its range is fully answered, when its entry leaves
 REQUESTED, or when its reply timeout expires.

@@ -469,10 +469,10 @@ count, and the part above the fill asks for its own range at its next deadline. 
 request that the gap has made already covers both parts (Retransmission requests).
 
 The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
-``P + I * (2^L - 1)`` time units from its opening to its loss declaration. The
-declaration is then reported: it counts in ``LOST``, sets ``LOST_STATUS`` and,
-when the gap is the channel's lowest, queues its loss marker behind the
-channel's earlier records.
+``P + I * (2^L - 1)`` time units from its opening to its loss declaration,
+when its channel is not held (below). The declaration is then reported: it
+counts in ``LOST``, sets ``LOST_STATUS`` and, when the gap is the channel's
+lowest, queues its loss marker behind the channel's earlier records.
 
 The gap table issues reports and evictions one at a time, and a declaration with
 ``n`` reports or evictions issued ahead of it is reported within ``(n + 1) * 440``
@@ -489,6 +489,17 @@ or eviction is issued ahead of it.
 These figures count only cycles in which fewer than 153 loss and reset markers
 of all channels wait to leave the block. A gap also ends early when the table or
 the reorder buffer runs out, as below.
+
+A declaration is held while verified copies of the gap's channel wait in the
+sequencing core for a release of that channel, because one of them may fill the
+gap. The gap keeps its deadline and retry count, and it is declared in the first
+cycle after the hold ends. The report figures above then count from that cycle.
+A hold lasts at most 1,098 cycles (8E + 2C + 522, with E = 64 table entries and
+C = 32 channels), counted like those figures, unless releases of other channels
+start while the channel's waiting copies are decided. Each such release adds up
+to 262 cycles, and their number is not bounded. Retries, fills, splits,
+evictions, the ends on a full table or reorder buffer and the reports of gaps
+already declared are not held.
 
 Every gap counts once in ``GAP_OPEN``. A fill from line A or B counts in
 ``FILL_PEER`` and a fill from a reply in ``FILL_RETX``. Each accepted packet counts

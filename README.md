@@ -187,6 +187,7 @@ Unit figures:
 | release to first beat of the third of three runs of idle channels released within three cycles | 2 cycles | `make unit-reorder` |
 | rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
 | exhaustion request after the store op that takes the unreserved cells one below `LOW_WATER` | 2 cycles, none while they stand at the mark | `make unit-reorder` |
+| declaration of a gap whose channel is held across its deadline | in the cycle the hold falls, 0 cycles after it; with a full table under the hold the eviction is issued and the 63 other gaps are declared in the cycle of the fall | `make unit-gap_mgr` |
 | first request after a `PEER_WAIT` write around a gap's opening | after the new wait for a write in the cycle before the opening, after the old wait for a write in or after it | `make unit-gap_mgr` |
 
 ## Synthesis
@@ -308,7 +309,7 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
 | formal, gap manager's table: neighbour links, chain order and first flags per channel, entry counts, free offers | proved, unbounded (k-induction, 9 to 17 s) | `make formal` |
-| formal, gap filled or declared lost within 2L + 3 cycles once P + I (2^L - 1) time units have passed since it opened (L the largest `RETRY_LIMIT` seen), registers free and changing, `PEER_WAIT` and `RETRY_INTERVAL` times 2^`RETRY_LIMIT` below 2^29 units | proved, unbounded (k-induction, four tasks of 14 s to 2.9 minutes, and a lemma of 10 s) | `make formal` |
+| formal, gap filled or declared lost within 2L + 3 cycles once P + I (2^L - 1) time units have passed since it opened (L the largest `RETRY_LIMIT` seen), registers free and changing, `PEER_WAIT` and `RETRY_INTERVAL` times 2^`RETRY_LIMIT` below 2^29 units, the channel hold free and the cycles in which it holds the declaration not counted, at most 16 of them per gap | proved, unbounded (k-induction, four tasks of 12 s to 1.7 minutes, and a lemma of 8 s) | `make formal` |
 | formal, LOST event of a declared gap taken within (2E + 1)(W + 1) + 1 cycles with marker room, and an eviction that the table asks for loaded within 2 (W + 1) + 5, W = 70 the core's event wait at the formal size of four entries | proved, unbounded (k-induction, 8 to 10 s) | `make formal` |
 | formal, invariants of the source select's pipeline model | proved, unbounded (k-induction) | `make formal` |
 | formal, a ripe low-priority source left untaken in at most two cycles in which it could be granted | proved, unbounded | `make formal` |
