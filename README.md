@@ -211,7 +211,7 @@ Figures are in ps.
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
 | `bfh_verdict_buf` | 31,683 | 6,940 | 10 | +1035.8 (1964.2) | +909.8 |
 | `bfh_seq_arb` | 58,061 | 14,022 | 0 | +1288.1 (1711.9) | +1229.5 |
-| `bfh_gap_mgr` | 99,583 | 16,167 | 0 | +1303.7 (1696.3) | +979.7 |
+| `bfh_gap_mgr` | 105,712 | 16,167 | 0 | +1301.1 (1698.9) | +994.8 |
 | `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
 | `bfh_deliver` | 79,631 | 17,244 | 0 | +1812.4 (1187.6) | +1654.1 |
 | `bfh_retx_if` | 17,460 | 3,901 | 0 | +1450.9 (1549.1) | +1455.4 |
@@ -219,8 +219,8 @@ Figures are in ps.
 
 The rows of `bfh_rx_parse`, `bfh_verdict_buf`, `bfh_reorder`, `bfh_deliver`,
 `bfh_gap_mgr`, `bfh_retx_if` and the full top come from `make synth-NAME` on the
-committed design, the full top before the range read and the report order of the
-gap manager. The other
+committed design, the full top before the range read, the report order and the
+declaration hold of the gap manager. The other
 rows come from one `make -j2 synth` of the design before the release streams,
 the lead lane and the parser's credit wait, whose RTL of those units is the
 committed one, except for one line of `bfh_seq_decide` that now passes a
@@ -464,6 +464,14 @@ of the long random runs, below, are not traced yet.
   included, but its unit test did not build for the coverage run and the
   sequencing core's proofs did not elaborate with it, so it is not in this
   design.
+- The gap table's declaration hold is tied low in `bfh_core`, because the
+  sequencing core does not drive it yet. The hold of the specification's Gaps
+  therefore never occurs in this design, and no top-level test exercises it.
+  The gap manager's unit test and its loss bound proof drive the hold freely.
+  The longest hold stated in Gaps (1,098 cycles) is derived from the sequencing
+  core's design and checked by no test or proof, and releases of other
+  channels that start while a held channel's verified copies are decided
+  lengthen it without a bound.
 - The requirements name the message in progress at the output as the latency
   target's only condition. The specification's Targets add two: first messages
   of other packets, lead lane messages and the due turns that were ready before
