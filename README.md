@@ -275,13 +275,13 @@ the limit, and `bfh_deliver` with its nine splitters. `bfh_seq_arb`,
 | `bfh_ghash` | whole | 41,453 / 45,389 | 0 | +1755.1 / +1994.9 | +41.4 / +24.6 | 0 | 0 | proved |
 | `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 9,225 / 10,051 | 0 | +1645.9 / +2000.5 | +40.2 / +35.0 | 0 | 0 | proved |
 | `bfh_seq_arb` | reduced: 8 channels | 26,115 / 29,450 | 0 | +1148.0 / +1443.9 | +48.0 / +24.7 | 0 | 0 | proved |
-| `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 25,231 / 28,313 | 0 | +1247.1 / +1476.7 | +53.9 / +28.9 | 0 | 0 | proved |
+| `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 26,869 / 30,207 | 0 | +1172.9 / +1453.5 | +54.0 / +28.6 | 0 | 0 | proved |
 | `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 37,707 / 59,541 before the lead lane; with it the run fails | 31 | +1073.9 / +1548.4 before the lead lane | +15.0 / +21.6 before the lead lane | 18 (fails) | 0 | proved before the lead lane |
 | `bfh_csr` | reduced: 8 channels, 16 flow entries | 28,922 / 34,287 | 0 | +1552.3 / +1630.0 | +58.7 / +25.4 | 0 | 0 | proved |
 
-The rows of `bfh_verdict_buf`, `bfh_deliver` and `bfh_reorder` come from
-`make pnr-bfh_verdict_buf`, `make pnr-bfh_deliver` and `make pnr-bfh_reorder`
-on the committed design. Two of them fail on router DRC at the pins of the
+The rows of `bfh_verdict_buf`, `bfh_deliver`, `bfh_gap_mgr` and `bfh_reorder`
+come from `make pnr-bfh_verdict_buf`, `make pnr-bfh_deliver`,
+`make pnr-bfh_gap_mgr` and `make pnr-bfh_reorder` on the committed design. Two of them fail on router DRC at the pins of the
 `fakeregfile_128x64` macros, next to their power stripes on M4: the verdict
 buffer with 6 violations (4 spacing, 2 end of line) at one macro of its text
 RAM, and the reduced reorder with 18 (9 spacing, 6 end of line, 2 end-of-line
@@ -570,8 +570,8 @@ of the long random runs, below, are not traced yet.
   violations) and the reduced `bfh_reorder` (18), all at the pins of
   `fakeregfile_128x64` macros beside their M4 power stripes (section Place and
   route). Both passed before the release streams and the lead lane added
-  register file macros. The other nine runs have not been repeated on the
-  committed design, and the gate-level runs used the netlist of the design
+  register file macros. The other runs, except `bfh_deliver` and
+  `bfh_gap_mgr`, have not been repeated on the committed design, and the gate-level runs used the netlist of the design
   before the release streams.
 - The layouts read the platform's own macro abstracts, with each macro moved by
   at most 24 nm off the M5 tracks that would run through its pins, a 20 um halo
