@@ -54,7 +54,7 @@ Units
    * - ``bfh_verdict_buf``
      - 2
      - 4 KiB plaintext hold per line until verdict and disposition, then
-       deliver on three release streams, store or drop.
+       deliver on three release streams and a front stream, store or drop.
    * - ``bfh_seq_arb``
      - 1
      - Per-channel sequencing, the single event pipeline that changes
@@ -72,8 +72,9 @@ Units
        drain.
    * - ``bfh_deliver``
      - 1
-     - Nine sources (three streams of each line, three drain lanes) with
-       their own message splitters, ticket check per channel, output tagging.
+     - Eleven sources (three release streams and the front stream of each
+       line, three drain lanes) with their own message splitters, ticket
+       check per channel, output tagging.
    * - ``bfh_csr``
      - 1
      - AXI4-Lite registers, flow table, counters, interrupts, key staging.
@@ -255,13 +256,44 @@ The streams therefore never hold deliveries of one channel, and stores never
 hold a delivery. A short packet right behind a long packet of another channel
 takes a free stream, and so does a packet of a third channel behind a long
 packet and a second packet of the long packet's channel, which queues behind
-the long one. A delivery waits behind packets of other channels only while
-all three streams hold deliveries of three other channels, or while older
-deliveries wait in the pool. That takes output backpressure or a busy output,
-because a line brings a long packet no faster than one stream sends it. The
-pool keeps the line's deliveries in decision order across the streams, so a
-record that another line's packets wait for by their tickets is not passed
-by later ones.
+the long one. A delivery waits in the pool only while all three streams hold
+deliveries of three other channels, or while older deliveries wait there. A
+long message at the output is enough for that: while its 90 beats leave, a
+line brings up to ten short packets. The pool keeps the line's deliveries in
+decision order across the streams, so a record that another line's packets
+wait for by their tickets is not passed by later ones.
+
+Each line also has a front stream, which sends only the first message of a
+pooled delivery, so that this message does not wait for the later messages
+of the packets on the streams. A delivery is led when it enters the pool
+while its channel holds no stream and has no delivery in the pool, which is
+always the case for an in-order packet. The front stream takes led
+deliveries in pool order, one at a time, and sends the beats of the first
+message as a packet of their own, whose text is the first message (its two
+length bytes and its body) and whose message count is one. It reads the
+length from the first plaintext beat. When the first message is the whole
+text, the front stream sends the whole packet with its record end, and the
+pool entry is dropped when it reaches the head of the pool. Otherwise the
+delivery keeps its place in the pool. When it leaves the pool, its stream
+reads the packet again from the first beat with ``skip_first`` set, and the
+deliver splitter parses the first message without sending it.
+
+A led delivery leaves the pool only after deliver has reported that its
+first message has left (``front_done``), so the second message cannot pass
+the first. Up to four led deliveries can have their first messages in
+deliver at once, and the front stream waits while four are out. It declines
+a delivery, which then runs on a stream as before, when the first message is
+malformed (a message count of zero, a length of zero, or a length past the
+text) or when deliver refuses its first beat because the ticket is not the
+channel's next. The ticket is next for every in-order packet, and it is not
+next only while an older record of the channel has not left. A declined
+delivery has sent nothing, so nothing needs to be undone.
+
+The front stream loads ahead like a stream. While no stream is free it loads
+the oldest packet without a disposition, so a pooled packet that was loaded
+has its first beat out in the cycle after its disposition, when it enters the
+pool, one cycle after a loaded free stream would send it. Its reads never free
+plaintext, because a stream reads the packet again.
 
 An idle store engine loads the oldest packet that has no disposition yet, and
 the free streams load the oldest three, one each, a stream keeping its packet
@@ -297,12 +329,22 @@ and a stream whose message is not at the output stops reading once its queue
 is full. A third hungry engine lowers each to two beats in three cycles until
 one queue fills. The descriptor RAM has two copies: copy 0 serves the verdict
 report and the store engine, the report first, and copy 1 serves the three
-streams round robin. The engines cost no plaintext RAM beyond the 4 KiB and one
-more 64 x 172 descriptor RAM per line. The flops are the disposition table (64
-x 25 bits), the engine links (64 x 6), the per-packet channel, blocks and flags
-(64 x 14), the per-channel owners (32 x 8) and four engines, each with a loaded
-descriptor and a four-beat queue (about 770 each), and the pool. Synthesis
-counts 6,940 registers for the verdict buffer, against 3,250 with one stream.
+streams and the front stream round robin. The engines cost no plaintext RAM
+beyond the 4 KiB and one more 64 x 172 descriptor RAM per line. The flops are
+the disposition table (64 x 25 bits), the engine links (64 x 6), the
+per-packet channel, blocks and flags (64 x 14), the per-channel owners (32 x
+8) and five engines, each with a loaded descriptor and a four-beat queue
+(about 770 each), and the pool. Synthesis counted 6,940 registers for the
+verdict buffer with three streams, against 3,250 with one stream.
+
+The front stream adds one engine, the led state of each packet (64 x 2
+bits), a list of the four first messages in flight and its place in the
+pool, about 950 flops per line, and no RAM port. Its bank and descriptor
+reads share the round robins with the streams, and the re-read of a led
+packet's first message costs bank turns only. At deliver it adds a splitter
+per line, about 1,800 flops each. The new paths are the ticket check of the
+front stream's first beat, which runs from registers of both units through
+deliver's per-channel ticket select, and the arbiter's two more requests.
 
 Sequencing core
 ---------------
@@ -652,8 +694,9 @@ up to 8 more markers are decided between the pool count and the grant.
 Deliver and ordering
 --------------------
 
-``bfh_deliver`` has a source for each release stream of each line (six) and
-one for each drain lane (``DrainLanes``: short, long and lead). Each source splits packets into
+``bfh_deliver`` has a source for each release stream of each line (six), one
+for each line's front stream (two) and one for each drain lane
+(``DrainLanes``: short, long and lead). Each source splits packets into
 messages, and every message starts on a beat boundary and ends with ``tlast``.
 A splitter holds two beats of its source in a window, and a beat that finds the
 window full waits in an input register, so the ready to the source is a
@@ -666,13 +709,16 @@ boundaries. Between messages it grants in this order:
 
 1. First messages. A line source's head is a first message when it is the
    first message of a packet, or the end of a packet without messages. The
-   lead lane's head is always a first message. The turn of the short and long
+   heads of the front streams and of the lead lane are always first
+   messages. The turn of the short and long
    lanes joins them once it is due, which is when those lanes have let two
    line messages pass while one of them had a message that could go. First
    messages are granted in the order in which they became ready. Those that
    became ready in the same cycle go by source: line A stream 0 first, then
-   the other line streams, the lead lane and the due turn.
-2. Later messages of line packets, round robin over the six line streams.
+   the other line streams, the front streams, the lead lane and the due
+   turn.
+2. Later messages of line packets, round robin over the six release
+   streams.
    Once they have let two first messages pass while one of them could go,
    their turn falls due and queues with the first messages, so a backlog of
    short packets cannot hold a long packet back.
@@ -686,19 +732,30 @@ The end of a record that has no beat takes a turn like a message, so
 lane is reported as ``drain_part`` (Drain), and a packet of that lane without
 messages takes a turn for it as well.
 
+Deliver checks the ticket of a front stream's first beat in the cycle in
+which it is offered, and refuses the beat when the ticket is not its
+channel's next (``front_go`` low), so that the verdict buffer declines the
+delivery before anything of it has left. A front stream's message ends its
+packet, and deliver reports the grant of its last beat as ``front_done``,
+registered, one a cycle for each line. A stream whose packet carries
+``skip_first`` parses the first message and sends none of it. When that
+message ends the text, the splitter still sends the packet's end for its
+record end and a framing error.
+
 A first message of a line packet therefore waits for the message in progress
 at the output and then only for what became ready before it: the first
-messages of at most five other packets, one per other line stream, one lead
-lane message and one message of each of the two due turns, eight in all. The later messages
-of a long packet never hold it, and a packet that took a free stream meets
-nothing else, because a stream counts as free only once its splitter is
-empty. A later message of a line packet waits for the message in progress,
-for two first messages until its turn falls due and then for the first
-messages ready before that, and for at most one later message of each other
-line stream. The throughput mix has messages of at most two beats, so there a first
-message waits at most 2 + 8 x 2 = 18 beats. A lead lane message, and a due
-turn, wait at most for the message in progress and the eight first messages
-ready before them.
+messages of at most seven other packets, one per other release stream and
+front stream, one lead lane message and one message of each of the two due
+turns, ten in all. The later messages of other packets never hold it. A
+packet that took a free stream meets nothing else, because a stream counts
+as free only once its splitter is empty, and a pooled packet that is led has
+its first message sent by the front stream. A later message of a line packet
+waits for the message in progress, for two first messages until its turn
+falls due and then for the first messages ready before that, and for at
+most one later message of each other release stream. The throughput mix has
+messages of at most two beats, so there a first message waits at most 2 +
+10 x 2 = 22 beats. A lead lane message, and a due turn, wait at most for the
+message in progress and the ten first messages ready before them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -706,9 +763,11 @@ in decision order, and the arbiter starts a record only when its ticket is the
 channel's next. A run keeps its ticket until its last beat, also while the
 long lane reads other channels between its packets. When a record from either
 lane ends, deliver reports ``drain_done``, so that ``bfh_seq_arb`` decrements
-the channel's pending count and the drain releases the channel's lane. The two
+the channel's pending count and the drain releases the channel's lane. The
 streams of a line never hold deliveries of one channel (Verdict buffer), so a
-delivery that waits for its ticket holds only its own stream.
+delivery that waits for its ticket holds only its own stream. A led
+delivery's first message and the rest of it carry the same ticket, and the
+rest reaches a stream only after ``front_done``.
 
 A channel with a pending drain record never gets a direct delivery. An
 in-order packet is stored and released alone, and so are the first packet of a
@@ -749,6 +808,10 @@ Flow control
      - valid/ready, stores in decision order.
    * - Deliver to verdict buffer streams
      - ``src_idle`` level per stream, for the stream assignment.
+   * - Deliver to verdict buffer front stream
+     - ``front_go`` in the cycle a first beat is offered, from the ticket
+       check. ``front_done`` at the last beat of each front-stream message
+       granted, valid only, one a cycle per line.
    * - Drain items to a lane
      - An item waits while its channel has an undelivered record in another
        lane. The long lane holds one item per channel. The lead lane reads one
@@ -774,12 +837,16 @@ so it waits only for older direct deliveries of its own channel, on either
 line, and for the deliveries ahead of it on its stream, which are all older.
 The oldest unfinished direct delivery therefore has nothing ahead of it on its
 stream and holds its channel's next ticket, so direct deliveries always make
-progress. Stores finish without help from ``bfh_deliver``, because each
-already holds its space and the store engine waits for nothing else. Drops
-need no engine. The argument uses decision order only, so it holds while
-parked verdicts make a line's dispositions arrive out of line order. Freeing
-in line order can keep a finished packet's space behind an unfinished one, but
-the oldest packet needs no more space to finish.
+progress. A led delivery waits in the pool until its first message has left
+the front stream, and that message waits only for the output, because its
+ticket was its channel's next when deliver took its first beat. The front
+stream therefore always finishes, and the pool head moves on. Stores finish
+without help from ``bfh_deliver``, because each already holds its space and
+the store engine waits for nothing else. Drops need no engine. The argument
+uses decision order only, so it holds while parked verdicts make a line's
+dispositions arrive out of line order. Freeing in line order can keep a
+finished packet's space behind an unfinished one, but the oldest packet needs
+no more space to finish.
 
 A drain item waits for three things, each of which makes progress:
 
@@ -908,9 +975,11 @@ in order with an idle output. The target is at most 24 cycles, not counting
 the wait for the messages already at the output when the packet's first
 message is ready: the message in progress and the first messages ready before
 it (Deliver and ordering). The idle path must stay at 21 or below. A packet
-behind a longer packet of another channel on its line takes a free release
-stream, so that packet's length adds nothing beyond its message in progress,
-while at most two packets of other channels of its line are still leaving.
+behind longer packets of other channels on its line takes a free release
+stream, or has its first message sent by the front stream when the three
+streams are taken, so the later messages of those packets add nothing. The
+front stream sends a loaded packet's first beat one cycle later than a free
+stream, which the 3 cycles left above the idle path cover.
 
 .. list-table::
    :header-rows: 1
