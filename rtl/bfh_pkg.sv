@@ -74,6 +74,7 @@ package bfh_pkg;
   localparam int unsigned KeepW = BeatW / 8;
   localparam int unsigned PktIdW = $clog2(BfhCfgEnc.HoldPackets);  // verdict buffer packet index
   localparam int unsigned LineStreams = 3;  // delivery streams of one verdict buffer
+  localparam int unsigned LineFronts = 4;  // first-message slots of one verdict buffer
 
   // WIRE FORMAT
   // Internal 128-bit blocks hold wire byte 0 in bits 127:120, as AES and GHASH
@@ -240,6 +241,7 @@ package bfh_pkg;
     logic               first;     // first beat of the packet or marker
     logic               last;      // last beat of the packet or marker
     logic               rec_last;  // last beat of the ticketed record
+    logic               skip_first;  // first message sent by the line's front stream
   } src_beat_t;
 
   // VERDICT BUFFER TO REORDER WRITER

@@ -10,6 +10,7 @@ module bfh_verdict_buf #(
     // a verdict announced a cycle ahead is reported at once
     parameter  bit                EarlyReport  = 1'b0,
     localparam int unsigned       Streams      = bfh_pkg::LineStreams,
+    localparam int unsigned       Fronts       = bfh_pkg::LineFronts,
     localparam int unsigned       CreditW      = $clog2(Cfg.HoldBeats + 1)
 ) (
     input logic clk_i,
@@ -56,15 +57,28 @@ module bfh_verdict_buf #(
     // Reorder writer stream
     output logic        store_valid_o,
     input  logic        store_ready_i,
-    output store_beat_t store_o
+    output store_beat_t store_o,
+
+    // Front stream slots, first messages of pooled deliveries
+    output logic      [Fronts-1:0] front_valid_o,
+    input  logic      [Fronts-1:0] front_ready_i,
+    output src_beat_t [Fronts-1:0] front_o,
+    input  logic      [Fronts-1:0] front_go_i,     // the offered first beat's ticket is due
+    input  logic      [Fronts-1:0] front_done_i    // the slot's first message has left
 );
 
   import bfh_pkg::*;
 
   localparam int unsigned Engines = Streams + 1;  // delivery streams, then the store engine
   localparam int unsigned StoreEngine = Streams;
-  localparam int unsigned EngineW = $clog2(Engines);
+  localparam int unsigned Readers = Engines + Fronts;  // the engines, then the front slots
+  localparam int unsigned FrontEngine = Engines;  // reader index of the first slot
+  localparam int unsigned ReaderW = $clog2(Readers);
+  localparam int unsigned CopyReaders = Streams + Fronts;  // readers of descriptor copy 1
+  localparam int unsigned CopyW = $clog2(CopyReaders);
+  localparam int unsigned FrontW = (Fronts > 1) ? $clog2(Fronts) : 1;
   localparam int unsigned StreamW = (Streams > 1) ? $clog2(Streams) : 1;
+  localparam int unsigned LateW = $clog2(Engines + 1);
   localparam int unsigned BeatAddrW = $clog2(Cfg.HoldBeats);
   localparam int unsigned RowW = BeatAddrW - 1;
   // Beat pointers count modulo four buffers, because a loaded packet's first
@@ -151,13 +165,25 @@ module bfh_verdict_buf #(
     end
   end
 
+  // Front stream state of a packet
+  typedef enum logic [1:0] {
+    FRONT_NONE,  // not led, or given up by the front stream
+    FRONT_WAIT,  // taken by the front stream, its first message not yet out
+    FRONT_REST,  // first message out, the rest to come on a stream
+    FRONT_WHOLE  // sent whole by the front stream
+  } front_e;
+
   // PER-PACKET STATE
-  logic   [          ChanW-1:0] chan_q     [Cfg.HoldPackets];
-  logic   [        BlkCntW-1:0] blocks_q   [Cfg.HoldPackets];
-  logic   [       PktAddrW-1:0] link_q     [Cfg.HoldPackets];  // next packet on the same engine
-  order_t                       order_q    [Cfg.HoldPackets];
-  logic   [Cfg.HoldPackets-1:0] decided_q;
-  logic   [Cfg.HoldPackets-1:0] finished_q;
+  logic [ChanW-1:0] chan_q[Cfg.HoldPackets];
+  logic [BlkCntW-1:0] blocks_q[Cfg.HoldPackets];
+  logic [PktAddrW-1:0] link_q[Cfg.HoldPackets];  // next packet on the same engine
+  order_t order_q[Cfg.HoldPackets];
+  logic [Cfg.HoldPackets-1:0] decided_q;
+  logic [Cfg.HoldPackets-1:0] finished_q;
+  logic [Cfg.HoldPackets-1:0] led_ok_q;  // pooled with nothing of its channel ahead
+  front_e front_state_q[Cfg.HoldPackets];
+  logic [LenW-1:0] rest_start_q[Cfg.HoldPackets];  // second message's text byte
+  logic [PktPtrW-1:0] front_count_q;  // pool entries the front stream has not seen
 
   always_ff @(posedge clk_i) begin
     if (start_in) begin
@@ -169,30 +195,30 @@ module bfh_verdict_buf #(
   // PLAINTEXT BANKS
   // Even and odd beats sit in two banks with a read port each, which the
   // engines share one beat a cycle per bank.
-  logic [Engines-1:0]                fetch_want;
-  logic [Engines-1:0][BeatAddrW-1:0] fetch_addr;
-  logic [Engines-1:0]                fetch_grant;
+  logic [Readers-1:0]                fetch_want;
+  logic [Readers-1:0][BeatAddrW-1:0] fetch_addr;
+  logic [Readers-1:0]                fetch_grant;
   logic [        1:0]                bank_re;
   logic [        1:0][     RowW-1:0] bank_raddr;
   logic [        1:0][    BeatW-1:0] bank_data;
-  logic [        1:0][  EngineW-1:0] bank_turn_q;  // engine served last
+  logic [        1:0][  ReaderW-1:0] bank_turn_q;  // reader served last
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic [Engines-1:0] asks;
-    logic [Engines-1:0] pick;
-    logic [EngineW-1:0] pick_index;
+    logic [Readers-1:0] asks;
+    logic [Readers-1:0] pick;
+    logic [ReaderW-1:0] pick_index;
 
-    for (genvar e = 0; e < Engines; e++) begin : g_ask
+    for (genvar e = 0; e < Readers; e++) begin : g_ask
       assign asks[e] = fetch_want[e] && (fetch_addr[e][0] == 1'(b));
     end
 
-    // Round robin from the engine after the one served last
+    // Round robin from the reader after the one served last
     always_comb begin
       pick       = '0;
       pick_index = '0;
-      for (int step = Engines; step >= 1; step--) begin
-        logic [EngineW-1:0] e;
-        e = EngineW'((int'(bank_turn_q[b]) + step) % Engines);
+      for (int step = Readers; step >= 1; step--) begin
+        logic [ReaderW-1:0] e;
+        e = ReaderW'((int'(bank_turn_q[b]) + step) % Readers);
         if (asks[e]) begin
           pick       = '0;
           pick[e]    = 1'b1;
@@ -229,26 +255,29 @@ module bfh_verdict_buf #(
 
   always_comb begin
     fetch_grant = '0;
-    for (int e = 0; e < Engines; e++) begin
+    for (int e = 0; e < Readers; e++) begin
       fetch_grant[e] = g_bank[0].pick[e] || g_bank[1].pick[e];
     end
   end
 
   // DESCRIPTOR RAMS
   // Copy 0 serves the verdict report and the store engine, the report first,
-  // since it sits on the verdict-to-decision path. Copy 1 serves the streams.
-  held_t                              held_in;
-  held_t                              held_report;
-  held_t                              held_stream;
-  logic  [ Engines-1:0]               desc_want;
-  logic  [ Engines-1:0][PktAddrW-1:0] desc_addr;
-  logic  [ Engines-1:0]               desc_grant;
-  logic                               report_issue;
-  logic  [PktAddrW-1:0]               report_read_addr;
-  logic                               desc_shared;
-  logic  [ StreamW-1:0]               desc_turn_q;  // stream served last
-  logic  [ Streams-1:0]               stream_pick;
-  logic  [ StreamW-1:0]               stream_pick_index;
+  // since it sits on the verdict-to-decision path. Copy 1 serves the streams
+  // and the front stream.
+  held_t                                 held_in;
+  held_t                                 held_report;
+  held_t                                 held_stream;
+  logic  [    Readers-1:0]               desc_want;
+  logic  [    Readers-1:0][PktAddrW-1:0] desc_addr;
+  logic  [    Readers-1:0]               desc_grant;
+  logic                                  report_issue;
+  logic  [   PktAddrW-1:0]               report_read_addr;
+  logic                                  desc_shared;
+  logic  [      CopyW-1:0]               desc_turn_q;  // reader of copy 1 served last
+  logic  [CopyReaders-1:0]               copy_want;
+  logic  [CopyReaders-1:0]               copy_pick;
+  logic  [      CopyW-1:0]               copy_pick_index;
+  logic  [   PktAddrW-1:0]               copy_addr;
 
   always_comb begin
     held_in.line       = desc_i.line;
@@ -274,25 +303,30 @@ module bfh_verdict_buf #(
       .rdata_o(held_report)
   );
 
+  assign copy_want = {desc_want[Readers-1:FrontEngine], desc_want[Streams-1:0]};
+
   always_comb begin
-    stream_pick       = '0;
-    stream_pick_index = '0;
-    for (int step = Streams; step >= 1; step--) begin
-      logic [StreamW-1:0] k;
-      k = StreamW'((int'(desc_turn_q) + step) % Streams);
-      if (desc_want[k]) begin
-        stream_pick       = '0;
-        stream_pick[k]    = 1'b1;
-        stream_pick_index = k;
+    copy_pick       = '0;
+    copy_pick_index = '0;
+    for (int step = CopyReaders; step >= 1; step--) begin
+      logic [CopyW-1:0] k;
+      k = CopyW'((int'(desc_turn_q) + step) % CopyReaders);
+      if (copy_want[k]) begin
+        copy_pick       = '0;
+        copy_pick[k]    = 1'b1;
+        copy_pick_index = k;
       end
     end
   end
 
+  assign copy_addr = (copy_pick_index < CopyW'(Streams)) ? desc_addr[copy_pick_index] :
+      desc_addr[32'(copy_pick_index)-Streams+FrontEngine];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_turn_q <= '0;
-    end else if (desc_want[Streams-1:0] != '0) begin
-      desc_turn_q <= stream_pick_index;
+    end else if (copy_want != '0) begin
+      desc_turn_q <= copy_pick_index;
     end
   end
 
@@ -305,13 +339,14 @@ module bfh_verdict_buf #(
       .we_i   (start_in),
       .waddr_i(start_ptr_q[PktAddrW-1:0]),
       .wdata_i(held_in),
-      .re_i   (desc_want[Streams-1:0] != '0),
-      .raddr_i(desc_addr[stream_pick_index]),
+      .re_i   (copy_want != '0),
+      .raddr_i(copy_addr),
       .rdata_o(held_stream)
   );
 
-  assign desc_grant[Streams-1:0] = stream_pick;
+  assign desc_grant[Streams-1:0] = copy_pick[Streams-1:0];
   assign desc_grant[StoreEngine] = desc_want[StoreEngine] && (!report_issue || desc_shared);
+  assign desc_grant[Readers-1:FrontEngine] = copy_pick[CopyReaders-1:Streams];
 
   // VERDICT REPORT
   logic [PktPtrW-1:0] report_ptr;
@@ -353,7 +388,6 @@ module bfh_verdict_buf #(
   // order until a stream frees. A delivery whose channel already waits in the
   // pool goes behind it there.
   localparam int unsigned Pool = Engines;  // the pool's index in the late slot
-  localparam int unsigned LateW = $clog2(Engines + 1);
 
   logic  [ Engines-1:0]               late_here;
   logic                               late_pool;  // a delivery on its way into the pool
@@ -374,6 +408,8 @@ module bfh_verdict_buf #(
   logic  [ StreamW-1:0]               book_stream_q;
   logic                               book_pool_q;  // a delivery entered the pool last cycle
   logic                               book_from_pool_q;  // the stream entry came from the pool
+  logic                               book_whole_q;  // a pooled delivery left whole on the front
+  logic  [   ChanW-1:0]               book_whole_chan_q;
   logic  [   ChanW-1:0]               book_pool_chan_q;
   logic  [ Streams-1:0]               book_done_q;
   logic  [ Streams-1:0][   ChanW-1:0] book_done_chan_q;
@@ -390,6 +426,8 @@ module bfh_verdict_buf #(
   logic                               disp_owned;
   logic  [ StreamW-1:0]               disp_owner;
   logic                               disp_pooled;  // to the pool
+  logic                               disp_chan_pooled;  // the channel waits in the pool
+  logic                               disp_led;  // pooled with nothing of its channel ahead
   logic  [ StreamW-1:0]               sel_stream;
   logic  [ Engines-1:0]               assign_to;
   logic  [ Engines-1:0]               eng_loaded;
@@ -402,8 +440,11 @@ module bfh_verdict_buf #(
   logic                               pool_owned;
   logic  [ StreamW-1:0]               pool_owner;
   logic                               pool_move;  // the oldest delivery leaves the pool
+  logic                               pool_drop;  // the oldest delivery left whole on the front
+  logic                               pool_ready;  // the oldest delivery may leave
   logic  [ StreamW-1:0]               pool_target;
   logic                               arrive_late;  // this cycle's disposition takes the late slot
+  logic                               late_led_q;  // the late slot's pooled delivery may be led
 
   assign disp_id = disp_i.pkt_id[PktAddrW-1:0];
   assign disp_chan = chan_q[disp_id];
@@ -452,8 +493,10 @@ module bfh_verdict_buf #(
       end
     end
     disp_pooled = 1'b0;
-    sel_stream  = free_first;
-    if ((pool_chan_q[disp_chan] != '0) || (book_pool_q && book_pool_chan_q == disp_chan)) begin
+    sel_stream = free_first;
+    disp_chan_pooled = (pool_chan_q[disp_chan] != '0) ||
+        (book_pool_q && book_pool_chan_q == disp_chan);
+    if (disp_chan_pooled) begin
       disp_pooled = 1'b1;
     end else if (disp_owned) begin
       sel_stream = disp_owner;
@@ -463,6 +506,8 @@ module bfh_verdict_buf #(
       sel_stream = free_loaded;
     end
   end
+
+  assign disp_led = disp_deliver && disp_pooled && !disp_chan_pooled && !disp_owned;
 
   always_comb begin
     assign_to = '0;
@@ -476,9 +521,18 @@ module bfh_verdict_buf #(
   // lowest stream that holds no delivery, through the late slot in a cycle
   // without a disposition, which keeps one entry a cycle in the counts. It
   // does not wait for that stream's splitter to empty, because it has waited
-  // already and the splitter takes its beats behind the last packet's.
+  // already and the splitter takes its beats behind the last packet's. A led
+  // delivery waits until its first message has left the front stream, and one
+  // that left whole there is dropped from the pool.
+  front_e pool_front;
+
+  assign pool_front = front_state_q[pool_head_q];
+  assign pool_ready  = (pool_count_q != '0) && (pool_count_q != front_count_q) &&
+      (pool_front != FRONT_WAIT);
   assign pool_target = pool_owned ? pool_owner : open_first;
-  assign pool_move   = (pool_count_q != '0) && !disp_valid_i && (pool_owned || any_open);
+  assign pool_move   = pool_ready && (pool_front != FRONT_WHOLE) && !disp_valid_i &&
+      (pool_owned || any_open);
+  assign pool_drop = pool_ready && (pool_front == FRONT_WHOLE);
 
   // ENGINE QUEUES
   // Each engine holds its current disposition in a register and queues the
@@ -581,8 +635,10 @@ module bfh_verdict_buf #(
     if (!rst_ni) begin
       late_valid_q  <= 1'b0;
       late_engine_q <= '0;
+      late_led_q    <= 1'b0;
     end else begin
       late_valid_q <= arrive_late || pool_move;
+      late_led_q   <= disp_led;
       if (disp_deliver && disp_pooled) begin
         late_engine_q <= LateW'(Pool);
       end else if (pool_move && !arrive_late) begin
@@ -619,13 +675,13 @@ module bfh_verdict_buf #(
       pool_tail_q  <= '0;
       pool_count_q <= '0;
     end else begin
-      if (pool_move) begin
+      if (pool_move || pool_drop) begin
         pool_head_q <= (pool_count_q == PktPtrW'(1)) ? late_id : link_q[pool_head_q];
       end else if (late_pool && pool_count_q == '0) begin
         pool_head_q <= late_id;
       end
       if (late_pool) pool_tail_q <= late_id;
-      pool_count_q <= pool_count_q + PktPtrW'(late_pool) - PktPtrW'(pool_move);
+      pool_count_q <= pool_count_q + PktPtrW'(late_pool) - PktPtrW'(pool_move || pool_drop);
     end
   end
 
@@ -685,9 +741,12 @@ module bfh_verdict_buf #(
   end
 
   // ENGINES
-  src_beat_t [Engines-1:0] eng_out;
-  logic      [Engines-1:0] eng_valid;
-  logic      [Engines-1:0] eng_ready;
+  src_beat_t [Engines-1:0]           eng_out;
+  logic      [Engines-1:0]           eng_decline;
+  logic      [Engines-1:0]           eng_whole;
+  logic      [Engines-1:0][LenW-1:0] eng_first_end;
+  logic      [Engines-1:0]           eng_valid;
+  logic      [Engines-1:0]           eng_ready;
 
   assign eng_ready = {store_ready_i, src_ready_i};
 
@@ -753,6 +812,13 @@ module bfh_verdict_buf #(
   end
 
   for (genvar e = 0; e < Engines; e++) begin : g_engine
+    logic [PktAddrW-1:0] engine_load_id;
+    logic [    LenW-1:0] engine_load_skip;
+
+    // A stream reads the rest of a led packet from its second message
+    assign engine_load_id = cur_valid_q[e] ? cur_q[e].pkt_id[PktAddrW-1:0] : load_id_q[e];
+    assign engine_load_skip = (e != StoreEngine && front_state_q[engine_load_id] == FRONT_REST) ?
+        rest_start_q[engine_load_id] : '0;
 
     bfh_verdict_engine #(
         .Cfg       (Cfg),
@@ -765,7 +831,8 @@ module bfh_verdict_buf #(
         .hand_valid_i (hand_valid[e]),
         .hand_i       (hand[e]),
         .load_valid_i (cur_valid_q[e] || load_valid_q[e]),
-        .load_id_i    (cur_valid_q[e] ? cur_q[e].pkt_id[PktAddrW-1:0] : load_id_q[e]),
+        .load_id_i    (engine_load_id),
+        .load_skip_i  (engine_load_skip),
         .desc_want_o  (desc_want[e]),
         .desc_addr_o  (desc_addr[e]),
         .desc_grant_i (desc_grant[e]),
@@ -788,9 +855,203 @@ module bfh_verdict_buf #(
         .done_held_o  (eng_held_done[e]),
         .loaded_o     (eng_loaded[e]),
         .loaded_id_o  (eng_loaded_id[e]),
-        .channel_o    (eng_chan[e])
+        .channel_o    (eng_chan[e]),
+        .go_i         (1'b1),
+        .decline_o    (eng_decline[e]),
+        .whole_o      (eng_whole[e]),
+        .first_end_o  (eng_first_end[e])
     );
   end
+
+  // FRONT STREAM
+  // The front stream sees the pool's entries in order. It takes a led
+  // delivery into its lowest free slot and passes any other. A slot is free
+  // from deliver's report of its first message until its next take. A led
+  // delivery that enters the pool while a slot is free and every entry has
+  // been seen is taken from the late slot in that cycle.
+  logic [PktAddrW-1:0] front_ptr_q;  // next pool entry to see, while front_count_q is not zero
+  logic [Fronts-1:0] slot_busy_q;  // the slot holds a led delivery
+  logic [Fronts-1:0] slot_sending_q;  // its engine still sends it
+  disp_t [Fronts-1:0] slot_disp_q;
+  logic [Fronts-1:0] slot_whole_q;  // it is sent whole
+  logic [Fronts-1:0] slot_hand_valid;
+  disp_t [Fronts-1:0] slot_hand;
+  logic [Fronts-1:0] slot_take;
+  logic [Fronts-1:0] slot_done;
+  logic [Fronts-1:0] slot_decline;
+  logic [Fronts-1:0] slot_whole;
+  logic [Fronts-1:0][LenW-1:0] slot_first_end;
+  logic slot_free;
+  logic [FrontW-1:0] slot_pick;  // slot of this cycle's take
+  logic [FrontW-1:0] preload_pick;  // slot of the load ahead
+  logic [Fronts-1:0] slot_loaded;
+  logic [Fronts-1:0][PktAddrW-1:0] slot_loaded_id;
+  disp_t front_entry;
+  logic front_visit;
+  logic front_take;
+  logic late_seen;
+  logic late_take;
+  logic front_next;  // the entry at the pointer is led
+  logic front_preload;
+  logic [PktAddrW-1:0] front_preload_id;
+
+  always_comb begin
+    front_entry        = '0;
+    front_entry.pkt_id = PktIdW'(front_ptr_q);
+    front_entry.action = order_q[front_ptr_q].action;
+    front_entry.ticket = order_q[front_ptr_q].ticket;
+    front_entry.handle = order_q[front_ptr_q].handle;
+  end
+
+  // A take and the load ahead go to a free slot that has loaded their packet,
+  // otherwise to the lowest free slot.
+  logic [PktAddrW-1:0] take_id;
+
+  assign take_id = (front_count_q != '0) ? front_ptr_q : late_id;
+
+  always_comb begin
+    logic take_found;
+    logic preload_found;
+    slot_free     = 1'b0;
+    slot_pick     = '0;
+    preload_pick  = '0;
+    take_found    = 1'b0;
+    preload_found = 1'b0;
+    for (int k = Fronts - 1; k >= 0; k--) begin
+      if (!slot_busy_q[k]) begin
+        slot_free = 1'b1;
+        if (!take_found) slot_pick = FrontW'(k);
+        if (!preload_found) preload_pick = FrontW'(k);
+      end
+    end
+    for (int k = Fronts - 1; k >= 0; k--) begin
+      if (!slot_busy_q[k] && slot_loaded[k] && slot_loaded_id[k] == take_id) begin
+        take_found = 1'b1;
+        slot_pick  = FrontW'(k);
+      end
+      if (!slot_busy_q[k] && slot_loaded[k] && slot_loaded_id[k] == front_preload_id) begin
+        preload_found = 1'b1;
+        preload_pick  = FrontW'(k);
+      end
+    end
+  end
+
+  assign front_next  = (front_count_q != '0) && led_ok_q[front_ptr_q];
+  assign front_visit = (front_count_q != '0) && (!led_ok_q[front_ptr_q] || slot_free);
+  assign front_take  = front_visit && front_next;
+  assign late_seen   = late_pool && (front_count_q == '0) && (!late_led_q || slot_free);
+  assign late_take   = late_seen && late_led_q;
+
+  always_comb begin
+    for (int k = 0; k < Fronts; k++) begin
+      slot_take[k]       = (front_take || late_take) && (slot_pick == FrontW'(k));
+      slot_hand_valid[k] = slot_sending_q[k] || (late_take && slot_pick == FrontW'(k));
+      slot_hand[k]       = slot_sending_q[k] ? slot_disp_q[k] : late_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_ptr_q    <= '0;
+      front_count_q  <= '0;
+      slot_busy_q    <= '0;
+      slot_sending_q <= '0;
+      slot_whole_q   <= '0;
+    end else begin
+      if (front_visit) begin
+        front_ptr_q <= (front_count_q == PktPtrW'(1)) ? late_id : link_q[front_ptr_q];
+      end else if (late_pool && front_count_q == '0) begin
+        front_ptr_q <= late_id;
+      end
+      front_count_q <= front_count_q + PktPtrW'(late_pool && !late_seen) - PktPtrW'(front_visit);
+      for (int k = 0; k < Fronts; k++) begin
+        if (slot_take[k]) begin
+          // A late take may end or be declined in its own cycle
+          slot_busy_q[k]    <= !(late_take && slot_done[k] && slot_decline[k]);
+          slot_sending_q[k] <= !(late_take && slot_done[k]);
+        end else begin
+          if (slot_done[k]) slot_sending_q[k] <= 1'b0;
+          if ((slot_done[k] && slot_decline[k]) || front_done_i[k]) slot_busy_q[k] <= 1'b0;
+        end
+        if (slot_done[k] && !slot_decline[k]) slot_whole_q[k] <= slot_whole[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Fronts; k++) begin
+      if (slot_take[k]) slot_disp_q[k] <= front_take ? front_entry : late_q;
+    end
+    if (late_pool) led_ok_q[late_id] <= late_led_q;
+  end
+
+  // The next led entry is loaded ahead into the lowest free slot, and with
+  // every stream taken the oldest packet without a disposition, which is
+  // likely to be pooled.
+  assign front_preload = slot_free && (front_next || (!any_free && ahead_valid[0]));
+  assign front_preload_id = front_next ? front_ptr_q : ahead_id[0];
+
+  for (genvar k = 0; k < Fronts; k++) begin : g_front
+    logic                slot_load_valid;
+    logic [PktAddrW-1:0] slot_load_id;
+    logic                empty;
+    logic                take_beat;
+    logic                held_done;
+    logic [   ChanW-1:0] chan;
+
+    assign slot_load_valid = slot_hand_valid[k] || (front_preload && preload_pick == FrontW'(k));
+    assign slot_load_id = slot_hand_valid[k] ? slot_hand[k].pkt_id[PktAddrW-1:0] : front_preload_id;
+
+    bfh_verdict_engine #(
+        .Cfg       (Cfg),
+        .held_t    (held_t),
+        .disp_t    (disp_t),
+        .src_beat_t(src_beat_t),
+        .FrontOnly (1'b1)
+    ) u_front (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .hand_valid_i (slot_hand_valid[k]),
+        .hand_i       (slot_hand[k]),
+        .load_valid_i (slot_load_valid),
+        .load_id_i    (slot_load_id),
+        .load_skip_i  ('0),
+        .desc_want_o  (desc_want[FrontEngine+k]),
+        .desc_addr_o  (desc_addr[FrontEngine+k]),
+        .desc_grant_i (desc_grant[FrontEngine+k]),
+        .desc_i       (held_stream),
+        .fetch_want_o (fetch_want[FrontEngine+k]),
+        .fetch_addr_o (fetch_addr[FrontEngine+k]),
+        .fetch_grant_i(fetch_grant[FrontEngine+k]),
+        .bank_data_i  (bank_data),
+        .beat_in_i    (beat_in),
+        .beat_data_i  (beat_data),
+        .write_ptr_i  (write_ptr_q),
+        .out_valid_o  (front_valid_o[k]),
+        .out_ready_i  (front_ready_i[k]),
+        .out_o        (front_o[k]),
+        .out_empty_o  (empty),
+        .take_o       (take_beat),
+        .done_o       (slot_done[k]),
+        .held_valid_i (slot_hand_valid[k]),
+        .held_id_i    (slot_hand[k].pkt_id[PktAddrW-1:0]),
+        .done_held_o  (held_done),
+        .loaded_o     (slot_loaded[k]),
+        .loaded_id_o  (slot_loaded_id[k]),
+        .channel_o    (chan),
+        .go_i         (front_go_i[k]),
+        .decline_o    (slot_decline[k]),
+        .whole_o      (slot_whole[k]),
+        .first_end_o  (slot_first_end[k])
+    );
+
+    // A slot frees no space and ends its packet by its own flags
+    logic unused_slot;
+    assign unused_slot = ^{empty, take_beat, held_done, chan};
+  end
+
+  logic unused_engine;
+  assign unused_engine = ^{eng_decline, eng_whole, eng_first_end};
 
   // OWNERS AND POOL COUNTS
   // The counts take each cycle's entries and packet ends a cycle late, to
@@ -800,15 +1061,27 @@ module bfh_verdict_buf #(
   // only send a delivery to the stream that has just finished its channel.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      book_deliver_q   <= 1'b0;
-      book_chan_q      <= '0;
-      book_stream_q    <= '0;
-      book_pool_q      <= 1'b0;
-      book_pool_chan_q <= '0;
-      book_from_pool_q <= 1'b0;
-      book_done_q      <= '0;
-      book_done_chan_q <= '0;
+      book_deliver_q    <= 1'b0;
+      book_chan_q       <= '0;
+      book_stream_q     <= '0;
+      book_pool_q       <= 1'b0;
+      book_pool_chan_q  <= '0;
+      book_from_pool_q  <= 1'b0;
+      book_done_q       <= '0;
+      book_done_chan_q  <= '0;
+      book_whole_q      <= 1'b0;
+      book_whole_chan_q <= '0;
     end else begin
+      // A delivery sent whole by the front stream leaves its channel's pool
+      // count at its report, so the channel's next packet can be led while
+      // the entry still waits for the pool head.
+      book_whole_q <= 1'b0;
+      for (int k = 0; k < Fronts; k++) begin
+        if (front_done_i[k] && slot_whole_q[k]) begin
+          book_whole_q      <= 1'b1;
+          book_whole_chan_q <= chan_q[slot_disp_q[k].pkt_id[PktAddrW-1:0]];
+        end
+      end
       book_deliver_q   <= (disp_deliver && !disp_pooled) || pool_move;
       book_chan_q      <= (disp_deliver && !disp_pooled) ? disp_chan : pool_chan;
       book_stream_q    <= (disp_deliver && !disp_pooled) ? sel_stream : pool_target;
@@ -843,7 +1116,8 @@ module bfh_verdict_buf #(
         own_any_q[c] <= (count != '0);
         pool_chan_q[c] <= pool_chan_q[c] +
             PktPtrW'(book_pool_q && book_pool_chan_q == ChanW'(c)) -
-            PktPtrW'(book_deliver_q && book_from_pool_q && book_chan_q == ChanW'(c));
+            PktPtrW'(book_deliver_q && book_from_pool_q && book_chan_q == ChanW'(c)) -
+            PktPtrW'(book_whole_q && book_whole_chan_q == ChanW'(c));
       end
     end
   end
@@ -901,6 +1175,35 @@ module bfh_verdict_buf #(
       if (disp_drop) finished_q[disp_id] <= 1'b1;
       for (int e = 0; e < Engines; e++) begin
         if (eng_done[e]) finished_q[hand[e].pkt_id[PktAddrW-1:0]] <= 1'b1;
+      end
+      if (pool_drop) finished_q[pool_head_q] <= 1'b1;
+    end
+  end
+
+  // A decline comes after the take of the same packet, so it wins.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Cfg.HoldPackets; i++) front_state_q[i] <= FRONT_NONE;
+    end else begin
+      if (retire) front_state_q[retire_id] <= FRONT_NONE;
+      if (front_take) front_state_q[front_ptr_q] <= FRONT_WAIT;
+      if (late_take) front_state_q[late_id] <= FRONT_WAIT;
+      for (int k = 0; k < Fronts; k++) begin
+        if (slot_done[k] && slot_decline[k]) begin
+          front_state_q[slot_hand[k].pkt_id[PktAddrW-1:0]] <= FRONT_NONE;
+        end
+        if (front_done_i[k]) begin
+          front_state_q[slot_disp_q[k].pkt_id[PktAddrW-1:0]] <=
+              slot_whole_q[k] ? FRONT_WHOLE : FRONT_REST;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Fronts; k++) begin
+      if (slot_done[k] && !slot_decline[k]) begin
+        rest_start_q[slot_hand[k].pkt_id[PktAddrW-1:0]] <= slot_first_end[k];
       end
     end
   end
@@ -1017,6 +1320,35 @@ module bfh_verdict_buf #(
   else $error("bfh_verdict_buf: store beat changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (g_bank[0].pick & g_bank[1].pick) == '0)
   else $error("bfh_verdict_buf: engine served by both banks");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(front_done_i))
+  else $error("bfh_verdict_buf: two front reports in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front_count_q <= pool_count_q)
+  else $error("bfh_verdict_buf: front stream behind more entries than the pool holds");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   late_take |-> late_q.action == DISP_DELIVER)
+  else $error("bfh_verdict_buf: front stream took a packet that is not a delivery");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pool_move |-> pool_front inside {FRONT_NONE, FRONT_REST})
+  else $error("bfh_verdict_buf: pooled delivery left before its first message");
+  for (genvar k = 0; k < Fronts; k++) begin : g_slot_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     front_done_i[k] |-> slot_busy_q[k] && !slot_sending_q[k])
+    else $error("bfh_verdict_buf: front report for a slot without a first message out");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     slot_sending_q[k] |-> slot_busy_q[k] &&
+                     front_state_q[slot_disp_q[k].pkt_id[PktAddrW-1:0]] == FRONT_WAIT &&
+                     slot_disp_q[k].action == DISP_DELIVER)
+    else $error("bfh_verdict_buf: front slot holds a packet that is not led");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_done[k] |-> slot_hand_valid[k])
+    else $error("bfh_verdict_buf: front slot ended a packet it did not hold");
+  end
+  for (genvar k = 0; k < Streams; k++) begin : g_front_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     hand_valid[k] |->
+                     front_state_q[hand[k].pkt_id[PktAddrW-1:0]] inside {FRONT_NONE, FRONT_REST})
+    else
+      $error("bfh_verdict_buf: stream given a packet whose first message is on the front stream");
+  end
 `endif
 
 endmodule

@@ -5,6 +5,8 @@ module bfh_verdict_engine #(
     parameter  type               held_t     = logic,
     parameter  type               disp_t     = bfh_pkg::disp_t,
     parameter  type               src_beat_t = bfh_pkg::src_beat_t,
+    // send only the first message of each packet, as the line's front stream
+    parameter  bit                FrontOnly  = 1'b0,
     localparam int unsigned       PktAddrW   = $clog2(Cfg.HoldPackets),
     localparam int unsigned       BeatAddrW  = $clog2(Cfg.HoldBeats),
     localparam int unsigned       BeatPtrW   = BeatAddrW + 2
@@ -14,10 +16,13 @@ module bfh_verdict_engine #(
 
     // Disposition in hand, and the packet to load: the registered one in
     // hand, or one expected to be decided next
-    input logic                 hand_valid_i,
-    input disp_t                hand_i,
-    input logic                 load_valid_i,
-    input logic  [PktAddrW-1:0] load_id_i,
+    input logic                      hand_valid_i,
+    input disp_t                     hand_i,
+    input logic                      load_valid_i,
+    input logic  [     PktAddrW-1:0] load_id_i,
+    // Text byte at which the packet's second message starts, when the front
+    // stream has sent the first, otherwise zero
+    input logic  [bfh_pkg::LenW-1:0] load_skip_i,
 
     // Descriptor read, data one cycle after the grant
     output logic                 desc_want_o,
@@ -49,7 +54,15 @@ module bfh_verdict_engine #(
     output logic                           done_held_o,
     output logic                           loaded_o,
     output logic      [      PktAddrW-1:0] loaded_id_o,
-    output logic      [bfh_pkg::ChanW-1:0] channel_o
+    output logic      [bfh_pkg::ChanW-1:0] channel_o,
+
+    // Front stream only: the ticket check of the offered first beat, the
+    // packet given up without a beat or sent whole, and the end of its first
+    // message in the text
+    input  logic                     go_i,
+    output logic                     decline_o,
+    output logic                     whole_o,
+    output logic [bfh_pkg::LenW-1:0] first_end_o
 );
 
   import bfh_pkg::*;
@@ -70,6 +83,8 @@ module bfh_verdict_engine #(
   // stays until its last beat.
   logic                 pkt_valid_q;  // pkt_q names the packet being read or loaded
   logic  [PktAddrW-1:0] pkt_q;
+  logic  [    LenW-1:0] skip_q;  // second message's start of the loaded packet, or zero
+  logic                 lead_in_q;  // a lead-in beat stands for the first message
   logic                 reading_q;  // descriptor read of pkt_q in flight
   logic                 loaded_q;  // head_q holds the descriptor of pkt_q
   held_t                head_q;
@@ -81,20 +96,23 @@ module bfh_verdict_engine #(
   logic                 done;
 
   assign target_valid = load_valid_i;
-  assign target       = load_id_i;
-  assign desc_want_o  = target_valid && (out_cnt_q == '0) && !(pkt_valid_q && pkt_q == target);
-  assign desc_addr_o  = target;
-  assign reload       = desc_want_o && desc_grant_i;
+  assign target = load_id_i;
+  assign desc_want_o  = target_valid && (out_cnt_q == '0) &&
+      !(pkt_valid_q && pkt_q == target && skip_q == load_skip_i);
+  assign desc_addr_o = target;
+  assign reload = desc_want_o && desc_grant_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pkt_valid_q <= 1'b0;
       pkt_q       <= '0;
+      skip_q      <= '0;
       reading_q   <= 1'b0;
       loaded_q    <= 1'b0;
     end else if (reload) begin
       pkt_valid_q <= 1'b1;
       pkt_q       <= target;
+      skip_q      <= load_skip_i;
       reading_q   <= 1'b1;
       loaded_q    <= 1'b0;
     end else if (done || !target_valid) begin
@@ -109,10 +127,26 @@ module bfh_verdict_engine #(
     end
   end
 
+  // SECOND MESSAGE START
+  // The rest of a packet whose first message the front stream sent starts at
+  // the beat that holds the second message. A lead-in beat goes ahead of it
+  // with a length prefix that spans the rest of that beat and the bytes of
+  // the second message's beat before it, so the splitter parses the first
+  // message as one of that length and sends none of it. Nothing is read twice.
+  localparam int unsigned LeadInFill = KeepW - 2;  // lead-in bytes after its prefix
+
+  logic [BlkCntW-1:0] skip_beats;
+
+  assign skip_beats = BlkCntW'(skip_q >> 4);
+
   always_ff @(posedge clk_i) begin
     if (reading_q) begin
-      head_q        <= desc_i;
-      head_blocks_q <= text_blocks(desc_i.text_bytes);
+      head_q <= desc_i;
+      head_q.base <= desc_i.base + BeatPtrW'(skip_beats);
+      head_q.text_bytes  <= desc_i.text_bytes - LenW'({skip_beats, 4'h0}) +
+          ((skip_q != '0) ? LenW'(KeepW) : '0);
+      head_blocks_q <= text_blocks(desc_i.text_bytes) - skip_beats;
+      lead_in_q <= (skip_q != '0);
     end
   end
 
@@ -207,17 +241,94 @@ module bfh_verdict_engine #(
   );
 
   // PACKET OUT
-  logic      head_ready;
-  logic      empty_pkt;
-  logic      out_last;
-  logic      out_take;
-  item_hdr_t hdr;
+  logic                  head_ready;
+  logic                  beat_ready;
+  logic                  lead_in;  // the lead-in beat is next
+  logic                  empty_pkt;
+  logic                  out_last;
+  logic                  out_take;
+  logic                  decline;
+  logic      [BeatW-1:0] out_data;
+  item_hdr_t             hdr;
 
   // A loaded packet that is being replaced by a new load is not sent, which
   // keeps the reload off the disposition path.
   assign head_ready = loaded_q && hand_valid_i && (hand_i.pkt_id == pkt_q) && !desc_want_o;
+  assign lead_in    = lead_in_q && (out_cnt_q == '0);
+  assign beat_ready = lead_in || empty_pkt || beat_valid || through_direct;
   assign empty_pkt  = (head_blocks_q == '0);
-  assign out_last   = empty_pkt || (out_cnt_q == head_blocks_q - 1'b1);
+
+  always_comb begin
+    out_data = empty_pkt ? '0 : (beat_valid ? beat_out : fetch_in);
+    if (lead_in) begin
+      out_data              = '0;
+      out_data[BeatW-1-:16] = 16'(LeadInFill) + 16'(skip_q[3:0]);
+    end
+  end
+
+  // FIRST MESSAGE
+  // The front stream sends the beats of the first message as a packet of
+  // their own, with the message's length as its text and a count of one.
+  // The length is read from the first beat as it leaves and kept for the
+  // rest. A packet without text, or whose first message is malformed, goes
+  // whole as its first beat alone, with at most that beat's bytes as its
+  // text, so that deliver sends its record end and counts the framing error.
+  logic [   LenW-1:0] send_text;
+  logic [MsgCntW-1:0] send_count;
+  logic               send_whole;  // the packet's record ends with this message
+  logic [   LenW-1:0] first_end;
+  logic               first_fits;  // the first message is well formed
+  logic [BlkCntW-1:0] first_last;  // index of the first message's last beat
+
+  if (FrontOnly) begin : g_front
+    logic [15:0] first_length;
+    logic [15:0] first_length_q;
+    logic [16:0] first_reach;  // text bytes up to the end of the first message
+    logic        first_fills;  // the first message ends the text
+
+    assign first_length = (out_cnt_q == '0) ? out_data[BeatW-1-:16] : first_length_q;
+    assign first_reach = 17'(first_length) + 17'd2;
+    assign first_fits = !empty_pkt && (head_q.msg_count != '0) && (first_length != '0) &&
+        (first_reach <= 17'(head_q.text_bytes));
+    assign first_fills = (first_reach == 17'(head_q.text_bytes));
+    assign first_last = BlkCntW'((17'(first_length) + 17'd1) >> 4);
+
+    always_ff @(posedge clk_i) begin
+      if (out_take && out_cnt_q == '0) first_length_q <= first_length;
+    end
+
+    always_comb begin
+      send_text  = head_q.text_bytes;
+      send_count = head_q.msg_count;
+      send_whole = 1'b1;
+      out_last   = 1'b1;
+      if (first_fits) begin
+        send_text  = LenW'(first_reach);
+        send_count = first_fills ? head_q.msg_count : MsgCntW'(1);
+        send_whole = first_fills;
+        out_last   = (out_cnt_q == first_last);
+      end else if (head_q.text_bytes > LenW'(KeepW)) begin
+        send_text = LenW'(KeepW);
+      end
+    end
+
+    assign first_end = LenW'(first_reach);
+    // Only a ticket that is not due gives a packet up, before its first beat,
+    // so a stream sends all of it.
+    assign decline   = head_ready && beat_ready && (out_cnt_q == '0) && !go_i;
+  end else begin : g_whole
+    logic unused_go;
+
+    assign send_whole = 1'b1;
+    assign send_text  = head_q.text_bytes;
+    assign send_count = head_q.msg_count;
+    assign out_last   = empty_pkt || (out_cnt_q == head_blocks_q - BlkCntW'(!lead_in_q));
+    assign decline    = 1'b0;
+    assign first_end  = '0;
+    assign first_fits = 1'b0;
+    assign first_last = '0;
+    assign unused_go  = ^{go_i, first_fits, first_last};
+  end
 
   always_comb begin
     hdr            = '0;
@@ -225,25 +336,26 @@ module bfh_verdict_engine #(
     hdr.line       = head_q.line;
     hdr.channel    = head_q.channel;
     hdr.seq        = head_q.seq;
-    hdr.msg_count  = head_q.msg_count;
-    hdr.text_bytes = head_q.text_bytes;
+    hdr.msg_count  = send_count;
+    hdr.text_bytes = send_text;
     hdr.time_stamp = head_q.time_stamp;
     hdr.ticket     = hand_i.ticket;
   end
 
   always_comb begin
-    out_o          = '0;
-    out_o.hdr      = hdr;
-    out_o.data     = empty_pkt ? '0 : (beat_valid ? beat_out : fetch_in);
-    out_o.first    = (out_cnt_q == '0);
-    out_o.last     = out_last;
-    out_o.rec_last = out_last;
+    out_o            = '0;
+    out_o.hdr        = hdr;
+    out_o.data       = out_data;
+    out_o.first      = (out_cnt_q == '0);
+    out_o.last       = out_last;
+    out_o.rec_last   = out_last && send_whole;
+    out_o.skip_first = lead_in_q;
   end
 
-  assign out_valid_o = head_ready && (empty_pkt || beat_valid || through_direct);
+  assign out_valid_o = head_ready && beat_ready && !decline;
   assign out_take    = out_valid_o && out_ready_i;
-  assign beat_pop    = out_take && !empty_pkt;
-  assign done        = out_take && out_last;
+  assign beat_pop    = out_take && !empty_pkt && !lead_in;
+  assign done        = (out_take && out_last) || decline;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,16 +368,19 @@ module bfh_verdict_engine #(
   end
 
   assign out_empty_o = empty_pkt;
-  assign take_o = out_take;
+  assign take_o = out_take && !lead_in;
   assign done_o = done;
 
   // The packet end of a held disposition does not depend on the arriving
   // one, which keeps the engine lists of bfh_verdict_buf off that path.
-  assign done_held_o = loaded_q && held_valid_i && (held_id_i == pkt_q) && !desc_want_o &&
-      (empty_pkt || beat_valid || through_direct) && out_ready_i && out_last;
+  assign done_held_o = !FrontOnly && loaded_q && held_valid_i && (held_id_i == pkt_q) &&
+      !desc_want_o && beat_ready && out_ready_i && out_last;
   assign loaded_o = pkt_valid_q;
   assign loaded_id_o = pkt_q;
   assign channel_o = head_q.channel;
+  assign decline_o = decline;
+  assign whole_o = FrontOnly && send_whole;
+  assign first_end_o = first_end;
 
   // The fetch count keeps the queue from overflowing, checked below. The
   // action and the handle are the owner's.
@@ -299,6 +414,18 @@ module bfh_verdict_engine #(
   else $error("bfh_verdict_engine: packet end of a held disposition without the packet end");
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !desc_want_o)
   else $error("bfh_verdict_engine: beat offered while the packet is reloaded");
+  if (FrontOnly) begin : g_front_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     out_take && first_fits |-> out_cnt_q <= first_last)
+    else $error("bfh_verdict_engine: front stream past its first message");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     out_take && out_cnt_q != '0 |-> first_fits)
+    else $error("bfh_verdict_engine: front stream sent more than one beat of a whole packet");
+  end else begin : g_skip_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     reading_q && skip_q != '0 |-> skip_q < desc_i.text_bytes)
+    else $error("bfh_verdict_engine: second message starts past the text");
+  end
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module verdict_buf_harness #(
   localparam int unsigned CreditW = $clog2(Cfg.HoldBeats + 1);
   localparam int unsigned AesLatency = 14;
   localparam int unsigned Streams = LineStreams;
+  localparam int unsigned Fronts = LineFronts;
 
   // DUT
   logic                                   rst_n;
@@ -38,6 +39,11 @@ module verdict_buf_harness #(
   logic                                   store_valid;
   logic                                   store_ready;
   store_beat_t                            store;
+  logic         [       Fronts-1:0]       front_valid;
+  logic         [       Fronts-1:0]       front_ready;
+  src_beat_t    [       Fronts-1:0]       front;
+  logic         [       Fronts-1:0]       front_go;
+  logic         [       Fronts-1:0]       front_done;
 
   bfh_verdict_buf #(
       .Cfg(Cfg)
@@ -68,7 +74,12 @@ module verdict_buf_harness #(
       .src_idle_i     (src_idle),
       .store_valid_o  (store_valid),
       .store_ready_i  (store_ready),
-      .store_o        (store)
+      .store_o        (store),
+      .front_valid_o  (front_valid),
+      .front_ready_i  (front_ready),
+      .front_o        (front),
+      .front_go_i     (front_go),
+      .front_done_i   (front_done)
   );
 
   // MODEL STATE
@@ -85,6 +96,9 @@ module verdict_buf_harness #(
     bit                 finished;  // left, or dropped
     bit                 preset;    // action chosen by the phase
     int                 sent;      // beats taken from an output
+    bit                 go;        // deliver's ticket check passes its first beat
+    int                 front;     // 0 not on the front stream, 1 first message sent, 2 whole
+    longint             front_out; // cycle of the front report, or -1 before it
   } pkt_t;
 
   typedef struct {
@@ -112,6 +126,10 @@ module verdict_buf_harness #(
   int seq_index[logic [SeqW-1:0]];
   reading_t reading[Streams];
   reading_t storing;
+  reading_t fronting[Fronts];
+  longint front_reports[$];  // cycles at which deliver reports a first message out
+  int front_report_pkt[$];
+  int front_report_slot[$];
 
   longint cycle;
   int beat_credits;
@@ -135,6 +153,8 @@ module verdict_buf_harness #(
   int gap_pct;
   int ready_pct[Streams];
   int store_pct;
+  int front_pct;  // front stream ready
+  int go_pct;  // ticket check of the front stream's first beat passes
   int arb_pct;
   int max_disp_delay;
   bit shuffle;  // dispositions in any order among the due ones
@@ -142,6 +162,8 @@ module verdict_buf_harness #(
   int size_mode;
   int channels;  // channels drawn from 0 .. channels-1, or all when 0
   bit no_drop;  // every packet passes and leaves
+  int first_mode;  // first message: 0 random, 1 well formed, 2 the whole text
+  bit last_front;  // the directed phase's last packet started on the front stream
   longint start_cycle;
   int lat_min, lat_max, lat_count;
   longint out_beats, out_first, out_last_cycle;
@@ -153,6 +175,10 @@ module verdict_buf_harness #(
   int out_of_order;  // dispositions issued ahead of an older undecided packet
   int early_finish;  // packets finished while an older packet was unfinished
   int drop_between;  // drops decided while an older and a younger packet were leaving
+  int front_firsts;  // first messages sent on the front stream
+  int front_wholes;  // packets sent whole on the front stream
+  int front_rests;  // led packets whose rest left on a stream
+  int front_declines;  // first beats offered with the ticket check failing
 
   function automatic void fail(string msg);
     $error("%s [%s] cycle %0d: %s", Name, phase, cycle, msg);
@@ -196,6 +222,15 @@ module verdict_buf_harness #(
       end
       blocks.push_back(b);
     end
+    // A length prefix that fits the text, so the front stream can take the
+    // packet, for half of the packets or as the phase asks
+    if (size >= 4 && (first_mode != 0 || $urandom_range(1) == 0)) begin
+      int len;
+      len = (first_mode == 2 || (first_mode == 0 && $urandom_range(3) == 0)) ? size - 2 :
+          $urandom_range(1, size - 3);
+      blocks[p.first][BeatW-1-:16] = 16'(len);
+      if (p.d.msg_count == 0) p.d.msg_count = 1;
+    end
     p.action = DISP_DROP;
     p.ticket = '0;
     p.handle = '0;
@@ -203,14 +238,27 @@ module verdict_buf_harness #(
     p.finished = 0;
     p.preset = 0;
     p.sent = 0;
+    p.go = ($urandom_range(99) < go_pct);
+    p.front = 0;
+    p.front_out = -1;
     seq_index[p.d.seq] = pkts.size();
     pkts.push_back(p);
   endfunction
 
   function automatic bit leaving(int index);
     for (int s = 0; s < Streams; s++) if (reading[s].active && reading[s].index == index) return 1;
+    for (int k = 0; k < Fronts; k++) if (fronting[k].active && fronting[k].index == index) return 1;
     return storing.active && storing.index == index;
   endfunction
+
+  // The ticket check of deliver passes or fails for the whole packet, as a
+  // channel's next ticket moves only with its own records.
+  always_comb begin
+    for (int k = 0; k < Fronts; k++) begin
+      front_go[k] = 1'b0;
+      if (seq_index.exists(front[k].hdr.seq)) front_go[k] = pkts[seq_index[front[k].hdr.seq]].go;
+    end
+  end
 
   // PARSER, AES, GHASH AND SEQ_ARB MODELS
   function automatic void issue_disposition();
@@ -274,6 +322,19 @@ module verdict_buf_harness #(
       src_idle[s]  = !reading[s].active && (cycle + 1 >= reading[s].drained);
     end
     store_ready = ($urandom_range(99) < store_pct);
+    for (int k = 0; k < Fronts; k++) front_ready[k] = ($urandom_range(99) < front_pct);
+    front_done = '0;
+    if (front_reports.size() != 0 && front_reports[0] <= cycle + 1) begin
+      int index;
+      void'(front_reports.pop_front());
+      index = front_report_pkt.pop_front();
+      front_done[front_report_slot.pop_front()] = 1'b1;
+      pkts[index].front_out = cycle + 1;
+      if (pkts[index].front == 2) begin
+        void'(chan_order[int'(pkts[index].d.channel)].pop_front());
+        finish(index, 1);
+      end
+    end
 
     if (send_idx >= phase_pkts) return;
     if ($urandom_range(99) < gap_pct) return;
@@ -331,10 +392,10 @@ module verdict_buf_harness #(
   endfunction
 
   // OUTPUT CHECKS
-  function automatic void check_item_hdr(item_hdr_t h, pkt_t p);
+  function automatic void check_item_hdr(item_hdr_t h, pkt_t p, int text);
     if (h.kind !== KIND_DATA || h.line !== p.d.line || h.channel !== p.d.channel ||
         h.seq !== p.d.seq || h.seq_aux !== '0 || h.msg_count !== p.d.msg_count ||
-        h.text_bytes !== p.d.text_bytes || h.time_stamp !== p.d.time_stamp)
+        h.text_bytes !== LenW'(text) || h.time_stamp !== p.d.time_stamp)
       fail($sformatf("item header %p", h));
   endfunction
 
@@ -381,6 +442,10 @@ module verdict_buf_harness #(
                                    input bit first, input bit last, input disp_e action);
     pkt_t p;
     bit empty;
+    int skip;
+    int total;
+    int text;
+    int first_end;
     logic [BeatW-1:0] want;
     if (!r.active) begin
       if (!first) fail("beat without a first beat");
@@ -392,22 +457,112 @@ module verdict_buf_harness #(
       fail("first beat inside a packet");
     end
     p = pkts[r.index];
-    check_item_hdr(h, p);
     empty = (p.blocks == 0);
-    want  = empty ? '0 : blocks[p.first+r.beat];
+    // The rest of a led packet starts with a lead-in beat whose length prefix
+    // reaches the second message, followed by the beats from that message on.
+    skip = 0;
+    total = p.blocks;
+    text = int'(p.d.text_bytes);
+    want = empty ? '0 : blocks[p.first+r.beat];
+    if (action == DISP_DELIVER && p.front == 1) begin
+      first_end = int'(blocks[p.first][BeatW-1-:16]) + 2;
+      skip = first_end / 16;
+      total = 1 + p.blocks - skip;
+      text = text - 16 * skip + 16;
+      want = (r.beat == 0) ? {16'(14 + first_end % 16), 112'h0} :
+          blocks[p.first+skip+r.beat-1];
+    end
+    check_item_hdr(h, p, text);
     if (data !== want) fail($sformatf("packet %0d beat %0d data %h expected %h", r.index, r.beat, data, want));
-    if (last !== (empty || r.beat == p.blocks - 1)) fail("last flag");
+    if (last !== (empty || r.beat == total - 1)) fail("last flag");
     if (out_beats == 0) out_first = cycle;
     out_beats++;
-    pkts[r.index].sent++;
+    if (!(action == DISP_DELIVER && p.front == 1 && r.beat == 0)) pkts[r.index].sent++;
     out_last_cycle = cycle;
     r.beat++;
-    if (empty || r.beat == p.blocks) begin
+    if (empty || r.beat == total) begin
       r.active  = 0;
       r.drained = cycle + $urandom_range(4);
       return 1;
     end
     return 0;
+  endfunction
+
+  // First message rules of the front stream for one packet: the beats it
+  // sends, its header's text and count, and whether it ends the record.
+  function automatic void front_rule(pkt_t p, output int beats, output int text, output int count,
+                                     output bit whole);
+    int len;
+    bit fits;
+    len = (p.blocks == 0) ? 0 : int'(blocks[p.first][BeatW-1-:16]);
+    fits = (p.blocks != 0) && (p.d.msg_count != 0) && (len != 0) && (len + 2 <= int'(p.d.text_bytes));
+    if (fits) begin
+      beats = (len + 17) / 16;
+      text  = len + 2;
+      whole = (len + 2 == int'(p.d.text_bytes));
+      count = whole ? int'(p.d.msg_count) : 1;
+    end else begin
+      // Malformed or without text: its first beat alone, for the record end
+      beats = 1;
+      text  = (int'(p.d.text_bytes) > 16) ? 16 : int'(p.d.text_bytes);
+      count = int'(p.d.msg_count);
+      whole = 1;
+    end
+  endfunction
+
+  // Checks one beat of a front stream slot: the first message of a delivery
+  // as a packet of its own, or the first beat of a whole one.
+  function automatic void take_front(int k);
+    pkt_t p;
+    int beats;
+    int text;
+    int count;
+    bit whole;
+    longint due;
+    logic [BeatW-1:0] want;
+    if (!fronting[k].active) begin
+      if (!front[k].first) fail("front stream beat without a first beat");
+      fronting[k].index = start_of(front[k].hdr, DISP_DELIVER);
+      if (fronting[k].index < 0) return;
+      if (pkts[fronting[k].index].front != 0) fail("first message sent twice");
+      fronting[k].active = 1;
+      fronting[k].beat = 0;
+    end else if (front[k].first) begin
+      fail("first beat inside a first message");
+    end
+    p = pkts[fronting[k].index];
+    front_rule(p, beats, text, count, whole);
+    if (front[k].hdr.kind !== KIND_DATA || front[k].hdr.line !== p.d.line ||
+        front[k].hdr.channel !== p.d.channel || front[k].hdr.seq !== p.d.seq ||
+        front[k].hdr.seq_aux !== '0 || front[k].hdr.msg_count !== MsgCntW'(count) ||
+        front[k].hdr.text_bytes !== LenW'(text) || front[k].hdr.time_stamp !== p.d.time_stamp ||
+        front[k].hdr.ticket !== p.ticket)
+      fail($sformatf("front stream header %p for packet %0d", front[k].hdr, fronting[k].index));
+    want = (p.blocks == 0) ? '0 : blocks[p.first+fronting[k].beat];
+    if (front[k].data !== want)
+      fail($sformatf("front stream packet %0d beat %0d data %h expected %h", fronting[k].index,
+                     fronting[k].beat, front[k].data, want));
+    if (front[k].last !== (fronting[k].beat == beats - 1)) fail("front stream last flag");
+    if (front[k].rec_last !== (whole && fronting[k].beat == beats - 1))
+      fail("front stream rec_last flag");
+    if (front[k].skip_first !== 1'b0) fail("front stream beat with skip_first");
+    if (out_beats == 0) out_first = cycle;
+    out_beats++;
+    out_last_cycle = cycle;
+    fronting[k].beat++;
+    if (fronting[k].beat == beats) begin
+      fronting[k].active = 0;
+      pkts[fronting[k].index].front = whole ? 2 : 1;
+      if (whole) front_wholes++;
+      else front_firsts++;
+      // Deliver reports the message out a cycle after its last grant at the
+      // soonest, one report a cycle and in order.
+      due = cycle + 1 + $urandom_range(3);
+      if (front_reports.size() != 0 && due <= front_reports[$]) due = front_reports[$] + 1;
+      front_reports.push_back(due);
+      front_report_pkt.push_back(fronting[k].index);
+      front_report_slot.push_back(k);
+    end
   endfunction
 
   function automatic void sample_outputs();
@@ -464,12 +619,31 @@ module verdict_buf_harness #(
       end
     end
 
+    for (int k = 0; k < Fronts; k++) begin
+      if (front_valid[k] && front_ready[k]) take_front(k);
+      if (dut.slot_done[k] && dut.slot_decline[k]) front_declines++;
+    end
+
     moved   = 0;
     stalled = 0;
     for (int s = 0; s < Streams; s++) begin
       if (src_valid[s] && !src_ready[s]) stalled++;
       if (!(src_valid[s] && src_ready[s])) continue;
       moved++;
+      // The rest of a led packet follows its first message, with the first
+      // message skipped at deliver.
+      if (seq_index.exists(src[s].hdr.seq)) begin
+        int index;
+        index = seq_index[src[s].hdr.seq];
+        if (src[s].first && src[s].skip_first !== (pkts[index].front == 1))
+          fail($sformatf("skip_first %0d on packet %0d, front state %0d", src[s].skip_first, index,
+                         pkts[index].front));
+        if (src[s].first && pkts[index].front == 1) begin
+          if (pkts[index].front_out < 0 || cycle <= pkts[index].front_out)
+            fail($sformatf("rest of packet %0d before its first message was reported out", index));
+          front_rests++;
+        end
+      end
       if (take_beat(
               reading[s], src[s].hdr, src[s].data, src[s].first, src[s].last, DISP_DELIVER
           )) begin
@@ -511,6 +685,8 @@ module verdict_buf_harness #(
     gap_pct = gap;
     foreach (ready_pct[s]) ready_pct[s] = ready;
     store_pct = ready;
+    front_pct = ready;
+    go_pct = 90;
     arb_pct = arbp;
     max_disp_delay = delay;
     shuffle = mixed;
@@ -548,7 +724,8 @@ module verdict_buf_harness #(
     end
     if (aes_line.size() != 0 || ghash_line.size() != 0 || pending.size() != 0 ||
         report_idx != phase_pkts || reading[0].active || reading[1].active || reading[2].active ||
-        storing.active)
+        storing.active || fronting[0].active || fronting[1].active || fronting[2].active ||
+        fronting[3].active || front_reports.size() != 0)
       fail("phase ended with work outstanding");
     if (credits_back != phase_pkts - phase_base) fail("packet credits lost");
   endtask
@@ -566,6 +743,8 @@ module verdict_buf_harness #(
     no_drop = 1;
     gap_pct = 0;
     arb_pct = 100;
+    front_pct = 100;
+    go_pct = 100;
     max_disp_delay = 0;
     shuffle = 0;
     one_at_a_time = 0;
@@ -583,6 +762,7 @@ module verdict_buf_harness #(
     phase_pkts = pkts.size();
     wait_last = -1;
     last_out = 0;
+    last_front = 0;
     while (!(send_idx == phase_pkts && done_pkts == phase_pkts &&
              beat_credits == int'(Cfg.HoldBeats) && pkt_credits == int'(Cfg.HoldPackets))) begin
       foreach (ready_pct[k]) ready_pct[k] = last_out ? 100 : slow_pct;
@@ -596,8 +776,17 @@ module verdict_buf_harness #(
       @(posedge clk);
       cycle++;
       for (int k = 0; k < Streams; k++) begin
-        if (src_valid[k] && src_ready[k] && src[k].first && seq_index[src[k].hdr.seq] == last) begin
+        if (src_valid[k] && src_ready[k] && src[k].first && seq_index[src[k].hdr.seq] == last &&
+            wait_last == -1) begin
           wait_last = int'(cycle - pkts[last].disp_cycle);
+          foreach (must_wait[i]) if (pkts[first+must_wait[i]].finished) wait_last = -2;
+        end
+      end
+      for (int k = 0; k < Fronts; k++) begin
+        if (front_valid[k] && front_ready[k] && front[k].first &&
+            seq_index[front[k].hdr.seq] == last) begin
+          wait_last = int'(cycle - pkts[last].disp_cycle);
+          last_front = 1;
           foreach (must_wait[i]) if (pkts[first+must_wait[i]].finished) wait_last = -2;
         end
       end
@@ -620,6 +809,8 @@ module verdict_buf_harness #(
     no_drop = 1;
     gap_pct = 0;
     store_pct = 100;
+    front_pct = 100;
+    go_pct = 90;
     arb_pct = 100;
     max_disp_delay = 3;
     shuffle = 1;
@@ -697,6 +888,16 @@ module verdict_buf_harness #(
     src_ready = '0;
     src_idle = '1;
     store_ready = 0;
+    front_ready = 0;
+    front_done = 0;
+    front_pct = 100;
+    go_pct = 100;
+    first_mode = 0;
+    front_firsts = 0;
+    front_wholes = 0;
+    front_rests = 0;
+    front_declines = 0;
+    foreach (fronting[k]) fronting[k] = '{active: 0, index: 0, beat: 0, drained: 0};
     rst_n = 0;
     repeat (4) @(posedge clk);
     #1;
@@ -732,6 +933,35 @@ module verdict_buf_harness #(
     run_directed("three_busy", '{1400, 1400, 200, 40}, '{5, 6, 8, 7},
                  '{DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER}, 30, '{0, 1}, wait_cycles);
     if (wait_cycles < 0) fail("fourth delivery queued behind a long packet");
+    // Three streams held by long deliveries of other channels: the fourth
+    // delivery's first message leaves on the front stream, and the rest of it
+    // or the whole of a one-message packet follows.
+    first_mode = 1;
+    run_directed("front_first", '{1400, 1400, 1400, 200}, '{5, 6, 8, 7},
+                 '{DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER}, 30, '{0, 1, 2}, wait_cycles);
+    if (wait_cycles < 0 || wait_cycles > 2)
+      fail($sformatf("first message of a pooled delivery waited %0d cycles", wait_cycles));
+    $display("MEASURE verdict_buf %s pooled delivery behind three held streams: first beat on the front stream %0d cycles after its disposition",
+             Name, wait_cycles);
+    first_mode = 2;
+    run_directed("front_whole", '{600, 600, 600, 40, 40}, '{5, 6, 8, 7, 9},
+                 '{DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER}, 0,
+                 '{0, 1, 2}, wait_cycles);
+    if (wait_cycles < 0 || wait_cycles > 2)
+      fail($sformatf("second pooled one-message packet waited %0d cycles", wait_cycles));
+    if (!last_front) fail("second pooled one-message packet did not start on the front stream");
+    $display("MEASURE verdict_buf %s second pooled packet behind another on the front stream: first beat %0d cycles after its disposition",
+             Name, wait_cycles);
+    // The channel of a packet sent whole on the front stream leaves the pool
+    // at its report, so its next packet is led while the entry waits for the
+    // pool head.
+    run_directed("front_again", '{600, 600, 600, 40, 600}, '{5, 6, 8, 7, 7},
+                 '{DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER}, 0,
+                 '{0, 1, 2}, wait_cycles);
+    if (wait_cycles < 0 || wait_cycles > 2 || !last_front)
+      fail($sformatf("next packet of a channel sent whole on the front stream waited %0d cycles, front %0d",
+                     wait_cycles, last_front));
+    first_mode = 0;
 
     run_phase("random", 3000, 20, 70, 70, 8, 0, 0, 0, 0);
     run_phase("shuffled", 3000, 20, 70, 70, 12, 1, 0, 0, 0);
@@ -760,6 +990,10 @@ module verdict_buf_harness #(
     if (out_of_order == 0) fail("no disposition out of line order");
     if (early_finish == 0) fail("no packet finished before an older one");
     if (drop_between == 0) fail("no drop between two leaving packets");
+    $display("%s front stream: %0d first messages, %0d packets sent whole, %0d rests on a stream, %0d declined at the ticket check",
+             Name, front_firsts, front_wholes, front_rests, front_declines);
+    if (front_firsts == 0 || front_wholes == 0 || front_rests == 0 || front_declines == 0)
+      fail("front stream case not reached");
     done = 1;
   end
 
