@@ -7,7 +7,8 @@ module bfh_deliver #(
     parameter  type               err_evt_t   = bfh_pkg::line_err_evt_t,
     // drain lanes: short, long and, when present, lead
     parameter  int unsigned       DrainLanes  = 3,
-    localparam int unsigned       LineSources = 2 * bfh_pkg::LineStreams
+    localparam int unsigned       LineSources = 2 * bfh_pkg::LineStreams,
+    localparam int unsigned       Fronts      = 2 * bfh_pkg::LineFronts
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -15,6 +16,11 @@ module bfh_deliver #(
     output logic      [   LineSources-1:0] line_ready_o,
     input  src_beat_t [   LineSources-1:0] line_beat_i,
     output logic      [   LineSources-1:0] line_idle_o,
+    input  logic      [        Fronts-1:0] front_valid_i,
+    output logic      [        Fronts-1:0] front_ready_o,
+    input  src_beat_t [        Fronts-1:0] front_beat_i,
+    output logic      [        Fronts-1:0] front_go_o,
+    output logic      [        Fronts-1:0] front_done_o,
     input  logic      [    DrainLanes-1:0] lane_valid_i,
     output logic      [    DrainLanes-1:0] lane_ready_o,
     input  src_beat_t [    DrainLanes-1:0] lane_beat_i,
@@ -34,17 +40,19 @@ module bfh_deliver #(
 
   import bfh_pkg::*;
 
-  localparam int unsigned Sources = LineSources + DrainLanes;
+  // Line sources: the release streams of both lines, then their front streams
+  localparam int unsigned LineSrc = LineSources + Fronts;
+  localparam int unsigned Sources = LineSrc + DrainLanes;
   localparam int unsigned SourceW = $clog2(Sources);
-  localparam int unsigned LineW = $clog2(LineSources);
-  localparam int unsigned SourceShort = LineSources;
-  localparam int unsigned SourceLong = LineSources + 1;
+  localparam int unsigned LineW = $clog2(LineSrc);
+  localparam int unsigned SourceShort = LineSrc;
+  localparam int unsigned SourceLong = LineSrc + 1;
   localparam bit HasLead = (DrainLanes > 2);
   // Indices that exist whatever the lane count, used only with HasLead
-  localparam int unsigned SourceLead = HasLead ? LineSources + 2 : SourceLong;
+  localparam int unsigned SourceLead = HasLead ? LineSrc + 2 : SourceLong;
   // First-message requests: the line sources, the lead lane and the due turn
-  localparam int unsigned Requests = LineSources + (HasLead ? 3 : 2);
-  localparam int unsigned RequestLead = HasLead ? LineSources : 0;
+  localparam int unsigned Requests = LineSrc + (HasLead ? 3 : 2);
+  localparam int unsigned RequestLead = HasLead ? LineSrc : 0;
   localparam int unsigned RequestTurn = Requests - 2;
   localparam int unsigned RequestLater = Requests - 1;
   localparam int unsigned LaterWaitMax = 2;  // first messages a waiting later message lets pass
@@ -116,11 +124,13 @@ module bfh_deliver #(
   logic [ChanW-1:0] part_channel;
   logic err_valid;
   err_evt_t err_event;
+  logic [Fronts-1:0] front_done;
 
-  assign src_valid    = {lane_valid_i, line_valid_i};
-  assign src_beat     = {lane_beat_i, line_beat_i};
-  assign line_ready_o = src_ready[LineSources-1:0];
-  assign lane_ready_o = src_ready[Sources-1:LineSources];
+  assign src_valid     = {lane_valid_i, front_valid_i, line_valid_i};
+  assign src_beat      = {lane_beat_i, front_beat_i, line_beat_i};
+  assign line_ready_o  = src_ready[LineSources-1:0];
+  assign front_ready_o = src_ready[LineSrc-1:LineSources];
+  assign lane_ready_o  = src_ready[Sources-1:LineSrc];
 
   // SPLITTERS
   for (genvar s = 0; s < Sources; s++) begin : gen_split
@@ -171,20 +181,28 @@ module bfh_deliver #(
     assign can_go[s]   = eligible[s] && (!item_beat[s] || out_ready);
   end
 
+  // FRONT STREAM CHECK
+  // The front stream gives up a packet whose ticket is not yet due, before
+  // its first beat enters the splitter, so it never holds the first messages
+  // that queue behind it on the front stream.
+  for (genvar l = 0; l < Fronts; l++) begin : gen_front_go
+    assign front_go_o[l] = (next_ticket[front_beat_i[l].hdr.channel] == front_beat_i[l].hdr.ticket);
+  end
+
   // FIRST MESSAGES
   // The first message of a line packet, the lead lane's head and the due
   // turn of the short and long lanes are granted in the order in which they
   // became ready, ahead of the later messages of line packets. Later messages
   // that have let two first messages pass get a due turn among them too, so
   // a backlog of short packets cannot hold a long packet back for ever.
-  logic [LineSources-1:0] later_go;  // a later message that can go
-  logic                   later_can_go;
-  logic [ LaterWaitW-1:0] later_wait;
-  logic                   later_due;
-  logic [   Requests-1:0] first_req;
-  logic [   Requests-1:0] first_renew;
-  logic [   Requests-1:0] first_req_go;
-  logic [   Requests-1:0] first_pick;
+  logic [   LineSrc-1:0] later_go;  // a later message that can go
+  logic                  later_can_go;
+  logic [LaterWaitW-1:0] later_wait;
+  logic                  later_due;
+  logic [  Requests-1:0] first_req;
+  logic [  Requests-1:0] first_renew;
+  logic [  Requests-1:0] first_req_go;
+  logic [  Requests-1:0] first_pick;
 
   assign drain_can_go = can_go[SourceShort] || can_go[SourceLong];
   assign turn_due     = (drain_wait == DrainWaitW'(DrainWaitMax));
@@ -195,7 +213,7 @@ module bfh_deliver #(
   always_comb begin
     first_req   = '0;
     first_renew = '0;
-    for (int s = 0; s < LineSources; s++) begin
+    for (int s = 0; s < LineSrc; s++) begin
       first_req[s]   = item_valid[s] && (item_user[s].msg_index == '0);
       first_renew[s] = grant_q[s];
     end
@@ -208,7 +226,7 @@ module bfh_deliver #(
     first_req[RequestLater] = later_due;
     first_renew[RequestLater] = later_granted_q;
     first_req_go = first_req;
-    for (int s = 0; s < LineSources; s++) first_req_go[s] = first_req[s] && can_go[s];
+    for (int s = 0; s < LineSrc; s++) first_req_go[s] = first_req[s] && can_go[s];
     if (HasLead) first_req_go[RequestLead] = first_req[RequestLead] && can_go[SourceLead];
     first_req_go[RequestTurn]  = first_req[RequestTurn] && drain_can_go;
     first_req_go[RequestLater] = later_due && later_can_go;
@@ -227,11 +245,11 @@ module bfh_deliver #(
 
   always_comb begin
     first_go = '0;
-    for (int s = 0; s < LineSources; s++) first_go[s] = first_req_go[s];
+    for (int s = 0; s < LineSrc; s++) first_go[s] = first_req_go[s];
     if (HasLead) first_go[SourceLead] = first_req_go[RequestLead];
     first_go[SourceShort] = first_req_go[RequestTurn] && can_go[SourceShort];
     first_go[SourceLong]  = first_req_go[RequestTurn] && can_go[SourceLong];
-    for (int s = 0; s < LineSources; s++) begin
+    for (int s = 0; s < LineSrc; s++) begin
       first_go[s] = first_go[s] || (first_req_go[RequestLater] && later_go[s]);
     end
   end
@@ -241,11 +259,11 @@ module bfh_deliver #(
   // message goes, then the later messages of line packets round robin, and
   // the short and long lanes when no line message can go. The end of a
   // record without beats takes a turn too, so record ends come one per cycle.
-  logic [LineSources-1:0] line_next;
-  logic                   line_can_go;
+  logic [LineSrc-1:0] line_next;
+  logic               line_can_go;
 
   always_comb begin
-    for (int s = 0; s < LineSources; s++) begin
+    for (int s = 0; s < LineSrc; s++) begin
       later_go[s] = can_go[s] && !first_req[s];
     end
   end
@@ -254,9 +272,9 @@ module bfh_deliver #(
 
   always_comb begin
     line_next = '0;
-    for (int step = LineSources; step >= 1; step--) begin
+    for (int step = LineSrc; step >= 1; step--) begin
       logic [LineW-1:0] s;
-      s = LineW'((int'(line_turn_q) + step) % LineSources);
+      s = LineW'((int'(line_turn_q) + step) % LineSrc);
       if (later_go[s]) begin
         line_next    = '0;
         line_next[s] = 1'b1;
@@ -264,26 +282,26 @@ module bfh_deliver #(
     end
   end
 
-  assign line_can_go = (can_go[LineSources-1:0] != '0);
+  assign line_can_go = (can_go[LineSrc-1:0] != '0);
 
   always_comb begin
     grant = '0;
     if (locked) begin
       grant[owner] = can_go[owner];
     end else if (first_req_go != '0) begin
-      for (int s = 0; s < LineSources; s++) grant[s] = first_pick[s];
+      for (int s = 0; s < LineSrc; s++) grant[s] = first_pick[s];
       if (HasLead) grant[SourceLead] = first_pick[RequestLead];
       if (first_pick[RequestTurn]) grant[drain_pick?SourceLong : SourceShort] = 1'b1;
-      if (first_pick[RequestLater]) grant[LineSources-1:0] = line_next;
+      if (first_pick[RequestLater]) grant[LineSrc-1:0] = line_next;
     end else if (line_can_go) begin
-      grant[LineSources-1:0] = line_next;
+      grant[LineSrc-1:0] = line_next;
     end else if (drain_can_go) begin
       grant[drain_pick?SourceLong : SourceShort] = 1'b1;
     end
   end
 
-  assign drain_granted = (grant[Sources-1:LineSources] != '0);
-  assign line_granted  = (grant[LineSources-1:0] != '0);
+  assign drain_granted = (grant[Sources-1:LineSrc] != '0);
+  assign line_granted  = (grant[LineSrc-1:0] != '0);
 
   always_comb begin
     grant_index = '0;
@@ -393,6 +411,7 @@ module bfh_deliver #(
       part_channel <= '0;
       err_valid    <= 1'b0;
       err_event    <= '0;
+      front_done   <= '0;
     end else begin
       done_valid     <= drain_granted && item_rec_end[grant_index];
       done_channel   <= item_user[grant_index].channel;
@@ -401,6 +420,9 @@ module bfh_deliver #(
       err_valid      <= granted && item_error[grant_index];
       err_event.line <= item_user[grant_index].line;
       err_event.inc  <= LineErrors'(1) << LERR_FRAMING;
+      for (int l = 0; l < Fronts; l++) begin
+        front_done[l] <= grant[LineSources+l] && item_pkt_end[LineSources+l];
+      end
     end
   end
 
@@ -410,6 +432,7 @@ module bfh_deliver #(
   assign drain_part_channel_o = part_channel;
   assign line_err_valid_o     = err_valid;
   assign line_err_o           = err_event;
+  assign front_done_o         = front_done;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -457,6 +480,18 @@ module bfh_deliver #(
   else $error("bfh_deliver: output changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({src_valid, m_axis_tready_i}))
   else $error("bfh_deliver: unknown handshake");
+  for (genvar l = 0; l < Fronts; l++) begin : gen_front_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     front_valid_i[l] && front_beat_i[l].first |-> front_go_o[l])
+    else $error("bfh_deliver: front stream offered a first beat whose ticket is not due");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     item_valid[LineSources+l] |-> item_user[LineSources+l].msg_index == '0)
+    else $error("bfh_deliver: front stream carries a later message");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     grant[LineSources+l] && item_beat[LineSources+l] |->
+                     item_pkt_end[LineSources+l] == item_last[LineSources+l])
+    else $error("bfh_deliver: front stream message does not end its packet");
+  end
 `endif
 
 endmodule

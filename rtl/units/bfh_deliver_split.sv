@@ -49,6 +49,7 @@ module bfh_deliver_split #(
   hdr_t                               win_hdr                                     [          2];
   logic      [        1:0]            win_last;
   logic      [        1:0]            win_rec_last;
+  logic      [        1:0]            win_skip;
   logic      [        7:0]            win_bytes                                   [WindowBytes];
 
   // PACKET STATE
@@ -101,6 +102,7 @@ module bfh_deliver_split #(
   logic                               emit_error;
   logic                               accept;
   logic                               item_room;
+  logic                               skip_now;  // first message sent elsewhere
 
   // The cursor and the message index return to zero with the packet state,
   // so they need no select on started, which would sit ahead of the window
@@ -109,6 +111,7 @@ module bfh_deliver_split #(
   assign now_remain = started ? remain : hdr.text_bytes;
   assign now_index = msg_index;
   assign now_cursor = cursor;
+  assign skip_now = win_skip[0] && (now_index == '0);
   assign data_start = in_body ? data_cursor : data_cursor + PosW'(2);
   assign advance = item_room;
 
@@ -224,6 +227,9 @@ module bfh_deliver_split #(
       default: begin
       end
     endcase
+    // The first message of a packet whose front stream sent it stands for
+    // the bytes ahead of the second message, and it is parsed without an item.
+    if (action == ACT_EMIT && skip_now) emit = 1'b0;
   end
 
   // PACKET STATE UPDATE
@@ -339,6 +345,7 @@ module bfh_deliver_split #(
       win_hdr[0]      <= win_hdr[1];
       win_last[0]     <= win_last[1];
       win_rec_last[0] <= win_rec_last[1];
+      win_skip[0]     <= win_skip[1];
     end
     if (accept) begin
       if (drop == 2'd2 || (drop == 2'd1 && !win_valid[1]) || (drop == 2'd0 && !win_valid[0])) begin
@@ -346,11 +353,13 @@ module bfh_deliver_split #(
         win_hdr[0]      <= feed_beat.hdr;
         win_last[0]     <= feed_beat.last;
         win_rec_last[0] <= feed_beat.rec_last;
+        win_skip[0]     <= feed_beat.skip_first;
       end else begin
         win_data[1]     <= feed_beat.data;
         win_hdr[1]      <= feed_beat.hdr;
         win_last[1]     <= feed_beat.last;
         win_rec_last[1] <= feed_beat.rec_last;
+        win_skip[1]     <= feed_beat.skip_first;
       end
     end
   end
@@ -376,7 +385,7 @@ module bfh_deliver_split #(
   item_t item_q;
 
   always_comb begin
-    item_d.beat = (action == ACT_MARKER) || (action == ACT_EMIT);
+    item_d.beat = (action == ACT_MARKER) || ((action == ACT_EMIT) && !skip_now);
     item_d.last = (action == ACT_MARKER) || (next_body == '0);
     item_d.ticket = hdr.ticket;
     item_d.rec_end = emit_rec_end;
@@ -453,6 +462,10 @@ module bfh_deliver_split #(
   else $error("bfh_deliver_split: packet state left over between packets");
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_cursor == cursor)
   else $error("bfh_deliver_split: cursor copy differs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   skip_now && win_valid[0] |-> hdr.kind == KIND_DATA &&
+                   !(action == ACT_EMIT && packet_end) && action != ACT_FAULT)
+  else $error("bfh_deliver_split: skipped first message ends or breaks its packet");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    win_valid[0] |-> 32'(hdr.channel) < Cfg.Channels)
   else $error("bfh_deliver_split: channel out of range");

@@ -6,12 +6,15 @@ module tb_deliver;
   import bfh_pkg::*;
 
   localparam int unsigned Channels = BfhCfgEnc.Channels;
-  localparam int unsigned LineSources = 2 * LineStreams;  // A0, A1, B0, B1
+  localparam int unsigned LineSources = 2 * LineStreams;  // release streams of lines A and B
+  localparam int unsigned Fronts = 2 * LineFronts;  // front stream slots of lines A and B
+  localparam int unsigned LineSrc = LineSources + Fronts;
   localparam int unsigned DrainLanes = 3;  // short, long and lead lanes
-  localparam int unsigned Sources = LineSources + DrainLanes;
-  localparam int unsigned Short = LineSources;
-  localparam int unsigned Long = LineSources + 1;
-  localparam int unsigned Lead = LineSources + 2;
+  localparam int unsigned Sources = LineSrc + DrainLanes;
+  localparam int unsigned FrontA = LineSources;
+  localparam int unsigned Short = LineSrc;
+  localparam int unsigned Long = LineSrc + 1;
+  localparam int unsigned Lead = LineSrc + 2;
   localparam int unsigned StallLimit = 20000;
 
   logic clk = 1'b0;
@@ -35,6 +38,8 @@ module tb_deliver;
 
   logic                        part_valid;
   logic          [  ChanW-1:0] part_channel;
+  logic          [ Fronts-1:0] front_go;
+  logic          [ Fronts-1:0] front_done;
 
   bfh_deliver #(
       .DrainLanes(DrainLanes)
@@ -44,8 +49,14 @@ module tb_deliver;
       .line_valid_i        (src_valid[LineSources-1:0]),
       .line_ready_o        (src_ready[LineSources-1:0]),
       .line_beat_i         (line_beat),
-      .lane_valid_i        (src_valid[Sources-1:LineSources]),
-      .lane_ready_o        (src_ready[Sources-1:LineSources]),
+      .line_idle_o         (),
+      .front_valid_i       (src_valid[LineSrc-1:LineSources]),
+      .front_ready_o       (src_ready[LineSrc-1:LineSources]),
+      .front_beat_i        (front_beat),
+      .front_go_o          (front_go),
+      .front_done_o        (front_done),
+      .lane_valid_i        (src_valid[Sources-1:LineSrc]),
+      .lane_ready_o        (src_ready[Sources-1:LineSrc]),
       .lane_beat_i         (lane_beat),
       .m_axis_tvalid_o     (tvalid),
       .m_axis_tready_i     (tready),
@@ -62,11 +73,13 @@ module tb_deliver;
   );
 
   src_beat_t [LineSources-1:0] line_beat;
+  src_beat_t [     Fronts-1:0] front_beat;
   src_beat_t [ DrainLanes-1:0] lane_beat;
 
   always_comb begin
     for (int s = 0; s < LineSources; s++) line_beat[s] = src_beat[s];
-    for (int l = 0; l < DrainLanes; l++) lane_beat[l] = src_beat[LineSources+l];
+    for (int l = 0; l < Fronts; l++) front_beat[l] = src_beat[LineSources+l];
+    for (int l = 0; l < DrainLanes; l++) lane_beat[l] = src_beat[LineSrc+l];
   end
 
   // MODEL
@@ -89,6 +102,14 @@ module tb_deliver;
   src_beat_t                  deferred      [Channels] [$];  // rest of a run behind a lead part
   int unsigned                cont_beats    [Channels] [$];  // beats deferred by each lead part
   bit                         defer;  // send_packet holds the beats back for the long lane
+  // A rest beat waits at its stream until deliver has reported the first
+  // message of its packet: the tag is 1 + the packet's number among the led
+  // packets of its front slot, and the slot is in the top bits.
+  int unsigned                src_tag       [Sources] [$];
+  int unsigned                exp_front     [ Fronts];
+  int unsigned                got_front     [ Fronts];
+  int unsigned                led_packets;
+  int unsigned                led_whole;
   logic         [       63:0] next_seq;
 
   longint                     cycle;
@@ -178,9 +199,15 @@ module tb_deliver;
       beat.first = (b == 0);
       beat.last = (b == beats - 1);
       beat.rec_last = beat.last && rec_last;
-      if (defer) deferred[hdr_beat.hdr.channel].push_back(beat);
-      else src_q[source].push_back(beat);
+      if (defer) begin
+        deferred[hdr_beat.hdr.channel].push_back(beat);
+      end else begin
+        src_q[source].push_back(beat);
+        src_tag[source].push_back(0);
+      end
     end
+    // A packet of one message on a front stream is sent whole there
+    if (source >= LineSources && source < LineSrc) exp_front[source-LineSources]++;
     packets++;
     if (text.size() == 0) empty_packets++;
   endtask
@@ -242,6 +269,101 @@ module tb_deliver;
     return count;
   endfunction
 
+  // A source that is not a front stream, from any number
+  function automatic int unsigned plain_source(int unsigned k);
+    int unsigned s;
+    s = k % (Sources - Fronts);
+    return (s < LineSources) ? s : s + Fronts;
+  endfunction
+
+  // A packet whose first message leaves on a front stream slot of its line,
+  // as a packet of that message alone, and whose rest follows on a release
+  // stream once deliver reports the first message out. The rest starts with a
+  // lead-in beat whose length prefix reaches the second message, and
+  // skip_first makes the splitter send none of that message. A packet whose
+  // first message fills the text goes whole on the slot, and so does a
+  // malformed one or one without text, as its first beat alone.
+  task automatic add_led(int unsigned line_index, int unsigned channel, int unsigned max_msg,
+                         int unsigned fault_pct);
+    src_beat_t   h;
+    src_beat_t   beat;
+    int unsigned count;
+    int unsigned first_bytes;
+    int unsigned beats;
+    int unsigned stream;
+    int unsigned slot;
+    int unsigned skip;
+    bit          fits;
+    bit          whole;
+    count = build_text(max_msg);
+    h = new_header(channel, (line_index == 0) ? LINE_A : LINE_B);
+    if ($urandom_range(99) < fault_pct) count = damage(count);
+    h.hdr.msg_count = MsgCntW'(count);
+    h.hdr.text_bytes = LenW'(text.size());
+    first_bytes = (text.size() >= 2) ? 2 + {text[0], text[1]} : 0;
+    fits = (text.size() >= 2) && (count != 0) && (first_bytes > 2) && (first_bytes <= text.size());
+    whole = !fits || (first_bytes == text.size());
+    expect_packet(h, int'(h.hdr.line));
+    slot = FrontA + line_index * LineFronts + $urandom_range(LineFronts - 1);
+    if (!fits) begin
+      beat = h;
+      beat.hdr.text_bytes = LenW'((text.size() > 16) ? 16 : text.size());
+      beat.data = '0;
+      for (int j = 0; j < 16; j++) if (j < text.size()) beat.data[BeatW-1-8*j-:8] = text[j];
+      beat.first = 1'b1;
+      beat.last = 1'b1;
+      beat.rec_last = 1'b1;
+      src_q[slot].push_back(beat);
+      src_tag[slot].push_back(0);
+    end else begin
+      beats = (first_bytes + 15) / 16;
+      for (int b = 0; b < beats; b++) begin
+        beat = h;
+        beat.hdr.text_bytes = LenW'(first_bytes);
+        beat.hdr.msg_count = whole ? h.hdr.msg_count : MsgCntW'(1);
+        beat.data = '0;
+        for (int j = 0; j < 16; j++) begin
+          if (16 * b + j < first_bytes) beat.data[BeatW-1-8*j-:8] = text[16*b+j];
+        end
+        beat.first = (b == 0);
+        beat.last = (b == beats - 1);
+        beat.rec_last = beat.last && whole;
+        src_q[slot].push_back(beat);
+        src_tag[slot].push_back(0);
+      end
+    end
+    if (!whole) begin
+      stream = line_index * LineStreams + $urandom_range(LineStreams - 1);
+      skip = first_bytes / 16;
+      beats = 1 + (text.size() + 15) / 16 - skip;
+      for (int b = 0; b < beats; b++) begin
+        beat = h;
+        beat.hdr.text_bytes = LenW'(text.size() - 16 * skip + 16);
+        beat.data = '0;
+        if (b == 0) begin
+          beat.data[BeatW-1-:16] = 16'(14 + first_bytes % 16);
+        end else begin
+          for (int j = 0; j < 16; j++) begin
+            if (16 * (skip + b - 1) + j < text.size())
+              beat.data[BeatW-1-8*j-:8] = text[16*(skip+b-1)+j];
+          end
+        end
+        beat.first = (b == 0);
+        beat.last = (b == beats - 1);
+        beat.rec_last = beat.last;
+        beat.skip_first = 1'b1;
+        src_q[stream].push_back(beat);
+        src_tag[stream].push_back(((slot - FrontA) << 24) | (exp_front[slot-FrontA] + 1));
+      end
+    end
+    exp_front[slot-FrontA]++;
+    led_packets++;
+    if (whole) led_whole++;
+    packets++;
+    if (text.size() == 0) empty_packets++;
+    next_ticket[channel]++;
+  endtask
+
   // One record: a packet on a line source, or a run or marker on the drain.
   task automatic add_record(int unsigned source, int unsigned channel, int unsigned max_msg,
                             int unsigned fault_pct);
@@ -251,6 +373,10 @@ module tb_deliver;
     out_beat_t   beat;
     line_e       line;
     int unsigned deferred_before;
+    if (source >= LineSources && source < LineSrc) begin
+      add_led((source - LineSources) / LineFronts, channel, max_msg, fault_pct);
+      return;
+    end
     // The lead lane serves its own channels, and a record of a channel whose
     // run still continues from the lead lane goes to the short lane.
     // A run continued from the lead lane enters the long lane alone: while
@@ -267,6 +393,7 @@ module tb_deliver;
       h.last = 1'b1;
       h.rec_last = 1'b1;
       src_q[source].push_back(h);
+      src_tag[source].push_back(0);
       beat.data = {h.hdr.seq_aux, h.hdr.seq};
       beat.keep = '1;
       beat.last = 1'b1;
@@ -368,7 +495,7 @@ module tb_deliver;
   int unsigned first_waits = 0;  // grants made while a first message could go
 
   function automatic bit line_can_go();
-    for (int s = 0; s < LineSources; s++) if (dut.can_go[s]) return 1'b1;
+    for (int s = 0; s < LineSrc; s++) if (dut.can_go[s]) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -383,7 +510,7 @@ module tb_deliver;
       if (dut.grant_index == Short || dut.grant_index == Long) begin
         if (line_can_go()) drain_run++;
         if (drain_run > drain_run_max) drain_run_max = drain_run;
-      end else if (dut.grant_index < LineSources) begin
+      end else if (dut.grant_index < LineSrc) begin
         drain_run = 0;
       end
       if (dut.grant_index == Short && dut.can_go[Long]) begin
@@ -405,6 +532,7 @@ module tb_deliver;
       src_taken[s] = src_valid[s] && src_ready[s];
       if (src_taken[s]) begin
         void'(src_q[s].pop_front());
+        void'(src_tag[s].pop_front());
         last_progress = cycle;
       end
     end
@@ -436,14 +564,24 @@ module tb_deliver;
       got_errors[err_event.line]++;
     end
     if (done_valid) got_done[done_channel]++;
+    for (int l = 0; l < Fronts; l++) begin
+      if (!front_done[l]) continue;
+      got_front[l]++;
+      if (got_front[l] > exp_front[l]) begin
+        $error("deliver: front stream report on line %0d without a first message", l);
+        errors++;
+      end
+    end
     if (part_valid) begin
       got_part[part_channel]++;
       if (cont_beats[part_channel].size() == 0) begin
         $error("deliver: lead lane part of channel %0d not sent", part_channel);
         errors++;
       end else begin
-        repeat (cont_beats[part_channel].pop_front())
-        src_q[Long].push_back(deferred[part_channel].pop_front());
+        repeat (cont_beats[part_channel].pop_front()) begin
+          src_q[Long].push_back(deferred[part_channel].pop_front());
+          src_tag[Long].push_back(0);
+        end
       end
     end
   endtask
@@ -452,6 +590,14 @@ module tb_deliver;
     for (int s = 0; s < Sources; s++) begin
       if (src_valid[s] && !src_taken[s]) continue;
       src_valid[s] = (src_q[s].size() != 0) && ($urandom_range(99) < valid_pct[s]);
+      // The verdict buffer offers a front stream's first beat only while its
+      // ticket is due, and gives the packet up otherwise.
+      if (src_valid[s] && s >= LineSources && s < LineSrc && src_q[s][0].first &&
+          dut.next_ticket[src_q[s][0].hdr.channel] != src_q[s][0].hdr.ticket)
+        src_valid[s] = 1'b0;
+      if (src_valid[s] && src_tag[s][0] != 0 &&
+          got_front[src_tag[s][0] >> 24] < (src_tag[s][0] & 32'h00ff_ffff))
+        src_valid[s] = 1'b0;
       if (src_valid[s]) src_beat[s] = src_q[s][0];
     end
     tready = ($urandom_range(99) < ready_pct);
@@ -575,7 +721,7 @@ module tb_deliver;
   initial begin
     int latency[Sources];
     int latency_long;
-    int behind[4];
+    int behind[6];
     longint start;
     int unsigned beats_before;
     real rate_long;
@@ -594,6 +740,12 @@ module tb_deliver;
       got_part[c] = 0;
     end
     defer = 1'b0;
+    led_packets = 0;
+    led_whole = 0;
+    foreach (exp_front[l]) begin
+      exp_front[l] = 0;
+      got_front[l] = 0;
+    end
     foreach (exp_errors[i]) begin
       exp_errors[i] = 0;
       got_errors[i] = 0;
@@ -608,9 +760,9 @@ module tb_deliver;
     for (int s = 0; s < Sources; s++) measure_latency(s, 10, latency[s]);
     measure_latency(0, 40, latency_long);
     $display(
-        "MEASURE deliver source_to_output cycles A %0d %0d %0d B %0d %0d %0d short %0d long %0d lead %0d (10-byte message)",
-        latency[0], latency[1], latency[2], latency[3], latency[4], latency[5], latency[Short],
-        latency[Long], latency[Lead]);
+        "MEASURE deliver source_to_output cycles A %0d %0d %0d B %0d %0d %0d front A %0d B %0d short %0d long %0d lead %0d (10-byte message)",
+        latency[0], latency[1], latency[2], latency[3], latency[4], latency[5], latency[FrontA],
+        latency[FrontA+LineFronts], latency[Short], latency[Long], latency[Lead]);
     $display("MEASURE deliver source_to_output cycles %0d (40-byte message, back-to-back beats)",
              latency_long);
 
@@ -620,8 +772,10 @@ module tb_deliver;
     measure_behind_long(1, 0, behind[1]);
     measure_behind_long(3, 5, behind[2]);
     measure_behind_long(0, 4, behind[3]);
-    $display("MEASURE deliver behind_long cycles %0d %0d %0d %0d (short packet behind a long one, less the beats of the message in progress)",
-             behind[0], behind[1], behind[2], behind[3]);
+    measure_behind_long(0, FrontA, behind[4]);
+    measure_behind_long(1, FrontA + LineFronts + 1, behind[5]);
+    $display("MEASURE deliver behind_long cycles %0d %0d %0d %0d, front stream %0d %0d (short packet behind a long one, less the beats of the message in progress)",
+             behind[0], behind[1], behind[2], behind[3], behind[4], behind[5]);
     foreach (behind[i]) begin
       if (behind[i] > latency[0]) begin
         $error("deliver: a first message waited %0d cycles beyond the message in progress", behind[i]);
@@ -645,8 +799,8 @@ module tb_deliver;
       for (int i = 0; i < length; i++) text.push_back(byte'($urandom));
       h = new_header(length % Channels, LINE_A);
       h.hdr.msg_count = (text.size() == length + 2) ? 1 : 2;
-      send_packet(length % Sources, h, 1'b1);
-      count_record(length % Sources, length % Channels);
+      send_packet(plain_source(length), h, 1'b1);
+      count_record(plain_source(length), length % Channels);
       if (length % 64 == 0) run_out();
     end
     run_out();
@@ -668,8 +822,8 @@ module tb_deliver;
         end
         h = new_header(lead % 8, LINE_B);
         h.hdr.msg_count = (lead != 0) ? 4 : 3;
-        send_packet(lead % Sources, h, 1'b1);
-        count_record(lead % Sources, lead % 8);
+        send_packet(plain_source(lead), h, 1'b1);
+        count_record(plain_source(lead), lead % 8);
       end
       run_out();
     end
@@ -735,6 +889,19 @@ module tb_deliver;
     run_out();
 
     // FINAL CHECKS
+    for (int l = 0; l < Fronts; l++) begin
+      if (got_front[l] != exp_front[l]) begin
+        $error("deliver: line %0d front stream reports %0d expected %0d", l, got_front[l],
+               exp_front[l]);
+        errors++;
+      end
+    end
+    $display("MEASURE deliver front stream packets %0d, %0d of them sent whole there", led_packets,
+             led_whole);
+    if (led_packets < 100 || led_whole == 0) begin
+      $error("deliver: %0d led packets, %0d whole", led_packets, led_whole);
+      errors++;
+    end
     for (int i = 0; i < 4; i++) begin
       if (got_errors[i] != exp_errors[i]) begin
         $error("deliver: line %0d framing errors %0d expected %0d", i, got_errors[i],
