@@ -112,6 +112,11 @@ module bfh_core #(
   logic          [Lines*LineStreams-1:0]                   src_ready;
   src_beat_t     [Lines*LineStreams-1:0]                   src;
   logic          [Lines*LineStreams-1:0]                   src_idle;
+  logic          [ Lines*LineFronts-1:0]                   front_valid;
+  logic          [ Lines*LineFronts-1:0]                   front_ready;
+  src_beat_t     [ Lines*LineFronts-1:0]                   front;
+  logic          [ Lines*LineFronts-1:0]                   front_go;
+  logic          [ Lines*LineFronts-1:0]                   front_done;
   logic          [            Lines-1:0]                   store_valid;
   logic          [            Lines-1:0]                   store_ready;
   store_beat_t   [            Lines-1:0]                   store;
@@ -368,7 +373,12 @@ module bfh_core #(
         .src_idle_i     (src_idle[line*LineStreams+:LineStreams]),
         .store_valid_o  (store_valid[line]),
         .store_ready_i  (store_ready[line]),
-        .store_o        (store[line])
+        .store_o        (store[line]),
+        .front_valid_o  (front_valid[line*LineFronts+:LineFronts]),
+        .front_ready_i  (front_ready[line*LineFronts+:LineFronts]),
+        .front_o        (front[line*LineFronts+:LineFronts]),
+        .front_go_i     (front_go[line*LineFronts+:LineFronts]),
+        .front_done_i   (front_done[line*LineFronts+:LineFronts])
     );
   end
 
@@ -519,6 +529,11 @@ module bfh_core #(
       .line_ready_o        (src_ready),
       .line_beat_i         (src),
       .line_idle_o         (src_idle),
+      .front_valid_i       (front_valid),
+      .front_ready_o       (front_ready),
+      .front_beat_i        (front),
+      .front_go_o          (front_go),
+      .front_done_o        (front_done),
       .lane_valid_i        (lane_valid),
       .lane_ready_o        (lane_ready),
       .lane_beat_i         (lane_beat),
