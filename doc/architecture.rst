@@ -72,9 +72,9 @@ Units
        drain.
    * - ``bfh_deliver``
      - 1
-     - Eleven sources (three release streams and the front stream of each
-       line, three drain lanes) with their own message splitters, ticket
-       check per channel, output tagging.
+     - Seventeen sources (three release streams and four front slots of
+       each line, three drain lanes) with their own message splitters,
+       ticket check per channel, output tagging.
    * - ``bfh_csr``
      - 1
      - AXI4-Lite registers, flow table, counters, interrupts, key staging.
@@ -263,37 +263,60 @@ line brings up to ten short packets. The pool keeps the line's deliveries in
 decision order across the streams, so a record that another line's packets
 wait for by their tickets is not passed by later ones.
 
-Each line also has a front stream, which sends only the first message of a
-pooled delivery, so that this message does not wait for the later messages
-of the packets on the streams. A delivery is led when it enters the pool
-while its channel holds no stream and has no delivery in the pool, which is
-always the case for an in-order packet. The front stream takes led
-deliveries in pool order, one at a time, and sends the beats of the first
-message as a packet of their own, whose text is the first message (its two
-length bytes and its body) and whose message count is one. It reads the
-length from the first plaintext beat. When the first message is the whole
-text, the front stream sends the whole packet with its record end, and the
-pool entry is dropped when it reaches the head of the pool. Otherwise the
-delivery keeps its place in the pool. When it leaves the pool, its stream
-reads the packet again from the first beat with ``skip_first`` set, and the
-deliver splitter parses the first message without sending it.
+Each line also has a front stream of four slots. A slot sends only the first
+message of one pooled delivery, so that this message does not wait for the
+later messages of the packets on the streams. A delivery is led when it
+enters the pool while its channel holds no stream and has no delivery in the
+pool, which is always the case for an in-order packet. The front stream sees
+the pool's entries in order and takes each led delivery into a free slot. The
+slot reads the first message's length from the first plaintext beat and sends
+the beats of that message as a packet of their own, whose text is the first
+message (its two length bytes and its body) and whose message count is one.
+Each slot is a source of its own at deliver, so first messages of different
+packets never queue behind each other in one splitter.
+
+A slot sends the whole packet, record end included, in three cases:
+
+* The first message fills the text. The header keeps its message count, and
+  the slot's splitter counts ``FRAMING`` when the count is not one.
+* The packet has no text (a heartbeat).
+* The first message is malformed (a message count of zero, a length of zero,
+  or a length past the text). The slot sends the first beat alone, with the
+  packet's text but at most 16 bytes of it, and the splitter counts
+  ``FRAMING`` and ends the record without a message.
+
+A packet sent whole leaves its channel's pool count at deliver's report of
+its end, so the channel's next packet can be led while the entry still waits
+for the head of the pool, where it is dropped. Any other led delivery keeps
+its place in the pool. When it leaves the pool, its stream reads the packet
+from the beat that holds the second message, and a lead-in beat goes ahead of
+that beat with ``skip_first`` set. The lead-in's length prefix spans the rest
+of the lead-in and the bytes of that beat ahead of the second message, so the
+deliver splitter parses it as the first message and sends none of it. No
+plaintext is read twice.
 
 A led delivery leaves the pool only after deliver has reported that its
 first message has left (``front_done``), so the second message cannot pass
-the first. Up to four led deliveries can have their first messages in
-deliver at once, and the front stream waits while four are out. It declines
-a delivery, which then runs on a stream as before, when the first message is
-malformed (a message count of zero, a length of zero, or a length past the
-text) or when deliver refuses its first beat because the ticket is not the
-channel's next. The ticket is next for every in-order packet, and it is not
-next only while an older record of the channel has not left. A declined
-delivery has sent nothing, so nothing needs to be undone.
+the first. A slot is free from that report until its next delivery. The
+front stream declines a delivery, which then runs on a stream as before, only
+when deliver refuses its first beat because the ticket is not the channel's
+next. The ticket is next for every in-order packet, and it is not next only
+while an older record of the channel has not left. A declined delivery has
+sent nothing, so nothing needs to be undone.
 
-The front stream loads ahead like a stream. While no stream is free it loads
-the oldest packet without a disposition, so a pooled packet that was loaded
-has its first beat out in the cycle after its disposition, when it enters the
-pool, one cycle after a loaded free stream would send it. Its reads never free
-plaintext, because a stream reads the packet again.
+The front stream loads ahead like a stream, into a free slot. It loads the
+next led entry of the pool, and while no stream is free the oldest packet
+without a disposition. A take goes to the free slot that has its packet
+loaded. A pooled packet that was loaded has its first beat out in the cycle
+after its disposition, when it enters the pool, one cycle after a loaded free
+stream would send it. A slot's reads never free plaintext, because a stream
+reads the rest.
+
+A fifth led delivery waits in the pool while the four slots hold first
+messages that have not left, and when a slot frees its first message follows
+the message that slot sent before. That wait is not among those that the
+latency target allows. It takes a long message at the output while a line
+brings five or more packets of other channels, with the three streams held.
 
 An idle store engine loads the oldest packet that has no disposition yet, and
 the free streams load the oldest three, one each, a stream keeping its packet
@@ -333,18 +356,40 @@ streams and the front stream round robin. The engines cost no plaintext RAM
 beyond the 4 KiB and one more 64 x 172 descriptor RAM per line. The flops are
 the disposition table (64 x 25 bits), the engine links (64 x 6), the
 per-packet channel, blocks and flags (64 x 14), the per-channel owners (32 x
-8) and five engines, each with a loaded descriptor and a four-beat queue
-(about 770 each), and the pool. Synthesis counted 6,940 registers for the
-verdict buffer with three streams, against 3,250 with one stream.
+8) and four engines, each with a loaded descriptor and a four-beat queue
+(about 770 each), and the pool.
 
-The front stream adds one engine, the led state of each packet (64 x 2
-bits), a list of the four first messages in flight and its place in the
-pool, about 950 flops per line, and no RAM port. Its bank and descriptor
-reads share the round robins with the streams, and the re-read of a led
-packet's first message costs bank turns only. At deliver it adds a splitter
-per line, about 1,800 flops each. The new paths are the ticket check of the
-front stream's first beat, which runs from registers of both units through
-deliver's per-channel ticket select, and the arbiter's two more requests.
+The front stream adds four engines (about 770 flops each), the led state and
+the second message's start of each packet (64 x 13 bits), the slot registers
+and its place in the pool, about 4,000 flops per line, and no RAM port. Its
+bank and descriptor reads share the round robins with the streams. A slot
+stops reading once its four-beat queue is full, as a stream does, and the
+rest of a led packet is read once, from its second message. At deliver it
+adds a splitter per slot, eight in all, about 1,800 flops each. The new paths
+are the ticket check of a slot's first beat, which runs from registers of
+both units through deliver's per-channel ticket select, the first message's
+length check in a slot, and the arbiter's eight more requests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - registers without the front stream
+     - registers with it
+     - cells with it
+   * - ``bfh_verdict_buf``
+     - 6,940
+     - 10,951
+     - 52,951
+   * - ``bfh_deliver``
+     - 17,244
+     - 31,879
+     - 153,889
+
+The figures come from ``make synth-bfh_verdict_buf`` and ``make
+synth-bfh_deliver``. Deliver nearly doubles, because every slot has a full
+splitter although a first message always starts at the third byte of the
+text.
 
 Sequencing core
 ---------------
@@ -695,7 +740,7 @@ Deliver and ordering
 --------------------
 
 ``bfh_deliver`` has a source for each release stream of each line (six), one
-for each line's front stream (two) and one for each drain lane
+for each slot of each line's front stream (eight) and one for each drain lane
 (``DrainLanes``: short, long and lead). Each source splits packets into
 messages, and every message starts on a beat boundary and ends with ``tlast``.
 A splitter holds two beats of its source in a window, and a beat that finds the
@@ -709,14 +754,14 @@ boundaries. Between messages it grants in this order:
 
 1. First messages. A line source's head is a first message when it is the
    first message of a packet, or the end of a packet without messages. The
-   heads of the front streams and of the lead lane are always first
+   heads of the front stream slots and of the lead lane are always first
    messages. The turn of the short and long
    lanes joins them once it is due, which is when those lanes have let two
    line messages pass while one of them had a message that could go. First
    messages are granted in the order in which they became ready. Those that
    became ready in the same cycle go by source: line A stream 0 first, then
-   the other line streams, the front streams, the lead lane and the due
-   turn.
+   the other line streams, the front stream slots, the lead lane and the
+   due turn.
 2. Later messages of line packets, round robin over the six release
    streams.
    Once they have let two first messages pass while one of them could go,
@@ -732,30 +777,30 @@ The end of a record that has no beat takes a turn like a message, so
 lane is reported as ``drain_part`` (Drain), and a packet of that lane without
 messages takes a turn for it as well.
 
-Deliver checks the ticket of a front stream's first beat in the cycle in
-which it is offered, and refuses the beat when the ticket is not its
-channel's next (``front_go`` low), so that the verdict buffer declines the
-delivery before anything of it has left. A front stream's message ends its
-packet, and deliver reports the grant of its last beat as ``front_done``,
-registered, one a cycle for each line. A stream whose packet carries
-``skip_first`` parses the first message and sends none of it. When that
-message ends the text, the splitter still sends the packet's end for its
-record end and a framing error.
+Deliver checks the ticket of a slot's first beat in the cycle in which it is
+offered, and refuses the beat when the ticket is not its channel's next
+(``front_go`` low), so that the verdict buffer declines the delivery before
+anything of it has left. A slot's packet ends with its first message, and
+deliver reports the grant of its last beat as ``front_done`` for that slot,
+registered. One source is granted a cycle, so there is at most one report a
+cycle. A stream whose packet carries ``skip_first`` parses the lead-in as the
+first message and sends none of it.
 
 A first message of a line packet therefore waits for the message in progress
 at the output and then only for what became ready before it: the first
-messages of at most seven other packets, one per other release stream and
-front stream, one lead lane message and one message of each of the two due
-turns, ten in all. The later messages of other packets never hold it. A
-packet that took a free stream meets nothing else, because a stream counts
-as free only once its splitter is empty, and a pooled packet that is led has
-its first message sent by the front stream. A later message of a line packet
-waits for the message in progress, for two first messages until its turn
-falls due and then for the first messages ready before that, and for at
-most one later message of each other release stream. The throughput mix has
-messages of at most two beats, so there a first message waits at most 2 +
-10 x 2 = 22 beats. A lead lane message, and a due turn, wait at most for the
-message in progress and the ten first messages ready before them.
+messages of at most thirteen other packets, one per other release stream and
+front stream slot, one lead lane message and one message of each of the two
+due turns, sixteen in all. The later messages of other packets never hold
+it. A packet that took a free stream meets nothing else, because a stream
+counts as free only once its splitter is empty, and a pooled packet that is
+led has its first message sent by a slot of its own. A later message of a
+line packet waits for the message in progress, for two first messages until
+its turn falls due and then for the first messages ready before that, and
+for at most one later message of each other release stream. The throughput
+mix has messages of at most two beats, so there a first message waits at
+most 2 + 16 x 2 = 34 beats, all of them among the waits that the latency
+target allows. A lead lane message, and a due turn, wait at most for the
+message in progress and the sixteen first messages ready before them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -808,10 +853,10 @@ Flow control
      - valid/ready, stores in decision order.
    * - Deliver to verdict buffer streams
      - ``src_idle`` level per stream, for the stream assignment.
-   * - Deliver to verdict buffer front stream
-     - ``front_go`` in the cycle a first beat is offered, from the ticket
-       check. ``front_done`` at the last beat of each front-stream message
-       granted, valid only, one a cycle per line.
+   * - Deliver to verdict buffer front stream slots
+     - ``front_go`` per slot in the cycle a first beat is offered, from the
+       ticket check. ``front_done`` per slot at the last beat of its message
+       granted, valid only, one a cycle over all slots.
    * - Drain items to a lane
      - An item waits while its channel has an undelivered record in another
        lane. The long lane holds one item per channel. The lead lane reads one
@@ -838,9 +883,9 @@ line, and for the deliveries ahead of it on its stream, which are all older.
 The oldest unfinished direct delivery therefore has nothing ahead of it on its
 stream and holds its channel's next ticket, so direct deliveries always make
 progress. A led delivery waits in the pool until its first message has left
-the front stream, and that message waits only for the output, because its
-ticket was its channel's next when deliver took its first beat. The front
-stream therefore always finishes, and the pool head moves on. Stores finish
+its slot, and that message waits only for the output, because its ticket was
+its channel's next when deliver took its first beat. Every slot therefore
+finishes and frees, and the pool head moves on. Stores finish
 without help from ``bfh_deliver``, because each already holds its space and
 the store engine waits for nothing else. Drops need no engine. The argument
 uses decision order only, so it holds while parked verdicts make a line's
@@ -979,7 +1024,8 @@ behind longer packets of other channels on its line takes a free release
 stream, or has its first message sent by the front stream when the three
 streams are taken, so the later messages of those packets add nothing. The
 front stream sends a loaded packet's first beat one cycle later than a free
-stream, which the 3 cycles left above the idle path cover.
+stream, which the 3 cycles left above the idle path cover. The wait of a
+fifth led packet for a slot (Verdict buffer) is outside this budget.
 
 .. list-table::
    :header-rows: 1

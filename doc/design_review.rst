@@ -10,8 +10,9 @@ of the registered gap lookup added G1 and G2, and a review of the drain's
 timing changes added D17 and D18. A proof of the select found A8 and A9, and a
 review of its ripening-order grant added P1 and P2. A review of the line
 release streams, which let a line release several packets at once and take
-dispositions in any order, added V1 to V6, and a review of the drain's lead
-lane added Q20 to Q23.
+dispositions in any order, added V1 to V6, a review of the drain's lead
+lane added Q20 to Q23, and a review of the front stream, which sends the
+first message of a pooled delivery, added M1 to M5.
 The architecture carries every fix listed here.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -562,3 +563,55 @@ Protocol models.
      - "Release order across channels" gives the output order with the lead
        lane's messages among the first messages.
      - specification text, no test of its own
+   * - M1
+     - A single front stream per line sent the first messages of pooled
+       deliveries one after the other. A 1390-byte first message that waited
+       for a 1438-byte message of the other line held the next led packet's
+       first message for about 87 more cycles, and the latency row allows
+       only one message from each other source.
+     - high
+     - The front stream has four slots, each a source of its own at deliver,
+       and a led delivery takes a free slot. A fifth led delivery waits for a
+       slot, which the architecture and the known issues name.
+     - verdict_buf unit test, phases ``front_first`` and ``front_whole`` (a
+       second pooled packet starts on another slot one cycle after its
+       disposition); deliver unit test (eight slot sources, no grant passes a
+       first message that could go); top-level ``latency_message``
+   * - M2
+     - A delivery sent whole by the front stream kept its pool entry, and so
+       its channel's pool count, until the entry reached the head of the pool.
+       The channel's next in-order packet then joined the pool without being
+       led and waited for the later messages of the packets on the streams.
+     - high
+     - The channel's pool count drops at deliver's report of the whole
+       packet, and the entry only keeps its place for freeing.
+     - verdict_buf unit test, phase ``front_again`` (the next packet of the
+       channel starts on the front stream one cycle after its disposition)
+   * - M3
+     - The front stream declined a delivery without text and one whose first
+       message was malformed, so a heartbeat and the channel's next packet
+       waited for the later messages of the packets on the streams.
+     - medium
+     - A slot sends such a packet whole, as its first beat alone, and deliver
+       sends its record end and counts ``FRAMING``. Only a ticket that is not
+       due declines a delivery.
+     - verdict_buf unit test (front stream header and beat checks over
+       random texts, half with a well-formed first message); deliver unit
+       test (whole packets on the slots, damaged ones among them)
+   * - M4
+     - A stream read a led packet again from its first beat and discarded the
+       first message at deliver, a third full-rate reader of the two
+       plaintext banks for the length of that message.
+     - medium
+     - The stream starts at the beat that holds the second message, behind
+       a lead-in beat whose length prefix reaches that message, and deliver
+       sends none of the lead-in. Nothing is read twice.
+     - verdict_buf unit test (the rest of each led packet checked beat by
+       beat, lead-in included); deliver unit test (rests with lead-in beats)
+   * - M5
+     - The rule for a first message that fills the text left open which
+       splitter counts ``FRAMING`` when the message count is not one.
+     - low
+     - The slot sends such a packet whole with its message count, and its
+       splitter counts the error.
+     - deliver unit test (framing counts per line, with damaged counts)

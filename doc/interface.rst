@@ -402,16 +402,16 @@ in three lanes, which share the message output at message boundaries.
 * At the output each line has three release streams, so up to three packets of
   one line can leave at once, interleaved at message boundaries. A packet that
   finds the three streams taken by packets of other channels has its first
-  message sent by the line's front stream, and its later messages follow on a
-  release stream. The first message of a line packet goes ahead of the later
-  messages of packets already leaving. The lead lane's messages queue with the
-  first messages, and so does the turn of the short and long lanes once it
-  falls due, after they have let two line messages pass. First messages leave
-  in the order in which they are ready. Later messages of line packets go
-  next, and their turn queues with the first messages once they have let two
-  first messages pass. The short and long lanes take the output when no line
-  message can go. Their turn goes to the short lane, unless the long lane has
-  let two short-lane messages pass.
+  message sent by one of the four slots of the line's front stream, and its
+  later messages follow on a release stream. The first message of a line
+  packet goes ahead of the later messages of packets already leaving. The lead
+  lane's messages queue with the first messages, and so does the turn of the
+  short and long lanes once it falls due, after they have let two line
+  messages pass. First messages leave in the order in which they are ready.
+  Later messages of line packets go next, and their turn queues with the first
+  messages once they have let two first messages pass. The short and long
+  lanes take the output when no line message can go. Their turn goes to the
+  short lane, unless the long lane has let two short-lane messages pass.
 
 A record released while its channel has no record waiting in the drain starts
 reading at once in the lead lane when that lane is idle, otherwise in the

@@ -792,7 +792,7 @@ Review findings
      - reorder unit test
      -
    * - D4, D12
-     - all nine deliver sources saturated with one-beat messages, and records
+     - all seventeen deliver sources saturated with one-beat messages, and records
        without beats on the drain lanes. At most one short or long lane message
        passes a waiting line, at most two short-lane messages a waiting long
        lane, and every drain record and lead lane part ends exactly once
@@ -812,6 +812,26 @@ Review findings
        messages leaves from another: it waits only for the message in progress.
        No grant passes a first message that can go
      - deliver unit test, ``latency_mixed``, ``latency_message``
+     -
+   * - M1 to M4, front stream
+     - three streams held by long deliveries of other channels: a fourth
+       delivery's first message leaves on a front slot one cycle after its
+       disposition, and so does a fifth on another slot. A channel whose
+       packet went whole on a slot has its next packet led at once. In the
+       random phases half of the texts have a well-formed first message, the
+       rest of each led packet is checked beat by beat from its lead-in beat,
+       after the slot's report, and the run must reach first messages, whole
+       packets, rests and declines at the ticket check
+     - verdict_buf unit test
+     -
+   * - M1, M3, M5, front slots at deliver
+     - led packets on the eight slots, whole ones among them (filling, empty
+       and damaged texts), with their rests on the release streams behind
+       lead-in beats, held until the slot's report. Every message, record
+       end and framing count is checked against the message model, and a
+       slot's first message behind a long packet waits only for the message
+       in progress
+     - deliver unit test
      -
    * - session reset and resynchronisation behind a drain
      - reset packets and resynchronising packets decided while the channel's
