@@ -883,7 +883,6 @@ module bfh_verdict_buf #(
   logic [Fronts-1:0][LenW-1:0] slot_first_end;
   logic slot_free;
   logic [FrontW-1:0] slot_pick;  // slot of this cycle's take
-  logic [FrontW-1:0] preload_pick;  // slot of the load ahead
   logic [Fronts-1:0] slot_loaded;
   logic [Fronts-1:0][PktAddrW-1:0] slot_loaded_id;
   disp_t front_entry;
@@ -892,8 +891,10 @@ module bfh_verdict_buf #(
   logic late_seen;
   logic late_take;
   logic front_next;  // the entry at the pointer is led
-  logic front_preload;
-  logic [PktAddrW-1:0] front_preload_id;
+  logic [1:0] ahead_load;  // packets loaded ahead into free slots
+  logic [1:0][PktAddrW-1:0] ahead_load_id;
+  logic [1:0] ahead_slot_valid;
+  logic [1:0][FrontW-1:0] ahead_slot;
 
   always_comb begin
     front_entry        = '0;
@@ -903,35 +904,57 @@ module bfh_verdict_buf #(
     front_entry.handle = order_q[front_ptr_q].handle;
   end
 
-  // A take and the load ahead go to a free slot that has loaded their packet,
-  // otherwise to the lowest free slot.
+  // The next led entry of the pool is loaded ahead, and with every stream
+  // taken the oldest packets without a disposition, which are likely to be
+  // pooled, two at most. A take and each load ahead go to a free slot that
+  // has loaded their packet, otherwise to the lowest free slot left.
   logic [PktAddrW-1:0] take_id;
 
   assign take_id = (front_count_q != '0) ? front_ptr_q : late_id;
+  assign ahead_load[0] = front_next || (!any_free && ahead_valid[0]);
+  assign ahead_load_id[0] = front_next ? front_ptr_q : ahead_id[0];
+  assign ahead_load[1] = !any_free && (front_next ? ahead_valid[0] : ahead_valid[1]);
+  assign ahead_load_id[1] = front_next ? ahead_id[0] : ahead_id[1];
 
   always_comb begin
-    logic take_found;
-    logic preload_found;
-    slot_free     = 1'b0;
-    slot_pick     = '0;
-    preload_pick  = '0;
-    take_found    = 1'b0;
-    preload_found = 1'b0;
+    logic                   take_found;
+    logic [1:0]             held;
+    logic [1:0][FrontW-1:0] held_slot;
+    slot_free        = 1'b0;
+    slot_pick        = '0;
+    take_found       = 1'b0;
+    held             = '0;
+    held_slot        = '0;
+    ahead_slot_valid = '0;
+    ahead_slot       = '0;
     for (int k = Fronts - 1; k >= 0; k--) begin
       if (!slot_busy_q[k]) begin
         slot_free = 1'b1;
         if (!take_found) slot_pick = FrontW'(k);
-        if (!preload_found) preload_pick = FrontW'(k);
+        if (slot_loaded[k] && slot_loaded_id[k] == take_id) begin
+          take_found = 1'b1;
+          slot_pick  = FrontW'(k);
+        end
+        for (int j = 0; j < 2; j++) begin
+          if (slot_loaded[k] && slot_loaded_id[k] == ahead_load_id[j]) begin
+            held[j]      = 1'b1;
+            held_slot[j] = FrontW'(k);
+          end
+        end
       end
     end
-    for (int k = Fronts - 1; k >= 0; k--) begin
-      if (!slot_busy_q[k] && slot_loaded[k] && slot_loaded_id[k] == take_id) begin
-        take_found = 1'b1;
-        slot_pick  = FrontW'(k);
-      end
-      if (!slot_busy_q[k] && slot_loaded[k] && slot_loaded_id[k] == front_preload_id) begin
-        preload_found = 1'b1;
-        preload_pick  = FrontW'(k);
+    for (int j = 0; j < 2; j++) begin
+      if (held[j]) begin
+        ahead_slot_valid[j] = 1'b1;
+        ahead_slot[j]       = held_slot[j];
+      end else begin
+        for (int k = Fronts - 1; k >= 0; k--) begin
+          if (!slot_busy_q[k] && !(held[1-j] && held_slot[1-j] == FrontW'(k)) &&
+              !(j == 1 && ahead_slot_valid[0] && ahead_slot[0] == FrontW'(k))) begin
+            ahead_slot_valid[j] = 1'b1;
+            ahead_slot[j]       = FrontW'(k);
+          end
+        end
       end
     end
   end
@@ -985,12 +1008,6 @@ module bfh_verdict_buf #(
     if (late_pool) led_ok_q[late_id] <= late_led_q;
   end
 
-  // The next led entry is loaded ahead into the lowest free slot, and with
-  // every stream taken the oldest packet without a disposition, which is
-  // likely to be pooled.
-  assign front_preload = slot_free && (front_next || (!any_free && ahead_valid[0]));
-  assign front_preload_id = front_next ? front_ptr_q : ahead_id[0];
-
   for (genvar k = 0; k < Fronts; k++) begin : g_front
     logic                slot_load_valid;
     logic [PktAddrW-1:0] slot_load_id;
@@ -999,8 +1016,15 @@ module bfh_verdict_buf #(
     logic                held_done;
     logic [   ChanW-1:0] chan;
 
-    assign slot_load_valid = slot_hand_valid[k] || (front_preload && preload_pick == FrontW'(k));
-    assign slot_load_id = slot_hand_valid[k] ? slot_hand[k].pkt_id[PktAddrW-1:0] : front_preload_id;
+    logic [         1:0] ahead_here;
+
+    for (genvar j = 0; j < 2; j++) begin : g_ahead
+      assign ahead_here[j] = ahead_load[j] && ahead_slot_valid[j] && (ahead_slot[j] == FrontW'(k));
+    end
+
+    assign slot_load_valid = slot_hand_valid[k] || (ahead_here != '0);
+    assign slot_load_id = slot_hand_valid[k] ? slot_hand[k].pkt_id[PktAddrW-1:0] :
+        ahead_here[0] ? ahead_load_id[0] : ahead_load_id[1];
 
     bfh_verdict_engine #(
         .Cfg       (Cfg),
