@@ -367,6 +367,7 @@ module bfh_core #(
         .arb_late_pass_o(arb_late_pass[line]),
         .disp_valid_i   (disp_valid[line]),
         .disp_i         (disp[line]),
+        .parked_i       ('0),
         .src_valid_o    (src_valid[line*LineStreams+:LineStreams]),
         .src_ready_i    (src_ready[line*LineStreams+:LineStreams]),
         .src_o          (src[line*LineStreams+:LineStreams]),

@@ -48,6 +48,9 @@ module bfh_verdict_buf #(
     input logic  disp_valid_i,
     input disp_t disp_i,
 
+    // Packets whose verdicts seq_arb holds in its park, by slot
+    input logic [Cfg.HoldPackets-1:0] parked_i,
+
     // Deliver streams
     output logic      [Streams-1:0] src_valid_o,
     input  logic      [Streams-1:0] src_ready_i,
@@ -690,13 +693,15 @@ module bfh_verdict_buf #(
   // disposition. The pointer passes decided packets one a cycle, and the
   // first undecided packets among the next six, one per stream, are offered
   // for loading, the first to the store engine and all to the free streams,
-  // so that deliveries in a row find their packets loaded.
+  // so that deliveries in a row find their packets loaded. A packet whose
+  // verdict is parked is not offered, since its disposition can be hundreds of
+  // cycles away, and an engine that loaded it moves to the next offer.
   localparam int unsigned AheadScan = 6;
 
   logic [  PktPtrW-1:0]               ahead_ptr_q;
   logic [  PktPtrW-1:0]               ahead_ptr_next;
   logic [  PktPtrW-1:0]               started;
-  logic [AheadScan-1:0]               window_q;  // decided flags of the packets from the pointer
+  logic [AheadScan-1:0]               window_q;  // decided or parked, from the pointer on
   logic [AheadScan-1:0]               window_next;
   logic [  Streams-1:0]               ahead_valid;
   logic [  Streams-1:0][PktAddrW-1:0] ahead_id;
@@ -712,7 +717,7 @@ module bfh_verdict_buf #(
     for (int i = 0; i < AheadScan; i++) begin
       logic [PktAddrW-1:0] id;
       id = ahead_ptr_next[PktAddrW-1:0] + PktAddrW'(i);
-      window_next[i] = decided_q[id] || (disp_valid_i && disp_id == id);
+      window_next[i] = decided_q[id] || (disp_valid_i && disp_id == id) || parked_i[id];
     end
   end
 
@@ -1344,6 +1349,20 @@ module bfh_verdict_buf #(
   else $error("bfh_verdict_buf: store beat changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (g_bank[0].pick & g_bank[1].pick) == '0)
   else $error("bfh_verdict_buf: engine served by both banks");
+  logic [Cfg.HoldPackets-1:0] parked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) parked_q <= '0;
+    else parked_q <= parked_i;
+  end
+
+  for (genvar c = 0; c < Streams; c++) begin : g_parked_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ahead_valid[c] |-> !parked_q[ahead_id[c]])
+    else $error("bfh_verdict_buf: packet of a parked verdict offered for loading");
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disp_valid_i |-> !parked_q[disp_id])
+  else $error("bfh_verdict_buf: disposition for a packet still parked a cycle before");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(front_done_i))
   else $error("bfh_verdict_buf: two front reports in one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) front_count_q <= pool_count_q)

@@ -32,6 +32,7 @@ module verdict_buf_harness #(
   arb_verdict_t                           arb;
   logic                                   disp_valid;
   disp_t                                  disp;
+  logic         [Cfg.HoldPackets-1:0]     parked;
   logic         [      Streams-1:0]       src_valid;
   logic         [      Streams-1:0]       src_ready;
   src_beat_t    [      Streams-1:0]       src;
@@ -68,6 +69,7 @@ module verdict_buf_harness #(
       .arb_late_pass_o(),
       .disp_valid_i   (disp_valid),
       .disp_i         (disp),
+      .parked_i       (parked),
       .src_valid_o    (src_valid),
       .src_ready_i    (src_ready),
       .src_o          (src),
@@ -97,6 +99,7 @@ module verdict_buf_harness #(
     bit                 preset;    // action chosen by the phase
     int                 sent;      // beats taken from an output
     bit                 go;        // deliver's ticket check passes its first beat
+    bit                 parked;    // its verdict waits in seq_arb's park
     int                 front;     // 0 not on the front stream, 1 first message sent, 2 whole
     longint             front_out; // cycle of the front report, or -1 before it
   } pkt_t;
@@ -155,6 +158,8 @@ module verdict_buf_harness #(
   int store_pct;
   int front_pct;  // front stream ready
   int go_pct;  // ticket check of the front stream's first beat passes
+  int park_pct;  // verdicts that seq_arb parks
+  int parked_pkts;
   int arb_pct;
   int max_disp_delay;
   bit shuffle;  // dispositions in any order among the due ones
@@ -239,6 +244,7 @@ module verdict_buf_harness #(
     p.preset = 0;
     p.sent = 0;
     p.go = ($urandom_range(99) < go_pct);
+    p.parked = 0;
     p.front = 0;
     p.front_out = -1;
     seq_index[p.d.seq] = pkts.size();
@@ -316,6 +322,11 @@ module verdict_buf_harness #(
       verdict_pass = t.flag;
     end
     issue_disposition();
+    parked = '0;
+    foreach (pending[i]) begin
+      if (pkts[pending[i].index].parked && cycle + 2 < pending[i].due)
+        parked[pending[i].index%Cfg.HoldPackets] = 1'b1;
+    end
     arb_ready = ($urandom_range(99) < arb_pct);
     for (int s = 0; s < Streams; s++) begin
       src_ready[s] = ($urandom_range(99) < ready_pct[s]);
@@ -610,7 +621,14 @@ module verdict_buf_harness #(
         pkts[report_idx] = p;
         // seq_arb decides in the cycle after it takes the report and
         // registers the disposition, so it comes two cycles later at least.
+        // A parked verdict is decided much later, and its park bit falls a
+        // cycle before its disposition.
         t.due = cycle + 2 + $urandom_range(max_disp_delay);
+        if ($urandom_range(99) < park_pct) begin
+          p.parked = 1;
+          parked_pkts++;
+          t.due += 20 + $urandom_range(200);
+        end
         t.data = '0;
         t.index = report_idx;
         t.flag = 1'b0;
@@ -687,6 +705,7 @@ module verdict_buf_harness #(
     store_pct = ready;
     front_pct = ready;
     go_pct = 90;
+    park_pct = mixed ? 10 : 0;
     arb_pct = arbp;
     max_disp_delay = delay;
     shuffle = mixed;
@@ -745,6 +764,7 @@ module verdict_buf_harness #(
     arb_pct = 100;
     front_pct = 100;
     go_pct = 100;
+    park_pct = 0;
     max_disp_delay = 0;
     shuffle = 0;
     one_at_a_time = 0;
@@ -811,6 +831,7 @@ module verdict_buf_harness #(
     store_pct = 100;
     front_pct = 100;
     go_pct = 90;
+    park_pct = 0;
     arb_pct = 100;
     max_disp_delay = 3;
     shuffle = 1;
@@ -893,6 +914,9 @@ module verdict_buf_harness #(
     front_pct = 100;
     go_pct = 100;
     first_mode = 0;
+    park_pct = 0;
+    parked_pkts = 0;
+    parked = '0;
     front_firsts = 0;
     front_wholes = 0;
     front_rests = 0;
@@ -994,6 +1018,8 @@ module verdict_buf_harness #(
              Name, front_firsts, front_wholes, front_rests, front_declines);
     if (front_firsts == 0 || front_wholes == 0 || front_rests == 0 || front_declines == 0)
       fail("front stream case not reached");
+    $display("%s parked verdicts: %0d", Name, parked_pkts);
+    if (parked_pkts == 0) fail("no parked verdict");
     done = 1;
   end
 
