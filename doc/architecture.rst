@@ -304,10 +304,10 @@ next. The ticket is next for every in-order packet, and it is not next only
 while an older record of the channel has not left. A declined delivery has
 sent nothing, so nothing needs to be undone.
 
-The front stream loads ahead like a stream, into a free slot. It loads the
-next led entry of the pool, and while no stream is free the oldest packet
-without a disposition. A take goes to the free slot that has its packet
-loaded. A pooled packet that was loaded has its first beat out in the cycle
+The front stream loads ahead like a stream, into free slots. It loads the
+next led entry of the pool, and while no stream is free the oldest packets
+without a disposition, two at most. A take goes to the free slot that has its
+packet loaded. A pooled packet that was loaded has its first beat out in the cycle
 after its disposition, when it enters the pool, one cycle after a loaded free
 stream would send it. A slot's reads never free plaintext, because a stream
 reads the rest.
@@ -320,7 +320,9 @@ brings five or more packets of other channels, with the three streams held.
 
 An idle store engine loads the oldest packet that has no disposition yet, and
 the free streams load the oldest three, one each, a stream keeping its packet
-while that packet waits. An engine reads the packet's descriptor
+while that packet waits. A packet whose verdict seq_arb holds in its park is
+passed over (``parked_i``, one bit per slot), and an engine that loaded it
+moves to the next packet. An engine reads the packet's descriptor
 and fetches its plaintext beats into a four-beat queue as they are written, and
 a beat written while the queue is empty goes straight to the output. A
 disposition that finds its packet loaded on the engine it takes sends the
