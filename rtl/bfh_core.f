@@ -21,6 +21,7 @@ rtl/units/bfh_key_aes.sv
 rtl/units/bfh_key_store.sv
 rtl/units/bfh_verdict_report.sv
 rtl/units/bfh_verdict_engine.sv
+rtl/units/bfh_verdict_front.sv
 rtl/units/bfh_verdict_buf.sv
 rtl/units/bfh_seq_argmax.sv
 rtl/units/bfh_seq_stale.sv

@@ -79,7 +79,6 @@ module bfh_verdict_buf #(
   localparam int unsigned ReaderW = $clog2(Readers);
   localparam int unsigned CopyReaders = Streams + Fronts;  // readers of descriptor copy 1
   localparam int unsigned CopyW = $clog2(CopyReaders);
-  localparam int unsigned FrontW = (Fronts > 1) ? $clog2(Fronts) : 1;
   localparam int unsigned StreamW = (Streams > 1) ? $clog2(Streams) : 1;
   localparam int unsigned LateW = $clog2(Engines + 1);
   localparam int unsigned BeatAddrW = $clog2(Cfg.HoldBeats);
@@ -177,16 +176,12 @@ module bfh_verdict_buf #(
   } front_e;
 
   // PER-PACKET STATE
-  logic [ChanW-1:0] chan_q[Cfg.HoldPackets];
-  logic [BlkCntW-1:0] blocks_q[Cfg.HoldPackets];
-  logic [PktAddrW-1:0] link_q[Cfg.HoldPackets];  // next packet on the same engine
-  order_t order_q[Cfg.HoldPackets];
-  logic [Cfg.HoldPackets-1:0] decided_q;
-  logic [Cfg.HoldPackets-1:0] finished_q;
-  logic [Cfg.HoldPackets-1:0] led_ok_q;  // pooled with nothing of its channel ahead
-  front_e front_state_q[Cfg.HoldPackets];
-  logic [LenW-1:0] rest_start_q[Cfg.HoldPackets];  // second message's text byte
-  logic [PktPtrW-1:0] front_count_q;  // pool entries the front stream has not seen
+  logic   [          ChanW-1:0] chan_q     [Cfg.HoldPackets];
+  logic   [        BlkCntW-1:0] blocks_q   [Cfg.HoldPackets];
+  logic   [       PktAddrW-1:0] link_q     [Cfg.HoldPackets];  // next packet on the same engine
+  order_t                       order_q    [Cfg.HoldPackets];
+  logic   [Cfg.HoldPackets-1:0] decided_q;
+  logic   [Cfg.HoldPackets-1:0] finished_q;
 
   always_ff @(posedge clk_i) begin
     if (start_in) begin
@@ -195,16 +190,21 @@ module bfh_verdict_buf #(
     end
   end
 
+  // FRONT STREAM STATE
+  front_e front_state_q[Cfg.HoldPackets];
+  logic [LenW-1:0] rest_start_q[Cfg.HoldPackets];  // second message's start
+  logic [PktPtrW-1:0] front_count_q;  // pool entries the front stream has not seen
+
   // PLAINTEXT BANKS
   // Even and odd beats sit in two banks with a read port each, which the
   // engines share one beat a cycle per bank.
-  logic [Readers-1:0]                fetch_want;
+  logic [Readers-1:0] fetch_want;
   logic [Readers-1:0][BeatAddrW-1:0] fetch_addr;
-  logic [Readers-1:0]                fetch_grant;
-  logic [        1:0]                bank_re;
-  logic [        1:0][     RowW-1:0] bank_raddr;
-  logic [        1:0][    BeatW-1:0] bank_data;
-  logic [        1:0][  ReaderW-1:0] bank_turn_q;  // reader served last
+  logic [Readers-1:0] fetch_grant;
+  logic [1:0] bank_re;
+  logic [1:0][RowW-1:0] bank_raddr;
+  logic [1:0][BeatW-1:0] bank_data;
+  logic [1:0][ReaderW-1:0] bank_turn_q;  // reader served last
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic [Readers-1:0] asks;
@@ -869,215 +869,69 @@ module bfh_verdict_buf #(
   end
 
   // FRONT STREAM
-  // The front stream sees the pool's entries in order. It takes a led
-  // delivery into its lowest free slot and passes any other. A slot is free
-  // from deliver's report of its first message until its next take. A led
-  // delivery that enters the pool while a slot is free and every entry has
-  // been seen is taken from the late slot in that cycle.
-  logic [PktAddrW-1:0] front_ptr_q;  // next pool entry to see, while front_count_q is not zero
-  logic [Fronts-1:0] slot_busy_q;  // the slot holds a led delivery
-  logic [Fronts-1:0] slot_sending_q;  // its engine still sends it
-  disp_t [Fronts-1:0] slot_disp_q;
-  logic [Fronts-1:0] slot_whole_q;  // it is sent whole
-  logic [Fronts-1:0] slot_hand_valid;
-  disp_t [Fronts-1:0] slot_hand;
-  logic [Fronts-1:0] slot_take;
-  logic [Fronts-1:0] slot_done;
-  logic [Fronts-1:0] slot_decline;
-  logic [Fronts-1:0] slot_whole;
-  logic [Fronts-1:0][LenW-1:0] slot_first_end;
-  logic slot_free;
-  logic [FrontW-1:0] slot_pick;  // slot of this cycle's take
-  logic [Fronts-1:0] slot_loaded;
-  logic [Fronts-1:0][PktAddrW-1:0] slot_loaded_id;
-  disp_t front_entry;
-  logic front_visit;
-  logic front_take;
-  logic late_seen;
-  logic late_take;
-  logic front_next;  // the entry at the pointer is led
-  logic [1:0] ahead_load;  // packets loaded ahead into free slots
-  logic [1:0][PktAddrW-1:0] ahead_load_id;
-  logic [1:0] ahead_slot_valid;
-  logic [1:0][FrontW-1:0] ahead_slot;
+  disp_t                              front_entry;  // pool entry at the front stream's pointer
+  logic  [PktAddrW-1:0]               front_ptr;
+  logic                               front_take;
+  logic  [PktAddrW-1:0]               front_take_id;
+  logic  [  Fronts-1:0]               front_decline;
+  logic  [  Fronts-1:0]               front_sent;
+  logic  [  Fronts-1:0][PktAddrW-1:0] front_slot_id;
+  logic  [  Fronts-1:0][    LenW-1:0] front_first_end;
+  logic  [  Fronts-1:0][PktAddrW-1:0] front_report_id;
+  logic  [  Fronts-1:0]               front_report_whole;
 
   always_comb begin
     front_entry        = '0;
-    front_entry.pkt_id = PktIdW'(front_ptr_q);
-    front_entry.action = order_q[front_ptr_q].action;
-    front_entry.ticket = order_q[front_ptr_q].ticket;
-    front_entry.handle = order_q[front_ptr_q].handle;
+    front_entry.pkt_id = PktIdW'(front_ptr);
+    front_entry.action = order_q[front_ptr].action;
+    front_entry.ticket = order_q[front_ptr].ticket;
+    front_entry.handle = order_q[front_ptr].handle;
   end
 
-  // The next led entry of the pool is loaded ahead, and with every stream
-  // taken the oldest packets without a disposition, which are likely to be
-  // pooled, two at most. A take and each load ahead go to a free slot that
-  // has loaded their packet, otherwise to the lowest free slot left.
-  logic [PktAddrW-1:0] take_id;
-
-  assign take_id = (front_count_q != '0) ? front_ptr_q : late_id;
-  assign ahead_load[0] = front_next || (!any_free && ahead_valid[0]);
-  assign ahead_load_id[0] = front_next ? front_ptr_q : ahead_id[0];
-  assign ahead_load[1] = !any_free && (front_next ? ahead_valid[0] : ahead_valid[1]);
-  assign ahead_load_id[1] = front_next ? ahead_id[0] : ahead_id[1];
-
-  always_comb begin
-    logic                   take_found;
-    logic [1:0]             held;
-    logic [1:0][FrontW-1:0] held_slot;
-    slot_free        = 1'b0;
-    slot_pick        = '0;
-    take_found       = 1'b0;
-    held             = '0;
-    held_slot        = '0;
-    ahead_slot_valid = '0;
-    ahead_slot       = '0;
-    for (int k = Fronts - 1; k >= 0; k--) begin
-      if (!slot_busy_q[k]) begin
-        slot_free = 1'b1;
-        if (!take_found) slot_pick = FrontW'(k);
-        if (slot_loaded[k] && slot_loaded_id[k] == take_id) begin
-          take_found = 1'b1;
-          slot_pick  = FrontW'(k);
-        end
-        for (int j = 0; j < 2; j++) begin
-          if (slot_loaded[k] && slot_loaded_id[k] == ahead_load_id[j]) begin
-            held[j]      = 1'b1;
-            held_slot[j] = FrontW'(k);
-          end
-        end
-      end
-    end
-    for (int j = 0; j < 2; j++) begin
-      if (held[j]) begin
-        ahead_slot_valid[j] = 1'b1;
-        ahead_slot[j]       = held_slot[j];
-      end else begin
-        for (int k = Fronts - 1; k >= 0; k--) begin
-          if (!slot_busy_q[k] && !(held[1-j] && held_slot[1-j] == FrontW'(k)) &&
-              !(j == 1 && ahead_slot_valid[0] && ahead_slot[0] == FrontW'(k))) begin
-            ahead_slot_valid[j] = 1'b1;
-            ahead_slot[j]       = FrontW'(k);
-          end
-        end
-      end
-    end
-  end
-
-  assign front_next  = (front_count_q != '0) && led_ok_q[front_ptr_q];
-  assign front_visit = (front_count_q != '0) && (!led_ok_q[front_ptr_q] || slot_free);
-  assign front_take  = front_visit && front_next;
-  assign late_seen   = late_pool && (front_count_q == '0) && (!late_led_q || slot_free);
-  assign late_take   = late_seen && late_led_q;
-
-  always_comb begin
-    for (int k = 0; k < Fronts; k++) begin
-      slot_take[k]       = (front_take || late_take) && (slot_pick == FrontW'(k));
-      slot_hand_valid[k] = slot_sending_q[k] || (late_take && slot_pick == FrontW'(k));
-      slot_hand[k]       = slot_sending_q[k] ? slot_disp_q[k] : late_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      front_ptr_q    <= '0;
-      front_count_q  <= '0;
-      slot_busy_q    <= '0;
-      slot_sending_q <= '0;
-      slot_whole_q   <= '0;
-    end else begin
-      if (front_visit) begin
-        front_ptr_q <= (front_count_q == PktPtrW'(1)) ? late_id : link_q[front_ptr_q];
-      end else if (late_pool && front_count_q == '0) begin
-        front_ptr_q <= late_id;
-      end
-      front_count_q <= front_count_q + PktPtrW'(late_pool && !late_seen) - PktPtrW'(front_visit);
-      for (int k = 0; k < Fronts; k++) begin
-        if (slot_take[k]) begin
-          // A late take may end or be declined in its own cycle
-          slot_busy_q[k]    <= !(late_take && slot_done[k] && slot_decline[k]);
-          slot_sending_q[k] <= !(late_take && slot_done[k]);
-        end else begin
-          if (slot_done[k]) slot_sending_q[k] <= 1'b0;
-          if ((slot_done[k] && slot_decline[k]) || front_done_i[k]) slot_busy_q[k] <= 1'b0;
-        end
-        if (slot_done[k] && !slot_decline[k]) slot_whole_q[k] <= slot_whole[k];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Fronts; k++) begin
-      if (slot_take[k]) slot_disp_q[k] <= front_take ? front_entry : late_q;
-    end
-    if (late_pool) led_ok_q[late_id] <= late_led_q;
-  end
-
-  for (genvar k = 0; k < Fronts; k++) begin : g_front
-    logic                slot_load_valid;
-    logic [PktAddrW-1:0] slot_load_id;
-    logic                empty;
-    logic                take_beat;
-    logic                held_done;
-    logic [   ChanW-1:0] chan;
-
-    logic [         1:0] ahead_here;
-
-    for (genvar j = 0; j < 2; j++) begin : g_ahead
-      assign ahead_here[j] = ahead_load[j] && ahead_slot_valid[j] && (ahead_slot[j] == FrontW'(k));
-    end
-
-    assign slot_load_valid = slot_hand_valid[k] || (ahead_here != '0);
-    assign slot_load_id = slot_hand_valid[k] ? slot_hand[k].pkt_id[PktAddrW-1:0] :
-        ahead_here[0] ? ahead_load_id[0] : ahead_load_id[1];
-
-    bfh_verdict_engine #(
-        .Cfg       (Cfg),
-        .held_t    (held_t),
-        .disp_t    (disp_t),
-        .src_beat_t(src_beat_t),
-        .FrontOnly (1'b1)
-    ) u_front (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .hand_valid_i (slot_hand_valid[k]),
-        .hand_i       (slot_hand[k]),
-        .load_valid_i (slot_load_valid),
-        .load_id_i    (slot_load_id),
-        .load_skip_i  ('0),
-        .desc_want_o  (desc_want[FrontEngine+k]),
-        .desc_addr_o  (desc_addr[FrontEngine+k]),
-        .desc_grant_i (desc_grant[FrontEngine+k]),
-        .desc_i       (held_stream),
-        .fetch_want_o (fetch_want[FrontEngine+k]),
-        .fetch_addr_o (fetch_addr[FrontEngine+k]),
-        .fetch_grant_i(fetch_grant[FrontEngine+k]),
-        .bank_data_i  (bank_data),
-        .beat_in_i    (beat_in),
-        .beat_data_i  (beat_data),
-        .write_ptr_i  (write_ptr_q),
-        .out_valid_o  (front_valid_o[k]),
-        .out_ready_i  (front_ready_i[k]),
-        .out_o        (front_o[k]),
-        .out_empty_o  (empty),
-        .take_o       (take_beat),
-        .done_o       (slot_done[k]),
-        .held_valid_i (slot_hand_valid[k]),
-        .held_id_i    (slot_hand[k].pkt_id[PktAddrW-1:0]),
-        .done_held_o  (held_done),
-        .loaded_o     (slot_loaded[k]),
-        .loaded_id_o  (slot_loaded_id[k]),
-        .channel_o    (chan),
-        .go_i         (front_go_i[k]),
-        .decline_o    (slot_decline[k]),
-        .whole_o      (slot_whole[k]),
-        .first_end_o  (slot_first_end[k])
-    );
-
-    // A slot frees no space and ends its packet by its own flags
-    logic unused_slot;
-    assign unused_slot = ^{empty, take_beat, held_done, chan};
-  end
+  bfh_verdict_front #(
+      .Cfg       (Cfg),
+      .held_t    (held_t),
+      .disp_t    (disp_t),
+      .src_beat_t(src_beat_t)
+  ) u_front (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .late_pool_i    (late_pool),
+      .late_led_i     (late_led_q),
+      .late_id_i      (late_id),
+      .late_i         (late_q),
+      .ptr_o          (front_ptr),
+      .unseen_o       (front_count_q),
+      .ptr_entry_i    (front_entry),
+      .ptr_link_i     (link_q[front_ptr]),
+      .streams_taken_i(!any_free),
+      .offer_valid_i  (ahead_valid[1:0]),
+      .offer_id_i     (ahead_id[1:0]),
+      .desc_want_o    (desc_want[Readers-1:FrontEngine]),
+      .desc_addr_o    (desc_addr[Readers-1:FrontEngine]),
+      .desc_grant_i   (desc_grant[Readers-1:FrontEngine]),
+      .desc_i         (held_stream),
+      .fetch_want_o   (fetch_want[Readers-1:FrontEngine]),
+      .fetch_addr_o   (fetch_addr[Readers-1:FrontEngine]),
+      .fetch_grant_i  (fetch_grant[Readers-1:FrontEngine]),
+      .bank_data_i    (bank_data),
+      .beat_in_i      (beat_in),
+      .beat_data_i    (beat_data),
+      .write_ptr_i    (write_ptr_q),
+      .front_valid_o  (front_valid_o),
+      .front_ready_i  (front_ready_i),
+      .front_o        (front_o),
+      .front_go_i     (front_go_i),
+      .front_done_i   (front_done_i),
+      .take_o         (front_take),
+      .take_id_o      (front_take_id),
+      .decline_o      (front_decline),
+      .sent_o         (front_sent),
+      .slot_id_o      (front_slot_id),
+      .first_end_o    (front_first_end),
+      .report_id_o    (front_report_id),
+      .report_whole_o (front_report_whole)
+  );
 
   logic unused_engine;
   assign unused_engine = ^{eng_decline, eng_whole, eng_first_end};
@@ -1106,9 +960,9 @@ module bfh_verdict_buf #(
       // the entry still waits for the pool head.
       book_whole_q <= 1'b0;
       for (int k = 0; k < Fronts; k++) begin
-        if (front_done_i[k] && slot_whole_q[k]) begin
+        if (front_done_i[k] && front_report_whole[k]) begin
           book_whole_q      <= 1'b1;
-          book_whole_chan_q <= chan_q[slot_disp_q[k].pkt_id[PktAddrW-1:0]];
+          book_whole_chan_q <= chan_q[front_report_id[k]];
         end
       end
       book_deliver_q   <= (disp_deliver && !disp_pooled) || pool_move;
@@ -1215,15 +1069,11 @@ module bfh_verdict_buf #(
       for (int i = 0; i < Cfg.HoldPackets; i++) front_state_q[i] <= FRONT_NONE;
     end else begin
       if (retire) front_state_q[retire_id] <= FRONT_NONE;
-      if (front_take) front_state_q[front_ptr_q] <= FRONT_WAIT;
-      if (late_take) front_state_q[late_id] <= FRONT_WAIT;
+      if (front_take) front_state_q[front_take_id] <= FRONT_WAIT;
       for (int k = 0; k < Fronts; k++) begin
-        if (slot_done[k] && slot_decline[k]) begin
-          front_state_q[slot_hand[k].pkt_id[PktAddrW-1:0]] <= FRONT_NONE;
-        end
+        if (front_decline[k]) front_state_q[front_slot_id[k]] <= FRONT_NONE;
         if (front_done_i[k]) begin
-          front_state_q[slot_disp_q[k].pkt_id[PktAddrW-1:0]] <=
-              slot_whole_q[k] ? FRONT_WHOLE : FRONT_REST;
+          front_state_q[front_report_id[k]] <= front_report_whole[k] ? FRONT_WHOLE : FRONT_REST;
         end
       end
     end
@@ -1231,9 +1081,7 @@ module bfh_verdict_buf #(
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Fronts; k++) begin
-      if (slot_done[k] && !slot_decline[k]) begin
-        rest_start_q[slot_hand[k].pkt_id[PktAddrW-1:0]] <= slot_first_end[k];
-      end
+      if (front_sent[k]) rest_start_q[front_slot_id[k]] <= front_first_end[k];
     end
   end
 
@@ -1368,23 +1216,11 @@ module bfh_verdict_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) front_count_q <= pool_count_q)
   else $error("bfh_verdict_buf: front stream behind more entries than the pool holds");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   late_take |-> late_q.action == DISP_DELIVER)
-  else $error("bfh_verdict_buf: front stream took a packet that is not a delivery");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pool_move |-> pool_front inside {FRONT_NONE, FRONT_REST})
   else $error("bfh_verdict_buf: pooled delivery left before its first message");
-  for (genvar k = 0; k < Fronts; k++) begin : g_slot_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     front_done_i[k] |-> slot_busy_q[k] && !slot_sending_q[k])
-    else $error("bfh_verdict_buf: front report for a slot without a first message out");
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     slot_sending_q[k] |-> slot_busy_q[k] &&
-                     front_state_q[slot_disp_q[k].pkt_id[PktAddrW-1:0]] == FRONT_WAIT &&
-                     slot_disp_q[k].action == DISP_DELIVER)
-    else $error("bfh_verdict_buf: front slot holds a packet that is not led");
-    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_done[k] |-> slot_hand_valid[k])
-    else $error("bfh_verdict_buf: front slot ended a packet it did not hold");
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   front_take |-> front_state_q[front_take_id] == FRONT_NONE)
+  else $error("bfh_verdict_buf: front stream took a packet twice");
   for (genvar k = 0; k < Streams; k++) begin : g_front_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      hand_valid[k] |->

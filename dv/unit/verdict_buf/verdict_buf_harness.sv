@@ -639,7 +639,7 @@ module verdict_buf_harness #(
 
     for (int k = 0; k < Fronts; k++) begin
       if (front_valid[k] && front_ready[k]) take_front(k);
-      if (dut.slot_done[k] && dut.slot_decline[k]) front_declines++;
+      if (dut.front_decline[k]) front_declines++;
     end
 
     moved   = 0;
