@@ -382,7 +382,7 @@ length check in a slot, and the arbiter's eight more requests.
    * - ``bfh_verdict_buf``
      - 6,940
      - 10,951
-     - 52,951
+     - 53,407
    * - ``bfh_deliver``
      - 17,244
      - 31,879
@@ -391,7 +391,8 @@ length check in a slot, and the arbiter's eight more requests.
 The figures come from ``make synth-bfh_verdict_buf`` and ``make
 synth-bfh_deliver``. Deliver nearly doubles, because every slot has a full
 splitter although a first message always starts at the third byte of the
-text.
+text. The slots, their engines and the pool walk are the module
+``bfh_verdict_front``.
 
 Sequencing core
 ---------------
