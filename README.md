@@ -117,7 +117,9 @@ encrypted build only:
 - three release streams per line beside a store engine, dispositions taken in
   any order, and message splitting with per-channel tickets across the line
   streams and the drain lanes, where a packet's first message goes ahead of the
-  later messages of packets already leaving; framing checks
+  later messages of packets already leaving; a front stream of four slots per
+  line sends the first message of a packet that finds the three streams taken;
+  framing checks
 - AXI4-Lite registers, per-channel 48-bit counters, per-line error counters,
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
@@ -167,7 +169,7 @@ Further top-level figures:
 | latency of another channel with the reorder buffer full | 13 to 21 cycles over 238 packets | `make top-reorder_full` |
 | loss declaration for retry limits 0, 1, 3 and 5 | 440, 830, 1280 and 1990 cycles after the last input beat above the gap, against 400, 800, 1250 and 1960 cycles of programmed bound | `make top-loss_bound` |
 | request pacing under request-port backpressure, `REQ_PACING` 150 | at least 152 cycles between first beats taken | `make top-req_pacing` |
-| latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (90 on the clear build), and 13 to 14 net of the messages the limit does not count (9 to 10), over 117 of 156 in-order packets | `make top-latency_message`, `make top-latency_message_clear` |
+| latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (92 on the clear build), and 13 to 14 net of the messages the limit does not count (9 to 10), over all 156 in-order packets with the test that counts them all | `make top-latency_message`, `make top-latency_message_clear` |
 
 Unit figures:
 
@@ -185,6 +187,8 @@ Unit figures:
 | rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
 | exhaustion request after the store op that takes the unreserved cells one below `LOW_WATER` | 2 cycles, none while they stand at the mark | `make unit-reorder` |
 | first request after a `PEER_WAIT` write around a gap's opening | after the new wait for a write in the cycle before the opening, after the old wait for a write in or after it | `make unit-gap_mgr` |
+| disposition to first beat of a delivery pooled behind three held streams, on a front slot, and of a second one behind it | 1 cycle each | `make unit-verdict_buf` |
+| first message of a front slot behind a long packet of two-beat messages, less the beats of the message in progress | 1 cycle, as on a release stream | `make unit-deliver` |
 
 ## Synthesis
 
@@ -205,16 +209,18 @@ Figures are in ps.
 | `bfh_key_store` | 26,712 | 5,252 | 10 | +1740.7 (1259.3) | +1432.8 |
 | `bfh_aes_ctr` | 127,732 | 8,203 | 0 | +1910.2 (1089.8) | +1808.3 |
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
-| `bfh_verdict_buf` | 31,683 | 6,940 | 10 | +1035.8 (1964.2) | +909.8 |
+| `bfh_verdict_buf` | 53,407 | 10,951 | 10 | +998.7 (2001.3) | +964.2 |
 | `bfh_seq_arb` | 58,061 | 14,022 | 0 | +1288.1 (1711.9) | +1229.5 |
 | `bfh_gap_mgr` | 94,469 | 16,015 | 0 | +1302.0 (1698.0) | +1001.1 |
 | `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
-| `bfh_deliver` | 79,631 | 17,244 | 0 | +1812.4 (1187.6) | +1654.1 |
+| `bfh_deliver` | 153,889 | 31,879 | 0 | +1264.6 (1735.4) | +1153.5 |
 | `bfh_retx_if` | 16,355 | 3,896 | 0 | +1457.8 (1542.2) | +1425.4 |
 | `bfh_csr` | 71,652 | 20,992 | 0 | +1615.0 (1385.0) | +1455.2 |
 
-The rows of `bfh_rx_parse`, `bfh_verdict_buf`, `bfh_reorder`, `bfh_deliver`
-and the full top come from `make synth-NAME` on the committed design. The other
+The rows of `bfh_verdict_buf` and `bfh_deliver` come from `make synth-NAME` on
+the committed design, with the front stream, which adds 4,011 and 14,635
+registers to them. The rows of `bfh_rx_parse`, `bfh_reorder` and the full top
+come from `make synth-NAME` on the design before the front stream. The other
 rows come from one `make -j2 synth` of the design before the release streams,
 the lead lane and the parser's credit wait, whose RTL of those units is the
 committed one, except for one line of `bfh_seq_decide` that now passes a
@@ -254,10 +260,10 @@ at most 24 nm so that no M5 track runs through its column of M4 pins
 reorder is laid out at 25 % utilization so that its macros keep their halos.
 
 Units under 40,000 cells are laid out whole, and so are `bfh_ghash`, just above
-the limit, and `bfh_deliver` with its nine splitters. `bfh_seq_arb`,
-`bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are laid out at the reduced sizes of
-`syn/layout/bfh_layout_pkg.sv`, with the full build's record widths, and
-`bfh_aes_ctr` as one round stage. Slack is in ps.
+the limit, and `bfh_deliver`, which had nine splitters when it was laid out.
+`bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are laid out at the
+reduced sizes of `syn/layout/bfh_layout_pkg.sv`, with the full build's record
+widths, and `bfh_aes_ctr` as one round stage. Slack is in ps.
 
 | unit | laid out | cells, synthesized / routed | macros | setup WC / BC | hold WC / BC | DRC | unrouted | equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -275,7 +281,8 @@ the limit, and `bfh_deliver` with its nine splitters. `bfh_seq_arb`,
 
 The rows of `bfh_verdict_buf`, `bfh_deliver` and `bfh_reorder` come from
 `make pnr-bfh_verdict_buf`, `make pnr-bfh_deliver` and `make pnr-bfh_reorder`
-on the committed design. Two of them fail on router DRC at the pins of the
+on the design before the verdict buffers' front stream, which has not been laid
+out. Two of them fail on router DRC at the pins of the
 `fakeregfile_128x64` macros, next to their power stripes on M4: the verdict
 buffer with 6 violations (4 spacing, 2 end of line) at one macro of its text
 RAM, and the reduced reorder with 18 (9 spacing, 6 end of line, 2 end-of-line
@@ -428,6 +435,15 @@ of a loose clock. For this state we ran on the committed design:
 `make model`, `make gates` and the layouts of the other units ran on the design
 before the release streams.
 
+The front stream of the verdict buffers came after these runs. With it we ran
+`make lint`, `make elab`, the unit tests of the verdict buffer and deliver
+under the simulator and in the coverage build, the top-level tests
+`latency_message`, `latency_mixed`, `latency_streams`, `throughput`, `timing`,
+`drain_queue`, `drain_backlog`, `basic` and `random.1` with the clear build's
+counterparts of the first four and `random_clear.1`, and `make synth-NAME` of
+the two units. `make test`, `make coverage`, `make formal`, `make mutants`,
+`.ci/run` and the layouts have not run with it.
+
 The missed targets and the proofs not decided are listed below.
 
 ## Known issues
@@ -451,15 +467,19 @@ of the long random runs, below, are not traced yet.
   sequencing core's proofs did not elaborate with it, so it is not in this
   design.
 - The requirements name the message in progress at the output as the latency
-  target's only condition. The specification's Targets add two: first messages
+  target's only condition. The specification's Targets add one: first messages
   of other packets, lead lane messages and the due turns that were ready before
   the packet's first message leave ahead of it, at most one from each other
   source, which no design with one output avoids when two first messages are
-  ready together; and the target holds only while at most two packets of other
-  channels of the packet's line are still leaving, because a line has three
-  release streams and a packet is not interrupted. The peer-fill row takes the
-  same allowance. `latency_message` leaves out 39 of its 156 in-order packets
-  for the second condition.
+  ready together. The peer-fill row takes the same allowance.
+- A line's front stream has four slots. A fifth packet of the line that is
+  pooled while the four slots hold first messages that have not left waits for
+  a slot, and then its first message follows the message that the slot sent
+  before, which the latency target does not allow. It takes a long message at
+  the output while a line brings five or more short packets of other channels
+  with its three release streams held. No committed test measures it. The
+  specification's Targets do not name this case, and whether it needs more
+  slots or a condition in the Targets is open.
 - The peer-fill target can be missed by a zero-message fill whose released
   record finds the lead lane and the empty short and long lanes taken. It then
   waits for the first packets of the records of other channels that entered the
