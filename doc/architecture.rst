@@ -609,6 +609,14 @@ not yet written. When it falls below the low-water mark, the reorder asks
 LOST. The compare is registered, so a request is raised in the second cycle
 after the store op that takes the count below the mark.
 
+The request is a valid and ready handshake. Once raised it stays up until
+``bfh_seq_arb`` takes it, even if frees have brought the count back above the
+mark meanwhile. The sequencer must therefore take it within the wait of its
+low-priority sources, or the declaration no longer matches the count. After
+it is taken, the next request is raised no sooner than 1024 cycles later
+(``ExhaustInterval``), and only if the count is then below the mark, which
+gives the released data time to drain.
+
 Drain
 ~~~~~
 
