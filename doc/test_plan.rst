@@ -617,7 +617,9 @@ Specification
        message of 1390 bytes of another channel on the same line, 40 rounds
        with the lines taking turns: within 24 cycles net of the long message
        and of the other short packets' first messages (section Latency and
-       peer fill)
+       peer fill), over all 156 in-order packets. The packets behind three
+       packets of other channels of their line count as well (knob
+       ``latency_all_packets``)
      - ``latency_message``
      -
    * - targets

@@ -12,6 +12,7 @@ def t_latency_message(sc):
     sc.go()
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
+    sc.knob('latency_all_packets', 1)
     t = 100.0
     # Every round, channel 5 sends one message of 1390 bytes and channels 7,
     # 9 and 11 short packets right behind it on the same line. The other line

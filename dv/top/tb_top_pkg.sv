@@ -1766,7 +1766,7 @@ package tb_top_pkg;
         beats = (r.frame_bytes + 15) / 16;
         v = longint'(r.out_time - r.ready);
         ahead = ahead_of(r, r.ready + lat_min - 1, busy);
-        if (busy > 2) begin
+        if (busy > 2 && k("latency_all_packets") == 0) begin
           lat_busy_n++;
           continue;
         end

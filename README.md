@@ -169,7 +169,7 @@ Further top-level figures:
 | latency of another channel with the reorder buffer full | 13 to 21 cycles over 238 packets | `make top-reorder_full` |
 | loss declaration for retry limits 0, 1, 3 and 5 | 440, 830, 1280 and 1990 cycles after the last input beat above the gap, against 400, 800, 1250 and 1960 cycles of programmed bound | `make top-loss_bound` |
 | request pacing under request-port backpressure, `REQ_PACING` 150 | at least 152 cycles between first beats taken | `make top-req_pacing` |
-| latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (90 on the clear build), and 13 to 14 net of the messages the limit does not count (9 to 10), over 117 of 156 in-order packets | `make top-latency_message`, `make top-latency_message_clear` |
+| latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (90 on the clear build), and 13 to 19 net of the messages the limit does not count (9 to 15), over all 156 in-order packets | `make top-latency_message`, `make top-latency_message_clear` |
 
 Unit figures:
 
@@ -480,8 +480,9 @@ of the long random runs, below, are not traced yet.
   ready together; and the target holds only while at most two packets of other
   channels of the packet's line are still leaving, because a line has three
   release streams and a packet is not interrupted. The peer-fill row takes the
-  same allowance. `latency_message` leaves out 39 of its 156 in-order packets
-  for the second condition.
+  same allowance. `latency_message` counts all 156 of its in-order packets,
+  the 39 behind three packets of other channels of their line included, and
+  meets 24 cycles net on both builds.
 - The peer-fill target can be missed by a zero-message fill whose released
   record finds the lead lane and the empty short and long lanes taken. It then
   waits for the first packets of the records of other channels that entered the
