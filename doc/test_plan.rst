@@ -639,9 +639,13 @@ Specification
        cycle, (d) a session reset over eight gaps with the new session's
        packets on both lines in the same cycles and the third channel's
        packets right behind them, (e) fills of two channels into both drain
-       lanes and a heartbeat fill of the third channel right behind them. The
-       third channel's latency within 24 cycles and its fills within 8, nothing
-       dropped, no MAC FIFO overflow, figures per case
+       lanes and a heartbeat fill of the third channel right behind them, (f)
+       fills of five channels within 20 cycles, which take the lead lane with
+       a 1390-byte message, the short and long lanes, and the lead lane's
+       queue with two first packets of four to six messages, and then a
+       heartbeat fill of the third channel whose released packet finds every
+       lane taken. The third channel's latency within 24 cycles and its fills
+       within 8, nothing dropped, no MAC FIFO overflow, figures per case
      - ``release_overlap`` (known failure)
      -
    * - targets

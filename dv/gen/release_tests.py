@@ -284,9 +284,41 @@ def t_release_overlap(sc):
     sc.emit('b', gy, int(fill_at))
     third.fill(fill_at - 100, fill_at + 1, 'a', text=0)
     third.stream(fill_at + 60, fill_at + 700, fills=(fill_at + 200, fill_at + 400), text=3)
-    end = fill_at + 800
 
+    # (f) Late copies fill the lowest gaps of five channels within 20 cycles.
+    # Channel 11 releases one packet of a single 1390-byte message into the
+    # lead lane, and the runs of channels 12 (two cells) and 6 (eight cells)
+    # take the short and long lanes behind it. Channels 8 and 10 release runs
+    # whose first packets have four to six messages, and they queue for the
+    # lead lane. Last comes a heartbeat fill of channel 3, so the packet it
+    # releases finds the lead lane and both other lanes taken.
+    t = fill_at + 1500
+    third.span(t)
+    due = t + 900
+    third.stream(due - 500, due - 160, text=3)
+    third.fill(due - 100, due + 26, 'a', text=0)
+    third.stream(due + 200, due + 800, fills=(due + 350, due + 550), text=3)
+    end = due + 900
+
+    # The stimulus of the earlier cases draws on the generator's random
+    # source in this order, so the runs of case (f) are built after it.
     third.emit()
+    runs = ((11, [[msg(sc, 1390)]]),
+            (12, [None, None]),
+            (6, [None] * 8),
+            (8, [feed.random_msgs(sc.rng, 120, 32, 6), None]),
+            (10, [feed.random_msgs(sc.rng, 120, 32, 6), None]))
+    late = []
+    t += 50
+    for ch, texts in runs:
+        gap = chans[ch].packet(feed.random_msgs(sc.rng, 3, 32, 1))
+        for msgs in texts:
+            pkt = chans[ch].packet(msgs if msgs else feed.random_msgs(sc.rng, 40, 64, 2))
+            both_lines(sc, pkt, t, lag=20)
+            t += fast_cycles(sum(2 + len(m) for m in pkt.msgs)) + 0.5
+        late.append(gap)
+    for pkt, line, offset in zip(late, 'ababa', (0, 2, 9, 10, 18)):
+        sc.emit(line, pkt, int(due + offset))
     for ch in ids:
         sc.chan_counter(ch, 'LOST', 'eq', lost.get(ch, 0))
     sc.chan_counter(3, 'FILL_PEER', 'ge', third.fills)

@@ -488,8 +488,11 @@ of the long random runs, below, are not traced yet.
   waits for the first packets of the records of other channels that entered the
   lead lane before it, and those wait at the output for their own channels'
   earlier records. A record that starts in the short or long lane waits at the
-  output for those lanes' turn, which falls due after two line messages. No
-  test measures these cases.
+  output for those lanes' turn, which falls due after two line messages. Case
+  (f) of `release_overlap` measures the first of these: a heartbeat fill whose
+  packet queues for the lead lane behind two first packets of six messages each
+  is released 21 cycles late net of the messages that the limit does not count
+  (22 on the clear build), against 8.
 - The long mode of the random test ran on 20 seeds of each build only on the
   design before the release streams, the lead lane and the parser's credit wait
   (section Long random runs), where 6 of 40 runs passed. Most failures were
