@@ -1045,6 +1045,18 @@ These top-level tests come from failures of the long runs:
        its gap asks only for the rest. It passes, and does not reproduce the
        stale ranges of seeds 4, 12 and 15, whose retries waited behind other
        requests.
+   * - ``pad_sweep``, ``pad_sweep_clear``
+     - copies cut after every byte count near either end of the text and tag,
+       and every 23rd byte count between, for texts of 0 to 1440 bytes, on
+       both lines, with and without a VLAN tag. The channel's next packet
+       follows each cut copy at once, and complete copies with a MAC error
+       come in between. A stale reply is sent on the reply port at a moving
+       offset to every line B case, and four cut and four MAC-error replies
+       end the run. The port's ``tready`` must stay low for at most the
+       missing 16-byte blocks plus two after every cut copy, every following
+       packet is delivered, and ``TRUNCATED`` and ``MAC_ERROR`` count every
+       copy of each line. The encrypted build fails it (key reads on line B
+       closer than the key store allows).
    * - ``reorder_cells``, ``reorder_cells_clear``
      - 80 held texts of 466 one-byte messages take one cell per 64 bytes of
        text, so none is dropped. It passes, so the drops of seeds 1 and 8 are

@@ -715,7 +715,110 @@ def t_flush_full(sc):
     sc.knob('end_cycle', max(int(t), stall_at + 14000))
 
 
+# PADDING OF TRUNCATED FRAMES
+PAD_FAST = 42       # Gb/s on the wire, so the next frame is queued during padding
+
+
+def pad_cuts(text, tail):
+    """Byte counts kept after the clear header: the first and last 17 of the
+    text and tag, which meet every beat alignment, and every 23rd between."""
+    total = text + tail
+    return [k for k in range(total) if k < 17 or k >= total - 17 or k % 23 == 0]
+
+
+def t_pad_sweep(sc):
+    chans, keys = make_channels(sc, [14, 15, 16])
+    sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
+    sc.go()
+    for line in 'ab':
+        sc.knob('mac_rate_' + line, feed.rate_eighths(PAD_FAST))
+    tag = 0 if sc.clear else feed.TAG
+    t = 100.0
+
+    # Channel 16 only sends its packets here. Their replies are injected on
+    # the reply port later, so they are dropped as stale and take line B's
+    # path between its frames.
+    old = []
+    for text in (30, 60, 120, 250, 500, 40, 90, 180) * 2:
+        pkt = chans[16].packet(feed.random_msgs(sc.rng, text))
+        both_lines(sc, pkt, t, lag=10)
+        old.append(pkt)
+        t += 120
+    old, broken = old[:8], old[8:]
+    t += 200
+
+    # Each copy is cut on one line after k bytes past its clear header, and
+    # the channel's next packet follows at once on the same line. The other
+    # line carries both packets 60 cycles later. After every third cut comes
+    # a complete copy of the same text length with a MAC error. Cases
+    # alternate the lines and put a VLAN tag on every other pair, and each
+    # case on line B gets a reply on the reply port at an offset that moves
+    # across the frame.
+    counts = {'a': {'TRUNCATED': 0, 'MAC_ERROR': 0}, 'b': {'TRUNCATED': 0, 'MAC_ERROR': 0}}
+    texts = (0, 3, 15, 16, 17, 33, 64, 200, 1440)
+    cases = []
+    for text in texts:
+        for j, k in enumerate(pad_cuts(text, tag)):
+            cases.append((text, k))
+            if j % 3 == 2:
+                cases.append((text, None))
+    replies = 0
+    for n, (text, k) in enumerate(cases):
+        line = 'ab'[n % 2]
+        other = 'ba'[n % 2]
+        ch = 14 if line == 'a' else 15
+        vlan = 0x0123 if (n // 2) % 2 else None
+        c = chans[ch]
+        pkt = c.packet(feed.random_msgs(sc.rng, text))
+        after = c.packet(feed.random_msgs(sc.rng, 30))
+        if k is None:
+            sc.emit(line, pkt, t, 'macerr', vlan=vlan)
+            counts[line]['MAC_ERROR'] += 1
+        else:
+            fr = sc.emit(line, pkt, t, vlan=vlan)
+            cut = 58 + (4 if vlan else 0) + k
+            fr.pad_budget = feed.missing_blocks(text, vlan is not None, cut, tag)
+            fr.data = fr.data[:cut]
+            fr.cls, fr.lerr = feed.AUTH_FAIL, LERR['TRUNCATED']
+            counts[line]['TRUNCATED'] += 1
+        sc.emit(line, after, t + 1, vlan=vlan)
+        span = line_cycles(frame_len(text, True), PAD_FAST)
+        if line == 'b':
+            offset = int(span * ((n // 2) % 5) / 4) - 12
+            sc.at(int(t) + offset, 'INJECT', 16, old[replies % len(old)].seq)
+            replies += 1
+        sc.emit(other, pkt, t + 60)
+        sc.emit(other, after, t + 61)
+        t += 2 * span + 70
+
+    # Replies cut on the reply port itself, and complete ones with a MAC error
+    for j, pkt in enumerate(broken):
+        fr = sc.replies[(16, pkt.seq)]
+        text = len(pkt.payload) - 16 - tag
+        if j % 2 == 0:
+            cut = 58 + (7 * j + 3) % (text + tag)
+            fr.pad_budget = feed.missing_blocks(text, False, cut, tag)
+            fr.data = fr.data[:cut]
+            fr.cls, fr.lerr = feed.AUTH_FAIL, LERR['TRUNCATED']
+        else:
+            fr.tuser = 1
+            fr.cls, fr.lerr = feed.AUTH_FAIL, LERR['MAC_ERROR']
+    for pkt in broken:
+        sc.at(int(t), 'INJECT', 16, pkt.seq)
+        t += 150
+
+    for line in 'ab':
+        for name, value in counts[line].items():
+            sc.line_counter(line, name, 'eq', value)
+    for ch in chans:
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.line_counter('r', 'TRUNCATED', 'eq', 4)
+    sc.line_counter('r', 'MAC_ERROR', 'eq', 4)
+    sc.knob('end_cycle', int(t) + 500)
+
+
 TESTS = {
+    'pad_sweep': t_pad_sweep,
     'flush_full': t_flush_full,
     'reset_full': t_reset_full,
     'latency_mixed': t_latency_mixed,

@@ -493,6 +493,13 @@ of the long random runs, below, are not traced yet.
   packet queues for the lead lane behind two first packets of six messages each
   is released 21 cycles late net of the messages that the limit does not count
   (22 on the clear build), against 8.
+- `pad_sweep` fails on the encrypted build. The key store's check that line B
+  reads a key at most once in 5 cycles fires 9 times. Each time a copy cut at
+  the end of its clear header waits on line B behind a merged reply, and the
+  channel's next packet follows it at once, so the two clear headers end 4
+  cycles apart. The long random runs of encrypted seeds 2 and 4 showed the
+  same check firing. `pad_sweep_clear` passes, and neither build exceeds the
+  padding bound in this sweep.
 - The long mode of the random test ran on 20 seeds of each build only on the
   design before the release streams, the lead lane and the parser's credit wait
   (section Long random runs), where 6 of 40 runs passed. Most failures were
