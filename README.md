@@ -494,11 +494,11 @@ of the long random runs, below, are not traced yet.
   is released 21 cycles late net of the messages that the limit does not count
   (22 on the clear build), against 8.
 - `pad_sweep` fails on the encrypted build. The key store's check that line B
-  reads a key at most once in 5 cycles fires 9 times. Each time a copy cut at
-  the end of its clear header waits on line B behind a merged reply, and the
-  channel's next packet follows it at once, so the two clear headers end 4
-  cycles apart. The long random runs of encrypted seeds 2 and 4 showed the
-  same check firing. `pad_sweep_clear` passes, and neither build exceeds the
+  reads a key at most once in 5 cycles fires 9 times. Each time a copy cut
+  0 to 6 bytes after its clear header starts on line B while a reply is
+  merged, ends after the reply, and the channel's next packet follows it at
+  once. The long random runs of encrypted seeds 2 and 4 showed the same check
+  firing. `pad_sweep_clear` passes, and neither build exceeds the
   padding bound in this sweep.
 - The long mode of the random test ran on 20 seeds of each build only on the
   design before the release streams, the lead lane and the parser's credit wait
