@@ -610,7 +610,7 @@ Specification
    * - targets
      - latency of a short in-order packet right behind a 1400-byte in-order
        packet of another channel on the same line, 40 rounds on both lines
-     - ``latency_mixed`` (known failure)
+     - ``latency_mixed``
      -
    * - targets
      - latency of short in-order packets of three channels right behind one
@@ -623,12 +623,18 @@ Specification
      - ``latency_message``
      -
    * - targets
+     - as ``latency_message``, with short packets of four channels of 15 to
+       20 one-beat messages each, so the fourth finds every release stream of
+       its line taken: within 24 cycles net over all 195 in-order packets
+     - ``latency_queue`` (known failure)
+     -
+   * - targets
      - latency of short in-order packets of two channels right behind two
        packets of one channel on the same line (a 1400-byte packet, then one
        of 1400, 300 or 40 bytes), 30 rounds: each channel in order, nothing
        lost, the short packets within 24 cycles net (section Latency and peer
        fill)
-     - ``latency_streams`` (known failure)
+     - ``latency_streams``
      -
    * - targets
      - releases of held data on two channels that overlap, while a third
@@ -1178,14 +1184,13 @@ both builds at the top level:
    * - throughput, latency, peer-fill and retransmission targets
      - ``throughput_clear``, ``throughput_short_clear``, ``timing_clear``,
        ``throughput_round_trip_clear``, ``drain_queue_clear``,
-       ``latency_message_clear``, ``latency_streams_clear``,
-       ``release_overlap_clear``
+       ``latency_message_clear``, ``latency_queue_clear``,
+       ``latency_streams_clear``, ``release_overlap_clear``
    * - everything at once on fixed seeds
      - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
 
-``latency_mixed_clear``, ``latency_streams_clear`` and ``release_overlap_clear``
-fail as ``latency_mixed``, ``latency_streams`` and ``release_overlap`` do and are
-listed as known failures.
+``latency_queue_clear`` and ``release_overlap_clear`` fail as ``latency_queue``
+and ``release_overlap`` do and are listed as known failures.
 
 Not covered
 -----------

@@ -6,22 +6,26 @@ from rules_tests import cells_packet, msg
 
 
 # LATENCY BEHIND LONG PACKETS
-def t_latency_message(sc):
-    chans, keys = make_channels(sc, [5, 7, 9, 11])
+def t_latency_message(sc, shorts=(7, 9, 11), short_msgs=None):
+    chans, keys = make_channels(sc, [5] + list(shorts))
     sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
     sc.go()
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
     sc.knob('latency_all_packets', 1)
     t = 100.0
-    # Every round, channel 5 sends one message of 1390 bytes and channels 7,
-    # 9 and 11 short packets right behind it on the same line. The other line
+    # Every round, channel 5 sends one message of 1390 bytes and the other
+    # channels short packets right behind it on the same line. The other line
     # carries the same frames 400 cycles later, and the lines take turns.
     for k in range(40):
         lead, lag = ('a', 'b') if k % 2 == 0 else ('b', 'a')
         pkts = [chans[5].packet([msg(sc, 1390)])]
-        for ch in (7, 9, 11):
-            pkts.append(chans[ch].packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 60), 64, 2)))
+        for ch in shorts:
+            if short_msgs:
+                msgs = short_msgs(sc)
+            else:
+                msgs = feed.random_msgs(sc.rng, sc.rng.randint(20, 60), 64, 2)
+            pkts.append(chans[ch].packet(msgs))
         for j, pkt in enumerate(pkts):
             sc.emit(lead, pkt, int(t + 2 * j))
             sc.emit(lag, pkt, int(t + 400 + 2 * j))
@@ -29,6 +33,13 @@ def t_latency_message(sc):
     for ch in chans:
         sc.chan_counter(ch, 'GAP_OPEN', 'eq', 0)
     sc.knob('end_cycle', int(t))
+
+
+def t_latency_queue(sc):
+    # Four channels' short packets of 15 to 20 one-beat messages each, so the
+    # fourth finds every release stream of its line taken.
+    t_latency_message(sc, (7, 9, 11, 13),
+                      lambda sc: feed.random_msgs(sc.rng, sc.rng.randint(50, 60), 2, 20))
 
 
 def t_latency_streams(sc):
@@ -536,6 +547,7 @@ def t_udp_runt(sc):
 
 TESTS = {
     'latency_message': t_latency_message,
+    'latency_queue': t_latency_queue,
     'latency_streams': t_latency_streams,
     'release_overlap': t_release_overlap,
     'failover': t_failover,

@@ -5,7 +5,7 @@ TOP_TESTS := basic loss_peer retx auth throughput throughput_short timing restar
 	retx_timeout retx_split req_pacing meet_lines meet_flush meet_timer loss_bound \
 	throughput_round_trip latency_mixed reset_full flush_full \
 	key_rotation key_grace_reply key_grace_reset key_grace_rules drain_backlog drain_reset \
-	latency_message latency_streams release_overlap failover reply_stray udp_runt
+	latency_message latency_streams release_overlap failover reply_stray udp_runt latency_queue
 # Tests drawn from failures of the long random runs
 TOP_TESTS += retry_range auth_edges reorder_cells
 # Directed sweeps of rules that the long runs have shown to fail
@@ -23,7 +23,7 @@ TOP_CLEAR_TESTS := clear basic_clear loss_peer_clear retx_clear throughput_clear
 	req_pacing_clear meet_lines_clear meet_flush_clear meet_timer_clear loss_bound_clear \
 	throughput_round_trip_clear latency_mixed_clear reset_full_clear flush_full_clear \
 	drain_backlog_clear drain_reset_clear latency_message_clear latency_streams_clear \
-	release_overlap_clear failover_clear reply_stray_clear udp_runt_clear \
+	release_overlap_clear failover_clear reply_stray_clear udp_runt_clear latency_queue_clear \
 	random_clear.1 random_clear.2 random_clear.3 random_clear.7
 TOP_CLEAR_TESTS += retry_range_clear auth_edges_clear reorder_cells_clear
 TOP_CLEAR_TESTS += pad_sweep_clear
@@ -37,6 +37,8 @@ TOP_KNOWN_FAIL :=
 TOP_KNOWN_FAIL += release_overlap
 TOP_KNOWN_FAIL += release_overlap_clear
 TOP_KNOWN_FAIL += pad_sweep
+TOP_KNOWN_FAIL += latency_queue
+TOP_KNOWN_FAIL += latency_queue_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7

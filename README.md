@@ -482,7 +482,11 @@ of the long random runs, below, are not traced yet.
   release streams and a packet is not interrupted. The peer-fill row takes the
   same allowance. `latency_message` counts all 156 of its in-order packets,
   the 39 behind three packets of other channels of their line included, and
-  meets 24 cycles net on both builds.
+  meets 24 cycles net on both builds. `latency_queue` puts short packets of
+  four channels behind the long message, each of 15 to 20 one-beat messages,
+  and fails: the fourth finds every release stream of its line taken and
+  waits for a whole packet, 62 cycles net over 195 in-order packets (58 on
+  the clear build).
 - The peer-fill target can be missed by a zero-message fill whose released
   record finds the lead lane and the empty short and long lanes taken. It then
   waits for the first packets of the records of other channels that entered the
