@@ -312,6 +312,15 @@ Specification
      - ``loss_bound``
      - ``c_cnt_lost``
    * - gaps
+     - loss report of one channel's gap, opened in an entry above 20 freed
+       entries, while another channel's gaps are declared lost one after
+       another in the free entries (``PEER_WAIT`` 2, ``RETRY_LIMIT`` 0, every
+       other sequence lost on both lines for 36,000 cycles): the host polls
+       ``LOST`` from before the deadline, and the report must come within the
+       report bound with every other entry ahead of it (29,040 cycles)
+     - ``loss_order``
+     - ``c_cnt_lost``
+   * - gaps
      - the peer line is stale and the gap does not wait
      - ``silent_line``, ``lost_uncovered``
      - ``c_irq_status_stale``

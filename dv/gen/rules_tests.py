@@ -715,6 +715,70 @@ def t_flush_full(sc):
     sc.knob('end_cycle', max(int(t), stall_at + 14000))
 
 
+# LOSS REPORTS BEHIND REPEATED LOSSES OF LOWER ENTRIES
+REPORT_BOUND = 29040    # a loss report with every other table entry ahead of it
+
+
+def t_loss_order(sc):
+    chans, keys = make_channels(sc, [2, 9])
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 100, 'RETRY_LIMIT': 0}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, SILENT)
+    for line in 'ab':
+        sc.knob('mac_rate_' + line, feed.rate_eighths(42))
+    x, y = chans[2], chans[9]
+    t = 100.0
+    for _ in range(3):
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, 20)), t, lag=10)
+        both_lines(sc, y.packet(feed.random_msgs(sc.rng, 20)), t + 20, lag=10)
+        t += 60
+
+    # Channel 2 opens 20 gaps that wait, so channel 9's gap takes an entry
+    # above theirs. Late copies on line B then fill channel 2's gaps, and
+    # their entries are free again.
+    missing = []
+    for _ in range(20):
+        missing.append(x.packet(feed.random_msgs(sc.rng, 20)))
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, 20)), t, lag=10)
+        t += 40
+    sc.write(int(t), 'PEER_WAIT', 3000)
+    t += 100
+    y.packet(feed.random_msgs(sc.rng, 20))
+    above = y.packet(feed.random_msgs(sc.rng, 20))
+    fr = sc.emit('a', above, int(t))
+    sc.emit('b', above, int(t) + 10)
+    opened = last_beat(fr)
+    t += 100
+    for pkt in missing:
+        sc.emit('b', pkt, int(t))
+        t += 30
+    t += 100
+
+    # With a PEER_WAIT of 2 and a RETRY_LIMIT of 0, every other sequence of
+    # channel 2 is lost on both lines, so its gaps are declared lost one after
+    # another in the free entries below channel 9's, which is declared lost
+    # in the middle of this. The host polls channel 9's LOST from before its
+    # deadline up to the report bound with every other entry ahead.
+    sc.write(int(t), 'PEER_WAIT', 2)
+    t += 100
+    sc.at(opened + 2800, 'LOSSPOLL', 9, opened, 3000 + REPORT_BOUND)
+    end = t + REPORT_BOUND + 7000
+    while t < end:
+        x.packet(feed.random_msgs(sc.rng, 3))
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, 3)), t, lag=3)
+        t += 9
+    # The model takes one bound for every gap, so it gets the longest
+    # PEER_WAIT for its late check and the shortest for its early one.
+    sc.knob('loss_bound_low', 2)
+    sc.chan_counter(9, 'LOST', 'eq', 1)
+    sc.chan_counter(2, 'FILL_PEER', 'eq', 20)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.knob('max_cycles', int(t) + 20000)
+    sc.knob('end_cycle', int(t))
+
+
 # PADDING OF TRUNCATED FRAMES
 PAD_FAST = 42       # Gb/s on the wire, so the next frame is queued during padding
 
@@ -818,6 +882,7 @@ def t_pad_sweep(sc):
 
 
 TESTS = {
+    'loss_order': t_loss_order,
     'pad_sweep': t_pad_sweep,
     'flush_full': t_flush_full,
     'reset_full': t_reset_full,
@@ -836,3 +901,4 @@ TESTS = {
     'framing': t_framing,
     'verdict_fill': t_verdict_fill,
 }
+
