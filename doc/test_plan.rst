@@ -1057,9 +1057,13 @@ These top-level tests come from failures of the long runs:
        while the header check dropped a MAC error in the header beat.
    * - ``retry_range``, ``retry_range_clear``
      - a retry held back by ``REQ_PACING`` while replies fill the lower half of
-       its gap asks only for the rest. It passes, and does not reproduce the
-       stale ranges of seeds 4, 12 and 15, whose retries waited behind other
-       requests.
+       its gap asks only for the rest. Two cases follow, in which the retry
+       waits behind the requests of three other channels: replies fill the
+       lower half of its six sequences while it waits, and its frame must ask
+       for the upper three only, and replies fill all six, and it must send no
+       frame. Any request for a sequence that had left the output fails, and
+       ``REQ_SENT`` must equal the frames seen. The first of these fails, as
+       the stale ranges of seeds 4, 12 and 15 did.
    * - ``pad_sweep``, ``pad_sweep_clear``
      - copies cut after every byte count near either end of the text and tag,
        and every 23rd byte count between, for texts of 0 to 1440 bytes, on

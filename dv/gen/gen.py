@@ -7,7 +7,7 @@ sys.dont_write_bytecode = True
 import feed  # noqa: E402
 from feed import AUTH_FAIL, LERR, MAYBE, REG, line_cycles  # noqa: E402
 from random_test import (t_auth_edges, t_random, t_random_long,  # noqa: E402
-                         t_reorder_cells, t_retry_range)
+                         t_reorder_cells)
 from scenario import Channel, Scenario  # noqa: E402
 
 # SERVER MODES, as the testbench reads them
@@ -1020,7 +1020,6 @@ TESTS = {
     'clear': t_clear,
     'random': t_random,
     'random_long': t_random_long,
-    'retry_range': t_retry_range,
     'auth_edges': t_auth_edges,
     'reorder_cells': t_reorder_cells,
 }

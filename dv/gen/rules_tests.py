@@ -1,4 +1,5 @@
 import feed
+import random_test
 from feed import LERR, MAYBE, line_cycles
 from gen import FULL, SILENT, background, both_lines, frame_len, make_channels, t_throughput
 
@@ -779,6 +780,73 @@ def t_loss_order(sc):
     sc.knob('end_cycle', int(t))
 
 
+# RETRY RANGES READ WHEN THE FRAME IS BUILT
+LATE = 4    # server mode: replies after the delay plus the channel's parameter
+
+
+def t_retry_range(sc):
+    # The first case comes from long seed 4: a retry held back by the request
+    # pacing alone. It runs as it was, and the cases below follow it.
+    random_test.t_retry_range(sc)
+    t = sc.knobs['end_cycle']
+    ids = (20, 21, 22, 23, 24, 25, 26, 27)
+    chans, keys = make_channels(sc, ids)
+    timers = {'PEER_WAIT': 300, 'RETRY_INTERVAL': 1500, 'RETRY_LIMIT': 3, 'REQ_PACING': 800}
+    sc.configure([3] + list(ids), keys, timers, cycle=t)
+    # The model takes one value of each timer for the run: the shortest
+    # REQ_PACING for its pacing check, and the first case's loss bound for
+    # its early-loss check.
+    sc.knob('req_pacing', 800)
+    sc.knob('loss_bound_low', 300 + 300 * 7)
+    sc.knob('server_delay', 100)
+    t += 2000
+
+    def lose(chan, count):
+        return [chan.packet(feed.random_msgs(sc.rng, 40)) for _ in range(count)]
+
+    def above(chan, at):
+        both_lines(sc, chan.packet(feed.random_msgs(sc.rng, 40)), at, lag=10)
+
+    # The target channel's gap of six sequences asks first, and its retry is
+    # due 1500 cycles later. Three other channels' gaps fall due 50 cycles
+    # before that retry. The first of them leaves at once, so with REQ_PACING
+    # 800 the retry waits behind it and maybe the other two. Meanwhile
+    # replies fill part of the target's range: its lower half (injected as the
+    # server would send it) in case 0, so the retry asks for the upper half
+    # only, and all of it (the server's late answer) in case 1, so the retry
+    # sends no frame. The model fails any request for a sequence that had
+    # left the output, and REQ_SENT must equal the frames seen.
+    for case, (target, others) in enumerate(((20, (21, 22, 23)), (24, (25, 26, 27)))):
+        c = chans[target]
+        for ch in (target,) + others:
+            above(chans[ch], t)
+            t += 30
+        gap = lose(c, 6)
+        above(c, t)
+        opened = t
+        for k, ch in enumerate(others):
+            lose(chans[ch], 2)
+            above(chans[ch], opened + 1450 + 10 * k)
+            sc.server_mode(ch, FULL)
+        sc.at(int(opened) + 1000, 'REQSEEN', target, gap[0].seq, 6)
+        if case == 0:
+            sc.server_mode(target, SILENT)
+            for j in range(3):
+                sc.at(int(opened) + 2000 + 20 * j, 'INJECT', target, gap[j].seq)
+            sc.at(int(opened) + 4400, 'REQSEEN', target, gap[3].seq, 3)
+            for j in range(3, 6):
+                sc.emit('b', gap[j], int(opened) + 4400 + 20 * j)
+        else:
+            sc.server_mode(target, LATE, 1600)
+        for k in range(8):
+            for ch in (target,) + others:
+                above(chans[ch], opened + 2600 + 300 * k + 40 * ch % 160)
+        t = opened + 7000
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 # PADDING OF TRUNCATED FRAMES
 PAD_FAST = 42       # Gb/s on the wire, so the next frame is queued during padding
 
@@ -882,6 +950,7 @@ def t_pad_sweep(sc):
 
 
 TESTS = {
+    'retry_range': t_retry_range,
     'loss_order': t_loss_order,
     'pad_sweep': t_pad_sweep,
     'flush_full': t_flush_full,
