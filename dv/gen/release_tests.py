@@ -392,7 +392,42 @@ def t_failover(sc):
     for ch in ids:
         sc.chan_counter(ch, 'LOST', 'ge', 3)
     sc.knob('expect_no_overflow', 0)
-    sc.line_counter('a', 'RESET', 'eq', 10)
+
+    # A full park on line A. Channel 21 holds 60 gaps, 60 of the 64 table
+    # entries, and its publisher restarts on line A alone. The reset releases
+    # every gap, and the new session's packets follow on line A at full rate,
+    # so every verdict of channel 21 waits for the release and line A's park
+    # fills. Meanwhile line B carries channel 22's in-order packets, which
+    # must be decided at once and meet the latency target.
+    t += 9000
+    more = [20, 21, 22]
+    late, late_keys = make_channels(sc, more)
+    sc.configure(ids + more, late_keys, dict(timers, PEER_WAIT=60000), cycle=int(t))
+    t += 2000
+    x, z = late[21], late[22]
+    for _ in range(2):
+        both_lines(sc, one_cell(sc, x), t, lag=20)
+        both_lines(sc, one_cell(sc, z), t + 10, lag=20)
+        t += 60
+    t = held_run(sc, (x,), t, 121, range(1, 120, 2))
+    restart = t + 300
+    x.restart(x.seq + 2000000)
+    # One-byte messages at the wire time of a heartbeat, so the frames leave
+    # the MAC back to back: about 40 verdicts during the 244-cycle release.
+    step = fast_cycles(0)
+    for j in range(80):
+        sc.emit('a', x.packet(feed.random_msgs(sc.rng, 3)), int(restart + j * step))
+    for j in range(40):
+        sc.emit('b', z.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3)),
+                int(restart - 300 + 30 * j))
+    t = restart + 1500
+    sc.knob('measure', 1)
+    sc.knob('measure_ch', 22)
+    sc.knob('latency_target', 1)
+    sc.knob('latency_all_packets', 1)
+    sc.chan_counter(21, 'LOST', 'eq', 60)
+    sc.chan_counter(22, 'GAP_OPEN', 'eq', 0)
+    sc.line_counter('a', 'RESET', 'eq', 11)
     sc.line_counter('b', 'RESET', 'eq', 10)
     sc.global_counter('REORDER_FULL', 'eq', 0)
     sc.global_counter('GAP_FULL', 'eq', 0)
