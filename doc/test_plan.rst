@@ -1077,11 +1077,16 @@ These top-level tests come from failures of the long runs:
        follows each cut copy at once, and complete copies with a MAC error
        come in between. A stale reply is sent on the reply port at a moving
        offset to every line B case, and four cut and four MAC-error replies
-       end the run. The port's ``tready`` must stay low for at most the
-       missing 16-byte blocks plus two after every cut copy, every following
-       packet is delivered, and ``TRUNCATED`` and ``MAC_ERROR`` count every
-       copy of each line. The encrypted build fails it (key reads on line B
-       closer than the key store allows).
+       follow. Last come 50 rounds with the output stalled for 600 cycles, in
+       which seven packets fill the verdict buffer ahead of a copy of a
+       1000-byte text cut after 200 bytes, the seventh 8 bytes longer every
+       round, so the buffer fills at every beat of the cut copy on each line.
+       The port's ``tready`` must stay low for at most the missing 16-byte
+       blocks plus two after every cut copy, every following packet is
+       delivered, and ``TRUNCATED`` and ``MAC_ERROR`` count every copy of
+       each line. Both builds fail it: in the stalled rounds ``tready`` stays
+       low until the stall ends, and on the encrypted build key reads on line
+       B also come closer than the key store allows.
    * - ``reorder_cells``, ``reorder_cells_clear``
      - 80 held texts of 466 one-byte messages take one cell per 64 bytes of
        text, so none is dropped. It passes, so the drops of seeds 1 and 8 are

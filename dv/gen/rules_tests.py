@@ -939,6 +939,32 @@ def t_pad_sweep(sc):
         sc.at(int(t), 'INJECT', 16, pkt.seq)
         t += 150
 
+    # Cut copies that reach the port while the verdict buffer runs out of
+    # space. The output is stalled, and six packets of 600 bytes and one of a
+    # length that grows by 8 bytes every round fill the buffer ahead of a copy
+    # of a 1000-byte text cut after 200 bytes, so the buffer fills at a point
+    # that moves beat by beat across the cut copy on each line.
+    t += 500
+    for r in range(50):
+        line, other = ('a', 'b') if r % 2 == 0 else ('b', 'a')
+        c = chans[14 if line == 'a' else 15]
+        sc.at(int(t), 'STALL', 600)
+        at = t + 20
+        for text in (600,) * 6 + (200 + 8 * r,):
+            pkt = c.packet(feed.random_msgs(sc.rng, text))
+            sc.emit(line, pkt, int(at))
+            sc.emit(other, pkt, int(at) + 800)
+            at += line_cycles(frame_len(text), PAD_FAST) + 1
+        pkt = c.packet(feed.random_msgs(sc.rng, 1000))
+        fr = sc.emit(line, pkt, int(at))
+        cut = 58 + 200
+        fr.pad_budget = feed.missing_blocks(1000, False, cut, tag)
+        fr.data = fr.data[:cut]
+        fr.cls, fr.lerr = feed.AUTH_FAIL, LERR['TRUNCATED']
+        counts[line]['TRUNCATED'] += 1
+        sc.emit(other, pkt, int(at) + 800)
+        t += 2400
+
     for line in 'ab':
         for name, value in counts[line].items():
             sc.line_counter(line, name, 'eq', value)

@@ -37,6 +37,7 @@ TOP_KNOWN_FAIL :=
 TOP_KNOWN_FAIL += release_overlap
 TOP_KNOWN_FAIL += release_overlap_clear
 TOP_KNOWN_FAIL += pad_sweep
+TOP_KNOWN_FAIL += pad_sweep_clear
 TOP_KNOWN_FAIL += latency_queue
 TOP_KNOWN_FAIL += latency_queue_clear
 TOP_KNOWN_FAIL += retry_range

@@ -504,6 +504,20 @@ of the long random runs, below, are not traced yet.
   once. The long random runs of encrypted seeds 2 and 4 showed the same check
   firing. `pad_sweep_clear` passes, and neither build exceeds the
   padding bound in this sweep.
+- `pad_sweep` and `pad_sweep_clear` fail on the padding bound. When the
+  output is stalled and the verdict buffer fills while a cut copy arrives,
+  the port takes the copy's last beat and then holds `tready` low until the
+  stall ends: 275 cycles against a bound of 54 on line B of the encrypted
+  build, and 272 to 275 cycles against 53 on both lines of the clear build.
+  The specification's padding bound does not exempt output backpressure, so
+  the design or the bound must change. The long random run of clear seed 18
+  showed a bound exceeded in the same way. On the encrypted build the key
+  store's check that line B reads a key at most once in 5 cycles also fires
+  9 times. Each time a copy cut 0 to 6 bytes after its clear header starts on
+  line B while a reply is merged, ends after the reply, and the channel's
+  next packet follows it at once, as in the long random runs of encrypted
+  seeds 2 and 4. Without the stalled rounds neither build exceeds the
+  padding bound.
 - The long mode of the random test ran on 20 seeds of each build only on the
   design before the release streams, the lead lane and the parser's credit wait
   (section Long random runs), where 6 of 40 runs passed. Most failures were
