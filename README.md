@@ -510,8 +510,9 @@ of the long random runs, below, are not traced yet.
   stall ends: 275 cycles against a bound of 54 on line B of the encrypted
   build, and 272 to 275 cycles against 53 on both lines of the clear build.
   The specification's padding bound does not exempt output backpressure, so
-  the design or the bound must change. The long random run of clear seed 18
-  showed a bound exceeded in the same way. On the encrypted build the key
+  the design or the bound must change. Whether the long random run of clear
+  seed 18 exceeded the bound in the same way is not known. On the encrypted
+  build the key
   store's check that line B reads a key at most once in 5 cycles also fires
   9 times. Each time a copy cut 0 to 6 bytes after its clear header starts on
   line B while a reply is merged, ends after the reply, and the channel's
