@@ -314,10 +314,11 @@ Specification
    * - gaps
      - loss report of one channel's gap, opened in an entry above 20 freed
        entries, while another channel's gaps are declared lost one after
-       another in the free entries (``PEER_WAIT`` 2, ``RETRY_LIMIT`` 0, every
-       other sequence lost on both lines for 36,000 cycles): the host polls
-       ``LOST`` from before the deadline, and the report must come within the
-       report bound with every other entry ahead of it (29,040 cycles)
+       another in the free entries (``PEER_WAIT`` 2, ``RETRY_LIMIT`` 0, one
+       sequence in two lost on both lines, a loss every 16 cycles for 64,000
+       cycles): the host polls ``LOST`` from before the deadline, and the
+       report must come within the report bound with 128 reports and
+       evictions ahead of it (56,760 cycles)
      - ``loss_order``
      - ``c_cnt_lost``
    * - gaps

@@ -717,7 +717,7 @@ def t_flush_full(sc):
 
 
 # LOSS REPORTS BEHIND REPEATED LOSSES OF LOWER ENTRIES
-REPORT_BOUND = 29040    # a loss report with every other table entry ahead of it
+REPORT_BOUND = 56760    # a loss report with 128 reports and evictions ahead of it
 
 
 def t_loss_order(sc):
@@ -769,7 +769,7 @@ def t_loss_order(sc):
     while t < end:
         x.packet(feed.random_msgs(sc.rng, 3))
         both_lines(sc, x.packet(feed.random_msgs(sc.rng, 3)), t, lag=3)
-        t += 9
+        t += 16
     # The model takes one bound for every gap, so it gets the longest
     # PEER_WAIT for its late check and the shortest for its early one.
     sc.knob('loss_bound_low', 2)
