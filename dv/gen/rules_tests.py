@@ -1,7 +1,8 @@
 import feed
 import random_test
 from feed import LERR, MAYBE, line_cycles
-from gen import FULL, SILENT, background, both_lines, frame_len, make_channels, t_throughput
+from gen import (FULL, LATE, SILENT, background, both_lines, frame_len, make_channels,
+                 t_throughput)
 
 
 def msg(sc, n):
@@ -781,9 +782,6 @@ def t_loss_order(sc):
 
 
 # RETRY RANGES READ WHEN THE FRAME IS BUILT
-LATE = 4    # server mode: replies after the delay plus the channel's parameter
-
-
 def t_retry_range(sc):
     # The first case comes from long seed 4: a retry held back by the request
     # pacing alone. It runs as it was, and the cases below follow it.
@@ -840,7 +838,7 @@ def t_retry_range(sc):
             sc.server_mode(target, LATE, 1600)
         for k in range(8):
             for ch in (target,) + others:
-                above(chans[ch], opened + 2600 + 300 * k + 40 * ch % 160)
+                above(chans[ch], opened + 2600 + 300 * k + 40 * (ch % 4))
         t = opened + 7000
     for ch in ids:
         sc.chan_counter(ch, 'LOST', 'eq', 0)
@@ -996,4 +994,3 @@ TESTS = {
     'framing': t_framing,
     'verdict_fill': t_verdict_fill,
 }
-
