@@ -124,8 +124,8 @@ encrypted build only:
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
 
-The clear build runs every top-level scenario that needs no key or tag (44 of the
-50) and the random test on the same seeds as the encrypted build.
+The clear build runs every top-level scenario that needs no key or tag (47 of the
+53) and the random test on the same seeds as the encrypted build.
 
 ## Measured results
 
