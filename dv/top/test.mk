@@ -8,7 +8,7 @@ TOP_TESTS := basic loss_peer retx auth throughput throughput_short timing restar
 	latency_message latency_streams release_overlap failover reply_stray udp_runt latency_queue
 # Tests drawn from failures of the long random runs
 TOP_TESTS += retry_range auth_edges reorder_cells
-# Directed sweeps of rules that the long runs have shown to fail
+# Directed tests of faults that the long runs and the proofs have shown
 TOP_TESTS += pad_sweep loss_order
 
 # Tests of the clear build, which has its own file list. NAME_clear runs the

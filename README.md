@@ -460,10 +460,12 @@ of the long random runs, below, are not traced yet.
   same cycles (41 and 47 on the clear build), net of the messages the limits do
   not count. A change of the sequencing core that parks such verdicts, gives
   waiting verdicts turns between follow-up steps and orders line verdicts by
-  their verification cycle passes every top-level test, both of these
+  their verification cycle passed every top-level test, both of these
   included, but its unit test did not build for the coverage run and the
   sequencing core's proofs did not elaborate with it, so it is not in this
-  design.
+  design. Case (f) of `release_overlap`, added since, waits in the drain and
+  not in the sequencing core (below), and a run of the test on a tree with
+  such a change still missed the peer-fill target there by 21 cycles.
 - The gap table's declaration hold is tied low in `bfh_core`, because the
   sequencing core does not drive it yet. The hold of the specification's Gaps
   therefore never occurs in this design, and no top-level test exercises it.
@@ -512,13 +514,12 @@ of the long random runs, below, are not traced yet.
   The specification's padding bound does not exempt output backpressure, so
   the design or the bound must change. Whether the long random run of clear
   seed 18 exceeded the bound in the same way is not known. On the encrypted
-  build the key
-  store's check that line B reads a key at most once in 5 cycles also fires
-  9 times. Each time a copy cut 0 to 6 bytes after its clear header starts on
-  line B while a reply is merged, ends after the reply, and the channel's
-  next packet follows it at once, as in the long random runs of encrypted
-  seeds 2 and 4. Without the stalled rounds neither build exceeds the
-  padding bound.
+  build the key store's check that line B reads a key at most once in 5
+  cycles also fires 9 times. Each time a copy cut 0 to 6 bytes after its
+  clear header starts on line B while a reply is merged, ends after the
+  reply, and the channel's next packet follows it at once, as in the long
+  random runs of encrypted seeds 2 and 4. Without the stalled rounds neither
+  build exceeds the padding bound.
 - The long mode of the random test ran on 20 seeds of each build only on the
   design before the release streams, the lead lane and the parser's credit wait
   (section Long random runs), where 6 of 40 runs passed. Most failures were
