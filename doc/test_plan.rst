@@ -312,7 +312,7 @@ Specification
      - ``loss_bound``
      - ``c_cnt_lost``
    * - gaps
-     - loss report of one channel's gap, opened in an entry above 20 freed
+     - loss report of one channel's gap, opened in the entry above two freed
        entries, while another channel's gaps are declared lost one after
        another in the free entries (``PEER_WAIT`` 2, ``RETRY_LIMIT`` 0, one
        sequence in two lost on both lines, a loss every 16 cycles for 64,000

@@ -737,11 +737,11 @@ def t_loss_order(sc):
         both_lines(sc, y.packet(feed.random_msgs(sc.rng, 20)), t + 20, lag=10)
         t += 60
 
-    # Channel 2 opens 20 gaps that wait, so channel 9's gap takes an entry
+    # Channel 2 opens two gaps that wait, so channel 9's gap takes the entry
     # above theirs. Late copies on line B then fill channel 2's gaps, and
-    # their entries are free again.
+    # their two entries are free again for the gaps below.
     missing = []
-    for _ in range(20):
+    for _ in range(2):
         missing.append(x.packet(feed.random_msgs(sc.rng, 20)))
         both_lines(sc, x.packet(feed.random_msgs(sc.rng, 20)), t, lag=10)
         t += 40
@@ -760,8 +760,8 @@ def t_loss_order(sc):
 
     # With a PEER_WAIT of 2 and a RETRY_LIMIT of 0, every other sequence of
     # channel 2 is lost on both lines, so its gaps are declared lost one after
-    # another in the free entries below channel 9's, which is declared lost
-    # in the middle of this. The host polls channel 9's LOST from before its
+    # another and take turns in the two free entries below channel 9's, which
+    # is declared lost in the middle of this. The host polls channel 9's LOST from before its
     # deadline up to the report bound with every other entry ahead.
     sc.write(int(t), 'PEER_WAIT', 2)
     t += 100
@@ -775,7 +775,7 @@ def t_loss_order(sc):
     # PEER_WAIT for its late check and the shortest for its early one.
     sc.knob('loss_bound_low', 2)
     sc.chan_counter(9, 'LOST', 'eq', 1)
-    sc.chan_counter(2, 'FILL_PEER', 'eq', 20)
+    sc.chan_counter(2, 'FILL_PEER', 'eq', 2)
     sc.global_counter('GAP_FULL', 'eq', 0)
     sc.knob('max_cycles', int(t) + 20000)
     sc.knob('end_cycle', int(t))

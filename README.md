@@ -499,13 +499,6 @@ of the long random runs, below, are not traced yet.
   packet queues for the lead lane behind two first packets of six messages each
   is released 21 cycles late net of the messages that the limit does not count
   (22 on the clear build), against 8.
-- `pad_sweep` fails on the encrypted build. The key store's check that line B
-  reads a key at most once in 5 cycles fires 9 times. Each time a copy cut
-  0 to 6 bytes after its clear header starts on line B while a reply is
-  merged, ends after the reply, and the channel's next packet follows it at
-  once. The long random runs of encrypted seeds 2 and 4 showed the same check
-  firing. `pad_sweep_clear` passes, and neither build exceeds the
-  padding bound in this sweep.
 - `pad_sweep` and `pad_sweep_clear` fail on the padding bound. When the
   output is stalled and the verdict buffer fills while a cut copy arrives,
   the port takes the copy's last beat and then holds `tready` low until the
