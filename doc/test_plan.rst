@@ -1069,8 +1069,9 @@ These top-level tests come from failures of the long runs:
        lower half of its six sequences while it waits, and its frame must ask
        for the upper three only, and replies fill all six, and it must send no
        frame. Any request for a sequence that had left the output fails, and
-       ``REQ_SENT`` must equal the frames seen. The first of these fails, as
-       the stale ranges of seeds 4, 12 and 15 did.
+       ``REQ_SENT`` must equal the frames seen. All three pass. The first of
+       the two failed on the design that took a request's range at its
+       deadline, as the stale ranges of seeds 4, 12 and 15 did.
    * - ``pad_sweep``, ``pad_sweep_clear``
      - copies cut after every byte count near either end of the text and tag,
        and every 23rd byte count between, for texts of 0 to 1440 bytes, on
@@ -1086,8 +1087,9 @@ These top-level tests come from failures of the long runs:
        blocks plus two after every cut copy, every following packet is
        delivered, and ``TRUNCATED`` and ``MAC_ERROR`` count every copy of
        each line. Both builds fail it: in the stalled rounds ``tready`` stays
-       low until the stall ends, and on the encrypted build key reads on line
-       B also come closer than the key store allows.
+       low until the stall ends. Before the parser kept its key requests five
+       cycles apart, key reads on line B also came closer than the key store
+       allows in the encrypted build's reply cases.
    * - ``reorder_cells``, ``reorder_cells_clear``
      - 80 held texts of 466 one-byte messages take one cell per 64 bytes of
        text, so none is dropped. It passes, so the drops of seeds 1 and 8 are

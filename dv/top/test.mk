@@ -40,8 +40,6 @@ TOP_KNOWN_FAIL += pad_sweep
 TOP_KNOWN_FAIL += pad_sweep_clear
 TOP_KNOWN_FAIL += latency_queue
 TOP_KNOWN_FAIL += latency_queue_clear
-TOP_KNOWN_FAIL += retry_range
-TOP_KNOWN_FAIL += retry_range_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7

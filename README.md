@@ -505,13 +505,7 @@ of the long random runs, below, are not traced yet.
   stall ends: 275 cycles against a bound of 54 on line B of the encrypted
   build, and 272 to 275 cycles against 53 on both lines of the clear build.
   The specification's padding bound does not exempt output backpressure, so
-  the design or the bound must change. Whether the long random run of clear
-  seed 18 exceeded the bound in the same way is not known. On the encrypted
-  build the key store's check that line B reads a key at most once in 5
-  cycles also fires 9 times. Each time a copy cut 0 to 6 bytes after its
-  clear header starts on line B while a reply is merged, ends after the
-  reply, and the channel's next packet follows it at once, as in the long
-  random runs of encrypted seeds 2 and 4. Without the stalled rounds neither
+  the design or the bound must change. Without the stalled rounds neither
   build exceeds the padding bound.
 - The long mode of the random test ran on 20 seeds of each build only on the
   design before the release streams, the lead lane and the parser's credit wait
@@ -531,8 +525,9 @@ of the long random runs, below, are not traced yet.
     on the beat before it, so the bound is exceeded while the verdict buffer
     withholds those credits (seen in a trial of the parser's unit test with
     every credit withheld, which is not part of the test). The specification
-    does not exempt that backpressure, and no top-level test has shown it on
-    this design.
+    does not exempt that backpressure. `pad_sweep` shows it at the top level
+    (above), and whether seed 18 exceeded the bound in the same way is not
+    known.
   - Not yet traced, and possibly faults of the model: gaps declared lost
     although a good copy came 56 to 578 cycles after they could open (seeds 8
     and 14), a loss marker 65 free output cycles after its report was due
