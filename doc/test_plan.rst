@@ -318,7 +318,9 @@ Specification
        sequence in two lost on both lines, a loss every 16 cycles for 64,000
        cycles): the host polls ``LOST`` from before the deadline, and the
        report must come within the report bound with 128 reports and
-       evictions ahead of it (56,760 cycles)
+       evictions ahead of it (56,760 cycles). It passes, and it passed as well
+       on the design that took reports from the lowest pending entry, whose
+       starvation no storm that we drove from the ports could reach
      - ``loss_order``
      - ``c_cnt_lost``
    * - gaps
