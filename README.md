@@ -297,8 +297,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 53 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; two known failures | `make test` |
-| top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; two known failures | `make test` |
+| top-level tests, encrypted build | 56 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; three known failures | `make test` |
+| top-level tests, clear build | its own test, 50 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; three known failures | `make test` |
 | long mode of the random test, seeds 1 to 20 on both builds, on the design before the release streams | 6 of 40 runs pass, see Long random runs | `make random-long SEEDS="..."` |
 | long mode on seed 1, encrypted build | 22,263 packets delivered, PASS | `make top-random_long.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
