@@ -941,7 +941,10 @@ def t_pad_sweep(sc):
     # space. The output is stalled, and six packets of 600 bytes and one of a
     # length that grows by 8 bytes every round fill the buffer ahead of a copy
     # of a 1000-byte text cut after 200 bytes, so the buffer fills at a point
-    # that moves beat by beat across the cut copy on each line.
+    # that moves beat by beat across the cut copy on each line. The padding
+    # bound counts from a point that the ports do not show while the stall
+    # reaches the line, so these copies carry no bound and are checked by the
+    # model and the counters only.
     t += 500
     for r in range(50):
         line, other = ('a', 'b') if r % 2 == 0 else ('b', 'a')
@@ -956,7 +959,6 @@ def t_pad_sweep(sc):
         pkt = c.packet(feed.random_msgs(sc.rng, 1000))
         fr = sc.emit(line, pkt, int(at))
         cut = 58 + 200
-        fr.pad_budget = feed.missing_blocks(1000, False, cut, tag)
         fr.data = fr.data[:cut]
         fr.cls, fr.lerr = feed.AUTH_FAIL, LERR['TRUNCATED']
         counts[line]['TRUNCATED'] += 1

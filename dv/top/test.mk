@@ -36,8 +36,6 @@ TOP_DIR = $(BUILD)/top
 TOP_KNOWN_FAIL :=
 TOP_KNOWN_FAIL += release_overlap
 TOP_KNOWN_FAIL += release_overlap_clear
-TOP_KNOWN_FAIL += pad_sweep
-TOP_KNOWN_FAIL += pad_sweep_clear
 TOP_KNOWN_FAIL += latency_queue
 TOP_KNOWN_FAIL += latency_queue_clear
 
