@@ -685,13 +685,16 @@ Specification
        session's held packets leave before its reset marker, ``LOST`` and
        ``RESET`` match the markers, and the run ends within its cycle limit.
        The block may hold its inputs back, and frames that the MAC FIFOs drop
-       then open further gaps. A second case fills line A's park: a channel
-       holding 60 gaps restarts on line A alone, and 80 packets of its new
-       session follow back to back at 42 Gb/s during the 244-cycle release,
+       then open further gaps. In a second case a channel holding 60 gaps
+       restarts on line A alone, and its new session follows the reset packet
+       back to back at 42 Gb/s (eight packets of 1400-byte texts, then 40 of
+       one-byte messages), so its verdicts wait for the 244-cycle release,
        while line B carries another channel's in-order packets. The new
        session leaves in order after the reset marker, ``RESET`` of line A
-       counts 11, ``LOST`` of the channel 60, and the other channel's
-       latency stays within 24 cycles
+       counts 11, ``LOST`` of the channel 60, and the other channel's latency
+       stays within 24 cycles. Only two of the long packets arrive within the
+       release, so line A's verdict buffer does not fill and its port is not
+       held back
      - ``failover``
      - ``c_msg_reset_marker``, ``c_msg_loss_marker``
    * - session reset

@@ -393,12 +393,12 @@ def t_failover(sc):
         sc.chan_counter(ch, 'LOST', 'ge', 3)
     sc.knob('expect_no_overflow', 0)
 
-    # A full park on line A. Channel 21 holds 60 gaps, 60 of the 64 table
+    # Parked verdicts on line A. Channel 21 holds 60 gaps, 60 of the 64 table
     # entries, and its publisher restarts on line A alone. The reset releases
     # every gap, and the new session's packets follow on line A at full rate,
-    # so every verdict of channel 21 waits for the release and line A's park
-    # fills. Meanwhile line B carries channel 22's in-order packets, which
-    # must be decided at once and meet the latency target.
+    # so every verdict of channel 21 waits for the release. Meanwhile line B
+    # carries channel 22's in-order packets, which must be decided at once
+    # and meet the latency target.
     t += 9000
     more = [20, 21, 22]
     late, late_keys = make_channels(sc, more)
@@ -412,11 +412,14 @@ def t_failover(sc):
     t = held_run(sc, (x,), t, 121, range(1, 120, 2))
     restart = t + 300
     x.restart(x.seq + 2000000)
-    # One-byte messages at the wire time of a heartbeat, so the frames leave
-    # the MAC back to back: about 40 verdicts during the 244-cycle release.
-    step = fast_cycles(0)
-    for j in range(80):
-        sc.emit('a', x.packet(feed.random_msgs(sc.rng, 3)), int(restart + j * step))
+    # The reset packet is followed back to back by eight packets of 1400-byte
+    # texts, whose waiting verdicts fill line A's verdict buffer within the
+    # 244-cycle release, and then by 40 packets of one-byte messages.
+    at = restart
+    for j in range(48):
+        pkt = x.packet(feed.random_msgs(sc.rng, 3)) if j == 0 or j > 8 else cells_packet(sc, x)
+        sc.emit('a', pkt, int(at))
+        at += fast_cycles(sum(2 + len(m) for m in pkt.msgs))
     for j in range(40):
         sc.emit('b', z.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3)),
                 int(restart - 300 + 30 * j))
