@@ -1097,6 +1097,14 @@ These top-level tests come from failures of the long runs:
        the stall ends, about 275 cycles). Both builds pass. Before the parser
        kept its key requests five cycles apart, key reads on line B came
        closer than the key store allows in the encrypted build's reply cases.
+   * - ``low_water_drain``, ``low_water_drain_clear``
+     - with the output held, a run of 880 cells released by a fill waits in
+       the drain while no channel holds cells above a gap, and ``LOW_WATER``
+       is raised to 1800 for 100 cycles and set back to 64. After the drain
+       has emptied, another channel's gap is filled by line B 200 cycles
+       after it opened and must not be declared lost (``LOST`` 0,
+       ``FILL_PEER`` 1). It fails: the gap is declared lost about 20 cycles
+       after it opened, as in encrypted seeds 8 and 14.
    * - ``reorder_cells``, ``reorder_cells_clear``
      - 80 held texts of 466 one-byte messages take one cell per 64 bytes of
        text, so none is dropped. It passes, so the drops of seeds 1 and 8 are

@@ -212,6 +212,63 @@ def t_reorder_low_water(sc):
     sc.knob('end_cycle', int(t))
 
 
+def t_low_water_drain(sc):
+    chans, keys = make_channels(sc, [1, 2])
+    timers = {'PEER_WAIT': 10000, 'RETRY_INTERVAL': 100000, 'RETRY_LIMIT': 1,
+              'LOW_WATER': 64}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for c in chans:
+        sc.server_mode(c, SILENT)
+    for line in 'ab':
+        sc.knob('mac_rate_' + line, feed.rate_eighths(42))
+    x, y = chans[1], chans[2]
+    t = 100.0
+    for _ in range(3):
+        for c in (x, y):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+            t += 60
+
+    # With the output held, channel 1 holds 40 packets of 22 cells above a gap
+    # on line A, and line B's late copy fills it, so the run of 880 cells waits
+    # in the drain and no channel holds cells above a gap. LOW_WATER then
+    # rises above the cells not yet promised and falls back to 64 before the
+    # output runs again, so no gap may be declared lost for want of cells.
+    stall_at = t
+    gap = x.packet(feed.random_msgs(sc.rng, 40))
+    t += 20
+    for _ in range(40):
+        pkt = cells_packet(sc, x)
+        sc.emit('a', pkt, int(t))
+        t += line_cycles(frame_len(len(pkt.payload) - 32), 42) + 1
+    sc.emit('b', gap, int(t) + 100)
+    t += 400
+    sc.write(int(t), 'LOW_WATER', 1800)
+    sc.write(int(t) + 100, 'LOW_WATER', 64)
+    t += 300
+    sc.at(int(stall_at), 'STALL', int(t - stall_at))
+
+    # Once the drain has emptied, channel 2 loses one sequence on both lines,
+    # and line B's copy fills the gap 200 cycles after it opened.
+    t += 5000
+    late = y.packet(feed.random_msgs(sc.rng, 40))
+    both_lines(sc, y.packet(feed.random_msgs(sc.rng, 40)), t, lag=10)
+    sc.emit('b', late, int(t) + 200)
+    t += 400
+    for _ in range(10):
+        for c in (x, y):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+            t += 60
+    sc.knob('low_water', 64)
+    for c in (1, 2):
+        sc.chan_counter(c, 'GAP_OPEN', 'eq', 1)
+        sc.chan_counter(c, 'FILL_PEER', 'eq', 1)
+        sc.chan_counter(c, 'LOST', 'eq', 0)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 def t_reorder_full(sc):
     chans, keys = make_channels(sc, [5, 7])
     timers = {'PEER_WAIT': 100000, 'RETRY_INTERVAL': 100000, 'RETRY_LIMIT': 1,
@@ -976,6 +1033,7 @@ def t_pad_sweep(sc):
 
 
 TESTS = {
+    'low_water_drain': t_low_water_drain,
     'retry_range': t_retry_range,
     'loss_order': t_loss_order,
     'pad_sweep': t_pad_sweep,

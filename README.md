@@ -124,8 +124,8 @@ encrypted build only:
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
 
-The clear build runs every top-level scenario that needs no key or tag (47 of the
-53) and the random test on the same seeds as the encrypted build.
+The clear build runs every top-level scenario that needs no key or tag (48 of the
+54) and the random test on the same seeds as the encrypted build.
 
 ## Measured results
 
@@ -297,8 +297,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 56 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; two known failures | `make test` |
-| top-level tests, clear build | its own test, 50 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; two known failures | `make test` |
+| top-level tests, encrypted build | 57 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; three known failures | `make test` |
+| top-level tests, clear build | its own test, 51 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; three known failures | `make test` |
 | long mode of the random test, seeds 1 to 20 on both builds, on the design before the release streams | 6 of 40 runs pass, see Long random runs | `make random-long SEEDS="..."` |
 | long mode on seed 1, encrypted build | 22,263 packets delivered, PASS | `make top-random_long.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
@@ -499,6 +499,12 @@ of the long random runs, below, are not traced yet.
   packet queues for the lead lane behind two first packets of six messages each
   is released 21 cycles late net of the messages that the limit does not count
   (22 on the clear build), against 8.
+- An exhaustion request of the reorder buffer that is raised while every cell
+  in use waits in the drain is taken only when a gap next opens, however many
+  cells are free by then. `low_water_drain` and `low_water_drain_clear` raise
+  `LOW_WATER` over such a drain and lower it again, and the next gap, which
+  line B fills 200 cycles later, is declared lost about 20 cycles after it
+  opened. Long encrypted seeds 8 and 14 showed the same early declarations.
 - The long mode of the random test ran on 20 seeds of each build only on the
   design before the release streams, the lead lane and the parser's credit wait
   (section Long random runs), where 6 of 40 runs passed. Most failures were
