@@ -312,6 +312,18 @@ Specification
      - ``loss_bound``
      - ``c_cnt_lost``
    * - gaps
+     - loss report of one channel's gap, opened in the entry above two freed
+       entries, while another channel's gaps are declared lost one after
+       another in the free entries (``PEER_WAIT`` 2, ``RETRY_LIMIT`` 0, one
+       sequence in two lost on both lines, a loss every 16 cycles for 64,000
+       cycles): the host polls ``LOST`` from before the deadline, and the
+       report must come within the report bound with 128 reports and
+       evictions ahead of it (56,760 cycles). It passes, and it passed as well
+       on the design that took reports from the lowest pending entry, whose
+       starvation no storm that we drove from the ports could reach
+     - ``loss_order``
+     - ``c_cnt_lost``
+   * - gaps
      - the peer line is stale and the gap does not wait
      - ``silent_line``, ``lost_uncovered``
      - ``c_irq_status_stale``
@@ -610,15 +622,23 @@ Specification
    * - targets
      - latency of a short in-order packet right behind a 1400-byte in-order
        packet of another channel on the same line, 40 rounds on both lines
-     - ``latency_mixed`` (known failure)
+     - ``latency_mixed``
      -
    * - targets
      - latency of short in-order packets of three channels right behind one
        message of 1390 bytes of another channel on the same line, 40 rounds
        with the lines taking turns: within 24 cycles net of the long message
        and of the other short packets' first messages (section Latency and
-       peer fill)
+       peer fill), over all 156 in-order packets. The packets behind three
+       packets of other channels of their line count as well (knob
+       ``latency_all_packets``)
      - ``latency_message``
+     -
+   * - targets
+     - as ``latency_message``, with short packets of four channels of 15 to
+       20 one-beat messages each, so the fourth finds every release stream of
+       its line taken: within 24 cycles net over all 195 in-order packets
+     - ``latency_queue`` (known failure)
      -
    * - targets
      - latency of short in-order packets of two channels right behind two
@@ -626,7 +646,7 @@ Specification
        of 1400, 300 or 40 bytes), 30 rounds: each channel in order, nothing
        lost, the short packets within 24 cycles net (section Latency and peer
        fill)
-     - ``latency_streams`` (known failure)
+     - ``latency_streams``
      -
    * - targets
      - releases of held data on two channels that overlap, while a third
@@ -637,9 +657,13 @@ Specification
        cycle, (d) a session reset over eight gaps with the new session's
        packets on both lines in the same cycles and the third channel's
        packets right behind them, (e) fills of two channels into both drain
-       lanes and a heartbeat fill of the third channel right behind them. The
-       third channel's latency within 24 cycles and its fills within 8, nothing
-       dropped, no MAC FIFO overflow, figures per case
+       lanes and a heartbeat fill of the third channel right behind them, (f)
+       fills of five channels within 20 cycles, which take the lead lane with
+       a 1390-byte message, the short and long lanes, and the lead lane's
+       queue with two first packets of four to six messages, and then a
+       heartbeat fill of the third channel whose released packet finds every
+       lane taken. The third channel's latency within 24 cycles and its fills
+       within 8, nothing dropped, no MAC FIFO overflow, figures per case
      - ``release_overlap`` (known failure)
      -
    * - targets
@@ -661,7 +685,16 @@ Specification
        session's held packets leave before its reset marker, ``LOST`` and
        ``RESET`` match the markers, and the run ends within its cycle limit.
        The block may hold its inputs back, and frames that the MAC FIFOs drop
-       then open further gaps
+       then open further gaps. In a second case a channel holding 60 gaps
+       restarts on line A alone, and its new session follows the reset packet
+       back to back at 42 Gb/s (eight packets of 1400-byte texts, then 40 of
+       one-byte messages), so its verdicts wait for the 244-cycle release,
+       while line B carries another channel's in-order packets. The new
+       session leaves in order after the reset marker, ``RESET`` of line A
+       counts 11, ``LOST`` of the channel 60, and the other channel's latency
+       stays within 24 cycles. Only two of the long packets arrive within the
+       release, so line A's verdict buffer does not fill and its port is not
+       held back
      - ``failover``
      - ``c_msg_reset_marker``, ``c_msg_loss_marker``
    * - session reset
@@ -1056,9 +1089,42 @@ These top-level tests come from failures of the long runs:
        while the header check dropped a MAC error in the header beat.
    * - ``retry_range``, ``retry_range_clear``
      - a retry held back by ``REQ_PACING`` while replies fill the lower half of
-       its gap asks only for the rest. It passes, and does not reproduce the
-       stale ranges of seeds 4, 12 and 15, whose retries waited behind other
-       requests.
+       its gap asks only for the rest. Two cases follow, in which the retry
+       waits behind the requests of three other channels: replies fill the
+       lower half of its six sequences while it waits, and its frame must ask
+       for the upper three only, and replies fill all six, and it must send no
+       frame. Any request for a sequence that had left the output fails, and
+       ``REQ_SENT`` must equal the frames seen. All three pass. The first of
+       the two failed on the design that took a request's range at its
+       deadline, as the stale ranges of seeds 4, 12 and 15 did.
+   * - ``pad_sweep``, ``pad_sweep_clear``
+     - copies cut after every byte count near either end of the text and tag,
+       and every 23rd byte count between, for texts of 0 to 1440 bytes, on
+       both lines, with and without a VLAN tag. The channel's next packet
+       follows each cut copy at once, and complete copies with a MAC error
+       come in between. A stale reply is sent on the reply port at a moving
+       offset to every line B case, and four cut and four MAC-error replies
+       follow. Last come 50 rounds with the output stalled for 600 cycles, in
+       which seven packets fill the verdict buffer ahead of a copy of a
+       1000-byte text cut after 200 bytes, the seventh 8 bytes longer every
+       round, so the buffer fills at every beat of the cut copy on each line.
+       The port's ``tready`` must stay low for at most the missing 16-byte
+       blocks plus two after every cut copy outside the stalled rounds, every
+       following packet is delivered, and ``TRUNCATED`` and ``MAC_ERROR``
+       count every copy of each line. The cut copies of the stalled rounds are
+       not checked against the bound, because it counts from a point that the
+       ports do not show while the stall reaches the line (they stay low until
+       the stall ends, about 275 cycles). Both builds pass. Before the parser
+       kept its key requests five cycles apart, key reads on line B came
+       closer than the key store allows in the encrypted build's reply cases.
+   * - ``low_water_drain``, ``low_water_drain_clear``
+     - with the output held, a run of 880 cells released by a fill waits in
+       the drain while no channel holds cells above a gap, and ``LOW_WATER``
+       is raised to 1800 for 100 cycles and set back to 64. After the drain
+       has emptied, another channel's gap is filled by line B 200 cycles
+       after it opened and must not be declared lost (``LOST`` 0,
+       ``FILL_PEER`` 1). It fails: the gap is declared lost about 20 cycles
+       after it opened, as in encrypted seeds 8 and 14.
    * - ``reorder_cells``, ``reorder_cells_clear``
      - 80 held texts of 466 one-byte messages take one cell per 64 bytes of
        text, so none is dropped. It passes, so the drops of seeds 1 and 8 are
@@ -1180,14 +1246,13 @@ both builds at the top level:
    * - throughput, latency, peer-fill and retransmission targets
      - ``throughput_clear``, ``throughput_short_clear``, ``timing_clear``,
        ``throughput_round_trip_clear``, ``drain_queue_clear``,
-       ``latency_message_clear``, ``latency_streams_clear``,
-       ``release_overlap_clear``
+       ``latency_message_clear``, ``latency_queue_clear``,
+       ``latency_streams_clear``, ``release_overlap_clear``
    * - everything at once on fixed seeds
      - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
 
-``latency_mixed_clear``, ``latency_streams_clear`` and ``release_overlap_clear``
-fail as ``latency_mixed``, ``latency_streams`` and ``release_overlap`` do and are
-listed as known failures.
+``latency_queue_clear`` and ``release_overlap_clear`` fail as ``latency_queue``
+and ``release_overlap`` do and are listed as known failures.
 
 Not covered
 -----------

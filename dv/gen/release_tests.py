@@ -6,21 +6,26 @@ from rules_tests import cells_packet, msg
 
 
 # LATENCY BEHIND LONG PACKETS
-def t_latency_message(sc):
-    chans, keys = make_channels(sc, [5, 7, 9, 11])
+def t_latency_message(sc, shorts=(7, 9, 11), short_msgs=None):
+    chans, keys = make_channels(sc, [5] + list(shorts))
     sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
     sc.go()
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
+    sc.knob('latency_all_packets', 1)
     t = 100.0
-    # Every round, channel 5 sends one message of 1390 bytes and channels 7,
-    # 9 and 11 short packets right behind it on the same line. The other line
+    # Every round, channel 5 sends one message of 1390 bytes and the other
+    # channels short packets right behind it on the same line. The other line
     # carries the same frames 400 cycles later, and the lines take turns.
     for k in range(40):
         lead, lag = ('a', 'b') if k % 2 == 0 else ('b', 'a')
         pkts = [chans[5].packet([msg(sc, 1390)])]
-        for ch in (7, 9, 11):
-            pkts.append(chans[ch].packet(feed.random_msgs(sc.rng, sc.rng.randint(20, 60), 64, 2)))
+        for ch in shorts:
+            if short_msgs:
+                msgs = short_msgs(sc)
+            else:
+                msgs = feed.random_msgs(sc.rng, sc.rng.randint(20, 60), 64, 2)
+            pkts.append(chans[ch].packet(msgs))
         for j, pkt in enumerate(pkts):
             sc.emit(lead, pkt, int(t + 2 * j))
             sc.emit(lag, pkt, int(t + 400 + 2 * j))
@@ -28,6 +33,13 @@ def t_latency_message(sc):
     for ch in chans:
         sc.chan_counter(ch, 'GAP_OPEN', 'eq', 0)
     sc.knob('end_cycle', int(t))
+
+
+def t_latency_queue(sc):
+    # Four channels' short packets of 15 to 20 one-beat messages each, so the
+    # fourth finds every release stream of its line taken.
+    t_latency_message(sc, (7, 9, 11, 13),
+                      lambda sc: feed.random_msgs(sc.rng, sc.rng.randint(50, 60), 2, 20))
 
 
 def t_latency_streams(sc):
@@ -283,9 +295,41 @@ def t_release_overlap(sc):
     sc.emit('b', gy, int(fill_at))
     third.fill(fill_at - 100, fill_at + 1, 'a', text=0)
     third.stream(fill_at + 60, fill_at + 700, fills=(fill_at + 200, fill_at + 400), text=3)
-    end = fill_at + 800
 
+    # (f) Late copies fill the lowest gaps of five channels within 20 cycles.
+    # Channel 11 releases one packet of a single 1390-byte message into the
+    # lead lane, and the runs of channels 12 (two cells) and 6 (eight cells)
+    # take the short and long lanes behind it. Channels 8 and 10 release runs
+    # whose first packets have four to six messages, and they queue for the
+    # lead lane. Last comes a heartbeat fill of channel 3, so the packet it
+    # releases finds the lead lane and both other lanes taken.
+    t = fill_at + 1500
+    third.span(t)
+    due = t + 900
+    third.stream(due - 500, due - 160, text=3)
+    third.fill(due - 100, due + 26, 'a', text=0)
+    third.stream(due + 200, due + 800, fills=(due + 350, due + 550), text=3)
+    end = due + 900
+
+    # The stimulus of the earlier cases draws on the generator's random
+    # source in this order, so the runs of case (f) are built after it.
     third.emit()
+    runs = ((11, [[msg(sc, 1390)]]),
+            (12, [None, None]),
+            (6, [None] * 8),
+            (8, [feed.random_msgs(sc.rng, 120, 32, 6), None]),
+            (10, [feed.random_msgs(sc.rng, 120, 32, 6), None]))
+    late = []
+    t += 50
+    for ch, texts in runs:
+        gap = chans[ch].packet(feed.random_msgs(sc.rng, 3, 32, 1))
+        for msgs in texts:
+            pkt = chans[ch].packet(msgs if msgs else feed.random_msgs(sc.rng, 40, 64, 2))
+            both_lines(sc, pkt, t, lag=20)
+            t += fast_cycles(sum(2 + len(m) for m in pkt.msgs)) + 0.5
+        late.append(gap)
+    for pkt, line, offset in zip(late, 'ababa', (0, 2, 9, 10, 18)):
+        sc.emit(line, pkt, int(due + offset))
     for ch in ids:
         sc.chan_counter(ch, 'LOST', 'eq', lost.get(ch, 0))
     sc.chan_counter(3, 'FILL_PEER', 'ge', third.fills)
@@ -348,7 +392,45 @@ def t_failover(sc):
     for ch in ids:
         sc.chan_counter(ch, 'LOST', 'ge', 3)
     sc.knob('expect_no_overflow', 0)
-    sc.line_counter('a', 'RESET', 'eq', 10)
+
+    # Parked verdicts on line A. Channel 21 holds 60 gaps, 60 of the 64 table
+    # entries, and its publisher restarts on line A alone. The reset releases
+    # every gap, and the new session's packets follow on line A at full rate,
+    # so every verdict of channel 21 waits for the release. Meanwhile line B
+    # carries channel 22's in-order packets, which must be decided at once
+    # and meet the latency target.
+    t += 9000
+    more = [20, 21, 22]
+    late, late_keys = make_channels(sc, more)
+    sc.configure(ids + more, late_keys, dict(timers, PEER_WAIT=60000), cycle=int(t))
+    t += 2000
+    x, z = late[21], late[22]
+    for _ in range(2):
+        both_lines(sc, one_cell(sc, x), t, lag=20)
+        both_lines(sc, one_cell(sc, z), t + 10, lag=20)
+        t += 60
+    t = held_run(sc, (x,), t, 121, range(1, 120, 2))
+    restart = t + 300
+    x.restart(x.seq + 2000000)
+    # The reset packet is followed back to back by eight packets of 1400-byte
+    # texts, whose waiting verdicts fill line A's verdict buffer within the
+    # 244-cycle release, and then by 40 packets of one-byte messages.
+    at = restart
+    for j in range(48):
+        pkt = x.packet(feed.random_msgs(sc.rng, 3)) if j == 0 or j > 8 else cells_packet(sc, x)
+        sc.emit('a', pkt, int(at))
+        at += fast_cycles(sum(2 + len(m) for m in pkt.msgs))
+    for j in range(40):
+        sc.emit('b', z.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3)),
+                int(restart - 300 + 30 * j))
+    t = restart + 1500
+    sc.knob('measure', 1)
+    sc.knob('measure_ch', 22)
+    sc.knob('latency_target', 1)
+    sc.knob('latency_all_packets', 1)
+    sc.chan_counter(21, 'LOST', 'eq', 60)
+    sc.chan_counter(22, 'GAP_OPEN', 'eq', 0)
+    sc.line_counter('a', 'RESET', 'eq', 11)
     sc.line_counter('b', 'RESET', 'eq', 10)
     sc.global_counter('REORDER_FULL', 'eq', 0)
     sc.global_counter('GAP_FULL', 'eq', 0)
@@ -503,6 +585,7 @@ def t_udp_runt(sc):
 
 TESTS = {
     'latency_message': t_latency_message,
+    'latency_queue': t_latency_queue,
     'latency_streams': t_latency_streams,
     'release_overlap': t_release_overlap,
     'failover': t_failover,

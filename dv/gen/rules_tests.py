@@ -1,6 +1,8 @@
 import feed
+import random_test
 from feed import LERR, MAYBE, line_cycles
-from gen import FULL, SILENT, background, both_lines, frame_len, make_channels, t_throughput
+from gen import (FULL, LATE, SILENT, background, both_lines, frame_len, make_channels,
+                 t_throughput)
 
 
 def msg(sc, n):
@@ -206,6 +208,63 @@ def t_reorder_low_water(sc):
     sc.chan_counter(7, 'GAP_OPEN', 'eq', 0)
     sc.global_counter('REORDER_FULL', 'eq', 0)
     sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
+def t_low_water_drain(sc):
+    chans, keys = make_channels(sc, [1, 2])
+    timers = {'PEER_WAIT': 10000, 'RETRY_INTERVAL': 100000, 'RETRY_LIMIT': 1,
+              'LOW_WATER': 64}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for c in chans:
+        sc.server_mode(c, SILENT)
+    for line in 'ab':
+        sc.knob('mac_rate_' + line, feed.rate_eighths(42))
+    x, y = chans[1], chans[2]
+    t = 100.0
+    for _ in range(3):
+        for c in (x, y):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+            t += 60
+
+    # With the output held, channel 1 holds 40 packets of 22 cells above a gap
+    # on line A, and line B's late copy fills it, so the run of 880 cells waits
+    # in the drain and no channel holds cells above a gap. LOW_WATER then
+    # rises above the cells not yet promised and falls back to 64 before the
+    # output runs again, so no gap may be declared lost for want of cells.
+    stall_at = t
+    gap = x.packet(feed.random_msgs(sc.rng, 40))
+    t += 20
+    for _ in range(40):
+        pkt = cells_packet(sc, x)
+        sc.emit('a', pkt, int(t))
+        t += line_cycles(frame_len(len(pkt.payload) - 32), 42) + 1
+    sc.emit('b', gap, int(t) + 100)
+    t += 400
+    sc.write(int(t), 'LOW_WATER', 1800)
+    sc.write(int(t) + 100, 'LOW_WATER', 64)
+    t += 300
+    sc.at(int(stall_at), 'STALL', int(t - stall_at))
+
+    # Once the drain has emptied, channel 2 loses one sequence on both lines,
+    # and line B's copy fills the gap 200 cycles after it opened.
+    t += 5000
+    late = y.packet(feed.random_msgs(sc.rng, 40))
+    both_lines(sc, y.packet(feed.random_msgs(sc.rng, 40)), t, lag=10)
+    sc.emit('b', late, int(t) + 200)
+    t += 400
+    for _ in range(10):
+        for c in (x, y):
+            both_lines(sc, c.packet(feed.random_msgs(sc.rng, 40)), t)
+            t += 60
+    sc.knob('low_water', 64)
+    for c in (1, 2):
+        sc.chan_counter(c, 'GAP_OPEN', 'eq', 1)
+        sc.chan_counter(c, 'FILL_PEER', 'eq', 1)
+        sc.chan_counter(c, 'LOST', 'eq', 0)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
     sc.global_counter('REQ_SENT', 'eq', 0)
     sc.knob('end_cycle', int(t))
 
@@ -715,7 +774,269 @@ def t_flush_full(sc):
     sc.knob('end_cycle', max(int(t), stall_at + 14000))
 
 
+# LOSS REPORTS BEHIND REPEATED LOSSES OF LOWER ENTRIES
+REPORT_BOUND = 56760    # a loss report with 128 reports and evictions ahead of it
+
+
+def t_loss_order(sc):
+    chans, keys = make_channels(sc, [2, 9])
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 100, 'RETRY_LIMIT': 0}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, SILENT)
+    for line in 'ab':
+        sc.knob('mac_rate_' + line, feed.rate_eighths(42))
+    x, y = chans[2], chans[9]
+    t = 100.0
+    for _ in range(3):
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, 20)), t, lag=10)
+        both_lines(sc, y.packet(feed.random_msgs(sc.rng, 20)), t + 20, lag=10)
+        t += 60
+
+    # Channel 2 opens two gaps that wait, so channel 9's gap takes the entry
+    # above theirs. Late copies on line B then fill channel 2's gaps, and
+    # their two entries are free again for the gaps below.
+    missing = []
+    for _ in range(2):
+        missing.append(x.packet(feed.random_msgs(sc.rng, 20)))
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, 20)), t, lag=10)
+        t += 40
+    sc.write(int(t), 'PEER_WAIT', 3000)
+    t += 100
+    y.packet(feed.random_msgs(sc.rng, 20))
+    above = y.packet(feed.random_msgs(sc.rng, 20))
+    fr = sc.emit('a', above, int(t))
+    sc.emit('b', above, int(t) + 10)
+    opened = last_beat(fr)
+    t += 100
+    for pkt in missing:
+        sc.emit('b', pkt, int(t))
+        t += 30
+    t += 100
+
+    # With a PEER_WAIT of 2 and a RETRY_LIMIT of 0, every other sequence of
+    # channel 2 is lost on both lines, so its gaps are declared lost one after
+    # another and take turns in the two free entries below channel 9's, which
+    # is declared lost in the middle of this. The host polls channel 9's LOST from before its
+    # deadline up to the report bound with every other entry ahead.
+    sc.write(int(t), 'PEER_WAIT', 2)
+    t += 100
+    sc.at(opened + 2800, 'LOSSPOLL', 9, opened, 3000 + REPORT_BOUND)
+    end = t + REPORT_BOUND + 7000
+    while t < end:
+        x.packet(feed.random_msgs(sc.rng, 3))
+        both_lines(sc, x.packet(feed.random_msgs(sc.rng, 3)), t, lag=3)
+        t += 16
+    # The model takes one bound for every gap, so it gets the longest
+    # PEER_WAIT for its late check and the shortest for its early one.
+    sc.knob('loss_bound_low', 2)
+    sc.chan_counter(9, 'LOST', 'eq', 1)
+    sc.chan_counter(2, 'FILL_PEER', 'eq', 2)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.knob('max_cycles', int(t) + 20000)
+    sc.knob('end_cycle', int(t))
+
+
+# RETRY RANGES READ WHEN THE FRAME IS BUILT
+def t_retry_range(sc):
+    # The first case comes from long seed 4: a retry held back by the request
+    # pacing alone. It runs as it was, and the cases below follow it.
+    random_test.t_retry_range(sc)
+    t = sc.knobs['end_cycle']
+    ids = (20, 21, 22, 23, 24, 25, 26, 27)
+    chans, keys = make_channels(sc, ids)
+    timers = {'PEER_WAIT': 300, 'RETRY_INTERVAL': 1500, 'RETRY_LIMIT': 3, 'REQ_PACING': 800}
+    sc.configure([3] + list(ids), keys, timers, cycle=t)
+    # The model takes one value of each timer for the run: the shortest
+    # REQ_PACING for its pacing check, and the first case's loss bound for
+    # its early-loss check.
+    sc.knob('req_pacing', 800)
+    sc.knob('loss_bound_low', 300 + 300 * 7)
+    sc.knob('server_delay', 100)
+    t += 2000
+
+    def lose(chan, count):
+        return [chan.packet(feed.random_msgs(sc.rng, 40)) for _ in range(count)]
+
+    def above(chan, at):
+        both_lines(sc, chan.packet(feed.random_msgs(sc.rng, 40)), at, lag=10)
+
+    # The target channel's gap of six sequences asks first, and its retry is
+    # due 1500 cycles later. Three other channels' gaps fall due 50 cycles
+    # before that retry. The first of them leaves at once, so with REQ_PACING
+    # 800 the retry waits behind it and maybe the other two. Meanwhile
+    # replies fill part of the target's range: its lower half (injected as the
+    # server would send it) in case 0, so the retry asks for the upper half
+    # only, and all of it (the server's late answer) in case 1, so the retry
+    # sends no frame. The model fails any request for a sequence that had
+    # left the output, and REQ_SENT must equal the frames seen.
+    for case, (target, others) in enumerate(((20, (21, 22, 23)), (24, (25, 26, 27)))):
+        c = chans[target]
+        for ch in (target,) + others:
+            above(chans[ch], t)
+            t += 30
+        gap = lose(c, 6)
+        above(c, t)
+        opened = t
+        for k, ch in enumerate(others):
+            lose(chans[ch], 2)
+            above(chans[ch], opened + 1450 + 10 * k)
+            sc.server_mode(ch, FULL)
+        sc.at(int(opened) + 1000, 'REQSEEN', target, gap[0].seq, 6)
+        if case == 0:
+            sc.server_mode(target, SILENT)
+            for j in range(3):
+                sc.at(int(opened) + 2000 + 20 * j, 'INJECT', target, gap[j].seq)
+            sc.at(int(opened) + 4400, 'REQSEEN', target, gap[3].seq, 3)
+            for j in range(3, 6):
+                sc.emit('b', gap[j], int(opened) + 4400 + 20 * j)
+        else:
+            sc.server_mode(target, LATE, 1600)
+        for k in range(8):
+            for ch in (target,) + others:
+                above(chans[ch], opened + 2600 + 300 * k + 40 * (ch % 4))
+        t = opened + 7000
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
+# PADDING OF TRUNCATED FRAMES
+PAD_FAST = 42       # Gb/s on the wire, so the next frame is queued during padding
+
+
+def pad_cuts(text, tail):
+    """Byte counts kept after the clear header: the first and last 17 of the
+    text and tag, which meet every beat alignment, and every 23rd between."""
+    total = text + tail
+    return [k for k in range(total) if k < 17 or k >= total - 17 or k % 23 == 0]
+
+
+def t_pad_sweep(sc):
+    chans, keys = make_channels(sc, [14, 15, 16])
+    sc.configure(list(chans), keys, {'PEER_WAIT': 3000})
+    sc.go()
+    for line in 'ab':
+        sc.knob('mac_rate_' + line, feed.rate_eighths(PAD_FAST))
+    tag = 0 if sc.clear else feed.TAG
+    t = 100.0
+
+    # Channel 16 only sends its packets here. Their replies are injected on
+    # the reply port later, so they are dropped as stale and take line B's
+    # path between its frames.
+    old = []
+    for text in (30, 60, 120, 250, 500, 40, 90, 180) * 2:
+        pkt = chans[16].packet(feed.random_msgs(sc.rng, text))
+        both_lines(sc, pkt, t, lag=10)
+        old.append(pkt)
+        t += 120
+    old, broken = old[:8], old[8:]
+    t += 200
+
+    # Each copy is cut on one line after k bytes past its clear header, and
+    # the channel's next packet follows at once on the same line. The other
+    # line carries both packets 60 cycles later. After every third cut comes
+    # a complete copy of the same text length with a MAC error. Cases
+    # alternate the lines and put a VLAN tag on every other pair, and each
+    # case on line B gets a reply on the reply port at an offset that moves
+    # across the frame.
+    counts = {'a': {'TRUNCATED': 0, 'MAC_ERROR': 0}, 'b': {'TRUNCATED': 0, 'MAC_ERROR': 0}}
+    texts = (0, 3, 15, 16, 17, 33, 64, 200, 1440)
+    cases = []
+    for text in texts:
+        for j, k in enumerate(pad_cuts(text, tag)):
+            cases.append((text, k))
+            if j % 3 == 2:
+                cases.append((text, None))
+    replies = 0
+    for n, (text, k) in enumerate(cases):
+        line = 'ab'[n % 2]
+        other = 'ba'[n % 2]
+        ch = 14 if line == 'a' else 15
+        vlan = 0x0123 if (n // 2) % 2 else None
+        c = chans[ch]
+        pkt = c.packet(feed.random_msgs(sc.rng, text))
+        after = c.packet(feed.random_msgs(sc.rng, 30))
+        if k is None:
+            sc.emit(line, pkt, t, 'macerr', vlan=vlan)
+            counts[line]['MAC_ERROR'] += 1
+        else:
+            fr = sc.emit(line, pkt, t, vlan=vlan)
+            cut = 58 + (4 if vlan else 0) + k
+            fr.pad_budget = feed.missing_blocks(text, vlan is not None, cut, tag)
+            fr.data = fr.data[:cut]
+            fr.cls, fr.lerr = feed.AUTH_FAIL, LERR['TRUNCATED']
+            counts[line]['TRUNCATED'] += 1
+        sc.emit(line, after, t + 1, vlan=vlan)
+        span = line_cycles(frame_len(text, True), PAD_FAST)
+        if line == 'b':
+            offset = int(span * ((n // 2) % 5) / 4) - 12
+            sc.at(int(t) + offset, 'INJECT', 16, old[replies % len(old)].seq)
+            replies += 1
+        sc.emit(other, pkt, t + 60)
+        sc.emit(other, after, t + 61)
+        t += 2 * span + 70
+
+    # Replies cut on the reply port itself, and complete ones with a MAC error
+    for j, pkt in enumerate(broken):
+        fr = sc.replies[(16, pkt.seq)]
+        text = len(pkt.payload) - 16 - tag
+        if j % 2 == 0:
+            cut = 58 + (7 * j + 3) % (text + tag)
+            fr.pad_budget = feed.missing_blocks(text, False, cut, tag)
+            fr.data = fr.data[:cut]
+            fr.cls, fr.lerr = feed.AUTH_FAIL, LERR['TRUNCATED']
+        else:
+            fr.tuser = 1
+            fr.cls, fr.lerr = feed.AUTH_FAIL, LERR['MAC_ERROR']
+    for pkt in broken:
+        sc.at(int(t), 'INJECT', 16, pkt.seq)
+        t += 150
+
+    # Cut copies that reach the port while the verdict buffer runs out of
+    # space. The output is stalled, and six packets of 600 bytes and one of a
+    # length that grows by 8 bytes every round fill the buffer ahead of a copy
+    # of a 1000-byte text cut after 200 bytes, so the buffer fills at a point
+    # that moves beat by beat across the cut copy on each line. The padding
+    # bound counts from a point that the ports do not show while the stall
+    # reaches the line, so these copies carry no bound and are checked by the
+    # model and the counters only.
+    t += 500
+    for r in range(50):
+        line, other = ('a', 'b') if r % 2 == 0 else ('b', 'a')
+        c = chans[14 if line == 'a' else 15]
+        sc.at(int(t), 'STALL', 600)
+        at = t + 20
+        for text in (600,) * 6 + (200 + 8 * r,):
+            pkt = c.packet(feed.random_msgs(sc.rng, text))
+            sc.emit(line, pkt, int(at))
+            sc.emit(other, pkt, int(at) + 800)
+            at += line_cycles(frame_len(text), PAD_FAST) + 1
+        pkt = c.packet(feed.random_msgs(sc.rng, 1000))
+        fr = sc.emit(line, pkt, int(at))
+        cut = 58 + 200
+        fr.data = fr.data[:cut]
+        fr.cls, fr.lerr = feed.AUTH_FAIL, LERR['TRUNCATED']
+        counts[line]['TRUNCATED'] += 1
+        sc.emit(other, pkt, int(at) + 800)
+        t += 2400
+
+    for line in 'ab':
+        for name, value in counts[line].items():
+            sc.line_counter(line, name, 'eq', value)
+    for ch in chans:
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.line_counter('r', 'TRUNCATED', 'eq', 4)
+    sc.line_counter('r', 'MAC_ERROR', 'eq', 4)
+    sc.knob('end_cycle', int(t) + 500)
+
+
 TESTS = {
+    'low_water_drain': t_low_water_drain,
+    'retry_range': t_retry_range,
+    'loss_order': t_loss_order,
+    'pad_sweep': t_pad_sweep,
     'flush_full': t_flush_full,
     'reset_full': t_reset_full,
     'latency_mixed': t_latency_mixed,

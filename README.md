@@ -126,8 +126,8 @@ encrypted build only:
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
 
-The clear build runs every top-level scenario that needs no key or tag (44 of the
-50) and the random test on the same seeds as the encrypted build.
+The clear build runs every top-level scenario that needs no key or tag (48 of the
+54) and the random test on the same seeds as the encrypted build.
 
 ## Measured results
 
@@ -305,8 +305,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 53 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; two known failures | `make test` |
-| top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; two known failures | `make test` |
+| top-level tests, encrypted build | 57 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; three known failures | `make test` |
+| top-level tests, clear build | its own test, 51 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; three known failures | `make test` |
 | long mode of the random test, seeds 1 to 20 on both builds, on the design before the release streams | 6 of 40 runs pass, see Long random runs | `make random-long SEEDS="..."` |
 | long mode on seed 1, encrypted build | 22,263 packets delivered, PASS | `make top-random_long.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
@@ -477,10 +477,12 @@ of the long random runs, below, are not traced yet.
   same cycles (41 and 47 on the clear build), net of the messages the limits do
   not count. A change of the sequencing core that parks such verdicts, gives
   waiting verdicts turns between follow-up steps and orders line verdicts by
-  their verification cycle passes every top-level test, both of these
+  their verification cycle passed every top-level test, both of these
   included, but its unit test did not build for the coverage run and the
   sequencing core's proofs did not elaborate with it, so it is not in this
-  design.
+  design. Case (f) of `release_overlap`, added since, waits in the drain and
+  not in the sequencing core (below), and a run of the test on a tree with
+  such a change still missed the peer-fill target there by 21 cycles.
 - The gap table's declaration hold is tied low in `bfh_core`, because the
   sequencing core does not drive it yet. The hold of the specification's Gaps
   therefore never occurs in this design, and no top-level test exercises it.
@@ -508,8 +510,17 @@ of the long random runs, below, are not traced yet.
   waits for the first packets of the records of other channels that entered the
   lead lane before it, and those wait at the output for their own channels'
   earlier records. A record that starts in the short or long lane waits at the
-  output for those lanes' turn, which falls due after two line messages. No
-  test measures these cases.
+  output for those lanes' turn, which falls due after two line messages. Case
+  (f) of `release_overlap` measures the first of these: a heartbeat fill whose
+  packet queues for the lead lane behind two first packets of six messages each
+  is released 21 cycles late net of the messages that the limit does not count
+  (22 on the clear build), against 8.
+- An exhaustion request of the reorder buffer that is raised while every cell
+  in use waits in the drain is taken only when a gap next opens, however many
+  cells are free by then. `low_water_drain` and `low_water_drain_clear` raise
+  `LOW_WATER` over such a drain and lower it again, and the next gap, which
+  line B fills 200 cycles later, is declared lost about 20 cycles after it
+  opened. Long encrypted seeds 8 and 14 showed the same early declarations.
 - The long mode of the random test ran on 20 seeds of each build only on the
   design before the release streams, the lead lane and the parser's credit wait
   (section Long random runs), where 6 of 40 runs passed. Most failures were
@@ -528,8 +539,10 @@ of the long random runs, below, are not traced yet.
     on the beat before it, so the bound is exceeded while the verdict buffer
     withholds those credits (seen in a trial of the parser's unit test with
     every credit withheld, which is not part of the test). The specification
-    does not exempt that backpressure, and no top-level test has shown it on
-    this design.
+    now holds the bound only while output backpressure does not reach the
+    line. `pad_sweep` meets the bound outside its rounds with a stalled
+    output, and in those rounds `tready` stays low until the stall ends.
+    Whether seed 18 was such a case is not known.
   - Not yet traced, and possibly faults of the model: gaps declared lost
     although a good copy came 56 to 578 cycles after they could open (seeds 8
     and 14), a loss marker 65 free output cycles after its report was due
