@@ -2,9 +2,11 @@
 
 # Simulation: $(call sim_run,FILELIST,TOP,SEED,OUTDIR,DUT_MODULE)
 # Every register of DUT_MODULE starts from a random value drawn from SEED.
+# PLUSARGS is added to every run, for example PLUSARGS=+copies.
 SIM ?= poppy
+PLUSARGS ?=
 sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) \
-	--two-state=random:$(3) --two-state-module $(5) +outdir=$(4)
+	--two-state=random:$(3) --two-state-module $(5) +outdir=$(4) $(PLUSARGS)
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
 elab_run = gatesyn lint --top $(2) --rules chip --no-latches -f $(1)
