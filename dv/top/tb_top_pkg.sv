@@ -297,7 +297,10 @@ package tb_top_pkg;
     int press_copies;
     int press_restored;
     int press_losses;
+    int occ_poll_max;                  // the bound's peak since the last poll
+    int drops_below;                   // polls in which REORDER_FULL grew below the full mark
     int delivered_earlier;             // packets delivered in earlier lives of the block
+    int copy_log;                      // file of every copy taken, with +copies
 
     function new();
       errors = 0;
@@ -316,6 +319,12 @@ package tb_top_pkg;
       late_fills = 0;
       keys = new();
       clear_state();
+      copy_log = 0;
+      if ($test$plusargs("copies")) begin
+        string dir;
+        if (!$value$plusargs("outdir=%s", dir)) dir = ".";
+        copy_log = $fopen({dir, "/copies.txt"}, "w");
+      end
     endfunction
 
     function void clear_state();
@@ -431,6 +440,10 @@ package tb_top_pkg;
       bit is_live = f.live && live;
       f.live = is_live;
       keys.classify(f, f.t_last);
+      if (copy_log != 0)
+        $fdisplay(copy_log, "C %0d %0d %0d %0h %0d %0d %0d %0d %0d %0d %0d %0d", f.id, f.line, f.ch,
+                  f.seq, f.cls, f.lerr, f.nbytes, f.t_first, f.t_hdr, f.t_last, is_live,
+                  f.pad_budget);
       if (f.ch < 32) begin
         inf = get(f.ch, f.seq);
         inf.copies.push_back(f);
@@ -559,6 +572,7 @@ package tb_top_pkg;
       occ_cells[key] = cells_of(inf);
       occ_now += occ_cells[key];
       if (occ_now > occ_peak) occ_peak = occ_now;
+      if (occ_now > occ_poll_max) occ_poll_max = occ_now;
       press_update();
     endfunction
 
@@ -586,6 +600,7 @@ package tb_top_pkg;
       longint full_mark = ReorderCells - MaxPacketCells - PressSlack;
       if (k("pressure") == 0) return;
       if (occ_now >= low_mark) begin
+        if (!low_open && copy_log != 0) $fdisplay(copy_log, "P %0d low %0d", now, occ_now);
         if (!low_open) begin
           early_lo.push_back(now);
           early_hi.push_back(Never);
@@ -594,15 +609,18 @@ package tb_top_pkg;
         low_open = 1;
         low_seen = now;
       end else if (low_open && now > low_seen + PressHold) begin
+        if (copy_log != 0) $fdisplay(copy_log, "P %0d low_end %0d", now, occ_now);
         low_open = 0;
         foreach (early_hi[i]) if (early_hi[i] == Never) early_hi[i] = now;
       end
       if (occ_now >= full_mark) begin
+        if (!full_open && copy_log != 0) $fdisplay(copy_log, "P %0d full %0d", now, occ_now);
         if (!full_open) full_spans++;
         full_open = 1;
         full_seen = now;
         full_until = now + PressHold;
       end else if (full_open && now > full_seen + PressHold) begin
+        if (copy_log != 0) $fdisplay(copy_log, "P %0d full_end %0d", now, occ_now);
         full_open = 0;
       end
     endfunction
@@ -621,7 +639,11 @@ package tb_top_pkg;
       if (drops > drops_seen) begin
         drop_lo.push_back(from);
         drop_hi.push_back(t_end);
+        if (occ_poll_max < ReorderCells - MaxPacketCells) drops_below++;
       end
+      occ_poll_max = occ_now;
+      if (copy_log != 0)
+        $fdisplay(copy_log, "G %0d %0d %0d %0d %0d", t_start, t_end, evictions, drops, occ_now);
       evictions_seen = evictions;
       drops_seen = drops;
       poll_from = t_start;
@@ -1409,6 +1431,7 @@ package tb_top_pkg;
                         t - last_request, k("req_pacing")));
       any_request = 1;
       last_request = t;
+      if (copy_log != 0) $fdisplay(copy_log, "Q %0d %0h %0d %0d", ch, first, count, t);
       requests++;
       for (int i = 0; i < count && i < 100000; i++) begin
         inf = find(ch, first + i);
@@ -1490,6 +1513,19 @@ package tb_top_pkg;
       longint bound_low;
 
       judge_losses("at the end of the test");
+      if (copy_log != 0) begin
+        foreach (info[key])
+          if (info[key].exp != null)
+            $fdisplay(copy_log, "S %0d %0h %0d %0d %0d %0d %0d", key[71:64], key[63:0],
+                      info[key].exp.nmsg, info[key].delivered, info[key].lost,
+                      info[key].invisible, info[key].out_time);
+        for (int c = 0; c < 32; c++)
+          foreach (recs[c][i])
+            $fdisplay(copy_log, "R %0d %0d %0h %0h %0d %0d %0d", c, recs[c][i].kind,
+                      recs[c][i].seq, recs[c][i].last, recs[c][i].line, recs[c][i].out_time,
+                      recs[c][i].ready);
+        $fclose(copy_log);
+      end
 
       // every good copy of the current session delivered or declared lost
       foreach (info[key]) begin
@@ -1587,6 +1623,9 @@ package tb_top_pkg;
         $display("NOTE pressure: reorder bound peak %0d cells, %0d spans at LOW_WATER, %0d spans near full, %0d spans with evictions, %0d lost sequences in them left out of the early loss check, %0d copies taken as either, %0d of them good after the REORDER_FULL polls",
                  occ_peak, low_spans, full_spans, evict_spans, press_losses, press_copies,
                  press_restored);
+      if (k("pressure") != 0)
+        $display("NOTE pressure: %0d polls saw REORDER_FULL grow while the bound stayed below %0d cells",
+                 drops_below, ReorderCells - MaxPacketCells);
       $display("NOTE run delivered %0d packets over every life of the block", delivered_earlier +
                delivered);
       if (delivered_earlier + delivered < k("min_delivered"))
