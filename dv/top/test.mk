@@ -37,8 +37,9 @@ TOP_KNOWN_FAIL += auth_edges_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7
-# One seed of the long mode of the random test
-TOP_RERUNS += random_long.1
+# One seed of the long mode of the random test on each build, run by the long
+# runs' own targets
+TOP_LONG := random_long.1 random_long_clear.1
 
 # Stimulus kept from a long run after shrinking (dv/tests/cases/NAME), run as it
 # is on the seed of its run. NAME_clear runs on the clear build.
@@ -46,12 +47,14 @@ TOP_CASES := winner_stall_clear
 .PHONY: $(TOP_CASES:%=top-%)
 case_seed_winner_stall_clear := 4
 
+# The long runs are left off .PHONY, which would keep make from their pattern rules.
 .PHONY: top top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) \
 	$(TOP_CLEAR_TESTS:%=top-%)
 
 top: top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) $(TOP_CLEAR_TESTS:%=top-%) \
-	$(TOP_CASES:%=top-%)
-	@fail=0; for t in model_check $(TOP_TESTS) $(TOP_RERUNS) $(TOP_CLEAR_TESTS) $(TOP_CASES); do \
+	$(TOP_CASES:%=top-%) $(TOP_LONG:%=top-%)
+	@fail=0; for t in model_check $(TOP_TESTS) $(TOP_RERUNS) $(TOP_CLEAR_TESTS) $(TOP_CASES) \
+	    $(TOP_LONG); do \
 	  if [ "$$(cat $(TOP_DIR)/$$t/rc 2>/dev/null)" = 0 ] && \
 	     grep -q "^PASS $$t$$" $(TOP_DIR)/$$t/sim.log; then \
 	    echo "PASS top $$t"; \
@@ -63,7 +66,7 @@ top: top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) $(TOP_CLEAR_TEST
 	  fi; \
 	done; \
 	grep -h "^MEASURE" $(TOP_TESTS:%=$(TOP_DIR)/%/sim.log) $(TOP_RERUNS:%=$(TOP_DIR)/%/sim.log) \
-	  $(TOP_CLEAR_TESTS:%=$(TOP_DIR)/%/sim.log) 2>/dev/null; \
+	  $(TOP_CLEAR_TESTS:%=$(TOP_DIR)/%/sim.log) $(TOP_LONG:%=$(TOP_DIR)/%/sim.log) 2>/dev/null; \
 	exit $$fail
 
 top-model_check:
@@ -125,8 +128,8 @@ $(TOP_CASES:%=top-%): top-%:
 # LONG RANDOM RUNS
 # The long mode of the random test, outside CI: make random-long SEEDS="21 22"
 # runs each seed on both builds (LONG_BUILDS="enc clear"), one simulation per
-# seed and build, and fails when any run fails. Each run's folder keeps its
-# wall time in seconds.
+# seed and build, prints the table of the runs and fails when any run fails.
+# Each run's folder keeps its wall time in seconds.
 LONG_BUILDS ?= enc clear
 LONG_RUNS = $(foreach seed,$(SEEDS),$(if $(filter enc,$(LONG_BUILDS)),random_long.$(seed)) \
 	$(if $(filter clear,$(LONG_BUILDS)),random_long_clear.$(seed)))
@@ -151,20 +154,23 @@ top-random_long_clear.%:
 	$(call sim_run,dv/top/files_clear.f,tb_top,$*,$$dir,bfh_top_clear) > $$dir/sim.log 2>&1; \
 	echo $$? > $$dir/rc; echo $$(( $$(date +%s) - start )) > $$dir/seconds
 
-.PHONY: random-long
+.PHONY: random-long random-long-all
 random-long:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(LONG_RUNS:%=top-%)
+	@$(PYTHON) dv/gen/long_table.py --dir $(TOP_DIR) --seeds "$(SEEDS)" --builds "$(LONG_BUILDS)" \
+	  | tee $(TOP_DIR)/random_long_table.md
 	@fail=0; for t in $(LONG_RUNS); do \
-	  delivered=$$(sed -n 's/^NOTE run delivered \([0-9]*\) .*/\1/p' $(TOP_DIR)/$$t/sim.log 2>/dev/null); \
-	  took=$$(cat $(TOP_DIR)/$$t/seconds 2>/dev/null); \
-	  if [ "$$(cat $(TOP_DIR)/$$t/rc 2>/dev/null)" = 0 ] && \
-	     grep -q "^PASS $$t$$" $(TOP_DIR)/$$t/sim.log; then \
-	    echo "PASS top $$t, $$delivered packets delivered, $$took s"; \
-	  else \
-	    echo "FAIL top $$t, $$delivered packets delivered, $$took s"; \
-	    grep -m 8 -E "ERROR|Error|error" $(TOP_DIR)/$$t/*.log; fail=1; \
+	  if [ "$$(cat $(TOP_DIR)/$$t/rc 2>/dev/null)" != 0 ] || \
+	     ! grep -q "^PASS $$t$$" $(TOP_DIR)/$$t/sim.log; then \
+	    echo "FAIL top $$t"; grep -m 8 -E "ERROR|Error|error" $(TOP_DIR)/$$t/*.log; fail=1; \
 	  fi; \
 	done; exit $$fail
+
+# The 40 runs of the README's table: make -j4 random-long-all
+LONG_ALL_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+random-long-all:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) random-long \
+	  SEEDS="$(LONG_ALL_SEEDS)" LONG_BUILDS="enc clear"
 
 # Coverage of the long mode alone, outside CI: make random-long-coverage SEEDS="1 2"
 # builds both testbenches as the coverage run does, runs the long mode on each
