@@ -9,7 +9,7 @@ FAILURES = (
     ('reads more often than once in 5 cycles', 'key read spacing'),
     ('AUTH_FAIL = ', 'AUTH_FAIL low'),
     ('was delivered before', 'stale retry range'),
-    ('WIN_A+WIN_B+WIN_R', 'wins above deliveries'),
+    (r'WIN_A\+WIN_B\+WIN_R', 'wins differ from deliveries'),
     ('declared lost, yet line', 'lost with a good copy'),
     ('free output cycles after its report was due', 'loss marker late'),
     ('neither delivered nor lost', 'good copy neither delivered nor lost'),
