@@ -842,6 +842,27 @@ def t_random_long(sc, packets=LONG_PACKETS):
     if not clear:
         sc.line_counter('r', 'KEY_MISS', 'ge', 1)
     sc.line_counter('r', 'LATE_REPLY', 'ge', 1)
+
+    # LOW_WATER PROBE
+    # Once every gap has ended and the buffer has drained, LOW_WATER is raised to
+    # 1800 and one gap is opened with a single packet above it, which takes a few
+    # cells. At least 2025 cells are then not promised, so no gap may give way,
+    # and line B fills the gap 500 cycles after it opened. A reorder count that
+    # has lost cells during the run declares the gap lost at once instead.
+    probe_at = end + 2000
+    sc.write(probe_at, 'LOW_WATER', 1800)
+    c = chans[beat_ch]
+    probe = [c.packet(message_mix(rng, text_size(rng))) for _ in range(4)]
+    t = probe_at + 500
+    for i, pkt in enumerate(probe):
+        at = {0: t, 2: t + 300, 3: t + 1100}.get(i)
+        if at is not None:
+            sc.emit('a', pkt, at)
+            sc.emit('b', pkt, at)
+    sc.emit('b', probe[1], t + 800)
+    sc.write(probe_at + 4000, 'LOW_WATER', low_water)
+    end = probe_at + 4000
+
     sc.knob('drain_idle', 4000)
     sc.knob('max_cycles', end + 2 * bound + 60000)
     sc.knob('end_cycle', end)

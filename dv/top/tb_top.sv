@@ -645,6 +645,7 @@ module tb_top;
         void'($sscanf(text, "%s %h %h", cmd, a, d));
         write_reg(a[15:0], d);
         if (a[15:0] == 16'h0060) model.keys.set_grace(d);
+        if (a[15:0] == 16'h0068) model.knob["low_water"] = d[11:0];
       end
       "WS": begin
         void'($sscanf(text, "%s %h %h %h", cmd, a, d, strb));
