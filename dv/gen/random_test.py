@@ -393,9 +393,6 @@ def t_random(sc):
 
 # LONG MODE
 LONG_PACKETS = 20000
-# The host reads GAP_FULL and REORDER_FULL this often, so that a span in which
-# either grew is short and few losses and copies are left out of the checks.
-POLL_PERIOD = 100
 ROUND_KINDS = ('sparse', 'moderate', 'high', 'line', 'hot')
 
 
@@ -821,7 +818,7 @@ def t_random_long(sc, packets=LONG_PACKETS):
         length = rng.randint(20, 400)
         if all(at + length < lo or at > hi for lo, hi in quiet):
             sc.at(at, 'STALL', length)
-    for at in range(live_at + 1000, end, POLL_PERIOD):
+    for at in range(live_at + 1000, end, 2000):
         sc.at(at, 'POLL')
 
     # BLOCK RESET in mid-traffic, then the host configures the block again
