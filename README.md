@@ -79,7 +79,8 @@ equivalence checks and `make gates` the gate-level runs, all outside CI.
 | `mutants` | every row of `dv/mutants/table.csv` on its own copy of the tree |
 | `unit-NAME`, `top-NAME` | one test |
 | `random-seeds SEEDS="..."` | the random top-level test on further seeds |
-| `random-long SEEDS="..."` | the long mode of the random test on further seeds, both builds |
+| `random-long SEEDS="..."` | the long mode of the random test on further seeds, both builds, with the table of the runs |
+| `random-long-all` | the long mode on seeds 1 to 20, both builds, the runs of section Long random runs |
 | `random-long-coverage SEEDS="..."` | the long mode in the coverage build, with its line, branch and cover point figures alone |
 | `model` | the protocol models |
 | `synth`, `synth-NAME` | synthesis of the full top and of each unit |
@@ -291,10 +292,10 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 53 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; two known failures | `make test` |
-| top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; two known failures | `make test` |
-| long mode of the random test, seeds 1 to 20 on both builds, on the design before the release streams | 6 of 40 runs pass, see Long random runs | `make random-long SEEDS="..."` |
-| long mode on seed 1, encrypted build | 22,263 packets delivered, PASS | `make top-random_long.1` |
+| top-level tests, encrypted build | 53 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; two known failures | `make test` |
+| top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run; two known failures | `make test` |
+| long mode of the random test, seeds 1 to 20 on both builds | 25 of 40 runs pass, and every failure is traced (Long random runs) | `make random-long-all` |
+| long mode on seed 1, both builds | 22,335 and 22,377 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
 | line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.7 % (4233 of 4246 lines) | `make coverage` |
 | branch coverage of rtl/ under Verilator, both builds | 98.9 % (1341 of 1356 branches) | `make coverage` |
@@ -316,69 +317,108 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 The random top-level test turns on every line, server, host, key and reset
 impairment at once, with its parameters drawn from the seed. `make test` runs
-seeds 1, 2, 3 and 7, and the long mode on seed 1.
+seeds 1, 2, 3 and 7, and the long mode on seed 1 of each build.
 
 ### Long random runs
 
 The long mode (`random_long`) publishes about 23,000 packets per seed in rounds
 of drawn load, from sparse traffic to both lines at 25 Gb/s with replies near
 5 Gb/s, with repeated key rotations, session resets, flushes, output stalls and
-host backpressure spells on top of the short mode's impairments. A run passes
-only when the reference model finds no fault and at least 20,000 packets were
-delivered. The table lists the runs of `make random-long` on the design before the
-verdict buffers' release streams were merged, with the model as it was before
-its last allowance (one jump after a flush), and the wall time of generation
-and simulation on a shared machine. They have not been repeated on the
-current design.
+host backpressure spells on top of the short mode's impairments. It ends with a
+probe of the reorder's cell count at `LOW_WATER` 1800 (test plan, Long mode). A
+run passes only when the reference model finds no fault, no assertion fires and
+at least 20,000 packets were delivered.
 
-| seed | build | packets delivered | run time (s) | result |
-|---|---|---|---|---|
-| 1 | encrypted | 22,376 | 424 | PASS |
-| 1 | clear | 22,410 | 306 | PASS |
-| 2 | encrypted | 21,391 | 367 | FAIL: sequence skipped without a loss marker, winner inversion |
-| 2 | clear | 20,813 | 297 | FAIL: AUTH_FAIL one low |
-| 3 | encrypted | 21,753 | 297 | FAIL: winner inversion |
-| 3 | clear | 21,869 | 260 | FAIL: winner inversion |
-| 4 | encrypted | 22,001 | 232 | FAIL: stale retry range, winner inversion |
-| 4 | clear | 22,159 | 194 | FAIL: winner inversion, wins above deliveries, AUTH_FAIL one low |
-| 5 | encrypted | 21,287 | 207 | FAIL: winner inversion |
-| 5 | clear | 21,224 | 210 | FAIL: winner inversion |
-| 6 | encrypted | 22,027 | 242 | FAIL: winner inversion |
-| 6 | clear | 22,042 | 220 | FAIL: winner inversion |
-| 7 | encrypted | 21,963 | 259 | PASS |
-| 7 | clear | 21,931 | 225 | PASS |
-| 8 | encrypted | 21,978 | 304 | FAIL: winner inversion, lost with a good copy |
-| 8 | clear | 22,040 | 259 | FAIL: winner inversion, AUTH_FAIL one low |
-| 9 | encrypted | 22,334 | 263 | FAIL: winner inversion |
-| 9 | clear | 22,213 | 238 | FAIL: winner inversion, AUTH_FAIL one low |
-| 10 | encrypted | 21,605 | 199 | FAIL: sequence skipped without a loss marker |
-| 10 | clear | 21,633 | 189 | FAIL: sequence skipped without a loss marker, AUTH_FAIL one low |
-| 11 | encrypted | 22,091 | 153 | FAIL: winner inversion |
-| 11 | clear | 22,048 | 92 | FAIL: winner inversion |
-| 12 | encrypted | 22,098 | 109 | FAIL: stale retry range, winner inversion |
-| 12 | clear | 22,317 | 93 | FAIL: stale retry range, winner inversion, AUTH_FAIL one low |
-| 13 | encrypted | 21,921 | 87 | PASS |
-| 13 | clear | 22,001 | 80 | FAIL: winner inversion |
-| 14 | encrypted | 21,699 | 84 | FAIL: lost with a good copy |
-| 14 | clear | 21,756 | 77 | FAIL: loss marker late, lost with a good copy |
-| 15 | encrypted | 21,401 | 79 | FAIL: stale retry range |
-| 15 | clear | 21,391 | 77 | FAIL: stale retry range, winner inversion, AUTH_FAIL one low |
-| 16 | encrypted | 21,281 | 94 | PASS |
-| 16 | clear | 21,375 | 79 | FAIL: winner inversion, AUTH_FAIL one low |
-| 17 | encrypted | 21,727 | 95 | FAIL: loss marker late |
-| 17 | clear | 21,741 | 81 | FAIL: winner inversion |
-| 18 | encrypted | 21,999 | 93 | FAIL: winner inversion |
-| 18 | clear | 22,126 | 98 | FAIL: padding holds tready too long, winner inversion, AUTH_FAIL one low |
-| 19 | encrypted | 21,513 | 146 | FAIL: sequence skipped without a loss marker, winner inversion, good copy neither delivered nor lost |
-| 19 | clear | 21,749 | 148 | FAIL: winner inversion |
-| 20 | encrypted | 21,995 | 209 | FAIL: winner inversion |
-| 20 | clear | 21,697 | 208 | FAIL: winner inversion |
+The table lists `make -j4 random-long-all` on the design of commit 6bf73be, with
+the testbench committed with this table. The run time is the wall time of
+generation and simulation on a shared and heavily loaded machine.
 
-Six of the 40 runs passed. The results name the failures of section Known
-issues. "Sequence skipped without a loss marker" was a fault of the model on
-the flush channel, which it has allowed since: encrypted seed 10 passes with
-the current model. The run time of seed 1 on the encrypted build comes from an
-earlier run of the same stimulus, and run times vary with the machine's load.
+| seed | build | packets delivered | run time (s) | result | traced cause |
+|---|---|---|---|---|---|
+| 1 | encrypted | 22,335 | 215 | PASS |  |
+| 1 | clear | 22,377 | 207 | PASS |  |
+| 2 | encrypted | 21,392 | 204 | FAIL: key read spacing | parser: line B copy cut at its clear header, next frame at once |
+| 2 | clear | 20,634 | 195 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 3 | encrypted | 21,755 | 272 | PASS |  |
+| 3 | clear | 21,865 | 247 | PASS |  |
+| 4 | encrypted | 21,985 | 282 | FAIL: stale retry range, key read spacing | gap manager: retry range taken before the fills it waited behind; parser: line B copy cut at its clear header, next frame at once |
+| 4 | clear | 22,145 | 274 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 5 | encrypted | 21,271 | 233 | PASS |  |
+| 5 | clear | 21,211 | 213 | PASS |  |
+| 6 | encrypted | 22,031 | 243 | PASS |  |
+| 6 | clear | 22,049 | 216 | PASS |  |
+| 7 | encrypted | 21,976 | 187 | PASS |  |
+| 7 | clear | 21,934 | 159 | PASS |  |
+| 8 | encrypted | 21,976 | 178 | FAIL: lost with a good copy | reorder: exhaustion with the buffer nearly empty |
+| 8 | clear | 22,040 | 161 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 9 | encrypted | 22,335 | 238 | PASS |  |
+| 9 | clear | 22,217 | 226 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 10 | encrypted | 21,614 | 287 | PASS |  |
+| 10 | clear | 21,610 | 286 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 11 | encrypted | 22,064 | 312 | PASS |  |
+| 11 | clear | 22,009 | 287 | PASS |  |
+| 12 | encrypted | 22,078 | 266 | FAIL: stale retry range | gap manager: retry range taken before the fills it waited behind |
+| 12 | clear | 22,309 | 240 | FAIL: stale retry range, AUTH_FAIL low | gap manager: retry range taken before the fills it waited behind; parser: MAC error on the beat that ends the clear header not counted |
+| 13 | encrypted | 21,912 | 195 | PASS |  |
+| 13 | clear | 21,981 | 161 | PASS |  |
+| 14 | encrypted | 21,686 | 218 | FAIL: lost with a good copy | reorder: exhaustion with the buffer nearly empty |
+| 14 | clear | 21,762 | 207 | PASS |  |
+| 15 | encrypted | 21,391 | 263 | PASS |  |
+| 15 | clear | 21,383 | 231 | FAIL: stale retry range, AUTH_FAIL low | gap manager: retry range taken before the fills it waited behind; parser: MAC error on the beat that ends the clear header not counted |
+| 16 | encrypted | 21,277 | 250 | PASS |  |
+| 16 | clear | 21,404 | 231 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 17 | encrypted | 21,723 | 284 | FAIL: key read spacing | parser: line B copy cut at its clear header, next frame at once |
+| 17 | clear | 21,722 | 238 | PASS |  |
+| 18 | encrypted | 22,008 | 263 | PASS |  |
+| 18 | clear | 22,117 | 254 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 19 | encrypted | 21,515 | 350 | PASS |  |
+| 19 | clear | 21,759 | 325 | PASS |  |
+| 20 | encrypted | 21,996 | 331 | PASS |  |
+| 20 | clear | 21,705 | 320 | PASS |  |
+
+25 of the 40 runs pass. Every failure was traced from the ports with the
+model's copy dump (`PLUSARGS=+copies`, test plan, Long mode):
+
+- Key reads of line B 4 cycles apart (encrypted seeds 2, 4 and 17). The key
+  store's assertion "line 1 reads more often than once in 5 cycles" fires each
+  time a line B copy is cut within 6 bytes after its clear header, so that the
+  header beat is its last beat, and the next line B frame follows at once while
+  a reply passes or waits at the merge. No test on this commit other than these
+  runs shows it.
+- `AUTH_FAIL` one low on the clear build (seeds 2, 4, 8, 9, 10, 12, 15, 16 and
+  18). A copy with a MAC error whose last beat completes the clear header (58 to
+  64 bytes, clear heartbeats included) is not counted. On every channel the
+  deficit equals the number of such copies. `auth_edges_clear` shows the same
+  fault.
+- Stale retry ranges (encrypted seeds 4 and 12, clear seeds 12 and 15). A retry
+  that waited behind paced requests of other channels asked again for sequences
+  that replies had filled and that had left, about 230 cycles before its frame
+  in encrypted seed 4. `retry_range`, whose retry waits for `REQ_PACING` alone,
+  passes.
+- Gaps declared lost while a good copy was on its way (encrypted seeds 8 and 14).
+  A gap of a silent key rotation channel is declared lost 21 (seed 8) and 18
+  (seed 14) cycles after it opens, with no request sent and no growth of
+  `GAP_FULL` or `REORDER_FULL`. The cells in use, bounded from the ports, were at
+  most 2 and 635, against the 898 and 930 that `LOW_WATER` 1150 and 1118 need
+  before exhaustion may declare a gap lost. With `LOW_WATER` 16 and the same
+  stimulus, 32 of the 33 and 28 of the 29 declarations made before `PEER_WAIT`
+  had passed go away and both runs pass that check, so these come from the
+  reorder's exhaustion request. The probe at the end of seed 8 passes, so the
+  reorder's count is not short for good.
+
+The failures of the runs on the design before the release streams that are not
+in this list (winner inversions, late loss markers, the padding of clear seed 18
+and the flush channel's copies of encrypted seed 19) did not recur. On its
+stimulus without the closing probe, clear seed 4 also counted one win more than
+deliveries on channel 4 in two runs, and not once the probe was appended, with
+the same outcome for every sequence of that channel. It is not traced (section
+Known issues).
+
+No stored case was made from these runs. The MAC-error count has
+`auth_edges_clear`, and directed tests of the key read spacing and of the retry
+range are not on this commit. The exhaustion and win faults appear only after
+hundreds of thousands of cycles of traffic, whose stimulus (about 20 MB a run up
+to the failure) is too large to keep.
 
 ## Mutants
 
@@ -432,8 +472,11 @@ The missed targets and the proofs not decided are listed below.
 
 ## Known issues
 
-None of the issues traced so far is a data corruption or a hang. Some failures
-of the long random runs, below, are not traced yet.
+None of the issues traced so far is a hang. Two faults that the long random runs
+show can lose or damage data: a gap declared lost by exhaustion while its good
+copy is on the way, and line B key reads closer than the key store's schedule
+allows, which can give a packet the wrong key response. One failure of those
+runs is not traced.
 
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
@@ -474,33 +517,37 @@ of the long random runs, below, are not traced yet.
   and `RETRY_LIMIT` near 0). No top-level test has shown it.
 - On the clear build a copy that fails for a MAC error is not counted in its
   channel's `AUTH_FAIL`. `auth_edges_clear` fails with 12 of 24 failing copies
-  counted, and the encrypted build passes `auth_edges`.
-- The long mode of the random test ran on 20 seeds of each build only on the
-  design before the release streams, the lead lane and the parser's credit wait
-  (section Long random runs), where 6 of 40 runs passed. Most failures were
-  winner inversions, which the parser's credit wait addresses: `random_long.1`,
-  `random_clear.3` and the stored case `winner_stall_clear` fail on the earlier
-  design and pass on this one. The other failures of those runs, not re-run on
-  this design:
-  - A retry that left well after its deadline, behind other requests, asked
-    again for sequences that replies had filled and that had left (seeds 4,
-    12 and 15). The specification does not say whether a waiting request's
-    range is taken at its deadline or when it leaves. `retry_range`, where the
-    retry waits for `REQ_PACING` alone, passes.
-  - On the clear build of seed 18, line B's `tready` stayed low 9 cycles after
-    a truncated frame, against the bound of 4 for its missing blocks.
-  - Not yet traced, and possibly faults of the model: gaps declared lost
-    although a good copy came 56 to 578 cycles after they could open (seeds 8
-    and 14), a loss marker 65 free output cycles after its report was due
-    against the model's own allowance of 64 (seeds 14 and 17), `WIN_A` +
-    `WIN_B` + `WIN_R` of one channel one above its deliveries (clear seed 4),
-    and good copies neither delivered nor lost on the flush channel of
-    encrypted seed 19.
+  counted, and the encrypted build passes `auth_edges`. In the long runs it fails
+  9 of the 20 clear seeds, always for copies whose last beat completes the clear
+  header.
+- The long mode of the random test fails 15 of its 40 runs on the committed
+  design (section Long random runs), each with a traced cause:
+  - The key store's read schedule breaks on line B when a copy cut within 6
+    bytes after its clear header is followed at once by another frame near a
+    reply (encrypted seeds 2, 4 and 17).
+  - A retry that waits behind paced requests of other channels asks again for
+    sequences that replies filled meanwhile (encrypted seeds 4 and 12, clear
+    seeds 12 and 15). The specification does not say whether a waiting
+    request's range is taken at its deadline or when its frame is built.
+  - The reorder's exhaustion request declares gaps of silent key rotation
+    channels lost within about 20 cycles of their opening while the buffer is
+    nearly empty (encrypted seeds 8 and 14).
+  - The clear build's MAC-error count above (9 clear seeds).
+- Clear seed 4 of the long mode, on its stimulus without the closing probe,
+  counted one win more than deliveries on channel 4 in two runs, and not once
+  the probe was appended, although every sequence of the channel had the same
+  outcome. It is not traced.
 - The model's allowance for a full reorder buffer in the long mode rests on a
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
   and losses in the spans it allows are checked more loosely (test plan, Long
-  mode).
+  mode). Its slack of 160 cells, the 200 cycles a span lasts, the 100 cycles of
+  counter lag and the poll period are the model's own figures, because the
+  specification says neither when a flushed channel's cells are free again nor
+  how soon a counter or a decision follows its event. With polls every 100
+  cycles, clear seed 2 reported ten winner inversions and four losses of
+  sequences with good copies outside every span in which `REORDER_FULL` grew,
+  which are not traced.
 - A low-priority event of the sequencing core waits at most A + 6E + 30 cycles
   (430 at the shipped size, 70 at the formal size), counting cycles with marker
   room. Assertions check it in every simulation. The proof that a ripe source is
@@ -529,7 +576,11 @@ of the long random runs, below, are not traced yet.
 - The reference model's late loss check assumes that a copy is classified within
   64 cycles of its last input beat and that fewer than 153 markers wait. It allows
   a due marker 64 free output cycles, a figure of its own, because the
-  specification gives none for the marker's beat.
+  specification gives none for the marker's beat. The 40 long runs needed at
+  most 10. A flat figure cannot be derived from the specification's drain rules,
+  which count records ahead rather than cycles: with `LOW_WATER` 16 on the
+  stimulus of encrypted seed 8, a marker left after 29 free cycles at the end of
+  a wait of 13,600 cycles behind a busy output.
 - The same-cycle meetings of a flush and a verdict, of lines A and B at the
   verdict, and of a grace expiry with a key read, a commit or a retire are not
   forced at the top level. `meet_flush` and `meet_timer` sweep the timing across
