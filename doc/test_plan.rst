@@ -938,22 +938,23 @@ rounds of 800 to 3000 packets, each of one kind:
 
 Each seed shuffles the first five kinds with three to seven more drawn from
 them, runs them in turn until enough packets are published, and ends with the
-tail. A probe follows the tail: ``LOW_WATER`` is raised to 1800 over the drained
+tail. Across the rounds the seed places two to four key rotations on each of two
+channels, each a commit into the slot that the last expiry freed, a publisher
+switch, a reply under the older epoch inside the window and one after it; two to
+four session resets of one channel, each followed by a reply of the old session;
+two to four flushes of one channel, each while packets are held above a gap in
+its peer wait; two to four heartbeats lost on both lines and filled by their
+replies; two to four late peer fills; three to six output stalls of 1500 to 3000
+cycles with a reply waiting; three to six spells in which the host takes only
+15 % to 60 % of the output beats; and every receive error twice. The model's key
+timeline classifies every copy of the rotating channels, as in the key tests.
+
+A probe follows the tail. ``LOW_WATER`` is raised to 1800 over the drained
 buffer, one gap of the heartbeat channel is opened with a single packet above
 it, and line B's copy fills the gap 500 cycles later. At most 23 cells are
 promised then, so no gap may give way, and the model's loss check fails the run
-when the gap is declared lost. A reorder count that loses cells during a run
-shows up here. Across the rounds the seed places two to four key rotations on each of two
-channels, each a commit into the slot that the last expiry freed, a publisher
-switch, a reply under the older epoch inside the window and one after it; two
-to four session resets of one channel, each followed by a reply of the old
-session; two to four flushes of one channel, each while packets are held above
-a gap in its peer wait; two to four heartbeats lost on both lines and filled by
-their replies; two to four late peer fills; three to six output stalls of 1500
-to 3000 cycles with a reply waiting; three to six spells in which the host takes
-only 15 % to 60 % of the output beats; and every receive error twice. The
-model's key timeline classifies every copy of the rotating channels, as in the
-key tests.
+when the gap is declared lost. A reorder count that has lost cells during the
+run shows up here.
 
 Gaps can end early in the long mode, so the model bounds the reorder buffer's
 use from the ports: the cells of every packet whose first good copy has arrived
