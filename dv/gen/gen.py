@@ -6,7 +6,7 @@ sys.dont_write_bytecode = True
 
 import feed  # noqa: E402
 from feed import AUTH_FAIL, LERR, MAYBE, REG, line_cycles  # noqa: E402
-from random_test import (t_auth_edges, t_random, t_random_long,  # noqa: E402
+from random_test import (t_auth_edges, t_low_water_race, t_random, t_random_long,  # noqa: E402
                          t_reorder_cells, t_retry_range)
 from scenario import Channel, Scenario  # noqa: E402
 
@@ -1023,6 +1023,7 @@ TESTS = {
     'retry_range': t_retry_range,
     'auth_edges': t_auth_edges,
     'reorder_cells': t_reorder_cells,
+    'low_water_race': t_low_water_race,
 }
 
 

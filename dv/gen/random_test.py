@@ -975,3 +975,56 @@ def t_reorder_cells(sc):
     sc.global_counter('REORDER_FULL', 'eq', 0)
     sc.chan_counter(5, 'LOST', 'eq', 0)
     sc.knob('end_cycle', t + 1000)
+
+
+def t_low_water_race(sc):
+    # Long seeds 8 and 14 declared a fresh gap lost within about 20 cycles of
+    # its opening while the reorder buffer was nearly empty, some time after
+    # the buffer had last stood near LOW_WATER. Here channel 5's held data
+    # takes the cells below LOW_WATER while line B's copy fills the gap under
+    # it, swept across the exhaustion request from 30 cycles before to 60
+    # after. Either may win. Once the buffer has drained, channel 5 opens a
+    # gap with one packet above it, which line B fills 500 cycles later and
+    # which no exhaustion may end.
+    info = sc.new_key(sc.rng.randint(0, 255))
+    chan = Channel(sc, 5, sc.rng.randint(1, 1 << 40), {info.epoch: info}, info.epoch)
+    timers = {'PEER_WAIT': 100000, 'RETRY_INTERVAL': 100000, 'RETRY_LIMIT': 1,
+              'LOW_WATER': 200}
+    sc.configure([5], [(5, 0, info)], timers)
+    sc.go()
+    period = 200
+    t = 100
+    rounds = 0
+    for offset in range(-30, 61, 6):
+        first = chan.packet(feed.random_msgs(sc.rng, 40))
+        sc.emit('a', first, t)
+        sc.emit('b', first, t + 30)
+        gap = chan.packet(feed.random_msgs(sc.rng, 40))
+        t += period
+
+        # 85 packets of 22 cells leave fewer than LOW_WATER cells unpromised
+        for _ in range(85):
+            text = 1400
+            pkt = chan.packet(feed.random_msgs(sc.rng, text, 32, -(-text // 34)))
+            sc.emit('a', pkt, t)
+            t += period
+        last_beat = t - period + frame_cycles(1400)
+        sc.emit('b', gap, last_beat + offset - frame_cycles(40), cls=feed.MAYBE)
+        t += 8000
+
+        # a fresh gap over a drained buffer
+        below = chan.packet(feed.random_msgs(sc.rng, 40))
+        hole = chan.packet(feed.random_msgs(sc.rng, 40))
+        above = chan.packet(feed.random_msgs(sc.rng, 40))
+        sc.emit('a', below, t)
+        sc.emit('b', below, t + 30)
+        sc.emit('a', above, t + 200)
+        sc.emit('b', above, t + 230)
+        sc.emit('b', hole, t + 700)
+        t += 3000
+        rounds += 1
+    sc.chan_counter(5, 'GAP_OPEN', 'eq', 2 * rounds)
+    sc.chan_counter(5, 'FILL_PEER', 'ge', rounds)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.knob('end_cycle', t)
+    sc.knob('max_cycles', t + 40000)

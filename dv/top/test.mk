@@ -7,7 +7,7 @@ TOP_TESTS := basic loss_peer retx auth throughput throughput_short timing restar
 	key_rotation key_grace_reply key_grace_reset key_grace_rules drain_backlog drain_reset \
 	latency_message latency_streams release_overlap failover reply_stray udp_runt
 # Tests drawn from failures of the long random runs
-TOP_TESTS += retry_range auth_edges reorder_cells
+TOP_TESTS += retry_range auth_edges reorder_cells low_water_race
 
 # Tests of the clear build, which has its own file list. NAME_clear runs the
 # scenario NAME with clear frames and no key registers, and NAME_clear.SEED
@@ -23,7 +23,7 @@ TOP_CLEAR_TESTS := clear basic_clear loss_peer_clear retx_clear throughput_clear
 	drain_backlog_clear drain_reset_clear latency_message_clear latency_streams_clear \
 	release_overlap_clear failover_clear reply_stray_clear udp_runt_clear \
 	random_clear.1 random_clear.2 random_clear.3 random_clear.7
-TOP_CLEAR_TESTS += retry_range_clear auth_edges_clear reorder_cells_clear
+TOP_CLEAR_TESTS += retry_range_clear auth_edges_clear reorder_cells_clear low_water_race_clear
 TOP_SEED ?= 1
 TOP_DIR = $(BUILD)/top
 
@@ -34,6 +34,8 @@ TOP_KNOWN_FAIL :=
 TOP_KNOWN_FAIL += release_overlap
 TOP_KNOWN_FAIL += release_overlap_clear
 TOP_KNOWN_FAIL += auth_edges_clear
+TOP_KNOWN_FAIL += low_water_race
+TOP_KNOWN_FAIL += low_water_race_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7
