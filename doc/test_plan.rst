@@ -1054,6 +1054,13 @@ These top-level tests come from failures of the long runs:
      - 80 held texts of 466 one-byte messages take one cell per 64 bytes of
        text, so none is dropped. It passes, so the drops of seeds 1 and 8 are
        not explained by texts of many short messages.
+   * - ``low_water_race``, ``low_water_race_clear``
+     - from encrypted seeds 8 and 14: 85 held packets of 22 cells take the
+       cells below ``LOW_WATER`` 200 while line B's copy fills the gap under
+       them, swept from 30 cycles before to 60 after, in 16 rounds. Either may
+       win. 8000 cycles later a fresh gap over the drained buffer must be
+       filled by line B after 500 cycles. It fails on both builds: in the five
+       rounds where the fill came first, the fresh gap is declared lost.
 
 Netlists
 --------

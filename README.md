@@ -292,8 +292,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 53 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; two known failures | `make test` |
-| top-level tests, clear build | its own test, 47 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run; two known failures | `make test` |
+| top-level tests, encrypted build | 54 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; two known failures | `make test` |
+| top-level tests, clear build | its own test, 48 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run; three known failures | `make test` |
 | long mode of the random test, seeds 1 to 20 on both builds | 25 of 40 runs pass, and every failure is traced (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,335 and 22,377 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
@@ -404,7 +404,11 @@ model's copy dump (`PLUSARGS=+copies`, test plan, Long mode):
   stimulus, 32 of the 33 and 28 of the 29 declarations made before `PEER_WAIT`
   had passed go away and both runs pass that check, so these come from the
   reorder's exhaustion request. The probe at the end of seed 8 passes, so the
-  reorder's count is not short for good.
+  reorder's count is not short for good. The directed test `low_water_race`
+  shows the cause on both builds: when a fill closes the gap under held data as
+  that data takes the cells below `LOW_WATER`, the exhaustion is not dropped but
+  declares the channel's next gap lost, 8000 cycles later over a drained
+  buffer.
 
 The failures of the runs on the design before the release streams that are not
 in this list (winner inversions, late loss markers, the padding of clear seed 18
@@ -414,11 +418,10 @@ deliveries on channel 4 in two runs, and not once the probe was appended, with
 the same outcome for every sequence of that channel. It is not traced (section
 Known issues).
 
-No stored case was made from these runs. The MAC-error count has
-`auth_edges_clear`, and directed tests of the key read spacing and of the retry
-range are not on this commit. The exhaustion and win faults appear only after
-hundreds of thousands of cycles of traffic, whose stimulus (about 20 MB a run up
-to the failure) is too large to keep.
+No stored case was made from these runs, whose stimulus up to a failure is
+about 20 MB. The MAC-error count has `auth_edges_clear` and the exhaustion has
+`low_water_race`. Directed tests of the key read spacing and of the retry range
+are not on this commit, and the win count of clear seed 4 has none.
 
 ## Mutants
 
@@ -529,9 +532,11 @@ runs is not traced.
     sequences that replies filled meanwhile (encrypted seeds 4 and 12, clear
     seeds 12 and 15). The specification does not say whether a waiting
     request's range is taken at its deadline or when its frame is built.
-  - The reorder's exhaustion request declares gaps of silent key rotation
-    channels lost within about 20 cycles of their opening while the buffer is
-    nearly empty (encrypted seeds 8 and 14).
+  - An exhaustion at `LOW_WATER` whose gap a fill has just closed is kept and
+    declares the channel's next gap lost, however much later and however empty
+    the buffer is then (encrypted seeds 8 and 14). The top-level tests
+    `low_water_race` and `low_water_race_clear` show it and fail: 5 of their 16
+    rounds lose a gap that line B fills 500 cycles after it opened.
   - The clear build's MAC-error count above (9 clear seeds).
 - Clear seed 4 of the long mode, on its stimulus without the closing probe,
   counted one win more than deliveries on channel 4 in two runs, and not once
