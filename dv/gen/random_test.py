@@ -386,7 +386,8 @@ def t_random(sc):
     sc.line_counter('r', 'LATE_REPLY', 'ge', 1)
     if abs(lines['a'].delay - lines['b'].delay) > 100:
         sc.line_counter(lag, 'STALE', 'ge', 1)
-    sc.knob('drain_idle', 4000)
+    # counters only after the last packets' gaps have ended, as in the long mode
+    sc.knob('drain_idle', max(4000, bound + 2000))
     sc.knob('max_cycles', end + 40000)
     sc.knob('end_cycle', end)
 
@@ -860,7 +861,11 @@ def t_random_long(sc, packets=LONG_PACKETS):
     sc.write(probe_at + 4000, 'LOW_WATER', low_water)
     end = probe_at + 4000
 
-    sc.knob('drain_idle', 4000)
+    # The counters are read only once a gap opened by the last packets has run
+    # its whole bound and its marker and held packets have left. Clear seed 4
+    # read them 700 cycles before such a gap ended, with its held packet
+    # counted in WIN_A but not yet delivered.
+    sc.knob('drain_idle', max(4000, bound + 2000))
     sc.knob('max_cycles', end + 2 * bound + 60000)
     sc.knob('end_cycle', end)
 
