@@ -412,16 +412,17 @@ model's copy dump (`PLUSARGS=+copies`, test plan, Long mode):
 
 The failures of the runs on the design before the release streams that are not
 in this list (winner inversions, late loss markers, the padding of clear seed 18
-and the flush channel's copies of encrypted seed 19) did not recur. On its
-stimulus without the closing probe, clear seed 4 also counted one win more than
-deliveries on channel 4 in two runs, and not once the probe was appended, with
-the same outcome for every sequence of that channel. It is not traced (section
-Known issues).
+and the flush channel's copies of encrypted seed 19) did not recur. Without
+the closing probe, clear seed 4 also counted one win more than deliveries on
+channel 4. That was a fault of the test: it read the counters 700 cycles before
+the bound of the channel's last gap ran out, with the packet held above the gap
+counted but not yet delivered. The long and short modes now wait for the loss
+bound plus 2000 cycles of idle output before they read the counters.
 
 No stored case was made from these runs, whose stimulus up to a failure is
 about 20 MB. The MAC-error count has `auth_edges_clear` and the exhaustion has
 `low_water_race`. Directed tests of the key read spacing and of the retry range
-are not on this commit, and the win count of clear seed 4 has none.
+are not on this commit.
 
 ## Mutants
 
@@ -478,9 +479,8 @@ The missed targets and the proofs not decided are listed below.
 None of the issues traced so far is a hang. Two faults that the long random runs
 show can lose or damage data: a gap declared lost by exhaustion while its good
 copy is on the way, and line B key reads closer than the key store's schedule
-allows, which can give a packet the wrong key response. One failure of those
-runs, and the failures of a trial with denser polls of the reorder counters, are
-not traced.
+allows, which can give a packet the wrong key response. The failures of a
+trial with denser polls of the reorder counters are not traced.
 
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
@@ -539,10 +539,6 @@ not traced.
     `low_water_race` and `low_water_race_clear` show it and fail: 5 of their 16
     rounds lose a gap that line B fills 500 cycles after it opened.
   - The clear build's MAC-error count above (9 clear seeds).
-- Clear seed 4 of the long mode, on its stimulus without the closing probe,
-  counted one win more than deliveries on channel 4 in two runs, and not once
-  the probe was appended, although every sequence of the channel had the same
-  outcome. It is not traced.
 - The model's allowance for a full reorder buffer in the long mode rests on a
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
