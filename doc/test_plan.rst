@@ -983,9 +983,13 @@ long a copy may wait for its decision after its verdict. Polls every 100 cycles
 were tried on seeds 1 and 2. Clear seed 2 then reported ten winner inversions
 (a copy up to 1501 cycles earlier lost to the other line's copy) and four
 sequences lost although a good copy had come, all outside the spans in which
-``REORDER_FULL`` grew. Either the design drops copies it should keep, or a
-decision can come later than the 64 cycles that the model allows after a copy's
-last beat. They are not traced, and the polls stay at 2000 cycles.
+``REORDER_FULL`` grew. In the two traced, ``REORDER_FULL`` grew about 550 and
+1400 cycles after the last beat of the copy that lost, with the reorder bound
+near 3000 cells. Either that copy was decided that late, which the 64 cycles
+of verdict margin do not allow for and which the specification bounds only by
+the releases in progress (Targets), or it was dropped without being counted.
+The polls stay at 2000 cycles until the specification bounds the wait of a
+decision.
 
 ``make random-long SEEDS="..."`` runs each seed on both builds, one simulation a
 seed and build, and prints a table of the packets delivered, the run time and

@@ -548,8 +548,11 @@ trial with denser polls of the reorder counters are not traced.
   specification says neither when a flushed channel's cells are free again nor
   how soon a counter or a decision follows its event. With polls every 100
   cycles, clear seed 2 reported ten winner inversions and four losses of
-  sequences with good copies outside every span in which `REORDER_FULL` grew,
-  which are not traced.
+  sequences with good copies outside every span in which `REORDER_FULL` grew.
+  In the two traced, `REORDER_FULL` grew 550 and 1400 cycles after the losing
+  copy's last beat, so either its decision came later than the model's 64
+  cycles of verdict margin, which the specification does not bound while
+  releases overlap, or it was dropped without being counted.
 - A low-priority event of the sequencing core waits at most A + 6E + 30 cycles
   (430 at the shipped size, 70 at the formal size), counting cycles with marker
   room. Assertions check it in every simulation. The proof that a ripe source is
