@@ -480,7 +480,7 @@ None of the issues traced so far is a hang. Two faults that the long random runs
 show can lose or damage data: a gap declared lost by exhaustion while its good
 copy is on the way, and line B key reads closer than the key store's schedule
 allows, which can give a packet the wrong key response. The failures of a
-trial with denser polls of the reorder counters are not traced.
+trial with denser polls of the reorder counters are traced only in part.
 
 - While releases of held data on two channels overlap, they take every decision
   slot of the sequencing core until the first ends (up to four cycles per gap
