@@ -405,10 +405,11 @@ model's copy dump (`PLUSARGS=+copies`, test plan, Long mode):
   had passed go away and both runs pass that check, so these come from the
   reorder's exhaustion request. The probe at the end of seed 8 passes, so the
   reorder's count is not short for good. The directed test `low_water_race`
-  shows the cause on both builds: when a fill closes the gap under held data as
-  that data takes the cells below `LOW_WATER`, the exhaustion is not dropped but
-  declares the channel's next gap lost, 8000 cycles later over a drained
-  buffer.
+  reproduces the pattern on both builds: when a fill closes the gap under held
+  data as that data takes the cells below `LOW_WATER`, the exhaustion is not
+  dropped but declares the channel's next gap lost, 8000 cycles later over a
+  drained buffer. In seeds 8 and 14 the buffer had last stood near `LOW_WATER`
+  32,500 and 2,400 cycles before the early declaration.
 
 The failures of the runs on the design before the release streams that are not
 in this list (winner inversions, late loss markers, the padding of clear seed 18
