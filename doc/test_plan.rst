@@ -1011,15 +1011,21 @@ Each seed shuffles the first five kinds with three to seven more drawn from
 them, runs them in turn until enough packets are published, and ends with the
 tail. Across the rounds the seed places two to four key rotations on each of two
 channels, each a commit into the slot that the last expiry freed, a publisher
-switch, a reply under the older epoch inside the window and one after it; two
-to four session resets of one channel, each followed by a reply of the old
-session; two to four flushes of one channel, each while packets are held above
-a gap in its peer wait; two to four heartbeats lost on both lines and filled by
-their replies; two to four late peer fills; three to six output stalls of 1500
-to 3000 cycles with a reply waiting; three to six spells in which the host takes
-only 15 % to 60 % of the output beats; and every receive error twice. The
-model's key timeline classifies every copy of the rotating channels, as in the
-key tests.
+switch, a reply under the older epoch inside the window and one after it; two to
+four session resets of one channel, each followed by a reply of the old session;
+two to four flushes of one channel, each while packets are held above a gap in
+its peer wait; two to four heartbeats lost on both lines and filled by their
+replies; two to four late peer fills; three to six output stalls of 1500 to 3000
+cycles with a reply waiting; three to six spells in which the host takes only
+15 % to 60 % of the output beats; and every receive error twice. The model's key
+timeline classifies every copy of the rotating channels, as in the key tests.
+
+A probe follows the tail. ``LOW_WATER`` is raised to 1800 over the drained
+buffer, one gap of the heartbeat channel is opened with a single packet above
+it, and line B's copy fills the gap 500 cycles later. At most 23 cells are
+promised then, so no gap may give way, and the model's loss check fails the run
+when the gap is declared lost. A reorder count that has lost cells during the
+run shows up here.
 
 Gaps can end early in the long mode, so the model bounds the reorder buffer's
 use from the ports: the cells of every packet whose first good copy has arrived
@@ -1037,10 +1043,38 @@ full buffer in clear seed 1. The winner check of a long run is judged at the
 end, once the polls are known. Each run prints these counts. The bound counts
 packets that wait for a stalled output in the verdict buffers too, so it runs
 well above the buffer's use during a stall, and the checks are looser then.
+Each run also prints how many polls saw ``REORDER_FULL`` grow while the bound
+stood below a full buffer less one packet (2025 cells).
+
+The 160-cell slack, the 200 cycles that a span lasts past its last sighting,
+the 100 cycles of counter lag and the poll period are the model's own figures.
+The specification gives none for them: it does not say when the cells of a
+flushed channel are free again, how soon a counter shows its event, nor how
+long a copy may wait for its decision after its verdict. Polls every 100 cycles
+were tried on seeds 1 and 2. Clear seed 2 then reported ten winner inversions
+(a copy up to 1501 cycles earlier lost to the other line's copy) and four
+sequences lost although a good copy had come, all outside the spans in which
+``REORDER_FULL`` grew. In the two traced, ``REORDER_FULL`` grew about 550 and
+1400 cycles after the last beat of the copy that lost, with the reorder bound
+near 3000 cells. Either that copy was decided that late, which the 64 cycles
+of verdict margin do not allow for and which the specification bounds only by
+the releases in progress (Targets), or it was dropped without being counted.
+The polls stay at 2000 cycles until the specification bounds the wait of a
+decision.
 
 ``make random-long SEEDS="..."`` runs each seed on both builds, one simulation a
-seed and build, and prints the packets delivered and the run time of each.
-``make test`` runs seed 1 on the encrypted build (``random_long.1``).
+seed and build, and prints a table of the packets delivered, the run time and
+the failures of each run (``dv/gen/long_table.py`` names each failure line by
+its kind). ``make random-long-all`` runs seeds 1 to 20, the runs of the README's
+table. ``make test`` runs seed 1 on each build (``random_long.1`` and
+``random_long_clear.1``).
+
+With ``PLUSARGS=+copies`` on the make command line the model writes
+``copies.txt`` into the run's folder: every copy taken at the ports with its
+first, header and last beat, every request frame, the host's polls and the
+pressure spans, and at the end the records in output order and its state of
+every sequence. The long runs were traced with it.
+
 ``make random-long-coverage SEEDS="..."`` runs the same seeds in the coverage
 build and reports what they reach alone.
 
@@ -1129,6 +1163,13 @@ These top-level tests come from failures of the long runs:
      - 80 held texts of 466 one-byte messages take one cell per 64 bytes of
        text, so none is dropped. It passes, so the drops of seeds 1 and 8 are
        not explained by texts of many short messages.
+   * - ``low_water_race``, ``low_water_race_clear``
+     - from encrypted seeds 8 and 14: 85 held packets of 22 cells take the
+       cells below ``LOW_WATER`` 200 while line B's copy fills the gap under
+       them, swept from 30 cycles before to 60 after, in 16 rounds. Either may
+       win. 8000 cycles later a fresh gap over the drained buffer must be
+       filled by line B after 500 cycles. It fails on both builds: in the five
+       rounds where the fill came first, the fresh gap is declared lost.
 
 Netlists
 --------
