@@ -638,7 +638,7 @@ Specification
      - as ``latency_message``, with short packets of four channels of 15 to
        20 one-beat messages each, so the fourth finds every release stream of
        its line taken: within 24 cycles net over all 195 in-order packets
-     - ``latency_queue`` (known failure)
+     - ``latency_queue``
      -
    * - targets
      - latency of short in-order packets of two channels right behind two
@@ -1292,8 +1292,8 @@ both builds at the top level:
    * - everything at once on fixed seeds
      - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
 
-``latency_queue_clear`` and ``release_overlap_clear`` fail as ``latency_queue``
-and ``release_overlap`` do and are listed as known failures.
+``release_overlap_clear`` fails as ``release_overlap`` does and is listed as a
+known failure.
 
 Not covered
 -----------
