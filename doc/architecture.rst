@@ -386,22 +386,150 @@ template. A slot frees when its range is fully answered, when its entry leaves
 REQUESTED, or when its reply timeout expires. A retry asks for whatever is
 still open.
 
+Parked verdicts
+~~~~~~~~~~~~~~~
+
+A verdict of a channel that is releasing held data must not decide on the
+channel's state before the release has ended, and it must not hold its line
+meanwhile. It leaves its port for its line's park, where it waits without a
+decision slot. A channel is releasing from the decision that leaves its first
+follow-up step until the decision of its last step, and while a loss release
+of it is deferred (Event arbitration). The park replaces the one-entry park
+register per line of the earlier design, which held its line while a verdict
+waited for a free gap entry. Such a verdict now waits in the park as well.
+
+Each line has a park of 32 entries (``ParkDepth``) in flops, with a free
+entry offered from registers. The parked verdicts of a channel form one list
+across both parks, in the order of their verification cycles (below), with
+head, tail and count per channel. A state-changing verdict joins its
+channel's list when the channel is releasing or the list is not empty, so a
+channel's verdicts are decided in order, and a parked verdict holds back
+only the later verdicts of its own channel. Every cycle a round robin over the
+channels whose list is not empty and that are not releasing picks one head,
+and the head's verdict is read into a candidate register in the next cycle.
+The park therefore offers one candidate to the select, from registers. The
+select checks again that the candidate is still its channel's head and that
+the channel is still free.
+
+A verdict that is granted from its port reserves a park entry at the grant.
+When its decision cannot go ahead, it stays in that entry as the only one of
+its channel's list. That happens to a store that needs a new gap entry while
+none is free, and to a decision that would start a release while another one
+runs or a deferred loss waits. Otherwise the entry is freed at the decision.
+A list head whose decision cannot go ahead stays the head. The channel's flag
+for a gap entry or for the release then keeps it out of the round robin until
+that resource is free, and the flags for a gap entry form the eviction
+request to the gap table.
+
+Decisions that change only counters
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A verdict whose outcome changes only counters does not wait for the release.
+The read stage classifies it against the channel's state at that time, as it
+does every verdict. The classes FAIL, HOLDOFF, STALE and LATE drop the packet
+and leave the channel's state, the gap table and the tickets as they are. A
+verdict of one of these classes is granted whatever its channel is doing, it
+writes no channel state, and its decision does not make its channel busy.
+Each class stays a drop whatever the release still does:
+
+* FAIL depends on no state.
+* HOLDOFF depends only on the hold-off fields. The reset decision writes them
+  before its release starts, and no release step changes them.
+* STALE means that ``s`` lies below ``next``. A release moves ``next`` only up
+  within a session, so the sequence stays delivered or covered by a marker. A
+  session reset in flight starts a session in which the copy is a hold-off
+  drop or far from the new ``next``, which is also a drop.
+* LATE is a reply that fills no gap. A release keeps ``highest`` and moves
+  ``next`` up, and the session that a reset in flight starts has no gap yet.
+
+The classes are also safe ahead of earlier parked verdicts of the channel,
+for the same reasons, because a parked verdict can only add held data, fill a
+gap or reset the session. Only the counter that names a drop can differ from
+a decision taken after the release. A copy that is stale against ``next``
+before a release may lie more than ``Wb`` below it afterwards, and a copy
+that is stale against the old session of a reset in flight may lie outside
+its old window. We drop such a copy as stale, and the specification states
+that these copies are classified against the channel's state at their
+decision (Sequencing).
+
+The class feeds the grant only from a register. The read stage classifies the
+verdict at each port in every cycle, and a register keeps the class for the
+next cycle unless the decision of that cycle wrote the channel's state. In its
+first cycle at the port, a verdict of a channel that is busy, releasing or
+listed therefore waits. From its second cycle, a verdict of a counter class is
+granted as soon as it gets a slot, and any other verdict goes to the park.
+The grant itself never waits for the 64-bit compares.
+
+Order of the lines' verdicts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A verdict's verification cycle is the first cycle in which it is valid at
+seq_arb's port, so an early report counts from its early cycle, and a verdict
+that waits at its port keeps its cycle. Each port stamps its verdict with a
+16-bit cycle count. A state-changing verdict leaves its port, for a decision
+or for the park, only while the other port holds no older verdict of the same
+channel, and line A goes first when both stamps are equal. Line B's verdict
+also waits a cycle when line A's verdict of the same channel enters the park
+in that cycle, so that a list takes one verdict a cycle. A port's verdict
+does not enter the park in a cycle in which its channel's head or reserved
+entry is being decided, which keeps the list updates of one channel apart.
+The lists keep the order in which verdicts enter them.
+
+A channel's verdicts are therefore decided in the order of their verification
+cycles, line A first in a tie, except for those of a counter class, which
+are decided as soon as they get a slot. Two copies of one sequence verified
+in the same cycle are decided line A first also when both are parked. A copy
+that fails is dropped at once, and its peer copy, parked or not, then wins.
+A session reset is a verdict like any other and is decided in its place
+among its channel's parked verdicts, and the verdicts behind it are then
+classified against the new session. A 16-bit stamp is enough because two
+verdicts that are compared are both at the ports, and a port verdict waits at
+most the time a line's park takes to drain, which is far below 32,768 cycles.
+
+Depth and a full park
+^^^^^^^^^^^^^^^^^^^^^
+
+The longest release is a publisher restart over a full gap table. The reset
+releases the E entries at two steps each, then the reset marker and the new
+packet's run, which is 2E + 2 steps of two cycles, 260 cycles at E = 64.
+Only one release runs at a time and its steps are always granted first
+(Event arbitration), so nothing stretches it. A line brings at most one
+verdict per minimum frame. The smallest is a heartbeat of the clear build, 86
+bytes with preamble and gap, one every 9.2 cycles at 25 Gb/s, so about 29
+verdicts of the restarting channel reach each line's park during the release.
+The 32 entries cover them and the verdicts still at the ports. After the
+release each parked verdict takes about four cycles (the pick, the candidate
+register, the grant and, for a stored packet, its one-step release), and both
+lines bring one verdict per 4.6 cycles together, half of them stale copies,
+so the park drains.
+
+A line whose park has no free entry holds its next verdict at the port while
+that verdict would need an entry, that is, unless it is of a counter class.
+The line then waits until a parked verdict of that line is decided. The other
+line keeps going with its own park, and a full park never holds it. A parked
+verdict keeps the verdict buffer's space behind its packet (Verdict buffer),
+which lasts about 1,000 cycles of 128-byte traffic, four times the longest
+release.
+
 Event arbitration
 ~~~~~~~~~~~~~~~~~
 
 An event is granted and read in one cycle and decided in the next. The read
 includes the gap lookup. gap_mgr registers the hit, so its range lookup ends in
 a register, and the decision stage takes the hit from there rather than from the
-stage record. The loop from that register through the park decision, the grant
-and the lookup back into it is timed only by the full-top synthesis run. The
+stage record. A decision that parks a verdict keeps it in the park entry that
+its grant reserved, so the decision no longer feeds the grant, and the loop
+from the hit register back into the lookup is cut at seq_arb's registers. The
 neighbour read and the free-entry pick still pass through gap_mgr in the same
 cycle. A release that needs more than one list operation (a run behind a pending
 drain, a lost gap and the run above it, a session reset) continues as follow-up
-steps, each decided two cycles after the one before. A channel is busy while one
-of its events is in the decision stage and, when that event changes the gap
-table, for one cycle more. The follow-up step of a release is always granted
-first, so its channel stays busy from the first step to the last. Every other
-source waits while its channel is busy or the marker room flag is clear.
+steps, each decided two cycles after the one before. A channel is busy while a
+decision that may change its state is in the decision stage and, when that
+decision changes the gap table, for one cycle more. A decision of a counter
+class (Parked verdicts) makes no channel busy. Every source other than the
+follow-up steps waits while its channel is busy, and every source other than
+the follow-up steps and the deferred-loss starts waits while the marker room
+flag is clear.
 
 A follow-up step reads from the gap table only the entry it names, which is
 the next gap above the one whose close may still be in flight. That close
@@ -412,37 +540,98 @@ taken by the decision of the cycle before, and the cell reservation is
 updated in the decision cycle, so two verdicts of different channels in
 consecutive cycles never share an entry, a handle or a cell.
 
-The other sources are granted in this order: the parked verdicts, verdicts A and
-B, and then the low-priority sources, which are gap events, host flushes and
-exhaustion requests. Each low-priority source has an age, the number of cycles
-it has requested with the room flag set since it was last granted. At age A = 16
-it is ripe. A ripe source is eligible in a cycle when its channel is not busy
-and the room flag is set. While a ripe source is eligible, only follow-up steps
-and eligible ripe sources are granted, the ripe sources in the order in which
+One release at a time
+^^^^^^^^^^^^^^^^^^^^^
+
+Only one release runs at a time. Its follow-up steps are always granted
+first, so the release keeps its channel busy from its first step to its last,
+and the cycles between its steps go to the other sources. Follow-up steps
+therefore take at most every other decision slot, and two releases never
+interleave. A decision that would start a release while another one runs, or
+while a deferred loss waits, does not start it:
+
+* A verdict (a store behind a pending drain, a first packet after a flush
+  with records pending, a session reset) stays in the park entry that its
+  grant reserved, with its channel's release flag set, and is decided again
+  once no release runs.
+* A loss release is deferred. That covers a gap event or an exhaustion
+  request for the channel's lowest gap, and a peer fill whose next gap is
+  already lost. The decision declares the gap lost in the table as it would
+  for a gap above the lowest, with its count and report, and sets the
+  channel's deferred-loss flag. A peer fill still delivers its packet and
+  releases the run up to the lost gap in its own decision.
+
+A deferred-loss start is a source of its own. A round robin over the flags
+picks a channel a cycle ahead, and the start is granted when no release runs
+or may start in the decision stage and its channel is not busy. Its decision
+is the loss step of a release: the lowest gap's marker, the entry freed, and
+the follow-up steps above it. The gap was counted when it was declared, so
+the start counts nothing. A flush clears its channel's flag, because it frees
+the gap. The channel counts as releasing while its flag is set, so its
+state-changing verdicts park, but a gap event, a flush or an exhaustion
+request of that channel can still be granted, since none of them uses the
+lowest gap's release.
+
+Source order
+^^^^^^^^^^^^
+
+The sources are granted in this order:
+
+1. the follow-up step of the running release,
+2. eligible ripe low-priority sources, as described below,
+3. a deferred-loss start,
+4. the verdicts: the park's candidate, line A's port and line B's port, in
+   a round-robin turn kept in a register, the source granted last going to
+   the back,
+5. the low-priority sources that are not ripe: gap events, host flushes and
+   exhaustion requests, in that order.
+
+Whether a verdict source requests at all is decided before the select, from
+registers and the port inputs: its channel's state, release and list, the
+order of the two ports by stamp, and a free park entry for the reservation.
+The turn itself is a register, so the select stays off the 64-bit compares.
+A verdict that can be granted waits at most 12 cycles, counting cycles in
+which it can be granted (``VerdictWait``). In any run of such cycles the
+follow-up and start steps take at most one more than half, because a start
+is granted only when no release runs, the two other verdict sources take one
+grant each before the turn comes back, and each of the three low-priority
+sources takes at most one, because it needs A more cycles to ripen again.
+That is k <= k/2 + 1 + 2 + 3, so k <= 12. The select asserts it in every
+simulation (``verdict_wait``).
+
+Low-priority sources
+^^^^^^^^^^^^^^^^^^^^
+
+Each low-priority source has an age, the number of cycles it has requested
+with the room flag set since it was last granted. At age A = 16 it is ripe. A
+ripe source is eligible in a cycle when its channel is not busy and the room
+flag is set. While a ripe source is eligible, only follow-up steps and
+eligible ripe sources are granted, the ripe sources in the order in which
 they ripened. Sources that ripen in the same cycle are ordered gap event,
 flush, exhaustion, and a source that is granted goes behind the sources that
 are ripe when it ripens again. The order is set a cycle before a source
-ripens and does not depend on the grant, which keeps it off the grant path. A ripe source that is
-not eligible holds nothing back, so verdicts keep the slots that it cannot
-use, and each ripe source granted delays them by one cycle. Every low-priority
-request keeps its channel until it is granted. Gap events and flushes name
-theirs in the request, and an exhaustion request keeps the fullest channel that
-it named first, whose decision checks again that the lowest gap is open.
+ripens and does not depend on the grant, which keeps it off the grant path. A
+ripe source that is not eligible holds nothing back, so verdicts keep the
+slots that it cannot use, and each ripe source granted delays them by one
+cycle. Every low-priority request keeps its channel until it is granted. Gap
+events and flushes name theirs in the request, and an exhaustion request
+keeps the fullest channel that it named first, whose decision checks again
+that the lowest gap is open.
 
 The bound on the wait of a low-priority request counts only cycles in which
-the room flag is set. Once it is ripe, the request waits only for releases
-and for the other ripe sources. A release of its own channel that is in
-progress, or that another ripe source starts on it, can run to its end. No
-verdict of that channel is granted meanwhile, because the channel is busy
-or the ripe request is eligible, so together these releases free at most the
-E entries of the table, at two steps per entry, plus three steps for each
-release (a first run, the reset marker and the new packet's run). Each step
-takes two cycles, because the channel is busy in the cycle after it. Other
-channels' releases can take every cycle only when two of them interleave,
-and then only until the shorter ends. Their steps share the E entries too.
-A ripe source that is eligible is passed only by a ripe source that ripened
-before it. That source ripens again at least A cycles after its grant, behind
-the waiting one, so each of the two others passes it at most once.
+the room flag is set. Once it is ripe, the request waits only for a release
+of its own channel and for the other ripe sources. A release of another
+channel delays it by nothing, because its steps leave every other cycle free
+and the ripe request goes ahead of everything but those steps. A release of
+its own channel that runs when it ripens, or that another ripe source starts
+on it, runs to its end. Together these free at most the E entries of the
+table at two steps each, and the longer one adds the reset marker and the new
+packet's run. No verdict of the channel is granted meanwhile, because the
+channel is busy or the ripe request is eligible. A deferred loss of its own
+channel does not hold it. A ripe source that is eligible is passed only by a
+ripe source that ripened before it. That source ripens again at least A
+cycles after its grant, behind the waiting one, so each of the two others
+passes it at most once.
 
 .. list-table::
    :header-rows: 1
@@ -452,56 +641,62 @@ the waiting one, so each of the two others passes it at most once.
      - Cycles
    * - Until ripe
      - A = 16
-   * - Releases of its own channel (2E + 9 steps of two cycles) and the
-       busy cycles after the last
-     - 4E + 21
-   * - Two interleaved releases of other channels, until the shorter ends
-     - 2E + 6
-   * - Grants of the two other ripe sources and its own
-     - 3
-   * - Bound, at the shipped size (E = 64) and the formal size (E = 4)
-     - A + 6E + 30, which is 430 and 70
+   * - Releases of its own channel (2E + 2 steps of two cycles) and the two
+       busy cycles after each of two releases
+     - 4E + 8
+   * - Busy cycles after the decisions of the two other ripe sources on its
+       channel
+     - 4
+   * - Grants of the two other ripe sources and its own, each behind a
+       follow-up step
+     - 6
+   * - Derived bound
+     - A + 4E + 18, which is 290 at the shipped size (E = 64)
+   * - Bound checked by the assertion and the proof, unchanged from the
+       design without the park
+     - A + 6E + 30, which is 430 at the shipped size and 52 at one gap
+       entry
 
-The bound is checked as an assertion at the end of ``bfh_seq_select`` in
-every simulation (``low_wait``), and written as one immediate assertion for
-the proof (``low_wait_bound``). The gap table raises the
-event of a declaration within two cycles, and the decision and the output
-registers take two more, so a declaration whose event is raised first is
-reported within 440 cycles.
+The checked figure stays at A + 6E + 30, so the loss report bound of the
+specification and the reference model's allowance stay as they are. The
+bound is checked as an assertion at the end of ``bfh_seq_select`` in every
+simulation (``low_wait``), and written as one immediate assertion for the
+proof (``low_wait_bound``). The gap table raises the event of a declaration
+within two cycles, and the decision and the output registers take two more,
+so a declaration whose event is raised first is reported within 440 cycles.
+
+When a declared gap is its channel's lowest and its release is deferred, its
+marker waits for the release that runs and for the deferred losses ahead of
+it in the round robin. These releases free entries of the same table as the
+releases counted above, so all of them together take at most 2E + 2 steps of
+two cycles, and each deferred start adds at most two cycles, one start per
+channel (C). The marker is therefore queued within A + 4E + 2C + 26 cycles of
+the request's ripening, 362 at the shipped size (C = 32), inside the 440
+cycles of the specification. This figure is derived only. No assertion or
+proof checks the marker's part.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
 their channel until granted and a small model of the rest of the core. In the
 model the decision stage holds the grant of the cycle before, and a decision
-may leave a gap operation or a follow-up step of its channel. A release has
-at most two steps more than the gap entries it frees after a verdict and one
+may leave a gap operation or a follow-up step of its channel, or be of a
+counter class, which leaves neither and holds no channel. A release has at
+most two steps more than the gap entries it frees after a verdict and one
 more after any other event, a decision that leaves a follow-up step adds no
-entry, only other verdicts add one, and the table holds E entries. The
-seq_arb unit test checks these rules on the core (``bfh_select_props``). The
-proof shows that an eligible ripe source is passed by at most two grants of
-other ripe sources (``turn_passes``). It proves the bound with one gap entry
-(E = 1, 52 cycles): abc pdr proves it for each low-priority source on its
-own, the flush and the exhaustion request once for each channel they hold
-(``wait_gap``, ``wait_flush_*``, ``wait_exhaust_*``), and ``low_wait_bound``
-follows from these. At the formal size (E = 4, 70 cycles) the bound is
-not decided: abc pdr ran past 40 minutes on the whole bound and past 16
-minutes on a single source without a result, and k-induction fails its step
-from an unreachable state in which ripe sources have waited past the bound
-while the room flag stays clear. The proof does not confirm one step of the
-derivation above. A single release of
-another channel takes every cycle with the room flag set when the flag is
-clear in the cycles between its steps. With a looser model, in which a
-verdict could both add an entry and start a release, and an exhaustion
-request that could change its channel, a flush waited 71 cycles at the
-formal size.
+entry, only other verdicts add one, and the table holds E entries. The model
+lets two releases interleave, which the core never does, so it covers more
+than the core. The seq_arb unit test and every top-level test check these
+rules on the core (``bfh_select_props``). The proof shows that an eligible
+ripe source is passed by at most two grants of other ripe sources
+(``turn_passes``). It proves the bound with one gap entry (E = 1, 52
+cycles): abc pdr proves it for each low-priority source on its own, the flush
+and the exhaustion request once for each channel they hold (``wait_gap``,
+``wait_flush_*``, ``wait_exhaust_*``), and ``low_wait_bound`` follows from
+these. At the formal size (E = 4, 70 cycles) the bound was not decided on the
+design without the park: abc pdr ran past 40 minutes on the whole bound and
+past 16 minutes on a single source without a result.
 
 The bound's proofs at one gap entry, the model's own invariants at one and
 at four entries, and the pass count run in ``make formal``.
-
-Two releases of different channels that interleave take every decision slot
-until the shorter ends, and a verdict waits for them. This needs a session
-reset, a release of lost gaps or a fill behind a pending drain on two
-channels within two cycles. The latency and peer-fill targets hold only
-without such a pair (interface, Targets).
 
 Reorder buffer
 --------------
@@ -736,7 +931,9 @@ Flow control
      - Beat credit per TEXT record, packet credit per START, returned by the
        verdict buffer as it frees space.
    * - Verdict buffer to seq_arb
-     - valid/ready, one event per cycle over all sources.
+     - valid/ready. A verdict leaves its port for a decision, at most one
+       event per cycle over all sources, or for its line's park, which holds
+       32. A full park holds only its own line.
    * - seq_arb to verdict buffer, reorder, gap_mgr
      - valid only, always accepted. Dispositions of one line may arrive out of
        line order.
@@ -780,6 +977,12 @@ need no engine. The argument uses decision order only, so it holds while
 parked verdicts make a line's dispositions arrive out of line order. Freeing
 in line order can keep a finished packet's space behind an unfinished one, but
 the oldest packet needs no more space to finish.
+
+A parked verdict waits for its channel's release, for the end of the running
+release or for a free gap entry. The running release always has its steps
+granted, a deferred loss starts once it ends, and a verdict waiting for a gap
+entry raises the eviction request. Parked verdicts therefore always reach
+their decisions, and so do the verdicts that a full park holds at its port.
 
 A drain item waits for three things, each of which makes progress:
 
@@ -961,7 +1164,8 @@ while at most two packets of other channels of its line are still leaving.
        cycles, 430 at the shipped size, counting cycles with the marker room
        flag set (Event arbitration). A loss declaration is then reported
        within 440 cycles. A ripe low-priority source costs a verdict one
-       cycle, and two interleaved releases delay verdicts as stated there.
+       cycle. A verdict that can be granted waits at most 12 cycles
+       (``VerdictWait``), and follow-up steps take at most every other slot.
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed
@@ -1127,7 +1331,11 @@ The pipeline model leaves out:
 - the round robin of the lanes (any startable item may start, and the long
   lane may serve any active channel), which covers every service order,
 - the full size of the file's constants (sequences 0 to 3, 3 cells), which
-  runs far past five minutes.
+  runs far past five minutes,
+- the park, the one-release rule and deferred losses of the sequencing core.
+  The model decides each verdict when it arrives and lets releases
+  interleave. The seq_arb unit test, the proofs of the core and of the select
+  and the top-level tests cover the park.
 
 Decisions
 ~~~~~~~~~

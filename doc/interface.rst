@@ -332,9 +332,22 @@ Sequencing
 
 Each channel has a next expected sequence ``next`` (the lowest sequence not yet
 delivered or declared lost) and a highest accepted sequence ``highest``. Verified
-packets are classified one at a time, in the order of their verdicts. When a line A
-and a line B verdict are ready in the same cycle, line A is classified first. A
-reply (line R) verdict is classified in line B's order.
+packets of a channel are classified one at a time, in the order of their
+verdicts. The order of a verdict is the cycle in which it reaches the sequencing
+core. When a line A and a line B verdict of a channel reach it in the same cycle,
+line A is classified first. A reply (line R) verdict is classified in line B's
+order. Channels are classified independently, and a verdict never waits for one
+of another channel.
+
+While a channel's held data is being released (after a fill of its lowest gap, a
+loss declaration of its lowest gap or a session reset), its later verdicts wait
+for the release, except those that the table below drops as failed, stale, inside
+a hold-off or a late reply. These are dropped at once and classified against the
+channel's state at that time, also ahead of earlier verdicts of the channel that
+wait. A copy can then count in ``STALE`` where a classification after the release
+would have counted it only in ``DUPLICATE``, or would have found it outside the
+stale distance and reset the session. None of these outcomes delivers, holds or
+skips a sequence.
 
 For a verified packet with sequence ``s``, ``d = s - next`` taken modulo 2^64 as a
 signed number, ``W`` is ``WINDOW`` and ``Wb`` is ``STALE_DIST``.
@@ -506,7 +519,9 @@ Writing a channel number to ``CHAN_FLUSH`` discards everything the channel holds
 frees its gaps and makes the channel unsynchronised. No marker covers the skipped
 sequences. Packets of
 the channel already decided for direct delivery before the flush, and records
-released before it, are still delivered. The next verified line A or B packet
+released before it, are still delivered. Verified packets of the channel that
+wait for a release when the flush is taken are discarded with the held data,
+without a counter. The next verified line A or B packet
 synchronises the channel again. While records released before the flush are
 still to leave, that packet is held in the reorder buffer and released after
 them, and if it cannot get its cells it is dropped, counted in
@@ -700,7 +715,18 @@ Where requests meet
    * - case
      - outcome
    * - the same sequence verified on lines A and B in one cycle
-     - line A's copy wins, line B's is a duplicate
+     - line A's copy wins, line B's is a duplicate, also while both wait for a
+       release of their channel
+   * - the same sequence on lines A and B, one copy failing while the other waits
+       for a release of its channel
+     - the failing copy is counted at once, and the waiting copy wins when the
+       release has ended
+   * - a verified packet that waits for a release of its channel, and a session
+       reset of that channel on the other line
+     - they are classified in the order in which they reached the sequencing core.
+       Packets classified after the reset meet the new session and its hold-off
+   * - a write to ``CHAN_FLUSH`` while packets of that channel wait for a release
+     - the waiting packets are discarded with the held data (Flush)
    * - a commit or retire of a slot while packets read it
      - a packet uses the slot as it was when its key was read (at its clear header)
    * - a grace expiry while a packet reads the older slot's key
@@ -1081,10 +1107,6 @@ the packet's last input beat.
 The verdict is not visible at the ports, so the peer-fill figure is measured as the
 fill's last input beat to its first released beat, less the latency of an in-order
 packet of the same frame length over the same span.
-The latency and peer-fill limits hold while held data of at most one channel is
-being released. While releases of two channels overlap (after a session reset, a
-loss declaration of a lowest gap, or a fill behind a pending drain), other packets
-wait until the first of the two ends, up to four cycles per gap it releases.
 
 .. list-table::
    :header-rows: 1
