@@ -373,6 +373,13 @@ module bfh_core #(
   end
 
   // SEQUENCING
+  // Park notices of the sequencing core. The verdict buffers and the gap
+  // table do not take them yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][Cfg.HoldPackets-1:0] seq_parked;
+  logic [Cfg.Channels-1:0]         seq_gap_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bfh_seq_arb #(
       .Cfg        (Cfg),
       .EarlyReport(Cfg.Encrypted != 0)
@@ -438,7 +445,9 @@ module bfh_core #(
       .stale_set_valid_o    (stale_set_valid),
       .stale_set_line_o     (stale_set_line),
       .stale_set_channel_o  (stale_set_channel),
-      .line_stale_o         (line_stale)
+      .line_stale_o         (line_stale),
+      .parked_o             (seq_parked),
+      .gap_hold_o           (seq_gap_hold)
   );
 
   bfh_gap_mgr #(

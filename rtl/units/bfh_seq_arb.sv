@@ -86,7 +86,12 @@ module bfh_seq_arb #(
     output logic                                                          stale_set_valid_o,
     output bfh_pkg::line_e                                                stale_set_line_o,
     output logic           [  $clog2(Cfg.Channels)-1:0]                   stale_set_channel_o,
-    output logic           [                       1:0][Cfg.Channels-1:0] line_stale_o
+    output logic           [                       1:0][Cfg.Channels-1:0] line_stale_o,
+    // Packets whose verdicts are parked, which the verdict buffers do not
+    // preload, and channels with parked verdicts, whose gaps the gap table
+    // does not declare lost meanwhile
+    output logic           [                       1:0][Cfg.HoldPackets-1:0] parked_o,
+    output logic           [          Cfg.Channels-1:0]                   gap_hold_o
 );
 
   import bfh_pkg::*;
@@ -100,6 +105,7 @@ module bfh_seq_arb #(
   localparam int unsigned CellCntBits = CellBits + 1;
   localparam int unsigned GapCntBits = IdxBits + 1;
   localparam int unsigned DrainBits = TicketW + 1;
+  localparam int unsigned EntryBits = park_entry_bits(Cfg.HoldPackets);
 
   // STAGE RECORDS
   typedef struct packed {
@@ -130,15 +136,14 @@ module bfh_seq_arb #(
   } follow_t;
 
   typedef struct packed {
-    logic     valid;
-    verdict_t verdict;
-  } park_t;
-
-  typedef struct packed {
     logic                   valid;
     event_e                 kind;
     logic                   line_b;
     logic                   early;           // verdict pass bit arrives in the decision cycle
+    logic                   head;            // verdict from the park, its list's head
+    logic                   port;            // verdict from a port
+    logic                   discard;         // parked verdict that a flush discarded
+    logic [EntryBits-1:0]   entry;
     verdict_t               verdict;
     gap_evt_t               evt;
     follow_t                follow;
@@ -161,8 +166,6 @@ module bfh_seq_arb #(
   logic s2_gap_q;  // gap operation of the last decision in flight
   logic [ChanBits-1:0] s2_channel_q;
   follow_t follow_q;
-  park_t park_a_q;
-  park_t park_b_q;
   logic [DeadlineW-1:0] now;
   logic [DeadlineW-1:0] now_q;  // time of the previous cycle
   logic [DeadlineW-1:0] hold_end_q;  // hold-off deadline of a reset decided now
@@ -182,26 +185,102 @@ module bfh_seq_arb #(
     end
   end
 
-  // SELECT
-  // Requests go to the select with their channels, which it holds back while
-  // the channel is in the pipeline. Sources other than the follow-ups need
-  // room in the drain queue.
+  logic [ChanBits-1:0] hold_sweep_q;
+  logic                hold_clear;
+  logic                state_we;  // channel state of the decision written
+  logic                defer_now;  // the decision defers its channel's loss release
+  src_e                grant;
+  logic                granted;
+
+  // RELEASES
+  // One release runs at a time. A channel is releasing while its follow-up
+  // step waits or is decided, and while its loss release is deferred.
+  logic [Channels-1:0] deferred_q;
+  logic [Channels-1:0] releasing;
+  logic                s1_step;  // the decision stage holds a release step
+  logic                s1_may_follow;  // it may leave a follow-up step
+  logic                s1_changes;  // it may change its channel's state
+  logic                slot_busy;
+
+  assign s1_step = s1_q.valid && (s1_q.kind == EV_FOLLOW || s1_q.kind == EV_DEFER);
+  assign s1_changes = s1_q.valid && !(s1_q.kind == EV_VERDICT &&
+      (s1_q.discard || counter_only(s1_q.cls)));
+  assign s1_may_follow = s1_q.valid && ((s1_step && !(s1_q.kind == EV_FOLLOW &&
+      s1_q.follow.kind == FOLLOW_RUN)) || s1_q.kind == EV_GAP || s1_q.kind == EV_EXHAUST ||
+      (s1_q.kind == EV_VERDICT && s1_q.cls inside {CLS_SYNC, CLS_IN_ORDER, CLS_RESET}));
+  assign slot_busy = follow_q.valid || (|deferred_q);
+
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      releasing[c] = deferred_q[c] || (follow_q.valid && follow_q.channel == ChanBits'(c)) ||
+          (s1_step && s1_q.channel == ChanBits'(c));
+    end
+  end
+
+  // Deferred loss starts go in the order of their deferrals, so a loss
+  // release waits only for those deferred before it. A channel is queued
+  // once. One whose flag a flush has cleared leaves the queue unstarted.
+  logic [Channels-1:0] queued_q;
+  logic                defer_head_valid;
+  logic [ChanBits-1:0] defer_head;
+  logic                defer_push;
+  logic                defer_pop;
+  logic                defer_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(Channels+1)-1:0] defer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign defer_push = s1_q.valid && defer_now &&
+      (!queued_q[s1_q.channel] || (defer_pop && defer_head == s1_q.channel));
+  assign defer_pop = defer_head_valid && (!deferred_q[defer_head] ||
+      (granted && grant == SRC_DEFER));
+
+  bfh_fifo #(
+      .T    (logic [ChanBits-1:0]),
+      .Depth(Channels)
+  ) u_defer_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (defer_push),
+      .in_ready_o (defer_ready),
+      .in_data_i  (s1_q.channel),
+      .out_valid_o(defer_head_valid),
+      .out_ready_i(defer_pop),
+      .out_data_o (defer_head),
+      .count_o    (defer_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      if (defer_pop) queued_q[defer_head] <= 1'b0;
+      if (defer_push) queued_q[s1_q.channel] <= 1'b1;
+    end
+  end
+
+  // PARK
   typedef struct packed {
     logic                valid;
     logic [ChanBits-1:0] channel;
   } request_t;
 
   logic                       park_now;
-  logic                       exhaust_ok;
-  logic     [   ChanBits-1:0] exhaust_channel;
-  logic     [CellCntBits-1:0] exhaust_cells;
-  logic                       exhaust_held_q;  // request presented and not yet taken
-  logic     [   ChanBits-1:0] exhaust_held_channel_q;
-  logic     [   ChanBits-1:0] exhaust_request_channel;
-  request_t                   req             [Sources];
-  logic     [    Sources-1:0] room;
-  src_e                       grant;
-  logic                       granted;
+  logic                       park_gap_now;
+  logic     [            1:0] port_valid;
+  verdict_t                   port        [2];
+  logic     [            1:0] port_early;
+  class_e                     port_cls    [2];
+  class_e                     port_cls_q  [2];
+  logic     [            1:0] port_ready;
+  logic     [            1:0] port_req;
+  logic     [            1:0] port_free;
+  logic     [  EntryBits-1:0] port_entry  [2];
+  logic                       cand_req;
+  logic                       cand_free;
+  verdict_t                   cand;
+  logic     [  EntryBits-1:0] cand_entry;
 
   // Early reports, ignored unless the build uses them
   logic                       early_a;
@@ -209,29 +288,89 @@ module bfh_seq_arb #(
 
   assign early_a = EarlyReport && verdict_a_early_i;
   assign early_b = EarlyReport && verdict_b_early_i;
+  assign port_valid = {verdict_b_valid_i, verdict_a_valid_i};
+  assign port[0] = verdict_a_i;
+  assign port[1] = verdict_b_i;
+  assign port_early = {early_b, early_a};
+
+  bfh_seq_park #(
+      .Cfg      (Cfg),
+      .verdict_t(verdict_t)
+  ) u_park (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .port_valid_i   (port_valid),
+      .port_i         (port),
+      .port_early_i   (port_early),
+      .port_cls_i     (port_cls),
+      .port_ready_o   (port_ready),
+      .port_req_o     (port_req),
+      .port_free_o    (port_free),
+      .port_cls_q_o   (port_cls_q),
+      .port_entry_o   (port_entry),
+      .cand_req_o     (cand_req),
+      .cand_free_o    (cand_free),
+      .cand_o         (cand),
+      .cand_entry_o   (cand_entry),
+      .grant_i        (grant),
+      .granted_i      (granted),
+      .releasing_i    (releasing),
+      .slot_busy_i    (slot_busy),
+      .gap_free_i     (gap_free_valid_i),
+      .s1_verdict_i   (s1_q.valid && s1_q.kind == EV_VERDICT),
+      .s1_channel_i   (s1_q.channel),
+      .s1_entry_i     (s1_q.entry),
+      .s1_head_i      (s1_q.head),
+      .s1_port_i      (s1_q.port),
+      .keep_i         (park_now),
+      .keep_gap_i     (park_gap_now),
+      .flush_i        (s1_q.valid && s1_q.kind == EV_FLUSH),
+      .flush_channel_i(s1_q.channel),
+      .write_i        ({hold_clear, state_we}),
+      .write_channel_i('{s1_q.channel, hold_sweep_q}),
+      .parked_o       (parked_o),
+      .listed_o       (gap_hold_o),
+      .evict_req_o    (gap_evict_req_o)
+  );
+
+  // SELECT
+  // Requests go to the select with their channels, which it holds back while
+  // the channel's state may change in the pipeline, unless the request needs
+  // no free channel. Sources other than the follow-ups and the deferred loss
+  // starts need room in the drain queue.
+  logic                       exhaust_ok;
+  logic     [   ChanBits-1:0] exhaust_channel;
+  logic     [CellCntBits-1:0] exhaust_cells;
+  logic                       exhaust_held_q;  // request presented and not yet taken
+  logic     [   ChanBits-1:0] exhaust_held_channel_q;
+  logic     [   ChanBits-1:0] exhaust_request_channel;
+  request_t                   req             [Sources];
+  logic     [    Sources-1:0] free;
+  logic     [    Sources-1:0] room;
 
   always_comb begin
     req[SRC_FOLLOW] = '{valid: follow_q.valid, channel: follow_q.channel};
-    req[SRC_PARK_A] = '{
-        valid: park_a_q.valid && gap_free_valid_i,
-        channel: park_a_q.verdict.channel
+    req[SRC_DEFER] = '{
+        valid: defer_head_valid && deferred_q[defer_head] && !s1_may_follow,
+        channel: defer_head
     };
-    req[SRC_PARK_B] = '{
-        valid: park_b_q.valid && gap_free_valid_i,
-        channel: park_b_q.verdict.channel
-    };
-    req[SRC_A] = '{valid: verdict_a_valid_i && !park_a_q.valid, channel: verdict_a_i.channel};
-    req[SRC_B] = '{valid: verdict_b_valid_i && !park_b_q.valid, channel: verdict_b_i.channel};
+    req[SRC_PARK] = '{valid: cand_req, channel: cand.channel};
+    req[SRC_A] = '{valid: port_req[0], channel: verdict_a_i.channel};
+    req[SRC_B] = '{valid: port_req[1], channel: verdict_b_i.channel};
     req[SRC_GAP] = '{valid: gap_evt_valid_i, channel: gap_evt_i.channel};
     req[SRC_FLUSH] = '{valid: flush_valid_i, channel: flush_channel_i};
     req[SRC_EXHAUST] = '{
         valid: exhaust_valid_i && (exhaust_held_q || exhaust_ok),
         channel: exhaust_request_channel
     };
+    free = '0;
+    free[SRC_PARK] = cand_free;
+    free[SRC_A] = port_free[0];
+    free[SRC_B] = port_free[1];
   end
 
-  // A full drain queue admits only the follow-ups of events already taken
-  assign room = {{(Sources - 1) {drain_room_i}}, 1'b1};
+  // A full drain queue admits only the steps of releases already decided
+  assign room = {{(Sources - 2) {drain_room_i}}, 2'b11};
 
   bfh_seq_select #(
       .Cfg      (Cfg),
@@ -240,19 +379,18 @@ module bfh_seq_arb #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .req_i       (req),
+      .free_i      (free),
       .room_i      (room),
-      .s1_valid_i  (s1_q.valid),
+      .s1_valid_i  (s1_changes),
       .s1_channel_i(s1_q.channel),
-      .s1_line_b_i (s1_q.line_b),
       .s2_gap_i    (s2_gap_q),
       .s2_channel_i(s2_channel_q),
-      .park_now_i  (park_now),
       .grant_o     (grant),
       .granted_o   (granted)
   );
 
-  assign verdict_a_ready_o = granted && (grant == SRC_A);
-  assign verdict_b_ready_o = granted && (grant == SRC_B);
+  assign verdict_a_ready_o = port_ready[0];
+  assign verdict_b_ready_o = port_ready[1];
   assign gap_evt_ready_o = granted && (grant == SRC_GAP);
   assign flush_ready_o = granted && (grant == SRC_FLUSH);
   assign exhaust_ready_o = granted && (grant == SRC_EXHAUST);
@@ -311,20 +449,25 @@ module bfh_seq_arb #(
       .window_i             (regs_i.window),
       .stale_dist_i         (regs_i.stale_dist),
       .state_i              (chan_q),
-      .park_a_valid_i       (park_a_q.valid),
-      .park_a_i             (park_a_q.verdict),
-      .park_b_valid_i       (park_b_q.valid),
-      .park_b_i             (park_b_q.verdict),
       .verdict_a_valid_i    (verdict_a_valid_i),
       .verdict_a_i          (verdict_a_i),
       .early_a_i            (early_a),
       .verdict_b_valid_i    (verdict_b_valid_i),
       .verdict_b_i          (verdict_b_i),
       .early_b_i            (early_b),
+      .cand_valid_i         (cand_req),
+      .cand_i               (cand),
+      .cand_entry_i         (cand_entry),
+      .cand_discard_i       (cand_free),
+      .port_free_i          (port_free),
+      .port_cls_q_i         (port_cls_q),
+      .port_entry_i         (port_entry),
+      .port_cls_o           (port_cls),
       .gap_evt_i            (gap_evt_i),
       .flush_channel_i      (flush_channel_i),
       .exhaust_channel_i    (exhaust_request_channel),
       .follow_i             (follow_q),
+      .defer_channel_i      (defer_head),
       .grant_i              (grant),
       .granted_i            (granted),
       .stage_o              (s1_d),
@@ -337,6 +480,8 @@ module bfh_seq_arb #(
   logic                           late_pass;
   logic                           failed_early;
   logic                           park_now_raw;
+  logic                           park_gap_raw;
+  logic                           defer_raw;
   logic                           state_we_raw;
   logic                           disp_valid_d_raw;
   disp_t                          disp_d_raw;
@@ -352,7 +497,6 @@ module bfh_seq_arb #(
   logic                           seg_we_raw;
   logic                           seen_valid_raw;
   chan_state_t                    state_d;
-  logic                           state_we;
   logic                           disp_valid_d;
   disp_t                          disp_d;
   logic                           list_valid_d;
@@ -406,7 +550,10 @@ module bfh_seq_arb #(
       .drain_idle_i    (drain_idle_q[s1_q.channel]),
       .seg_hit_i       (seg_q[gap_hit_i.index]),
       .seg_next_i      (seg_q[gap_hit_next_index_i]),
+      .slot_busy_i     (slot_busy),
       .park_o          (park_now_raw),
+      .park_gap_o      (park_gap_raw),
+      .defer_o         (defer_raw),
       .state_o         (state_d),
       .state_we_o      (state_we_raw),
       .disp_valid_o    (disp_valid_d_raw),
@@ -437,6 +584,8 @@ module bfh_seq_arb #(
 
   always_comb begin
     park_now     = park_now_raw && !failed_early;
+    park_gap_now = park_gap_raw && !failed_early;
+    defer_now    = defer_raw && !failed_early;
     state_we     = state_we_raw && !failed_early;
     disp_valid_d = disp_valid_d_raw || failed_early;
     disp_d       = disp_d_raw;
@@ -473,35 +622,27 @@ module bfh_seq_arb #(
       s2_gap_q     <= 1'b0;
       s2_channel_q <= '0;
       follow_q     <= '0;
-      park_a_q     <= '0;
-      park_b_q     <= '0;
+      deferred_q   <= '0;
     end else begin
       s1_q         <= s1_d;
       s2_gap_q     <= s1_q.valid && gap_valid_d;
       s2_channel_q <= s1_q.channel;
       follow_q     <= follow_d;
-      if (granted && grant == SRC_PARK_A) begin
-        park_a_q.valid <= 1'b0;
+      if (granted && grant == SRC_DEFER) begin
+        deferred_q[defer_head] <= 1'b0;
       end
-      if (granted && grant == SRC_PARK_B) begin
-        park_b_q.valid <= 1'b0;
+      if (s1_q.valid && s1_q.kind == EV_FLUSH) begin
+        deferred_q[s1_q.channel] <= 1'b0;
       end
-      if (park_now && !s1_q.line_b) begin
-        park_a_q <= '{valid: 1'b1, verdict: s1_q.verdict};
-      end
-      if (park_now && s1_q.line_b) begin
-        park_b_q <= '{valid: 1'b1, verdict: s1_q.verdict};
+      if (s1_q.valid && defer_now) begin
+        deferred_q[s1_q.channel] <= 1'b1;
       end
     end
   end
 
-  assign gap_evict_req_o = park_a_q.valid || park_b_q.valid;
-
   // CHANNEL STATE
   // Expired hold-offs are cleared by a sweep, so a deadline never ages past
   // the wrap-safe range of the compare.
-  logic [ChanBits-1:0] hold_sweep_q;
-  logic                hold_clear;
 
   assign hold_clear = chan_q[hold_sweep_q].hold_active && reached(
       now_q, chan_q[hold_sweep_q].hold_deadline
@@ -646,22 +787,27 @@ module bfh_seq_arb #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // One disposition per verdict, in order: each line has at most one verdict
-  // between acceptance and decision.
-  logic [1:0] open_a_q;
-  logic [1:0] open_b_q;
+  // One disposition per verdict: each line has at most its verdict buffer's
+  // packets between acceptance and decision.
+  localparam int unsigned OpenBits = $clog2(Cfg.HoldPackets + 2);
+
+  logic [OpenBits-1:0] open_a_q;
+  logic [OpenBits-1:0] open_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_a_q <= '0;
       open_b_q <= '0;
     end else begin
-      open_a_q <= open_a_q + 2'(verdict_a_valid_i && verdict_a_ready_o) - 2'(disp_a_valid_o);
-      open_b_q <= open_b_q + 2'(verdict_b_valid_i && verdict_b_ready_o) - 2'(disp_b_valid_o);
+      open_a_q <= open_a_q + OpenBits'(verdict_a_valid_i && verdict_a_ready_o) -
+          OpenBits'(disp_a_valid_o);
+      open_b_q <= open_b_q + OpenBits'(verdict_b_valid_i && verdict_b_ready_o) -
+          OpenBits'(disp_b_valid_o);
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) open_a_q <= 2'd2 && open_b_q <= 2'd2)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   open_a_q <= OpenBits'(Cfg.HoldPackets) && open_b_q <= OpenBits'(Cfg.HoldPackets))
   else $error("bfh_seq_arb: verdicts without disposition");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    disp_a_valid_o |-> open_a_q != '0 || $past(
@@ -673,6 +819,20 @@ module bfh_seq_arb #(
       verdict_b_valid_i && verdict_b_ready_o
   ))
   else $error("bfh_seq_arb: disposition B without verdict");
+
+  // One release at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(follow_d.valid && s1_q.valid && follow_q.valid))
+  else $error("bfh_seq_arb: two releases at once");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   granted && grant == SRC_DEFER |-> !follow_q.valid && !s1_may_follow)
+  else $error("bfh_seq_arb: deferred loss started beside a release");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) defer_push |-> defer_ready)
+  else $error("bfh_seq_arb: deferred loss queue full");
+  for (genvar c = 0; c < Channels; c++) begin : g_deferred
+    assert property (@(posedge clk_i) disable iff (!rst_ni) deferred_q[c] |-> queued_q[c])
+    else $error("bfh_seq_arb: deferred loss of channel %0d not queued", c);
+  end
 
   logic [SeqBits-1:0] next_step;
   assign next_step = state_d.next - s1_q.state.next;

@@ -36,7 +36,10 @@ module bfh_seq_decide #(
     input  logic                                  drain_idle_i,
     input  logic     [       $clog2(Cfg.Cells):0] seg_hit_i,
     input  logic     [       $clog2(Cfg.Cells):0] seg_next_i,
+    input  logic                                  slot_busy_i,  // a release runs or a loss waits
     output logic                                  park_o,
+    output logic                                  park_gap_o,   // parked for a gap entry
+    output logic                                  defer_o,      // the channel's loss release waits
     output state_t                                state_o,
     output logic                                  state_we_o,
     output logic                                  disp_valid_o,
@@ -112,11 +115,22 @@ module bfh_seq_decide #(
   assign ticket = stage_i.state.ticket;
   assign line = stage_i.verdict.line;
 
-  // A verdict that needs a new gap entry while none is free waits in its
-  // line's park register, so gap events keep flowing and can free one.
-  assign park_o = stage_i.valid && (stage_i.kind == EV_VERDICT) && store_ok && !free_valid_i &&
+  // A verdict that needs a new gap entry while none is free waits in the
+  // park, so gap events keep flowing and can free one. So does a verdict
+  // that would start a release while another one runs or a loss waits.
+  logic decide_verdict;
+  logic drop_only;
+  logic starts_release;
+
+  assign decide_verdict = stage_i.valid && stage_i.kind == EV_VERDICT;
+  assign drop_only = stage_i.discard || counter_only(stage_i.cls);
+  assign starts_release = store_ok && ((stage_i.cls == CLS_RESET) ||
+      (!drain_idle_i && (stage_i.cls == CLS_SYNC ||
+      (stage_i.cls == CLS_IN_ORDER && (hit_open || line != LINE_R)))));
+  assign park_gap_o = decide_verdict && !drop_only && store_ok && !free_valid_i &&
       (((stage_i.cls == CLS_INSIDE) && hit_open && !at_lo && !at_hi) ||
       ((stage_i.cls == CLS_AHEAD) && stage_i.opens));
+  assign park_o = park_gap_o || (decide_verdict && !drop_only && starts_release && slot_busy_i);
 
   always_comb begin
     state_o          = stage_i.state;
@@ -139,6 +153,7 @@ module bfh_seq_decide #(
     seg_index_o      = hit_i.index;
     seg_value_o      = '0;
     seen_valid_o     = 1'b0;
+    defer_o          = 1'b0;
     do_loss          = 1'b0;
 
     list_o.channel   = stage_i.channel;
@@ -154,11 +169,15 @@ module bfh_seq_decide #(
     follow_o.cells   = stage_i.follow.cells;
 
     if (stage_i.valid && !park_o) begin
-      state_we_o = 1'b1;
+      // Drops write no channel state, because their channel may be changing.
+      state_we_o = !(decide_verdict && drop_only);
       unique case (stage_i.kind)
 
         // VERDICTS
-        EV_VERDICT: begin
+        EV_VERDICT: if (stage_i.discard) begin
+          disp_valid_o  = 1'b1;
+          disp_o.action = DISP_DROP;
+        end else begin
           disp_valid_o  = 1'b1;
           disp_o.action = DISP_DROP;
           seen_valid_o  = stage_i.verdict.pass && (line != LINE_R);
@@ -276,7 +295,8 @@ module bfh_seq_decide #(
                     state_o.above = '0;
                   end
                   if (hit_next_valid_i && read_i.state == GAP_LOST) begin
-                    follow_o.valid     = 1'b1;
+                    defer_o            = slot_busy_i;
+                    follow_o.valid     = !slot_busy_i;
                     follow_o.kind      = FOLLOW_LOSS;
                     follow_o.gap_valid = 1'b1;
                     follow_o.gap       = hit_next_i;
@@ -456,9 +476,10 @@ module bfh_seq_decide #(
         // An event whose entry was freed or reused since it was raised is dropped.
         EV_GAP: begin
           if (evt_live) begin
-            if (hit_i.ins_none) begin
+            if (hit_i.ins_none && !slot_busy_i) begin
               do_loss = 1'b1;
             end else begin
+              defer_o         = hit_i.ins_none;
               gap_valid_o     = 1'b1;
               gap_o.op        = GAP_OP_LOST;
               cnt_o[CNT_LOST] = 1'b1;
@@ -468,7 +489,23 @@ module bfh_seq_decide #(
         end
 
         EV_EXHAUST: begin
-          do_loss = (stage_i.state.gaps != '0) && hit_open && hit_i.ins_none;
+          if ((stage_i.state.gaps != '0) && hit_open && hit_i.ins_none) begin
+            if (!slot_busy_i) begin
+              do_loss = 1'b1;
+            end else begin
+              defer_o         = 1'b1;
+              gap_valid_o     = 1'b1;
+              gap_o.op        = GAP_OP_LOST;
+              cnt_o[CNT_LOST] = 1'b1;
+              lost_o          = 1'b1;
+            end
+          end
+        end
+
+        // A deferred loss release starts at the channel's lowest gap, which
+        // was counted when it was declared.
+        EV_DEFER: begin
+          do_loss = 1'b1;
         end
 
         EV_FLUSH: begin
@@ -592,7 +629,7 @@ module bfh_seq_decide #(
   // there. A marker at next is at the channel's lowest gap in either case.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    do_loss |-> hit_i.lo == stage_i.state.next &&
-                   (hit_i.ins_none || stage_i.kind == EV_FOLLOW))
+                   (hit_i.ins_none || stage_i.kind == EV_FOLLOW || stage_i.kind == EV_DEFER))
   else $error("bfh_seq_decide: loss marker not at the channel's next sequence");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -608,6 +645,19 @@ module bfh_seq_decide #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    store_o |-> alloc_valid_i && resv_i >= stage_i.cells)
   else $error("bfh_seq_decide: store without cells");
+
+  // One release at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   follow_o.valid && stage_i.kind != EV_FOLLOW && stage_i.kind != EV_DEFER |->
+                   !slot_busy_i)
+  else $error("bfh_seq_decide: release started while another runs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stage_i.valid && stage_i.kind == EV_DEFER |-> hit_i.hit && hit_i.state == GAP_LOST)
+  else $error("bfh_seq_decide: deferred loss start without its lost gap");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide_verdict && drop_only |-> !list_valid_o && !gap_valid_o && !store_o &&
+                   !follow_o.valid && !park_o)
+  else $error("bfh_seq_decide: a drop changed sequencing state");
 `endif
 
 endmodule

@@ -14,22 +14,28 @@ module bfh_seq_read #(
     input  logic              [                      15:0] window_i,
     input  logic              [                      15:0] stale_dist_i,
     input  state_t                                         state_i              [Cfg.Channels],
-    // line candidates
-    input  logic                                           park_a_valid_i,
-    input  verdict_t                                       park_a_i,
-    input  logic                                           park_b_valid_i,
-    input  verdict_t                                       park_b_i,
+    // line candidates: the two ports and the park's candidate
     input  logic                                           verdict_a_valid_i,
     input  verdict_t                                       verdict_a_i,
     input  logic                                           early_a_i,
     input  logic                                           verdict_b_valid_i,
     input  verdict_t                                       verdict_b_i,
     input  logic                                           early_b_i,
+    input  logic                                           cand_valid_i,
+    input  verdict_t                                       cand_i,
+    input  logic              [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] cand_entry_i,
+    input  logic                                           cand_discard_i,
+    // ports granted for a counter class take the class of the cycle before
+    input  logic              [                      1:0] port_free_i,
+    input  bfh_seq_pkg::class_e                            port_cls_q_i         [2],
+    input  logic              [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] port_entry_i [2],
+    output bfh_seq_pkg::class_e                            port_cls_o           [2],
     // other sources
     input  gap_evt_t                                       gap_evt_i,
     input  logic              [  $clog2(Cfg.Channels)-1:0] flush_channel_i,
     input  logic              [  $clog2(Cfg.Channels)-1:0] exhaust_channel_i,
     input  follow_t                                        follow_i,
+    input  logic              [  $clog2(Cfg.Channels)-1:0] defer_channel_i,
     // grant of this cycle
     input  bfh_seq_pkg::src_e                              grant_i,
     input  logic                                           granted_i,
@@ -45,41 +51,36 @@ module bfh_seq_read #(
   localparam int unsigned CellCntBits = $clog2(Cfg.Cells) + 1;
 
   // LINE CANDIDATES
-  // Each line's verdict is read and classified ahead of the grant, which
-  // then only selects. A line's parked verdict goes before its port.
-  verdict_t                   line_verdict[2];
-  state_t                     line_state  [2];
-  class_e                     line_cls    [2];
-  logic                       line_opens  [2];
-  logic     [CellCntBits-1:0] line_cells  [2];
-  logic                       line_valid  [2];
-  logic                       hold_live   [2];
-  logic                       use_b;
-  verdict_t                   sel_verdict;
+  // Each candidate is read and classified ahead of the grant, which then
+  // only selects: port A, port B and the park's candidate.
+  localparam int unsigned Candidates = 3;
 
-  assign line_verdict[0] = park_a_valid_i ? park_a_i : verdict_a_i;
-  assign line_verdict[1] = park_b_valid_i ? park_b_i : verdict_b_i;
-  assign line_valid[0]   = park_a_valid_i || verdict_a_valid_i;
-  assign line_valid[1]   = park_b_valid_i || verdict_b_valid_i;
+  verdict_t                   line_verdict[Candidates];
+  state_t                     line_state  [Candidates];
+  class_e                     line_cls    [Candidates];
+  logic                       line_opens  [Candidates];
+  logic     [CellCntBits-1:0] line_cells  [Candidates];
+  logic                       line_valid  [Candidates];
+  logic                       hold_live   [Candidates];
+  logic     [ Candidates-1:0] use_line;
+  logic                       free_port;  // a port granted for its registered class
+  class_e                     free_cls;
 
-  // The port's and the parked verdict's states are read apart and chosen
-  // after the read, which keeps the park select off the channel index path.
-  state_t port_state[2];
-  state_t park_state[2];
+  assign line_verdict[0] = verdict_a_i;
+  assign line_verdict[1] = verdict_b_i;
+  assign line_verdict[2] = cand_i;
+  assign line_valid[0]   = verdict_a_valid_i;
+  assign line_valid[1]   = verdict_b_valid_i;
+  assign line_valid[2]   = cand_valid_i;
 
   always_comb begin
-    port_state[0] = state_i[verdict_a_i.channel];
-    port_state[1] = state_i[verdict_b_i.channel];
-    park_state[0] = state_i[park_a_i.channel];
-    park_state[1] = state_i[park_b_i.channel];
-    line_state[0] = park_a_valid_i ? park_state[0] : port_state[0];
-    line_state[1] = park_b_valid_i ? park_state[1] : port_state[1];
-    for (int l = 0; l < 2; l++) begin
-      hold_live[l] = line_state[l].hold_active && !reached(now_i, line_state[l].hold_deadline);
+    for (int l = 0; l < Candidates; l++) begin
+      line_state[l] = state_i[line_verdict[l].channel];
+      hold_live[l]  = line_state[l].hold_active && !reached(now_i, line_state[l].hold_deadline);
     end
   end
 
-  for (genvar l = 0; l < 2; l++) begin : g_line
+  for (genvar l = 0; l < Candidates; l++) begin : g_line
     bfh_seq_classify #(
         .Cfg      (Cfg),
         .verdict_t(verdict_t),
@@ -98,26 +99,37 @@ module bfh_seq_read #(
     );
   end
 
+  assign port_cls_o[0] = line_cls[0];
+  assign port_cls_o[1] = line_cls[1];
+
   // STAGE RECORD
   // Class, cells and gap opening are only read for verdict events
-  assign use_b = !((grant_i == SRC_PARK_A) || (grant_i == SRC_A));
+  assign use_line[0] = grant_i == SRC_A;
+  assign use_line[1] = grant_i == SRC_B;
+  assign use_line[2] = grant_i == SRC_PARK;
+  assign free_port = (use_line[0] && port_free_i[0]) || (use_line[1] && port_free_i[1]);
+  assign free_cls = use_line[1] ? port_cls_q_i[1] : port_cls_q_i[0];
 
   always_comb begin
     stage_o = '0;
-    sel_verdict = (grant_i == SRC_PARK_A) ? park_a_i :
-        (grant_i == SRC_PARK_B) ? park_b_i :
-        (grant_i == SRC_A) ? verdict_a_i : verdict_b_i;
     stage_o.valid = granted_i;
-    stage_o.line_b = (grant_i == SRC_PARK_B) || (grant_i == SRC_B);
-    stage_o.early = ((grant_i == SRC_A) && early_a_i) || ((grant_i == SRC_B) && early_b_i);
-    stage_o.verdict = sel_verdict;
     stage_o.evt = gap_evt_i;
     stage_o.follow = (grant_i == SRC_FOLLOW) ? follow_i : '0;
+    stage_o.early = (use_line[0] && early_a_i) || (use_line[1] && early_b_i);
+    stage_o.line_b = use_line[1] || (use_line[2] && cand_entry_i[$bits(cand_entry_i)-1]);
+    stage_o.head = use_line[2];
+    stage_o.port = use_line[0] || use_line[1];
+    stage_o.discard = use_line[2] && cand_discard_i;
+    stage_o.entry = use_line[2] ? cand_entry_i : use_line[1] ? port_entry_i[1] : port_entry_i[0];
     unique case (grant_i)
       SRC_FOLLOW: begin
         stage_o.kind    = EV_FOLLOW;
         stage_o.channel = follow_i.channel;
         stage_o.seq     = follow_i.seq;
+      end
+      SRC_DEFER: begin
+        stage_o.kind    = EV_DEFER;
+        stage_o.channel = defer_channel_i;
       end
       SRC_GAP: begin
         stage_o.kind    = EV_GAP;
@@ -131,21 +143,26 @@ module bfh_seq_read #(
         stage_o.kind    = EV_EXHAUST;
         stage_o.channel = exhaust_channel_i;
       end
-      // Taken from the line candidates, which leaves one select after the grant
       default: begin
-        stage_o.kind    = EV_VERDICT;
-        stage_o.channel = use_b ? line_verdict[1].channel : line_verdict[0].channel;
-        stage_o.seq     = use_b ? line_verdict[1].seq : line_verdict[0].seq;
+        stage_o.kind = EV_VERDICT;
       end
     endcase
-    stage_o.state = state_i[stage_o.channel];
+
     // The line results are merged by gates rather than a multiplexer, which
     // synthesis would otherwise move back in front of the shared logic.
-    stage_o.cells = ({CellCntBits{!use_b}} & line_cells[0]) |
-        ({CellCntBits{use_b}} & line_cells[1]);
-    stage_o.cls = class_e
-        '(({$bits(class_e) {!use_b}} & line_cls[0]) | ({$bits(class_e) {use_b}} & line_cls[1]));
-    stage_o.opens = (!use_b && line_opens[0]) || (use_b && line_opens[1]);
+    for (int l = 0; l < Candidates; l++) begin
+      stage_o.verdict = verdict_t'(stage_o.verdict | ({$bits(verdict_t) {use_line[l]}} &
+                                                      line_verdict[l]));
+      stage_o.cells = stage_o.cells | ({CellCntBits{use_line[l]}} & line_cells[l]);
+      stage_o.cls = class_e'(stage_o.cls | ({$bits(class_e) {use_line[l]}} & line_cls[l]));
+      stage_o.opens = stage_o.opens || (use_line[l] && line_opens[l]);
+    end
+    if (free_port) stage_o.cls = free_cls;
+    if (|use_line) begin
+      stage_o.channel = stage_o.verdict.channel;
+      stage_o.seq     = stage_o.verdict.seq;
+    end
+    stage_o.state = state_i[stage_o.channel];
   end
 
   // GAP LOOKUP
@@ -157,16 +174,18 @@ module bfh_seq_read #(
     gap_lookup_o.channel = stage_o.channel;
     gap_lookup_o.seq = stage_o.seq;
     gap_lookup_by_index_o = (grant_i == SRC_FOLLOW) || (grant_i == SRC_GAP) ||
-        (grant_i == SRC_EXHAUST);
+        (grant_i == SRC_EXHAUST) || (grant_i == SRC_DEFER);
     gap_lookup_index_o = (grant_i == SRC_FOLLOW) ? follow_i.gap :
-        (grant_i == SRC_GAP) ? gap_evt_i.index : state_i[exhaust_channel_i].low;
+        (grant_i == SRC_GAP) ? gap_evt_i.index :
+        (grant_i == SRC_DEFER) ? state_i[defer_channel_i].low : state_i[exhaust_channel_i].low;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   always_comb begin
     if (rst_ni && granted_i && stage_o.kind == EV_VERDICT) begin
-      assert final (line_valid[use_b])
+      assert final ($onehot(use_line) && (use_line & {line_valid[2], line_valid[1], line_valid[0]})
+                    != '0)
       else $error("bfh_seq_read: verdict event without a line candidate");
     end
   end

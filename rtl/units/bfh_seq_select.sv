@@ -8,15 +8,13 @@ module bfh_seq_select #(
     input  logic                                         rst_ni,
     // requests, indexed by source
     input  request_t                                     req_i       [bfh_seq_pkg::Sources],
+    input  logic              [bfh_seq_pkg::Sources-1:0] free_i,       // needs no free channel
     input  logic              [bfh_seq_pkg::Sources-1:0] room_i,
-    // channels in the pipeline
+    // channels whose state may change in the pipeline
     input  logic                                         s1_valid_i,
     input  logic              [$clog2(Cfg.Channels)-1:0] s1_channel_i,
-    input  logic                                         s1_line_b_i,
     input  logic                                         s2_gap_i,
     input  logic              [$clog2(Cfg.Channels)-1:0] s2_channel_i,
-    // verdict parked by the decision of this cycle
-    input  logic                                         park_now_i,
     output bfh_seq_pkg::src_e                            grant_o,
     output logic                                         granted_o
 );
@@ -37,14 +35,16 @@ module bfh_seq_select #(
   // off the hold path.
   localparam logic [LowSources-1:0] LowHeld = 3'b111;
 
-  // Cycles a low-priority request may wait with room: the age, releases of
-  // its own channel, two interleaved releases of others and three grants.
+  // Cycles a low-priority request may wait with room. The derived wait is
+  // A + 4E + 18 with one release at a time. The check keeps A + 6E + 30,
+  // which the specification's loss report bound rests on.
   localparam int unsigned WaitBound = LowAgeLimit + 6 * Cfg.GapEntries + 30;
 
-  // Follow-ups go first and never wait, and every other source waits while
-  // its channel is in the decision stage or its gap operation is in flight.
-  // Channel state is written at the end of the decision cycle, so only a
-  // gap operation, which lands a cycle later, holds the channel past it.
+  // Follow-ups go first and never wait. Every other source waits while its
+  // channel's state may change in the decision stage or its gap operation is
+  // in flight, unless it asks for no free channel. Channel state is written
+  // at the end of the decision cycle, so only a gap operation, which lands a
+  // cycle later, holds the channel past it.
   logic [   Sources-1:0] open;  // requests with room and a free channel
   logic [LowSources-1:0] low_req;
   logic [LowSources-1:0] low_room;
@@ -80,9 +80,9 @@ module bfh_seq_select #(
   always_comb begin
     open = '0;
     open[SRC_FOLLOW] = req_i[SRC_FOLLOW].valid;
-    for (int s = int'(SRC_PARK_A); s < Sources; s++) begin
+    for (int s = int'(SRC_DEFER); s < Sources; s++) begin
       open[s] = req_i[s].valid && room_i[s] &&
-          !busy(s1_valid_i, s1_channel_i, s2_gap_i, s2_channel_i, req_i[s].channel);
+          (free_i[s] || !busy(s1_valid_i, s1_channel_i, s2_gap_i, s2_channel_i, req_i[s].channel));
     end
   end
 
@@ -115,26 +115,63 @@ module bfh_seq_select #(
     end
   end
 
-  // A verdict parked in this cycle holds its line's next verdict back. The
-  // park decision comes late, so both grants are formed and it only picks one.
-  logic [Sources-1:0] open_park;
-  logic               low_first;  // a ripe source goes ahead of all but follow-ups
-  src_e               grant_keep;
-  src_e               grant_park;
+  // VERDICT TURNS
+  // A deferred-loss start goes first, like a release step, which it begins.
+  // The two ports go next, in turn, so that a verdict of a free channel waits
+  // for little more than the release step due and the other port. The park's
+  // candidate takes the slots that no port wants, and goes ahead of the ports
+  // once they have been granted PortPasses times while it waited. All of it
+  // is kept in registers, so the grant only selects.
+  localparam int unsigned PortPasses = 4;
+  localparam int unsigned PassBits = $clog2(PortPasses + 1);
 
+  logic                b_first_q;  // line B's port goes before line A's
+  logic [PassBits-1:0] passes_q;  // port grants while the park waited
+  logic                overdue;
+  logic                port_any;
+  src_e                port_pick;
+  logic                low_first;  // a ripe source goes ahead of all but follow-ups
+
+  assign overdue  = passes_q == PassBits'(PortPasses);
+  assign port_any = open[SRC_A] || open[SRC_B];
+  assign port_pick = (open[SRC_B] && (b_first_q || !open[SRC_A])) ? SRC_B : SRC_A;
+
+  // GRANT
   always_comb begin
-    open_park = open;
-    if (s1_line_b_i) open_park[SRC_B] = 1'b0;
-    else open_park[SRC_A] = 1'b0;
-
-    low_first  = |low_ready && !open[SRC_FOLLOW];
-    grant_keep = low_first ? low_pick : pick(open);
-    grant_park = low_first ? low_pick : pick(open_park);
+    low_first = |low_ready && !open[SRC_FOLLOW];
+    if (open[SRC_FOLLOW]) begin
+      grant_o = SRC_FOLLOW;
+    end else if (low_first) begin
+      grant_o = low_pick;
+    end else if (open[SRC_DEFER]) begin
+      grant_o = SRC_DEFER;
+    end else if (overdue && open[SRC_PARK]) begin
+      grant_o = SRC_PARK;
+    end else if (port_any) begin
+      grant_o = port_pick;
+    end else if (open[SRC_PARK]) begin
+      grant_o = SRC_PARK;
+    end else begin
+      grant_o = pick(open);
+    end
   end
 
-  assign grant_o   = park_now_i ? grant_park : grant_keep;
-  assign granted_o = low_first ? |(low_turn & open[SRC_EXHAUST:SRC_GAP]) :
-      park_now_i ? |open_park : |open;
+  assign granted_o = low_first ? |(low_turn & open[SRC_EXHAUST:SRC_GAP]) : |open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_first_q <= 1'b0;
+      passes_q  <= '0;
+    end else if (granted_o) begin
+      if (grant_o == SRC_A) b_first_q <= 1'b1;
+      if (grant_o == SRC_B) b_first_q <= 1'b0;
+      if (grant_o == SRC_PARK) begin
+        passes_q <= '0;
+      end else if ((grant_o == SRC_A || grant_o == SRC_B) && open[SRC_PARK] && !overdue) begin
+        passes_q <= passes_q + 1'b1;
+      end
+    end
+  end
 
   // LOW-PRIORITY AGES
   // An age counts the cycles its source requests with room, whether or not
@@ -222,6 +259,36 @@ module bfh_seq_select #(
   end
 `endif
 
+`ifndef SYNTHESIS
+  // Consecutive cycles in which each verdict source could be granted and was not
+  localparam int unsigned VerdictSources = 3;
+  localparam src_e VerdictFirst = SRC_PARK;
+  localparam int unsigned VerdictWaitBits = $clog2(VerdictWait + 2);
+
+  logic [VerdictSources-1:0] verdict_open;
+  logic [VerdictWaitBits-1:0] verdict_wait_q[VerdictSources];
+
+  always_comb begin
+    for (int v = 0; v < VerdictSources; v++) begin
+      verdict_open[v] = open[int'(VerdictFirst)+v];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int v = 0; v < VerdictSources; v++) verdict_wait_q[v] <= '0;
+    end else begin
+      for (int v = 0; v < VerdictSources; v++) begin
+        if (!verdict_open[v] || (granted_o && grant_o == src_e'(int'(VerdictFirst) + v))) begin
+          verdict_wait_q[v] <= '0;
+        end else if (verdict_wait_q[v] != '1) begin
+          verdict_wait_q[v] <= verdict_wait_q[v] + 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
 `ifdef FORMAL
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -240,9 +307,21 @@ module bfh_seq_select #(
     else $error("bfh_seq_select: low-priority source %0d waited past %0d cycles", i, WaitBound);
   end
 
+  for (genvar v = 0; v < VerdictSources; v++) begin : g_verdict_wait
+    verdict_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     verdict_wait_q[v] <= VerdictWaitBits'(VerdictWait))
+    else
+      $error("bfh_seq_select: verdict source %0d could be granted for over %0d cycles", v,
+             VerdictWait);
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i[SRC_FOLLOW].valid |-> granted_o &&
                    grant_o == SRC_FOLLOW)
   else $error("bfh_seq_select: follow-up not taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   open[SRC_DEFER] && !open[SRC_FOLLOW] && !(|low_ready) |-> grant_o == SRC_DEFER)
+  else $error("bfh_seq_select: deferred loss start passed over");
   assert property (@(posedge clk_i) disable iff (!rst_ni) granted_o |-> req_i[grant_o].valid)
   else $error("bfh_seq_select: grant without a request");
   for (genvar i = 0; i < LowSources; i++) begin : g_held

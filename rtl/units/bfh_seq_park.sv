@@ -1,0 +1,339 @@
+// Park of the sequencing pipeline: verdicts that wait for their channel, one entry per packet slot, listed per channel.
+module bfh_seq_park #(
+    parameter bfh_pkg::bfh_cfg_t Cfg       = bfh_pkg::BfhCfgEnc,
+    parameter type               verdict_t = bfh_pkg::arb_verdict_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // ports, with the read stage's class of each port's verdict
+    input logic [1:0] port_valid_i,
+    input verdict_t port_i[2],
+    input logic [1:0] port_early_i,
+    input bfh_seq_pkg::class_e port_cls_i[2],
+    output logic [1:0] port_ready_o,
+    // requests of the ports and of the park's candidate to the select
+    output logic [1:0] port_req_o,
+    output logic [1:0] port_free_o,  // counter class
+    output bfh_seq_pkg::class_e port_cls_q_o[2],
+    output logic [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] port_entry_o[2],
+    output logic cand_req_o,
+    output logic cand_free_o,  // discarded by a flush
+    output verdict_t cand_o,
+    output logic [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] cand_entry_o,
+    input bfh_seq_pkg::src_e grant_i,
+    input logic granted_i,
+    // channels that are releasing, and whether a release runs or a loss waits
+    input logic [Cfg.Channels-1:0] releasing_i,
+    input logic slot_busy_i,
+    input logic gap_free_i,
+    // decision stage
+    input logic s1_verdict_i,  // a verdict is decided
+    input logic [$clog2(Cfg.Channels)-1:0] s1_channel_i,
+    input logic [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] s1_entry_i,
+    input logic s1_head_i,  // it is its list's head
+    input logic s1_port_i,  // it came from its port
+    input logic keep_i,  // it waits again
+    input logic keep_gap_i,  // for a gap entry
+    input logic flush_i,
+    input logic [$clog2(Cfg.Channels)-1:0] flush_channel_i,
+    // channel state written at the end of this cycle
+    input logic [1:0] write_i,
+    input logic [$clog2(Cfg.Channels)-1:0] write_channel_i[2],
+    // slots whose verdicts are parked, and channels that have parked verdicts
+    output logic [2*Cfg.HoldPackets-1:0] parked_o,
+    output logic [Cfg.Channels-1:0] listed_o,
+    output logic evict_req_o
+);
+
+  import bfh_pkg::*;
+  import bfh_seq_pkg::*;
+
+  localparam int unsigned Channels = Cfg.Channels;
+  localparam int unsigned ChanBits = $clog2(Channels);
+  localparam int unsigned SlotBits = $clog2(Cfg.HoldPackets);
+  localparam int unsigned ParkEntries = 2 * Cfg.HoldPackets;
+  localparam int unsigned EntryBits = park_entry_bits(Cfg.HoldPackets);
+  localparam int unsigned CountBits = EntryBits + 1;
+  localparam int unsigned StampBits = 16;
+
+  // ENTRIES AND LISTS
+  // A verdict's entry is its packet slot, which its verdict buffer keeps
+  // until the disposition, so every verdict has one and the park never fills.
+  logic [ParkEntries-1:0] listed_entry_q;  // entry is on its channel's list
+  verdict_t data_q[ParkEntries];
+  logic [EntryBits-1:0] link_q[ParkEntries];
+  logic [EntryBits-1:0] head_q[Channels];
+  logic [EntryBits-1:0] tail_q[Channels];
+  logic [CountBits-1:0] count_q[Channels];
+  logic [CountBits-1:0] discard_q[Channels];
+  logic [Channels-1:0] wait_gap_q;
+  logic [Channels-1:0] wait_slot_q;
+  logic gap_free_q;
+  logic [1:0][EntryBits-1:0] port_entry;
+
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      listed_o[c] = count_q[c] != '0;
+    end
+    for (int l = 0; l < 2; l++) begin
+      port_entry[l]   = {1'(l), port_i[l].pkt_id[SlotBits-1:0]};
+      port_entry_o[l] = port_entry[l];
+    end
+  end
+
+  // PORT ORDER
+  // A verdict's stamp is the cycle it first shows at its port. Of two
+  // verdicts of one channel, the older leaves its port first, line A in a tie.
+  logic [StampBits-1:0] stamp_count_q;
+  logic [StampBits-1:0] stamp_q                                             [2];
+  logic [StampBits-1:0] stamp                                               [2];
+  logic [          1:0] shown_q;  // the port's verdict was there last cycle
+  logic [          1:0] port_new;
+  logic [StampBits-1:0] stamp_diff;
+  logic                 a_first;
+  logic [          1:0] blocked;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      port_new[l] = port_valid_i[l] && !shown_q[l];
+      stamp[l] = port_new[l] ? stamp_count_q : stamp_q[l];
+    end
+    stamp_diff = stamp[0] - stamp[1];
+    a_first = stamp_diff[StampBits-1] || stamp_diff == '0;
+    blocked[0] = port_valid_i[1] && port_i[1].channel == port_i[0].channel && !a_first;
+    blocked[1] = port_valid_i[0] && port_i[0].channel == port_i[1].channel && a_first;
+  end
+
+  // PORT CLASS
+  // The class of the cycle before feeds the port's requests, which keeps the
+  // sequence compares off the grant. It is dropped for a verdict reported
+  // early, whose pass bit was not known when it was classified, and when its
+  // channel's state was written after it was formed. A verdict of a channel
+  // that is flushed in the decision stage waits, because it may start the
+  // next session.
+  class_e cls_q[2];
+  logic [1:0] cls_fresh_q;
+  logic [1:0] port_counter;
+  logic [1:0] port_move;
+  logic [1:0] port_granted;
+
+  for (genvar l = 0; l < 2; l++) begin : g_port
+    logic [ChanBits-1:0] channel;
+    logic                decided_here;  // its channel's list changes at the decision
+
+    assign channel = port_i[l].channel;
+    assign decided_here = s1_verdict_i && s1_channel_i == channel;
+    assign port_counter[l] = cls_fresh_q[l] && counter_only(
+        cls_q[l]
+    ) && !(flush_i && flush_channel_i == channel);
+
+    // A verdict of a counter class needs no free channel. Any other goes to
+    // the select only while its channel has nothing parked and no release,
+    // and to the park otherwise, from its second cycle at the port on.
+    assign port_req_o[l] = port_valid_i[l] && (port_counter[l] ||
+        (!blocked[l] && !releasing_i[channel] && !listed_o[channel]));
+    assign port_free_o[l] = port_counter[l];
+    assign port_move[l] = port_valid_i[l] && cls_fresh_q[l] && !port_counter[l] &&
+        (releasing_i[channel] || listed_o[channel]) && !blocked[l] && !decided_here;
+    assign port_granted[l] = granted_i && grant_i == ((l == 0) ? SRC_A : SRC_B);
+    assign port_ready_o[l] = port_granted[l] || port_move[l];
+    assign port_cls_q_o[l] = cls_q[l];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_count_q <= '0;
+      shown_q       <= '0;
+      cls_fresh_q   <= '0;
+      for (int l = 0; l < 2; l++) begin
+        stamp_q[l] <= '0;
+        cls_q[l]   <= CLS_FAIL;
+      end
+    end else begin
+      stamp_count_q <= stamp_count_q + 1'b1;
+      for (int l = 0; l < 2; l++) begin
+        shown_q[l] <= port_valid_i[l] && !port_ready_o[l];
+        stamp_q[l] <= stamp[l];
+        cls_q[l] <= port_cls_i[l];
+        cls_fresh_q[l] <= port_valid_i[l] && !port_ready_o[l] && !port_early_i[l] &&
+            !(write_i[0] && write_channel_i[0] == port_i[l].channel) &&
+            !(write_i[1] && write_channel_i[1] == port_i[l].channel);
+      end
+    end
+  end
+
+  // CANDIDATE
+  // A round robin picks a channel whose head may be decided, the head's
+  // verdict is read in the next cycle, and the select checks again that it
+  // is still the head of a free channel.
+  logic [Channels-1:0] pickable;
+  logic                pick_valid;
+  logic [ChanBits-1:0] pick_channel;
+  logic                pick_valid_q;
+  logic [ChanBits-1:0] pick_channel_q;
+  logic                cand_valid_q;
+  logic [ChanBits-1:0] cand_channel_q;
+
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      pickable[c] = count_q[c] != '0 && (discard_q[c] != '0 || (!releasing_i[c] &&
+          !(wait_gap_q[c] && !gap_free_q) && !(wait_slot_q[c] && slot_busy_i)));
+    end
+  end
+
+  bfh_gap_rr #(
+      .Requests(Channels)
+  ) u_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (pickable),
+      .take_i (1'b1),
+      .valid_o(pick_valid),
+      .index_o(pick_channel)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q   <= 1'b0;
+      pick_channel_q <= '0;
+      cand_valid_q   <= 1'b0;
+      cand_channel_q <= '0;
+      cand_entry_o   <= '0;
+      cand_o         <= '0;
+      gap_free_q     <= 1'b0;
+    end else begin
+      pick_valid_q   <= pick_valid;
+      pick_channel_q <= pick_channel;
+      cand_valid_q   <= pick_valid_q;
+      cand_channel_q <= pick_channel_q;
+      cand_entry_o   <= head_q[pick_channel_q];
+      cand_o         <= data_q[head_q[pick_channel_q]];
+      gap_free_q     <= gap_free_i;
+    end
+  end
+
+  assign cand_free_o = discard_q[cand_channel_q] != '0;
+  assign cand_req_o = cand_valid_q && pickable[cand_channel_q] &&
+      head_q[cand_channel_q] == cand_entry_o &&
+      !(s1_verdict_i && s1_head_i && s1_channel_i == cand_channel_q);
+
+  assign evict_req_o = |wait_gap_q;
+
+  // LIST UPDATES
+  // Each cycle a list takes at most one verdict: two ports never move
+  // verdicts of one channel in one cycle, and a port does not move one of the
+  // channel being decided.
+  logic s1_pop;
+  logic s1_keep_port;
+
+  assign s1_pop = s1_verdict_i && s1_head_i && !keep_i;
+  assign s1_keep_port = s1_verdict_i && s1_port_i && keep_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_entry_q <= '0;
+      wait_gap_q     <= '0;
+      wait_slot_q    <= '0;
+      for (int c = 0; c < Channels; c++) begin
+        head_q[c]    <= '0;
+        tail_q[c]    <= '0;
+        count_q[c]   <= '0;
+        discard_q[c] <= '0;
+      end
+    end else begin
+      // verdicts entering a list at its tail
+      for (int l = 0; l < 2; l++) begin
+        if (port_move[l]) begin
+          logic [ChanBits-1:0] c;
+          c = port_i[l].channel;
+          listed_entry_q[port_entry[l]] <= 1'b1;
+          if (count_q[c] == '0) head_q[c] <= port_entry[l];
+          tail_q[c]  <= port_entry[l];
+          count_q[c] <= count_q[c] + 1'b1;
+        end
+      end
+
+      // the decided verdict leaves its list, or stays to wait again
+      if (s1_pop) begin
+        listed_entry_q[s1_entry_i] <= 1'b0;
+        head_q[s1_channel_i]       <= link_q[head_q[s1_channel_i]];
+        count_q[s1_channel_i]      <= count_q[s1_channel_i] - 1'b1;
+        if (discard_q[s1_channel_i] != '0) begin
+          discard_q[s1_channel_i] <= discard_q[s1_channel_i] - 1'b1;
+        end
+      end
+      if (s1_keep_port) begin
+        listed_entry_q[s1_entry_i] <= 1'b1;
+        head_q[s1_channel_i]       <= s1_entry_i;
+        tail_q[s1_channel_i]       <= s1_entry_i;
+        count_q[s1_channel_i]      <= CountBits'(1);
+      end
+      if (s1_verdict_i && (s1_head_i || s1_port_i)) begin
+        wait_gap_q[s1_channel_i]  <= keep_i && keep_gap_i;
+        wait_slot_q[s1_channel_i] <= keep_i && !keep_gap_i;
+      end
+
+      // a flush discards what its channel has parked
+      if (flush_i) begin
+        discard_q[flush_channel_i]   <= count_q[flush_channel_i];
+        wait_gap_q[flush_channel_i]  <= 1'b0;
+        wait_slot_q[flush_channel_i] <= 1'b0;
+      end
+    end
+  end
+
+  // Payload and links hold no control state and are written only with an
+  // entry, the payload at every verdict a port hands over.
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < 2; l++) begin
+      if (port_ready_o[l]) begin
+        data_q[port_entry[l]] <= port_i[l];
+        data_q[port_entry[l]].msg_count <= '0;
+      end
+      if (port_move[l] && count_q[port_i[l].channel] != '0) begin
+        link_q[tail_q[port_i[l].channel]] <= port_entry[l];
+      end
+    end
+    // A verdict parked at its decision has passed, also when it was reported early.
+    if (s1_keep_port) data_q[s1_entry_i].pass <= 1'b1;
+  end
+
+  assign parked_o = listed_entry_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar l = 0; l < 2; l++) begin : g_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) port_move[l] |->
+                     !listed_entry_q[port_entry[l]])
+    else $error("bfh_seq_park: line %0d parked a verdict in a slot that is parked", l);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(port_move[l] && port_granted[l]))
+    else $error("bfh_seq_park: line %0d verdict both granted and parked", l);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(port_move[0] && port_move[1] && port_i[0].channel == port_i[1].channel))
+  else $error("bfh_seq_park: two verdicts of one channel parked in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_keep_port |-> count_q[s1_channel_i] == '0)
+  else $error("bfh_seq_park: verdict parked at its decision behind others of its channel");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_verdict_i && s1_head_i |-> count_q[s1_channel_i] != '0 &&
+                   head_q[s1_channel_i] == s1_entry_i)
+  else $error("bfh_seq_park: decided verdict is not its list's head");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (port_move[0] || port_move[1]) && s1_verdict_i |->
+                   !(port_move[0] && port_i[0].channel == s1_channel_i) &&
+                   !(port_move[1] && port_i[1].channel == s1_channel_i))
+  else $error("bfh_seq_park: list took a verdict while its head was decided");
+  for (genvar c = 0; c < Channels; c++) begin : g_list
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     count_q[c] != '0 |-> listed_entry_q[head_q[c]] && listed_entry_q[tail_q[c]])
+    else $error("bfh_seq_park: list of channel %0d ends on an entry off its list", c);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q[c] <= count_q[c])
+    else $error("bfh_seq_park: channel %0d discards more than it has parked", c);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cand_req_o |-> listed_entry_q[cand_entry_o])
+  else $error("bfh_seq_park: candidate off its list");
+`endif
+
+endmodule
