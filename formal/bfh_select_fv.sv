@@ -9,8 +9,8 @@ module bfh_select_fv
     input logic rst_ni,
     input logic [Sources-1:0] valid_i,
     input logic [Sources-1:0][$clog2(bfh_pkg::BfhCfgFormal.Channels)-1:0] channel_i,
+    input logic [Sources-1:0] free_i,  // request of a counter class
     input logic room_i,
-    input logic park_now_i,
     input logic gap_op_i,  // decision changes the gap table
     input logic follow_i,  // decision continues as a follow-up
     input logic loss_i,  // follow-up step frees an entry
@@ -49,6 +49,7 @@ module bfh_select_fv
   src_e                    grant;
   logic                    granted;
   logic                    s1_valid_q;
+  logic                    s1_free_q;  // decision of a counter class
   logic     [ChanBits-1:0] s1_channel_q;
   src_e                    s1_source_q;
   logic                    s2_gap_q;
@@ -63,7 +64,12 @@ module bfh_select_fv
     end
   end
 
-  assign room = {{(Sources - 1) {room_i}}, 1'b1};
+  // Follow-ups and deferred loss starts need no room, and only verdicts can
+  // be of a counter class.
+  logic [Sources-1:0] free;
+
+  assign room = {{(Sources - 2) {room_i}}, 2'b11};
+  assign free = free_i & ((1 << SRC_PARK) | (1 << SRC_A) | (1 << SRC_B));
 
   bfh_seq_select #(
       .Cfg      (Cfg),
@@ -72,13 +78,12 @@ module bfh_select_fv
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .req_i       (req),
+      .free_i      (free),
       .room_i      (room),
-      .s1_valid_i  (s1_valid_q),
+      .s1_valid_i  (s1_valid_q && !s1_free_q),
       .s1_channel_i(s1_channel_q),
-      .s1_line_b_i (s1_source_q == SRC_B || s1_source_q == SRC_PARK_B),
       .s2_gap_i    (s2_gap_q),
       .s2_channel_i(s2_channel_q),
-      .park_now_i  (park_now_i),
       .grant_o     (grant),
       .granted_o   (granted)
   );
@@ -86,10 +91,12 @@ module bfh_select_fv
   // PIPELINE
   // The grant is read in its cycle and decided in the next. A decision may
   // change the gap table, which holds its channel a cycle longer, and may
-  // leave a follow-up step of its channel for the cycle after.
+  // leave a follow-up step of its channel for the cycle after. A decision of
+  // a counter class does neither and holds no channel.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q       <= 1'b0;
+      s1_free_q        <= 1'b0;
       s1_channel_q     <= '0;
       s1_source_q      <= SRC_FOLLOW;
       s2_gap_q         <= 1'b0;
@@ -98,6 +105,7 @@ module bfh_select_fv
       follow_channel_q <= '0;
     end else begin
       s1_valid_q       <= granted;
+      s1_free_q        <= free[grant];
       s1_channel_q     <= req[grant].channel;
       s1_source_q      <= grant;
       s2_gap_q         <= s1_valid_q && gap_op_i;
@@ -120,8 +128,8 @@ module bfh_select_fv
   logic [GapBits+ChanBits-1:0] gaps_sum;
 
   assign decide_follow = s1_valid_q && s1_source_q == SRC_FOLLOW;
-  assign decide_verdict = s1_valid_q && (s1_source_q == SRC_PARK_A || s1_source_q == SRC_PARK_B ||
-      s1_source_q == SRC_A || s1_source_q == SRC_B);
+  assign decide_verdict = s1_valid_q && (s1_source_q == SRC_PARK || s1_source_q == SRC_A ||
+      s1_source_q == SRC_B);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,7 +137,7 @@ module bfh_select_fv
         gaps_q[c]   <= '0;
         credit_q[c] <= CreditBits'(ChainExtra);
       end
-    end else if (s1_valid_q) begin
+    end else if (s1_valid_q && !s1_free_q) begin
       if (decide_follow) begin
         if (loss_i) begin
           gaps_q[s1_channel_q]   <= gaps_q[s1_channel_q] - 1'b1;
@@ -194,9 +202,25 @@ module bfh_select_fv
       assume (gaps_i <= gaps_q[s1_channel_q] + GapBits'(decide_verdict && !follow_i));
     end
 
-    // A flush releases nothing.
+    // A flush releases nothing, and a decision of a counter class changes
+    // nothing.
     if (s1_valid_q && s1_source_q == SRC_FLUSH) begin
       assume (!follow_i);
+    end
+    if (s1_valid_q && s1_free_q) begin
+      assume (!follow_i && !gap_op_i && gaps_i == gaps_q[s1_channel_q]);
+    end
+
+    // A deferred loss start releases its channel's lowest entry, which the
+    // gap event or the peer fill before it left declared, and it is offered
+    // only while no release step waits and the decision stage holds neither a
+    // step that leaves another nor an event that may start a release.
+    if (s1_valid_q && s1_source_q == SRC_DEFER) begin
+      assume (gaps_q[s1_channel_q] != '0 && gaps_i == gaps_q[s1_channel_q] - 1'b1);
+    end
+    if (valid_i[SRC_DEFER]) begin
+      assume (!follow_valid_q && !(s1_valid_q && s1_source_q inside {SRC_DEFER, SRC_GAP,
+          SRC_EXHAUST}) && !(decide_follow && follow_i));
     end
     assume (gaps_sum <= (GapBits + ChanBits)'(Entries));
   end
@@ -220,7 +244,7 @@ module bfh_select_fv
       if (rst_ni) begin
         inv_credit : assert (int'(credit_q[c]) + int'(gaps_q[c]) <= ChainExtra + Entries);
         if (follow_valid_q && follow_channel_q == ChanBits'(c)) begin
-          inv_follow : assert (!(s1_valid_q && s1_channel_q == ChanBits'(c)));
+          inv_follow : assert (!(s1_valid_q && !s1_free_q && s1_channel_q == ChanBits'(c)));
         end
       end
     end

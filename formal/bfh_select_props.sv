@@ -12,6 +12,7 @@ module bfh_select_props #(
     input logic [$clog2(Cfg.Channels)-1:0] grant_channel_i,
     // decision stage
     input logic s1_valid_i,
+    input logic s1_changes_i,  // the decision may change its channel's state
     input bfh_seq_pkg::event_e s1_kind_i,
     input logic [$clog2(Cfg.Channels)-1:0] s1_channel_i,
     input logic state_we_i,
@@ -73,14 +74,14 @@ module bfh_select_props #(
   // RELEASE CREDIT
   // A follow-up step that frees no entry spends a unit of its channel's
   // credit, one that frees an entry adds one, and every other decision of
-  // the channel starts a new release with ChainExtra after a verdict and one
-  // otherwise.
+  // the channel that may change its state starts a new release with
+  // ChainExtra after a verdict and one otherwise.
   logic [CreditBits-1:0] credit_q[Channels];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < Channels; c++) credit_q[c] <= CreditBits'(ChainExtra);
-    end else if (s1_valid_i) begin
+    end else if (s1_changes_i) begin
       if (!decide_follow) begin
         credit_q[s1_channel_i] <= decide_verdict ? CreditBits'(ChainExtra) : CreditBits'(1);
       end else if (loss_step) begin
@@ -99,9 +100,11 @@ module bfh_select_props #(
       grant_channel_i
   ) && (s1_kind_i == EV_FOLLOW) == ($past(
       grant_i
-  ) == SRC_FOLLOW) && (s1_kind_i == EV_VERDICT) == ($past(
+  ) == SRC_FOLLOW) && (s1_kind_i == EV_DEFER) == ($past(
       grant_i
-  ) inside {SRC_PARK_A, SRC_PARK_B, SRC_A, SRC_B}))))
+  ) == SRC_DEFER) && (s1_kind_i == EV_VERDICT) == ($past(
+      grant_i
+  ) inside {SRC_PARK, SRC_A, SRC_B}))))
   else $error("bfh_select_props: decision stage is not the grant of the cycle before");
   select_gap_stage :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_gap_i |-> $past(
@@ -143,6 +146,17 @@ module bfh_select_props #(
                    s1_valid_i && !decide_follow && state_we_i |->
                    state_gaps <= gaps_now + GapBits'(decide_verdict && !follow_next_i))
   else $error("bfh_select_props: decision added more than a verdict's entry");
+  select_defer_frees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_valid_i && s1_kind_i == EV_DEFER && state_we_i |->
+                   gaps_now != '0 && state_gaps == gaps_now - 1'b1)
+  else $error("bfh_select_props: deferred loss start freed no entry");
+  select_defer_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   granted_i && grant_i == SRC_DEFER |-> !follow_valid_i &&
+                   !(s1_valid_i && s1_kind_i inside {EV_DEFER, EV_GAP, EV_EXHAUST}) &&
+                   !(decide_follow && follow_next_i))
+  else $error("bfh_select_props: deferred loss start offered beside a release step");
   select_flush_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s1_valid_i && s1_kind_i == EV_FLUSH |-> !follow_next_i)
@@ -177,7 +191,7 @@ module bfh_select_props #(
 
   select_follow_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   follow_valid_i |-> !(s1_valid_i && s1_channel_i == follow_channel_i))
+                   follow_valid_i |-> !(s1_changes_i && s1_channel_i == follow_channel_i))
   else $error("bfh_select_props: follow-up step while its channel is decided");
 
   select_totals :

@@ -74,6 +74,8 @@ module bfh_seq_core_fv
   bfh_pkg::line_e                                                   stale_line;
   logic           [  ChanW-1:0]                                     stale_channel;
   logic                                                             gap_full;
+  logic           [        1:0][bfh_pkg::BfhCfgFormal.HoldPackets-1:0] parked;
+  logic           [bfh_pkg::BfhCfgFormal.Channels-1:0]              gap_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bfh_seq_arb #(
@@ -151,7 +153,9 @@ module bfh_seq_core_fv
       .stale_set_valid_o    (stale_valid),
       .stale_set_line_o     (stale_line),
       .stale_set_channel_o  (stale_channel),
-      .line_stale_o         (line_stale)
+      .line_stale_o         (line_stale),
+      .parked_o             (parked),
+      .gap_hold_o           (gap_hold)
   );
 
   bfh_gap_mgr #(

@@ -144,6 +144,7 @@ bind bfh_seq_arb bfh_select_props #(
     .grant_i         (grant),
     .grant_channel_i (req[grant].channel),
     .s1_valid_i      (s1_q.valid),
+    .s1_changes_i    (s1_changes),
     .s1_kind_i       (s1_q.kind),
     .s1_channel_i    (s1_q.channel),
     .state_we_i      (state_we),
