@@ -1,4 +1,5 @@
 rtl/bfh_pkg.sv
+rtl/common/bfh_fifo.sv
 rtl/units/bfh_gap_rr.sv
 rtl/units/bfh_seq_pkg.sv
 rtl/units/bfh_seq_argmax.sv
@@ -12,6 +13,7 @@ rtl/units/bfh_seq_select.sv
 rtl/units/bfh_seq_classify.sv
 rtl/units/bfh_seq_read.sv
 rtl/units/bfh_seq_decide.sv
+rtl/units/bfh_seq_park.sv
 rtl/units/bfh_seq_arb.sv
 dv/unit/seq_arb/tb_seq_arb.sv
 formal/bfh_seq_props.sv

@@ -8,6 +8,9 @@ module tb_seq_arb;
   localparam int Entries = Cfg.GapEntries;
   localparam int Cells = Cfg.Cells;
   localparam int TicketMod = 1 << TicketW;
+  localparam int HoldPackets = Cfg.HoldPackets;
+  // offer to acceptance of a verdict whose channel is free
+  localparam int VerdictWaitTb = bfh_seq_pkg::VerdictWait;
   localparam logic [63:0] TimeStart = 64'h0000_0001_ffff_c000;  // low word wraps early
 
   // REGISTER SETTINGS
@@ -68,6 +71,8 @@ module tb_seq_arb;
   logic [ChanW-1:0] lost_channel, stale_channel;
   line_e stale_line;
   logic [1:0][Channels-1:0] line_stale;
+  logic [1:0][Cfg.HoldPackets-1:0] parked;
+  logic [Channels-1:0] gap_hold;
   logic req_valid, req_ready, cancel_valid, gap_full;
   retx_req_t req;
   retx_cancel_t cancel;
@@ -132,7 +137,9 @@ module tb_seq_arb;
       .stale_set_valid_o    (stale_valid),
       .stale_set_line_o     (stale_line),
       .stale_set_channel_o  (stale_channel),
-      .line_stale_o         (line_stale)
+      .line_stale_o         (line_stale),
+      .parked_o             (parked),
+      .gap_hold_o           (gap_hold)
   );
 
   bfh_gap_mgr #(
@@ -375,9 +382,12 @@ module tb_seq_arb;
   int m_gen[Entries];
   bit m_gen_valid[Entries];
   Item m_expect[Channels][int];
-  string m_disp[2][$];
-  arb_verdict_t m_in[2][$];
-  longint m_in_time[2][$];
+  string m_disp[2][int];
+  // Accepted verdicts not yet decided, by packet index, with the cycle each
+  // was first offered (its verification cycle)
+  arb_verdict_t m_in[2][int];
+  longint m_in_time[2][int];
+  longint m_in_offer[2][int];
 
   // Coverage of the cases the brief names
   int cov_peer_fill = 0, cov_retx_fill = 0, cov_drain_fill = 0, cov_reset = 0, cov_stale = 0;
@@ -385,6 +395,8 @@ module tb_seq_arb;
   int cov_full_drop = 0, cov_exhaust = 0, cov_flush = 0, cov_window_edge = 0, cov_late = 0;
   int cov_evict = 0, cov_timer = 0;
   int cov_meet_lines = 0, cov_meet_flush = 0;
+  int cov_moved = 0, cov_wait_release = 0, cov_deferred = 0, cov_stale_midway = 0;
+  int cov_overlap = 0, cov_discard = 0;
 
   // Cycles from a line verdict's offer to its grant, for verdicts of other
   // channels while a release with a waiting gap event runs on one channel
@@ -392,6 +404,12 @@ module tb_seq_arb;
   int ripe_channel = -1;
   int ripe_wait_max = -1;
   longint offer_a = -1, offer_b = -1;
+
+  // The same, for verdicts of other channels while two releases that were
+  // decided in one cycle overlap
+  bit overlap_window = 0;
+  int overlap_x = -1, overlap_y = -1;
+  int overlap_wait_max = -1;
 
   // A released lost gap keeps its entry until its loss marker leaves, as the
   // release emits the marker and frees the entry together. A release of
@@ -430,7 +448,12 @@ module tb_seq_arb;
     m_resv -= cells;
   endfunction
 
-  // Releases what lies below the channel's lowest gap, and each lost gap reached.
+  // The decision being modelled defers its channel's loss release. The
+  // lowest gap then stays lost in place until the deferred start.
+  bit m_defer = 0;
+
+  // Releases what lies below the channel's lowest gap, and each lost gap
+  // reached, unless the release of a lost gap is deferred.
   function automatic void model_advance(int ch);
     forever begin
       logic [63:0] upto;
@@ -445,7 +468,7 @@ module tb_seq_arb;
       end
       if (run.run.size() != 0) expect_rec(ch, run);
       m_next[ch] = upto;
-      if (m_gaps[ch].size() != 0 && m_gaps[ch][0].lost) begin
+      if (m_gaps[ch].size() != 0 && m_gaps[ch][0].lost && !m_defer) begin
         model_lose_lowest(ch);
       end else begin
         break;
@@ -487,18 +510,21 @@ module tb_seq_arb;
     end
   endfunction
 
-  // One verdict, decided in the cycle the DUT decides it
-  function automatic void model_verdict(int input_b, bit store_ok, int handle, bit free_ok,
-                                        int free_idx, logic [31:0] time_s0, logic [31:0] time_s1);
-    arb_verdict_t v;
+  // One verdict, decided in the cycle the DUT decides it. A drop that the
+  // DUT classified against a channel whose release had not reached its end
+  // may be a stale copy that the finished release would take as a reset.
+  function automatic string model_verdict(int input_b, arb_verdict_t v, bit store_ok, int handle,
+                                          bit free_ok, int free_idx, logic [31:0] time_s0,
+                                          logic [31:0] time_s1, bit dut_drop_midway);
     int ch, k, gi;
     logic [63:0] s, d, dh, dold;
     bit hold_live, in_old, r_line;
     string disp;
     logic [31:0] hdiff;
 
-    v = m_in[input_b].pop_front();
-    void'(m_in_time[input_b].pop_front());
+    m_in[input_b].delete(v.pkt_id);
+    m_in_time[input_b].delete(v.pkt_id);
+    m_in_offer[input_b].delete(v.pkt_id);
     ch = v.channel;
     s = v.seq;
     k = cells_of(v.text_bytes);
@@ -630,6 +656,8 @@ module tb_seq_arb;
     end else if (d[63] && -d <= 64'(StaleDist)) begin
       cov_stale++;
       if (-d == 64'(StaleDist)) cov_window_edge++;
+    end else if (d[63] && dut_drop_midway) begin
+      cov_stale_midway++;
     end else if (!hold_live && !store_ok) begin
       // A reset packet without cells is dropped, and the session stays
       cov_full_drop++;
@@ -656,7 +684,9 @@ module tb_seq_arb;
       m_next[ch] = s + 1;
       m_high[ch] = s;
     end
-    m_disp[input_b].push_back(disp);
+    if (m_disp[input_b].exists(v.pkt_id)) fail($sformatf("packet index %0d decided twice", v.pkt_id));
+    m_disp[input_b][v.pkt_id] = disp;
+    return disp;
   endfunction
 
   function automatic void model_gap_event(gap_evt_t e);
@@ -669,7 +699,7 @@ module tb_seq_arb;
       return;
     end
     if (e.kind == GAP_EVT_EVICT) cov_evict++;
-    if (gi == 0) begin
+    if (gi == 0 && !m_defer) begin
       model_lose_lowest(ch);
       model_advance(ch);
     end else begin
@@ -767,8 +797,8 @@ module tb_seq_arb;
   endfunction
 
   // Disposition in order per line, checked against the model
-  arb_verdict_t disp_in[2][$];
-  longint disp_in_time[2][$];
+  arb_verdict_t disp_in[2][int];
+  longint disp_in_time[2][int];
   int lat_min = 1000, lat_max = 0;
   longint lat_sum = 0;
   int lat_count = 0;
@@ -785,12 +815,14 @@ module tb_seq_arb;
     direct_ticket = -1;
     accepted = 0;
     channel = 0;
-    if (disp_in[input_b].size() == 0) begin
-      fail("disposition without verdict");
+    if (!disp_in[input_b].exists(dsp.pkt_id)) begin
+      fail($sformatf("disposition for packet index %0d without verdict", dsp.pkt_id));
       return;
     end
-    v = disp_in[input_b].pop_front();
-    accepted = disp_in_time[input_b].pop_front();
+    v = disp_in[input_b][dsp.pkt_id];
+    accepted = disp_in_time[input_b][dsp.pkt_id];
+    disp_in[input_b].delete(dsp.pkt_id);
+    disp_in_time[input_b].delete(dsp.pkt_id);
     channel = v.channel;
     if (cycle - accepted < lat_min) lat_min = int'(cycle - accepted);
     if (cycle - accepted > lat_max) lat_max = int'(cycle - accepted);
@@ -801,10 +833,11 @@ module tb_seq_arb;
       DISP_STORE: s = $sformatf("STORE %0d", dsp.handle);
       default: s = "DROP";
     endcase
-    if (m_disp[input_b].size() == 0) fail("disposition before the model's decision");
+    if (!m_disp[input_b].exists(dsp.pkt_id)) fail("disposition before the model's decision");
     else begin
       string e;
-      e = m_disp[input_b].pop_front();
+      e = m_disp[input_b][dsp.pkt_id];
+      m_disp[input_b].delete(dsp.pkt_id);
       if (e != s)
         fail($sformatf(
              "line %s ch %0d seq %0h: DUT %s, model %s", input_b ? "B" : "A", v.channel, v.seq, s, e
@@ -906,41 +939,46 @@ module tb_seq_arb;
       direct_a = null;
       direct_b = null;
 
-      // Meetings at the inputs. Line A's copy of a sequence offered in the
-      // same cycle as line B's must be taken first, unless line A has a
-      // parked verdict ahead of it.
+      // Meetings at the inputs. The order of a channel's decisions is
+      // checked below, when they are made.
       if (va_valid && vb_valid && va.channel == vb.channel && va.seq == vb.seq &&
-          vb.line == LINE_B && va.pass && vb.pass) begin
+          vb.line == LINE_B && va.pass && vb.pass)
         cov_meet_lines++;
-        if (vb_ready && !dut.park_a_q.valid) fail("line B's copy taken ahead of line A's");
-      end
       if (flush_valid && va_valid && flush_channel == va.channel) cov_meet_flush++;
       if (va_valid && offer_a < 0) offer_a = cycle;
       if (vb_valid && offer_b < 0) offer_b = cycle;
-      if (va_valid && va_ready) begin
-        if (ripe_window && va.channel != ripe_channel && cycle - offer_a > ripe_wait_max)
-          ripe_wait_max = int'(cycle - offer_a);
-        offer_a = -1;
-      end
-      if (vb_valid && vb_ready) begin
-        if (ripe_window && vb.channel != ripe_channel && cycle - offer_b > ripe_wait_max)
-          ripe_wait_max = int'(cycle - offer_b);
-        offer_b = -1;
-      end
 
       // accepted inputs
       if (va_valid && va_ready) begin
-        m_in[0].push_back(va);
-        m_in_time[0].push_back(cycle);
-        disp_in[0].push_back(va);
-        disp_in_time[0].push_back(cycle);
+        if (m_in[0].exists(va.pkt_id)) fail($sformatf("line A packet index %0d reused", va.pkt_id));
+        m_in[0][va.pkt_id] = va;
+        m_in_time[0][va.pkt_id] = cycle;
+        m_in_offer[0][va.pkt_id] = offer_a;
+        disp_in[0][va.pkt_id] = va;
+        disp_in_time[0][va.pkt_id] = cycle;
+        if (ripe_window && va.channel != ripe_channel && cycle - offer_a > ripe_wait_max)
+          ripe_wait_max = int'(cycle - offer_a);
+        if (overlap_window && va.channel != overlap_x && va.channel != overlap_y &&
+            cycle - offer_a > overlap_wait_max)
+          overlap_wait_max = int'(cycle - offer_a);
+        offer_a = -1;
       end
       if (vb_valid && vb_ready) begin
-        m_in[1].push_back(vb);
-        m_in_time[1].push_back(cycle);
-        disp_in[1].push_back(vb);
-        disp_in_time[1].push_back(cycle);
+        if (m_in[1].exists(vb.pkt_id)) fail($sformatf("line B packet index %0d reused", vb.pkt_id));
+        m_in[1][vb.pkt_id] = vb;
+        m_in_time[1][vb.pkt_id] = cycle;
+        m_in_offer[1][vb.pkt_id] = offer_b;
+        disp_in[1][vb.pkt_id] = vb;
+        disp_in_time[1][vb.pkt_id] = cycle;
+        if (ripe_window && vb.channel != ripe_channel && cycle - offer_b > ripe_wait_max)
+          ripe_wait_max = int'(cycle - offer_b);
+        if (overlap_window && vb.channel != overlap_x && vb.channel != overlap_y &&
+            cycle - offer_b > overlap_wait_max)
+          overlap_wait_max = int'(cycle - offer_b);
+        offer_b = -1;
       end
+      if (va_valid && va_ready && !(dut.granted && dut.grant == bfh_seq_pkg::SRC_A)) cov_moved++;
+      if (vb_valid && vb_ready && !(dut.granted && dut.grant == bfh_seq_pkg::SRC_B)) cov_moved++;
 
       // outputs
       a_taken = va_valid && va_ready;
@@ -961,27 +999,67 @@ module tb_seq_arb;
       if (lop_valid) take_list_op(lop);
 
       // decision
+      m_defer = dut.defer_now;
       if (dut.s1_q.valid) begin
         if (dut.park_now) begin
-          cov_park++;
-          if (live_entries() < Entries - 2)
-            fail($sformatf("parked with %0d of %0d gap entries in use", live_entries(), Entries));
+          if (dut.park_gap_now) begin
+            cov_park++;
+            if (live_entries() < Entries - 2)
+              fail($sformatf("parked with %0d of %0d gap entries in use", live_entries(), Entries));
+          end else begin
+            cov_wait_release++;
+          end
         end else begin
           case (int'(dut.s1_q.kind))
             0: begin
-              int b;
+              int b, p;
+              arb_verdict_t v;
+              string disp;
               b = dut.s1_q.line_b;
-              if (m_in[b].size() == 0) fail("decision without accepted verdict");
-              else begin
-                if (m_in[b][0] != dut.s1_q.verdict) fail("decision order differs from input order");
-                dec_time[b].push_back(cycle - m_in_time[b][0]);
-                if (cycle - m_in_time[b][0] < dec_min) dec_min = int'(cycle - m_in_time[b][0]);
-                if (cycle - m_in_time[b][0] > dec_max) dec_max = int'(cycle - m_in_time[b][0]);
-                model_verdict(b, (m_resv >= cells_of(dut.s1_q.verdict.text_bytes)) && alloc_valid,
-                              alloc_handle, free_valid, free_index, time_prev, now_time[31:0]);
+              v = dut.s1_q.verdict;
+              p = v.pkt_id;
+              if (!m_in[b].exists(p) || m_in[b][p].channel != v.channel ||
+                  m_in[b][p].seq != v.seq) begin
+                fail("decision without accepted verdict");
+              end else begin
+                longint offer;
+                offer = m_in_offer[b][p];
+                dec_time[b].push_back(cycle - m_in_time[b][p]);
+                if (cycle - m_in_time[b][p] < dec_min) dec_min = int'(cycle - m_in_time[b][p]);
+                if (cycle - m_in_time[b][p] > dec_max) dec_max = int'(cycle - m_in_time[b][p]);
+                if (dut.s1_q.discard) begin
+                  // discarded by a flush of its channel while it was parked
+                  m_in[b].delete(p);
+                  m_in_time[b].delete(p);
+                  m_in_offer[b].delete(p);
+                  m_disp[b][p] = "DROP";
+                  cov_discard++;
+                  disp = "DROP";
+                end else begin
+                  disp = model_verdict(
+                      b, v, (m_resv >= cells_of(v.text_bytes)) && alloc_valid, alloc_handle,
+                      free_valid, free_index, time_prev, now_time[31:0],
+                      bfh_seq_pkg::counter_only(dut.s1_q.cls) && dut.releasing[v.channel]);
+                end
+                // A decision that changes the channel goes after every older
+                // verdict of its channel, line A first in a tie.
+                if (disp != "DROP") begin
+                  for (int l = 0; l < 2; l++) begin
+                    foreach (m_in[l][q]) begin
+                      if (m_in[l][q].channel == v.channel &&
+                          (m_in_offer[l][q] < offer || (m_in_offer[l][q] == offer && l < b)))
+                        fail($sformatf(
+                             "ch %0d seq %0h decided ahead of line %0d seq %0h offered earlier",
+                             v.channel, v.seq, l, m_in[l][q].seq));
+                    end
+                  end
+                end
               end
             end
-            1: model_gap_event(dut.s1_q.evt);
+            1: begin
+              if (m_defer) cov_deferred++;
+              model_gap_event(dut.s1_q.evt);
+            end
             2: begin
               model_flush(dut.s1_q.channel);
               resync_at[dut.s1_q.channel].push_back(m_ticket[dut.s1_q.channel]);
@@ -990,7 +1068,25 @@ module tb_seq_arb;
               int ch;
               ch = dut.s1_q.channel;
               cov_exhaust++;
-              if (m_gaps[ch].size() != 0) begin
+              // A channel whose lowest gap waits for its loss release has no
+              // open lowest gap to declare.
+              if (m_gaps[ch].size() != 0 && !m_gaps[ch][0].lost) begin
+                if (m_defer) begin
+                  m_gaps[ch][0].lost = 1;
+                end else begin
+                  model_lose_lowest(ch);
+                  model_advance(ch);
+                end
+              end
+            end
+            5: begin
+              // deferred start of the lowest lost gap's release
+              int ch;
+              ch = dut.s1_q.channel;
+              if (m_gaps[ch].size() == 0 || !m_gaps[ch][0].lost)
+                fail($sformatf("ch %0d deferred loss start without a lost lowest gap", ch));
+              else begin
+                m_defer = 0;
                 model_lose_lowest(ch);
                 model_advance(ch);
               end
@@ -1081,17 +1177,38 @@ module tb_seq_arb;
   bit reorder_slow = 0;
   int exhaust_gap = 0;
 
+  // A verdict names its packet by a verdict buffer slot, which stays taken
+  // until its disposition. A line without a free slot offers nothing.
+  int slot_next[2] = '{0, 0};
+
+  function automatic int free_slot(int b);
+    for (int k = 0; k < HoldPackets; k++) begin
+      int p;
+      p = (slot_next[b] + k) % HoldPackets;
+      if (!disp_in[b].exists(p)) begin
+        slot_next[b] = (p + 1) % HoldPackets;
+        return p;
+      end
+    end
+    return -1;
+  endfunction
+
   task automatic drive_inputs();
+    int p;
     // verdicts: valid held until taken
     if (!va_valid || a_taken) begin
-      if (qa.size() != 0 && qa[0].ready <= cycle) begin
+      p = free_slot(0);
+      if (qa.size() != 0 && qa[0].ready <= cycle && p >= 0) begin
         va = qa.pop_front().v;
+        va.pkt_id = PktIdW'(p);
         va_valid = 1;
       end else va_valid = 0;
     end
     if (!vb_valid || b_taken) begin
-      if (qb.size() != 0 && qb[0].ready <= cycle) begin
+      p = free_slot(1);
+      if (qb.size() != 0 && qb[0].ready <= cycle && p >= 0) begin
         vb = qb.pop_front().v;
+        vb.pkt_id = PktIdW'(p);
         vb_valid = 1;
       end else vb_valid = 0;
     end
@@ -1235,9 +1352,12 @@ module tb_seq_arb;
     pub_next[ch+1] = n + Window + 2;
   endtask
 
-  // Table full: many single-sequence gaps across channels with silent replies
+  // Table full: many single-sequence gaps across channels with silent replies.
+  // The lines' backlogs drain first, so that loss events are taken at once
+  // and the event register is free for an eviction.
   task automatic fill_table();
     silent_pct = 100;
+    for (int i = 0; i < 5000 && (qa.size() + qb.size()) != 0; i++) wait_idle(1);
     for (int i = 0; i < 90; i++) begin
       int ch;
       ch = 24 + (i % 8);
@@ -1355,6 +1475,67 @@ module tb_seq_arb;
     silent_pct = 10;
   endtask
 
+  // Two channels each hold packets above eight gaps, and both publishers
+  // restart in the same cycle, x first seen on line A and y on line B. The
+  // two releases overlap from that cycle on, while the new sessions go on
+  // at once on both lines and park behind their releases. Lines A and B
+  // carry in-order packets of channel d meanwhile, which must not wait.
+  task automatic overlap_resets(int x, int y, int d);
+    logic [63:0] nx, ny, m, rx, ry;
+    silent_pct = 100;
+    nx = pub_next[x];
+    ny = pub_next[y];
+    m  = pub_next[d];
+    push(0, make_verdict(LINE_A, x, nx, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, x, nx, 40, 1, 0), 0);
+    push(0, make_verdict(LINE_A, y, ny, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, y, ny, 40, 1, 0), 0);
+    push(0, make_verdict(LINE_A, d, m, 0, 1, 0), 0);
+    push(1, make_verdict(LINE_B, d, m, 0, 1, 0), 0);
+    wait_idle(6);
+    for (int i = 1; i <= 8; i++) begin
+      push(0, make_verdict(LINE_A, x, nx + 64'(2 * i), 40, 1, 0), 0);
+      push(1, make_verdict(LINE_B, y, ny + 64'(2 * i), 40, 1, 0), 0);
+      push(1, make_verdict(LINE_B, x, nx + 64'(2 * i), 40, 1, 0), 0);
+      push(0, make_verdict(LINE_A, y, ny + 64'(2 * i), 40, 1, 0), 0);
+    end
+    wait_idle(40);
+    // both restarts reach the ports in one cycle
+    rx = nx + 64'(20 + 4 * Window);
+    ry = ny + 64'(20 + 4 * Window);
+    wait (qa.size() == 0 && qb.size() == 0);
+    @(negedge clk);
+    overlap_x = x;
+    overlap_y = y;
+    overlap_window = 1;
+    push(0, make_verdict(LINE_A, x, rx, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, y, ry, 40, 1, 0), 0);
+    // A flush of y waits while y releases and ripens meanwhile, so it is
+    // taken ahead of y's parked verdicts and discards them.
+    fork
+      begin
+        wait_idle(4);
+        flush(y);
+      end
+    join_none
+    for (int i = 1; i <= 24; i++) begin
+      push(0, make_verdict(LINE_A, x, rx + 64'(i), 40, 1, 0), 0);
+      push(1, make_verdict(LINE_B, y, ry + 64'(i), 40, 1, 0), 0);
+      push(0, make_verdict(LINE_A, d, m + 64'(i), 0, 1, 0), 0);
+      push(1, make_verdict(LINE_B, x, rx + 64'(i), 40, 1, 0), 0);
+      push(0, make_verdict(LINE_A, y, ry + 64'(i), 40, 1, 0), 0);
+      push(1, make_verdict(LINE_B, d, m + 64'(i), 0, 1, 0), 0);
+      wait_idle(3);
+    end
+    wait_idle(200);
+    overlap_window = 0;
+    cov_overlap++;
+    pub_next[x] = rx + 25;
+    pub_next[y] = ry + 25;
+    pub_next[d] = m + 25;
+    silent_pct = 10;
+  endtask
+
   initial begin
     regs = '0;
     regs.chan_enable = '1;
@@ -1434,6 +1615,8 @@ module tb_seq_arb;
     meet_flush(19);
     release_with_ripe_event(17, 16);
     wait_idle(600);
+    overlap_resets(12, 13, 14);
+    wait_idle(600);
     finish();
   end
 
@@ -1481,11 +1664,14 @@ module tb_seq_arb;
              ));
     end
     if (m_disp[0].size() + m_disp[1].size() != 0) fail("decisions without disposition");
+    if (m_in[0].size() + m_in[1].size() != 0) fail("verdicts accepted and never decided");
     if (qa.size() + qb.size() != 0) fail("stimulus left over");
     if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
         cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
         cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
-        cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2)
+        cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2 ||
+        cov_moved == 0 || cov_wait_release == 0 || cov_overlap == 0 || cov_discard == 0 ||
+        cov_deferred == 0)
       fail("a required case was not reached");
     $display("COVER peer_fill %0d retx_fill %0d drain_fill %0d reset %0d holdoff %0d split %0d",
              cov_peer_fill, cov_retx_fill, cov_drain_fill, cov_reset, cov_holdoff, cov_split);
@@ -1494,6 +1680,13 @@ module tb_seq_arb;
     $display("COVER window_edge %0d late %0d flush %0d stale %0d requests %0d replies %0d",
              cov_window_edge, cov_late, cov_flush, cov_stale, requests_seen, replies_sent);
     $display("COVER meet_lines %0d meet_flush %0d", cov_meet_lines, cov_meet_flush);
+    $display("COVER parked_at_port %0d parked_for_release %0d deferred_loss %0d discard %0d",
+             cov_moved, cov_wait_release, cov_deferred, cov_discard);
+    $display("COVER stale_against_release %0d", cov_stale_midway);
+    $display("MEASURE seq_arb other_channel_wait_during_overlap_cycles max %0d", overlap_wait_max);
+    if (overlap_wait_max < 0 || overlap_wait_max > VerdictWaitTb)
+      fail($sformatf("verdicts of other channels waited %0d cycles while two releases overlapped",
+                     overlap_wait_max));
     $display("MEASURE seq_arb other_channel_wait_during_release_cycles max %0d", ripe_wait_max);
     if (ripe_wait_max < 0 || ripe_wait_max > 4)
       fail($sformatf("verdicts of other channels waited %0d cycles behind a waiting gap event",
