@@ -398,28 +398,40 @@ of it is deferred (Event arbitration). The park replaces the one-entry park
 register per line of the earlier design, which held its line while a verdict
 waited for a free gap entry. Such a verdict now waits in the park as well.
 
-Each line has a park of 32 entries (``ParkDepth``) in flops, with a free
-entry offered from registers. The parked verdicts of a channel form one list
-across both parks, in the order of their verification cycles (below), with
-head, tail and count per channel. A state-changing verdict joins its
-channel's list when the channel is releasing or the list is not empty, so a
-channel's verdicts are decided in order, and a parked verdict holds back
-only the later verdicts of its own channel. Every cycle a round robin over the
-channels whose list is not empty and that are not releasing picks one head,
-and the head's verdict is read into a candidate register in the next cycle.
-The park therefore offers one candidate to the select, from registers. The
-select checks again that the candidate is still its channel's head and that
-the channel is still free.
+Each line's park has an entry for every packet slot of its verdict buffer
+(64), named by the verdict's ``pkt_id``. The verdict buffer keeps a slot
+until its disposition, so every verdict has its entry and the park never
+fills. A line waits for its park only as long as its parser waits for the
+verdict buffer's credits. The entries are flops, and the verdict of every
+verdict that leaves a port is written into its entry. The parked verdicts of
+a channel form one list across both parks, in the order of their
+verification cycles (below), with head, tail and count per channel. A
+state-changing verdict joins its channel's list when the channel is releasing
+or the list is not empty, so a channel's verdicts are decided in order, and a
+parked verdict holds back only the later verdicts of its own channel. Every
+cycle a round robin over the channels whose list is not empty and that are
+not releasing picks one head, and the head's verdict is read into a candidate
+register in the next cycle. The park therefore offers one candidate to the
+select, from registers. The select checks again that the candidate is still
+its channel's head and that the channel is still free.
 
-A verdict that is granted from its port reserves a park entry at the grant.
-When its decision cannot go ahead, it stays in that entry as the only one of
-its channel's list. That happens to a store that needs a new gap entry while
-none is free, and to a decision that would start a release while another one
-runs or a deferred loss waits. Otherwise the entry is freed at the decision.
-A list head whose decision cannot go ahead stays the head. The channel's flag
-for a gap entry or for the release then keeps it out of the round robin until
-that resource is free, and the flags for a gap entry form the eviction
-request to the gap table.
+A verdict of a free channel goes to a decision, in its first cycle at the
+port or later, and does not enter the park. When its decision cannot go
+ahead, it stays in its entry as the only one of its channel's list. That
+happens to a store that needs a new gap entry while none is free, and to a
+decision that would start a release while another one runs or a deferred
+loss waits. A list head whose decision cannot go ahead stays the head. The
+channel's flag for a gap entry or for the release then keeps it out of the
+round robin until that resource is free, and the flags for a gap entry form
+the eviction request to the gap table.
+
+seq_arb reports two things from the park's registers. The verdict buffers
+get the slots whose verdicts are parked, and they preload no such packet on
+a release stream or the store engine, and drop one already preloaded. The
+gap table gets the channels that have parked verdicts, and it declares none
+of their gaps lost until those verdicts are decided, so a parked fill is not
+overtaken by the deadline of the gap it fills. The entry keeps its deadline,
+and the declaration follows once the channel's list is empty.
 
 Decisions that change only counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -427,10 +439,11 @@ Decisions that change only counters
 A verdict whose outcome changes only counters does not wait for the release.
 The read stage classifies it against the channel's state at that time, as it
 does every verdict. The classes FAIL, HOLDOFF, STALE and LATE drop the packet
-and leave the channel's state, the gap table and the tickets as they are. A
-verdict of one of these classes is granted whatever its channel is doing, it
-writes no channel state, and its decision does not make its channel busy.
-Each class stays a drop whatever the release still does:
+and leave the channel's state, the gap table and the tickets as they are, and
+none of them needs the gap lookup. A verdict of one of these classes is
+granted whatever its channel is doing, it writes no channel state, and its
+decision does not make its channel busy. Each class stays a drop whatever the
+release still does:
 
 * FAIL depends on no state.
 * HOLDOFF depends only on the hold-off fields. The reset decision writes them
@@ -439,8 +452,13 @@ Each class stays a drop whatever the release still does:
   within a session, so the sequence stays delivered or covered by a marker. A
   session reset in flight starts a session in which the copy is a hold-off
   drop or far from the new ``next``, which is also a drop.
-* LATE is a reply that fills no gap. A release keeps ``highest`` and moves
-  ``next`` up, and the session that a reset in flight starts has no gap yet.
+* LATE is a reply below ``next`` or above ``highest``, or one of a channel
+  that is not synchronised. A release keeps ``highest`` and moves ``next`` up,
+  and the session that a reset in flight starts has no gap yet.
+
+A reply at ``next`` or inside (``next``, ``highest``] needs the gap lookup to
+tell a fill from a duplicate. It counts as state-changing and parks while its
+channel is releasing.
 
 The classes are also safe ahead of earlier parked verdicts of the channel,
 for the same reasons, because a parked verdict can only add held data, fill a
@@ -454,11 +472,23 @@ decision (Sequencing).
 
 The class feeds the grant only from a register. The read stage classifies the
 verdict at each port in every cycle, and a register keeps the class for the
-next cycle unless the decision of that cycle wrote the channel's state. In its
-first cycle at the port, a verdict of a channel that is busy, releasing or
-listed therefore waits. From its second cycle, a verdict of a counter class is
-granted as soon as it gets a slot, and any other verdict goes to the park.
-The grant itself never waits for the 64-bit compares.
+next cycle. The class is dropped when the decision or the hold-off sweep of
+that cycle wrote the channel's state, and for an early report, whose pass bit
+was not known. A verdict granted for such a registered class is decided with
+that class. In its first cycle at the port, a verdict of a channel that is
+busy, releasing or listed therefore waits. From its second cycle, a verdict
+of a counter class is granted as soon as it gets a slot, and a verdict of a
+releasing or listed channel goes to the park. The grant itself never waits
+for the 64-bit compares. A verdict of a channel that is being flushed in the
+decision stage is not granted for its registered class, because the flush
+may make it the first packet of the next session.
+
+A flush discards the parked verdicts of its channel. It records the
+channel's list count, and that many list heads are then decided as drops
+without a counter when the round robin reaches them, whatever the channel is
+doing. Verdicts that join the list after the flush are not discarded, and
+the first of them synchronises the channel. The flush clears the channel's
+flags for a gap entry and for the release.
 
 Order of the lines' verdicts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -468,48 +498,46 @@ seq_arb's port, so an early report counts from its early cycle, and a verdict
 that waits at its port keeps its cycle. Each port stamps its verdict with a
 16-bit cycle count. A state-changing verdict leaves its port, for a decision
 or for the park, only while the other port holds no older verdict of the same
-channel, and line A goes first when both stamps are equal. Line B's verdict
-also waits a cycle when line A's verdict of the same channel enters the park
-in that cycle, so that a list takes one verdict a cycle. A port's verdict
-does not enter the park in a cycle in which its channel's head or reserved
-entry is being decided, which keeps the list updates of one channel apart.
-The lists keep the order in which verdicts enter them.
+channel, and line A goes first when both stamps are equal. This also keeps
+the two ports from putting verdicts of one channel into its list in one
+cycle. A port's verdict does not enter the park in a cycle in which a
+verdict of its channel is being decided, which keeps the list updates of one
+channel apart. The lists keep the order in which verdicts enter them.
 
-A channel's verdicts are therefore decided in the order of their verification
-cycles, line A first in a tie, except for those of a counter class, which
-are decided as soon as they get a slot. Two copies of one sequence verified
-in the same cycle are decided line A first also when both are parked. A copy
-that fails is dropped at once, and its peer copy, parked or not, then wins.
-A session reset is a verdict like any other and is decided in its place
-among its channel's parked verdicts, and the verdicts behind it are then
-classified against the new session. A 16-bit stamp is enough because two
-verdicts that are compared are both at the ports, and a port verdict waits at
-most the time a line's park takes to drain, which is far below 32,768 cycles.
+A channel's verdicts are therefore decided in the order of their
+verification cycles, line A first in a tie, except for those of a counter
+class, which are decided as soon as they get a slot. Two copies of one
+sequence verified in the same cycle are decided line A first also when both
+are parked. A copy that fails is dropped at once, and its peer copy, parked
+or not, then wins. A session reset is a verdict like any other and is decided
+in its place among its channel's parked verdicts, and the verdicts behind it
+are then classified against the new session.
 
-Depth and a full park
-^^^^^^^^^^^^^^^^^^^^^
+The verification cycle is taken at seq_arb, not at GHASH. A verdict can wait
+in its verdict buffer behind the verdict at its port, which waits at most
+``VerdictWait`` cycles (Event arbitration). A copy verified up to that many
+cycles after its peer copy on the other line can therefore still win. The
+specification states this. A 16-bit stamp is enough, because the two stamps
+that are compared both belong to verdicts at the ports.
+
+Depth of the park
+^^^^^^^^^^^^^^^^^
 
 The longest release is a publisher restart over a full gap table. The reset
 releases the E entries at two steps each, then the reset marker and the new
 packet's run, which is 2E + 2 steps of two cycles, 260 cycles at E = 64.
 Only one release runs at a time and its steps are always granted first
-(Event arbitration), so nothing stretches it. A line brings at most one
-verdict per minimum frame. The smallest is a heartbeat of the clear build, 86
-bytes with preamble and gap, one every 9.2 cycles at 25 Gb/s, so about 29
-verdicts of the restarting channel reach each line's park during the release.
-The 32 entries cover them and the verdicts still at the ports. After the
-release each parked verdict takes about four cycles (the pick, the candidate
-register, the grant and, for a stored packet, its one-step release), and both
-lines bring one verdict per 4.6 cycles together, half of them stale copies,
-so the park drains.
-
-A line whose park has no free entry holds its next verdict at the port while
-that verdict would need an entry, that is, unless it is of a counter class.
-The line then waits until a parked verdict of that line is decided. The other
-line keeps going with its own park, and a full park never holds it. A parked
-verdict keeps the verdict buffer's space behind its packet (Verdict buffer),
-which lasts about 1,000 cycles of 128-byte traffic, four times the longest
-release.
+(Event arbitration), so nothing stretches it. A line brings at most one line
+verdict per minimum frame, a heartbeat of the clear build, 84 bytes with
+preamble and gap, one every 8.96 cycles at 25 Gb/s. Line B also brings
+replies between its frames. The park holds whatever the verdict buffer holds,
+which is 64 packets and 256 text beats per line, and the verdict buffer's
+space lasts about 1,000 cycles of 128-byte traffic, four times the longest
+release (Verdict buffer). After the release the channel's parked verdicts
+leave one every three to four cycles. A line copy whose peer copy is still
+parked is not stale yet and parks as well, so both copies of each packet go
+through the list and the list drains at about one packet per seven cycles
+against one arriving every 8.96 cycles.
 
 Event arbitration
 ~~~~~~~~~~~~~~~~~
@@ -550,9 +578,9 @@ therefore take at most every other decision slot, and two releases never
 interleave. A decision that would start a release while another one runs, or
 while a deferred loss waits, does not start it:
 
-* A verdict (a store behind a pending drain, a first packet after a flush
-  with records pending, a session reset) stays in the park entry that its
-  grant reserved, with its channel's release flag set, and is decided again
+* A verdict (a store behind a pending drain, a fill behind a pending drain, a
+  first packet after a flush with records pending, a session reset) stays in
+  its park entry, with its channel's release flag set, and is decided again
   once no release runs.
 * A loss release is deferred. That covers a gap event or an exhaustion
   request for the channel's lowest gap, and a peer fill whose next gap is
@@ -561,16 +589,24 @@ while a deferred loss waits, does not start it:
   channel's deferred-loss flag. A peer fill still delivers its packet and
   releases the run up to the lost gap in its own decision.
 
-A deferred-loss start is a source of its own. A round robin over the flags
-picks a channel a cycle ahead, and the start is granted when no release runs
-or may start in the decision stage and its channel is not busy. Its decision
-is the loss step of a release: the lowest gap's marker, the entry freed, and
-the follow-up steps above it. The gap was counted when it was declared, so
-the start counts nothing. A flush clears its channel's flag, because it frees
-the gap. The channel counts as releasing while its flag is set, so its
-state-changing verdicts park, but a gap event, a flush or an exhaustion
-request of that channel can still be granted, since none of them uses the
-lowest gap's release.
+Deferred loss starts are served in the order of their deferrals, from a
+queue of channels with one place for each channel. A start is granted when no
+release runs or may start in the decision stage and its channel is not busy.
+Its decision is the loss step of a release: the lowest gap's marker, the
+entry freed, and the follow-up steps above it. The gap was counted when it
+was declared, so the start counts nothing. The channel counts as releasing
+while its flag is set, so its state-changing verdicts park, but a gap event,
+a flush or an exhaustion request of that channel can still be granted, since
+none of them uses the lowest gap's release. A flush clears the flag and frees
+the gap, and the deferred marker is then not delivered. The channel leaves
+the queue unstarted when it reaches the head.
+
+A verdict that must start a release therefore waits for a release of another
+channel that is already running. Such a verdict is a store behind its
+channel's pending drain, a session reset or a first packet after a flush, so
+its channel's earlier records are still leaving, but a release of another
+channel can take longer than they do. We have not removed this wait. It is
+listed in the README's known issues.
 
 Source order
 ^^^^^^^^^^^^
@@ -579,24 +615,32 @@ The sources are granted in this order:
 
 1. the follow-up step of the running release,
 2. eligible ripe low-priority sources, as described below,
-3. a deferred-loss start,
-4. the verdicts: the park's candidate, line A's port and line B's port, in
-   a round-robin turn kept in a register, the source granted last going to
-   the back,
-5. the low-priority sources that are not ripe: gap events, host flushes and
+3. a deferred-loss start, which begins a release,
+4. the park's candidate, when its turn is overdue,
+5. the two ports, in turn, the port granted last going to the back,
+6. the park's candidate,
+7. the low-priority sources that are not ripe: gap events, host flushes and
    exhaustion requests, in that order.
 
-Whether a verdict source requests at all is decided before the select, from
-registers and the port inputs: its channel's state, release and list, the
-order of the two ports by stamp, and a free park entry for the reservation.
-The turn itself is a register, so the select stays off the 64-bit compares.
-A verdict that can be granted waits at most 12 cycles, counting cycles in
-which it can be granted (``VerdictWait``). In any run of such cycles the
-follow-up and start steps take at most one more than half, because a start
-is granted only when no release runs, the two other verdict sources take one
-grant each before the turn comes back, and each of the three low-priority
+The park's turn is overdue once the ports have been granted four times while
+its candidate could have been granted. Whether a
+verdict source requests at all is decided before the select, from registers
+and the port inputs: its channel's state, release and list, and the order of
+the two ports by stamp. The turns are registers, so the select stays off the
+64-bit compares.
+
+A verdict at a port whose channel is free waits for the follow-up or start
+step that is due, for the other port's verdict and for the next step, so it
+is granted at most three cycles late. It is then decided three cycles late,
+and its first beat leaves at cycle 24 of the Budgets. A ripe low-priority
+source and an overdue turn of the park each add up to two cycles, and so does
+a deferred start right behind a release that ended with a run step. Any verdict source that can be granted waits at most 16 cycles,
+counting cycles in which it can be granted (``VerdictWait``). In any run of
+such cycles the follow-up and start steps take at most one more than half,
+because a start is granted only when no release runs, the ports take at most
+four grants before the park's overdue turn, and each of the three low-priority
 sources takes at most one, because it needs A more cycles to ripen again.
-That is k <= k/2 + 1 + 2 + 3, so k <= 12. The select asserts it in every
+That is k <= k/2 + 1 + 4 + 3, so k <= 16. The select asserts it in every
 simulation (``verdict_wait``).
 
 Low-priority sources
@@ -666,14 +710,22 @@ within two cycles, and the decision and the output registers take two more,
 so a declaration whose event is raised first is reported within 440 cycles.
 
 When a declared gap is its channel's lowest and its release is deferred, its
-marker waits for the release that runs and for the deferred losses ahead of
-it in the round robin. These releases free entries of the same table as the
-releases counted above, so all of them together take at most 2E + 2 steps of
-two cycles, and each deferred start adds at most two cycles, one start per
-channel (C). The marker is therefore queued within A + 4E + 2C + 26 cycles of
-the request's ripening, 362 at the shipped size (C = 32), inside the 440
-cycles of the specification. This figure is derived only. No assertion or
-proof checks the marker's part.
+marker waits for the release that runs and for the deferred releases queued
+before it. The channels of those releases are releasing while they wait, so
+none of them opens a gap, and together they hold at most the E entries of
+the table when the gap is declared. Their steps therefore number at most
+2E + 2, two cycles each, and each queued start adds at most two cycles, one
+per channel (C). From the request's ripening, the wait to its grant (A + 4E
++ 18), its decision and these releases add up to A + 8E + 2C + 24 cycles,
+which is 616 at the shipped size (C = 32). With the two cycles in which the
+gap table raises the event and the two of the output registers, the marker
+is queued within 620 cycles of the declaration, and within the 440 cycles of
+the report when no other channel's release runs. No assertion or proof
+checks the marker's part.
+
+A declaration of a gap whose channel has parked verdicts waits in the gap
+table until they are decided (Parked verdicts). That wait adds to both
+figures. It lasts while the channel's release runs and its list drains.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
 their channel until granted and a small model of the rest of the core. In the
@@ -932,8 +984,8 @@ Flow control
        verdict buffer as it frees space.
    * - Verdict buffer to seq_arb
      - valid/ready. A verdict leaves its port for a decision, at most one
-       event per cycle over all sources, or for its line's park, which holds
-       32. A full park holds only its own line.
+       event per cycle over all sources, or for its line's park, which has an
+       entry for each of the line's packet slots.
    * - seq_arb to verdict buffer, reorder, gap_mgr
      - valid only, always accepted. Dispositions of one line may arrive out of
        line order.
@@ -982,7 +1034,8 @@ A parked verdict waits for its channel's release, for the end of the running
 release or for a free gap entry. The running release always has its steps
 granted, a deferred loss starts once it ends, and a verdict waiting for a gap
 entry raises the eviction request. Parked verdicts therefore always reach
-their decisions, and so do the verdicts that a full park holds at its port.
+their decisions. A park never fills, because it has an entry for each packet
+slot of its verdict buffer.
 
 A drain item waits for three things, each of which makes progress:
 
@@ -1163,9 +1216,11 @@ while at most two packets of other channels of its line are still leaving.
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room
        flag set (Event arbitration). A loss declaration is then reported
-       within 440 cycles. A ripe low-priority source costs a verdict one
-       cycle. A verdict that can be granted waits at most 12 cycles
-       (``VerdictWait``), and follow-up steps take at most every other slot.
+       within 440 cycles, and its loss marker within 620 when it waits for
+       another channel's release. A ripe low-priority source costs a verdict
+       up to two cycles. A verdict of a free channel at a port is granted at
+       most three cycles late otherwise, and any verdict that can be granted
+       waits at most 16 cycles (``VerdictWait``).
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed

@@ -11,8 +11,12 @@ timing changes added D17 and D18. A proof of the select found A8 and A9, and a
 review of its ripening-order grant added P1 and P2. A review of the line
 release streams, which let a line release several packets at once and take
 dispositions in any order, added V1 to V6, and a review of the drain's lead
-lane added Q20 to Q23.
-The architecture carries every fix listed here.
+lane added Q20 to Q23. A review of the sequencing core's park, with the order
+of line A's and line B's verdicts by their verification cycle, added K1 to
+K11. K2 and K5 need changes of the verdict buffer and the gap table that are
+not part of the park, and K3 is not fixed. The rows say so.
+The architecture carries every fix listed here, except where a row says
+otherwise.
 
 The last column names the tests and runs that cover each finding. The protocol models
 in ``model/`` have run, and their results are in the architecture, section
@@ -562,3 +566,127 @@ Protocol models.
      - "Release order across channels" gives the output order with the lead
        lane's messages among the first messages.
      - specification text, no test of its own
+   * - K1
+     - The select let a verdict that could be granted wait 12 cycles, and the
+       park's candidate went ahead of the ports. With a release running, the
+       park offering a candidate and a verdict at the other port, an in-order
+       packet was decided five cycles late and its first beat left at cycle
+       26, against 24. A peer fill in its place missed 8 cycles by 3.
+     - high
+     - Follow-up steps, eligible ripe sources and deferred-loss starts go
+       first, then the two ports in turn. The park's candidate takes the
+       slots that no port wants, and goes ahead of the ports after four port
+       grants. A verdict of a free channel always goes to a decision. Such a
+       verdict at a port is granted at most three cycles late, two more for
+       each ripe source or overdue park turn, and any verdict within 16
+       cycles (``VerdictWait``).
+     - ``verdict_wait`` assertion of the select in every simulation; seq_arb
+       unit test, overlap phase (wait of other channels' verdicts measured);
+       top-level ``release_overlap`` latency figures
+   * - K2
+     - The verdict buffer preloads the oldest packets without a disposition.
+       Parked packets keep their slots without one, so three parked packets
+       of a line take all three release streams' preloads, and a peer fill
+       of another channel leaves three cycles later than the budget.
+     - high
+     - seq_arb reports the slots whose verdicts are parked (``parked_o``),
+       and the verdict buffers preload none of them and drop such a preload.
+       The verdict buffer's side belongs to the verdict buffer's own change.
+       Until it is merged, the notice is tied off in the core and the case
+       remains.
+     - not covered yet; the verdict buffer's unit test takes it with the
+       notice
+   * - K3
+     - A store behind a pending drain starts a release, and only one release
+       runs at a time. A peer fill of a channel whose previous records are
+       still leaving waits for another channel's release, up to about 250
+       cycles for a restart over 62 gap entries, against 8 cycles plus its
+       own channel's records.
+     - high
+     - Not fixed. The architecture (One release at a time) states the wait
+       and the README lists it as a known issue. A fix lets one-step
+       releases run beside the running release, with a second follow-up
+       register and both bounds derived again.
+     - none; known issue
+   * - K4
+     - A park of 32 entries per line could fill. A full park held its port's
+       verdict of a free channel, and the port order rule then held the
+       other line's copy of that channel and every verdict behind it, so
+       both lines waited for one channel's release.
+     - high
+     - Each line's park has an entry for every packet slot of its verdict
+       buffer, named by ``pkt_id``, so every verdict has its entry and the
+       park never fills. A line waits only for its parser's credits.
+     - park assertions; seq_arb unit test, whose stimulus hands out packet
+       slots as a verdict buffer does; the failover case with a full line
+       park on one line
+   * - K5
+     - A fill that parked behind its channel's deferred loss release lost to
+       the later declaration of the gap it fills, and the sequence was
+       reported lost although it was verified before the gap's deadline.
+     - high
+     - seq_arb reports the channels with parked verdicts (``gap_hold_o``),
+       and the gap table declares none of their gaps lost until those
+       verdicts are decided. The specification adds the wait to the
+       declaration. The gap table's side belongs to the gap table's own
+       change and is tied off in the core until it is merged.
+     - not covered yet; a case for the gap table's unit test is written
+   * - K6
+     - The derived queueing of a deferred loss marker within 362 cycles, and
+       the specification's 440, did not hold. Entries freed while the marker
+       waited could be allocated and declared lost again by channels that
+       the round robin served first, and the marker came after about 480
+       cycles.
+     - medium
+     - Deferred starts are served in the order of their deferrals. A channel
+       that waits for its start is releasing and opens no gap, so the
+       releases ahead of a marker hold at most the E entries. The marker is
+       queued within 620 cycles when another release runs, and the
+       specification states that figure beside the 440 cycles of the count.
+     - derivation only; assertions on the queue of deferred starts in every
+       simulation
+   * - K7
+     - A flush after a deferred declaration cleared the deferred release, so
+       the marker of a reported loss was never delivered, which the
+       specification did not allow.
+     - medium
+     - The specification's Where requests meet states the outcome: the loss
+       stays counted and the flush discards the marker.
+     - seq_arb unit test, whose model keeps a deferred lost gap until its
+       start and drops it at a flush
+   * - K8
+     - The plan did not say how a flush discards a channel's parked verdicts
+       across both parks, what happens to the candidate and the flags, or to
+       verdicts that arrive after the flush.
+     - medium
+     - The flush records the channel's list count. That many heads are then
+       decided as drops without a counter through the normal pick, later
+       verdicts are not discarded, and the flush clears the channel's flags.
+     - park assertions; seq_arb unit test, overlap phase (flush of a
+       channel with parked verdicts)
+   * - K9
+     - The park depth left out replies on line B and the copies that park
+       behind their parked peer copies, so the stated drain did not hold, and
+       the smallest heartbeat was given as 86 bytes.
+     - medium
+     - The park covers every packet its verdict buffer holds (K4). The depth
+       section gives the 84-byte heartbeat, replies and the drain with both
+       copies parked.
+     - document
+   * - K10
+     - The verification cycle is taken at seq_arb's port. While a port was
+       held, a copy verified later on the other line could win.
+     - medium
+     - With K4 no port waits for its park. The specification states that the
+       order is taken at the core, at most 16 cycles after the verdict ahead
+       on the line.
+     - specification; seq_arb unit test (order of each channel's decisions
+       checked against the verification cycles)
+   * - K11
+     - The counter classes were said to include replies that fill no gap,
+       which needs a gap lookup that the ports do not have.
+     - medium
+     - LATE is a reply below ``next``, above ``highest`` or of a channel that
+       is not synchronised, which needs no lookup. A reply that needs one is
+       state-changing and parks while its channel releases.
+     - classify assertions; seq_arb unit test (late replies during releases)

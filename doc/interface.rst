@@ -334,8 +334,10 @@ Each channel has a next expected sequence ``next`` (the lowest sequence not yet
 delivered or declared lost) and a highest accepted sequence ``highest``. Verified
 packets of a channel are classified one at a time, in the order of their
 verdicts. The order of a verdict is the cycle in which it reaches the sequencing
-core. When a line A and a line B verdict of a channel reach it in the same cycle,
-line A is classified first. A reply (line R) verdict is classified in line B's
+core, which is at most 16 cycles after the verdict ahead of it on its line, so a
+copy verified up to that many cycles after its peer copy on the other line can
+still win. When a line A and a line B verdict of a channel reach it in the same
+cycle, line A is classified first. A reply (line R) verdict is classified in line B's
 order. Channels are classified independently, and a verdict never waits for one
 of another channel.
 
@@ -476,10 +478,15 @@ A fill inside a gap splits it. Both parts keep the gap's state, deadline and ret
 count, and the part above the fill asks for its own range at its next request.
 
 The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
-``P + I * (2^L - 1)`` time units from its opening to its loss declaration. The
-declaration is reported within 440 cycles: it counts in ``LOST``, sets
-``LOST_STATUS`` and, when the gap is the channel's lowest, queues its loss marker
-behind the channel's earlier records. The gap table reports declarations and
+``P + I * (2^L - 1)`` time units from its opening to its loss declaration. A gap
+of a channel that has verified packets waiting for a release of that channel is
+declared only once they have been classified, so that such a packet can still
+fill it. The declaration is reported within 440 cycles: it counts in ``LOST``,
+sets ``LOST_STATUS`` and, when the gap is the channel's lowest, queues its loss
+marker behind the channel's earlier records. When the held data of another
+channel is being released at the declaration, the loss marker is queued within
+620 cycles instead, while the count and the status keep the 440 cycles. The gap
+table reports declarations and
 evictions one at a time, so a declaration with ``n`` reports or evictions issued
 ahead of it is reported within ``(n + 1) * 440`` cycles. These figures count only
 cycles in which fewer than 153 loss and reset markers of all channels wait to leave
@@ -727,6 +734,10 @@ Where requests meet
        Packets classified after the reset meet the new session and its hold-off
    * - a write to ``CHAN_FLUSH`` while packets of that channel wait for a release
      - the waiting packets are discarded with the held data (Flush)
+   * - a write to ``CHAN_FLUSH`` after a loss declaration of the channel's lowest gap
+       whose marker is not yet queued (Gaps)
+     - the loss stays counted in ``LOST`` and ``LOST_STATUS``, and the flush discards
+       the marker with the held data
    * - a commit or retire of a slot while packets read it
      - a packet uses the slot as it was when its key was read (at its clear header)
    * - a grace expiry while a packet reads the older slot's key
