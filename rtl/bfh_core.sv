@@ -398,6 +398,7 @@ module bfh_core #(
       .verdict_b_i          (arb[1]),
       .verdict_b_early_i    (arb_early[1]),
       .verdict_b_late_pass_i(arb_late_pass[1]),
+      .verified_i           (verdict_valid),
       .gap_evt_valid_i      (gap_evt_valid),
       .gap_evt_ready_o      (gap_evt_ready),
       .gap_evt_i            (gap_evt),

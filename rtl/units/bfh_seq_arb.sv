@@ -32,6 +32,8 @@ module bfh_seq_arb #(
     input  verdict_t                                                      verdict_b_i,
     input  logic                                                          verdict_b_early_i,
     input  logic                                                          verdict_b_late_pass_i,
+    // a verdict of each line is known, in line order, one a cycle at most
+    input  logic           [                       1:0]                   verified_i,
     // other events
     input  logic                                                          gap_evt_valid_i,
     output logic                                                          gap_evt_ready_o,
@@ -302,6 +304,7 @@ module bfh_seq_arb #(
       .port_valid_i   (port_valid),
       .port_i         (port),
       .port_early_i   (port_early),
+      .verified_i     (verified_i),
       .port_cls_i     (port_cls),
       .port_ready_o   (port_ready),
       .port_req_o     (port_req),

@@ -9,6 +9,7 @@ module bfh_seq_park #(
     input logic [1:0] port_valid_i,
     input verdict_t port_i[2],
     input logic [1:0] port_early_i,
+    input logic [1:0] verified_i,  // a verdict of the line is known
     input bfh_seq_pkg::class_e port_cls_i[2],
     output logic [1:0] port_ready_o,
     // requests of the ports and of the park's candidate to the select
@@ -81,27 +82,81 @@ module bfh_seq_park #(
     end
   end
 
-  // PORT ORDER
-  // A verdict's stamp is the cycle it first shows at its port. Of two
-  // verdicts of one channel, the older leaves its port first, line A in a tie.
+  // VERIFICATION ORDER
+  // Each line's verdicts reach seq_arb's port in the order in which they
+  // were verified, and may wait in the verdict buffer meanwhile. A queue of
+  // verification cycles per line gives the port's verdict its cycle and the
+  // other line the cycle of its oldest verdict not yet taken. A verdict that
+  // is reported early is taken before its verification is seen, which the
+  // count owes until then.
+  localparam int unsigned QueueBits = $clog2(Cfg.HoldPackets);
+  localparam int unsigned PendBits = QueueBits + 2;  // signed, owes one at -1
+
   logic [StampBits-1:0] stamp_count_q;
-  logic [StampBits-1:0] stamp_q                                             [2];
-  logic [StampBits-1:0] stamp                                               [2];
-  logic [          1:0] shown_q;  // the port's verdict was there last cycle
-  logic [          1:0] port_new;
+  logic [StampBits-1:0] verify_q[2][Cfg.HoldPackets];
+  logic [QueueBits-1:0] verify_rd_q[2];
+  logic [QueueBits-1:0] verify_wr_q[2];
+  logic [PendBits-1:0] pending_q[2];  // verified and not yet taken
+  logic [1:0] queued;  // the line has a verified verdict not taken
+  logic [StampBits-1:0] stamp[2];  // the port's verdict, or the line's oldest
+  logic [StampBits-1:0] second[2];  // the line's second oldest
+  logic [1:0] has_second;
   logic [StampBits-1:0] stamp_diff;
-  logic                 a_first;
-  logic [          1:0] blocked;
+  logic a_first;
+  logic [1:0] blocked;  // the other line holds an older verdict
+  logic [1:0] pair_ok;  // and nothing older than this one behind it
+
+  function automatic logic older_than(input logic [StampBits-1:0] first,
+                                      input logic [StampBits-1:0] later);
+    logic [StampBits-1:0] diff;
+    diff = first - later;
+    return diff[StampBits-1];
+  endfunction
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      port_new[l] = port_valid_i[l] && !shown_q[l];
-      stamp[l] = port_new[l] ? stamp_count_q : stamp_q[l];
+      queued[l] = !pending_q[l][PendBits-1] && pending_q[l] != '0;
+      stamp[l] = queued[l] ? verify_q[l][verify_rd_q[l]] : stamp_count_q;
+      has_second[l] = queued[l] && pending_q[l] != PendBits'(1);
+      second[l] = verify_q[l][QueueBits'(verify_rd_q[l]+1'b1)];
     end
     stamp_diff = stamp[0] - stamp[1];
     a_first = stamp_diff[StampBits-1] || stamp_diff == '0;
-    blocked[0] = port_valid_i[1] && port_i[1].channel == port_i[0].channel && !a_first;
-    blocked[1] = port_valid_i[0] && port_i[0].channel == port_i[1].channel && a_first;
+    blocked[0] = (queued[1] || port_valid_i[1]) && !a_first;
+    blocked[1] = (queued[0] || port_valid_i[0]) && a_first;
+    pair_ok[0] = !has_second[1] || !older_than(second[1], stamp[0]);
+    pair_ok[1] = !has_second[0] || older_than(stamp[1], second[0]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_count_q <= '0;
+      for (int l = 0; l < 2; l++) begin
+        verify_rd_q[l] <= '0;
+        verify_wr_q[l] <= '0;
+        pending_q[l]   <= '0;
+      end
+    end else begin
+      stamp_count_q <= stamp_count_q + 1'b1;
+      for (int l = 0; l < 2; l++) begin
+        logic owed;
+        owed = pending_q[l][PendBits-1];
+        pending_q[l] <= pending_q[l] + PendBits'(verified_i[l]) - PendBits'(port_ready_o[l]);
+        if (verified_i[l] && !owed && !(port_ready_o[l] && !queued[l])) begin
+          verify_wr_q[l] <= verify_wr_q[l] + 1'b1;
+        end
+        if (port_ready_o[l] && queued[l]) begin
+          verify_rd_q[l] <= verify_rd_q[l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The cycles themselves hold no control state.
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < 2; l++) begin
+      if (verified_i[l]) verify_q[l][verify_wr_q[l]] <= stamp_count_q;
+    end
   end
 
   // PORT CLASS
@@ -114,8 +169,11 @@ module bfh_seq_park #(
   class_e cls_q[2];
   logic [1:0] cls_fresh_q;
   logic [1:0] port_counter;
+  logic [1:0] port_may_move;  // may enter the park, order aside
   logic [1:0] port_move;
   logic [1:0] port_granted;
+  logic pair;  // both ports park verdicts of one channel, the older first
+  logic older;  // port of the older verdict
 
   for (genvar l = 0; l < 2; l++) begin : g_port
     logic [ChanBits-1:0] channel;
@@ -133,27 +191,35 @@ module bfh_seq_park #(
     assign port_req_o[l] = port_valid_i[l] && (port_counter[l] ||
         (!blocked[l] && !releasing_i[channel] && !listed_o[channel]));
     assign port_free_o[l] = port_counter[l];
-    assign port_move[l] = port_valid_i[l] && cls_fresh_q[l] && !port_counter[l] &&
-        (releasing_i[channel] || listed_o[channel]) && !blocked[l] && !decided_here;
+    assign port_may_move[l] = port_valid_i[l] && cls_fresh_q[l] && !port_counter[l] &&
+        (releasing_i[channel] || listed_o[channel]) && !decided_here;
     assign port_granted[l] = granted_i && grant_i == ((l == 0) ? SRC_A : SRC_B);
     assign port_ready_o[l] = port_granted[l] || port_move[l];
     assign port_cls_q_o[l] = cls_q[l];
   end
 
+  // Both copies of a packet usually reach the ports together. They enter the
+  // park in one cycle, the older first, so neither line falls behind.
+  always_comb begin
+    older = !a_first;
+    if (a_first) begin
+      port_move[0] = port_may_move[0] && !blocked[0];
+      port_move[1] = port_may_move[1] && (!blocked[1] || (port_move[0] && pair_ok[1]));
+    end else begin
+      port_move[1] = port_may_move[1] && !blocked[1];
+      port_move[0] = port_may_move[0] && (!blocked[0] || (port_move[1] && pair_ok[0]));
+    end
+    pair = port_move[0] && port_move[1] && port_i[0].channel == port_i[1].channel;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stamp_count_q <= '0;
-      shown_q       <= '0;
-      cls_fresh_q   <= '0;
+      cls_fresh_q <= '0;
       for (int l = 0; l < 2; l++) begin
-        stamp_q[l] <= '0;
-        cls_q[l]   <= CLS_FAIL;
+        cls_q[l] <= CLS_FAIL;
       end
     end else begin
-      stamp_count_q <= stamp_count_q + 1'b1;
       for (int l = 0; l < 2; l++) begin
-        shown_q[l] <= port_valid_i[l] && !port_ready_o[l];
-        stamp_q[l] <= stamp[l];
         cls_q[l] <= port_cls_i[l];
         cls_fresh_q[l] <= port_valid_i[l] && !port_ready_o[l] && !port_early_i[l] &&
             !(write_i[0] && write_channel_i[0] == port_i[l].channel) &&
@@ -242,14 +308,24 @@ module bfh_seq_park #(
       end
     end else begin
       // verdicts entering a list at its tail
-      for (int l = 0; l < 2; l++) begin
-        if (port_move[l]) begin
-          logic [ChanBits-1:0] c;
-          c = port_i[l].channel;
-          listed_entry_q[port_entry[l]] <= 1'b1;
-          if (count_q[c] == '0) head_q[c] <= port_entry[l];
-          tail_q[c]  <= port_entry[l];
-          count_q[c] <= count_q[c] + 1'b1;
+      if (pair) begin
+        logic [ChanBits-1:0] c;
+        c = port_i[0].channel;
+        listed_entry_q[port_entry[0]] <= 1'b1;
+        listed_entry_q[port_entry[1]] <= 1'b1;
+        if (count_q[c] == '0) head_q[c] <= port_entry[older];
+        tail_q[c]  <= port_entry[!older];
+        count_q[c] <= count_q[c] + CountBits'(2);
+      end else begin
+        for (int l = 0; l < 2; l++) begin
+          if (port_move[l]) begin
+            logic [ChanBits-1:0] c;
+            c = port_i[l].channel;
+            listed_entry_q[port_entry[l]] <= 1'b1;
+            if (count_q[c] == '0) head_q[c] <= port_entry[l];
+            tail_q[c]  <= port_entry[l];
+            count_q[c] <= count_q[c] + 1'b1;
+          end
         end
       end
 
@@ -290,10 +366,11 @@ module bfh_seq_park #(
         data_q[port_entry[l]] <= port_i[l];
         data_q[port_entry[l]].msg_count <= '0;
       end
-      if (port_move[l] && count_q[port_i[l].channel] != '0) begin
+      if (port_move[l] && !(pair && l != int'(older)) && count_q[port_i[l].channel] != '0) begin
         link_q[tail_q[port_i[l].channel]] <= port_entry[l];
       end
     end
+    if (pair) link_q[port_entry[older]] <= port_entry[!older];
     // A verdict parked at its decision has passed, also when it was reported early.
     if (s1_keep_port) data_q[s1_entry_i].pass <= 1'b1;
   end
@@ -309,9 +386,13 @@ module bfh_seq_park #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(port_move[l] && port_granted[l]))
     else $error("bfh_seq_park: line %0d verdict both granted and parked", l);
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(port_move[0] && port_move[1] && port_i[0].channel == port_i[1].channel))
-  else $error("bfh_seq_park: two verdicts of one channel parked in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair |-> older == !a_first)
+  else $error("bfh_seq_park: the younger of two verdicts of one channel parked first");
+  for (genvar l = 0; l < 2; l++) begin : g_order
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !pending_q[l][PendBits-1] ||
+                     pending_q[l] == '1)
+    else $error("bfh_seq_park: line %0d took a verdict that was not verified", l);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s1_keep_port |-> count_q[s1_channel_i] == '0)
   else $error("bfh_seq_park: verdict parked at its decision behind others of its channel");
