@@ -40,6 +40,7 @@ module bfh_seq_fv
   localparam int unsigned Entries = Cfg.GapEntries;
 
   // DESIGN
+  logic [1:0]   verified;  // a verdict first offered at its port was verified then
   logic         verdict_a_ready;
   logic         verdict_b_ready;
   logic         exhaust_ready;
@@ -71,6 +72,7 @@ module bfh_seq_fv
       .verdict_b_i         (verdict_b_i),
       .verdict_b_early_i   (verdict_b_early_i),
       .verdict_b_late_pass_i(verdict_b_late_pass_i),
+      .verified_i          (verified),
       .exhaust_valid_i     (exhaust_valid_i),
       .exhaust_ready_o     (exhaust_ready),
       .flush_valid_i       (flush_valid_i),
@@ -107,6 +109,8 @@ module bfh_seq_fv
   logic [ChanW+SeqW-1:0]   watch_q;
   logic [TicketW:0]        drain_pending_q [Channels];
   logic [  Channels-1:0]   drain_add;
+
+  assign verified = {verdict_b_valid_i && !hold_b_q, verdict_a_valid_i && !hold_a_q};
 
   always_ff @(posedge clk_i) begin
     started_q   <= 1'b1;
