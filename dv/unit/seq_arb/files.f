@@ -19,3 +19,4 @@ dv/unit/seq_arb/tb_seq_arb.sv
 formal/bfh_seq_props.sv
 formal/bfh_select_props.sv
 formal/bfh_seq_props_bind.sv
+formal/bfh_select_props_bind.sv

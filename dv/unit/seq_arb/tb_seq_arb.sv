@@ -74,6 +74,7 @@ module tb_seq_arb;
   logic [1:0][Cfg.HoldPackets-1:0] parked;
   logic [Channels-1:0] gap_hold;
   logic req_valid, req_ready, cancel_valid, gap_full;
+  logic [1:0] verified;
   retx_req_t req;
   retx_cancel_t cancel;
 
@@ -90,6 +91,7 @@ module tb_seq_arb;
       .verdict_b_valid_i    (vb_valid),
       .verdict_b_ready_o    (vb_ready),
       .verdict_b_i          (vb),
+      .verified_i           (verified),
       .gap_evt_valid_i      (gevt_valid),
       .gap_evt_ready_o      (gevt_ready),
       .gap_evt_i            (gevt),
@@ -220,6 +222,7 @@ module tb_seq_arb;
   typedef struct {
     arb_verdict_t v;
     longint ready;
+    longint verified;  // cycle of its verification
   } pending_t;
 
   pending_t qa[$];
@@ -242,15 +245,16 @@ module tb_seq_arb;
   endfunction
 
   // Line A feeds input A; lines B and R share input B, as the parser merges them.
+  // A line verifies at most one packet a cycle.
   function automatic void push(bit to_b, arb_verdict_t v, int delay);
     pending_t p;
     p.v = v;
     if (!to_b) begin
-      p.ready = (cycle + delay > last_ready_a) ? cycle + delay : last_ready_a;
+      p.ready = (cycle + delay > last_ready_a) ? cycle + delay : last_ready_a + 1;
       last_ready_a = p.ready;
       qa.push_back(p);
     end else begin
-      p.ready = (cycle + delay > last_ready_b) ? cycle + delay : last_ready_b;
+      p.ready = (cycle + delay > last_ready_b) ? cycle + delay : last_ready_b + 1;
       last_ready_b = p.ready;
       qb.push_back(p);
     end
@@ -384,7 +388,7 @@ module tb_seq_arb;
   Item m_expect[Channels][int];
   string m_disp[2][int];
   // Accepted verdicts not yet decided, by packet index, with the cycle each
-  // was first offered (its verification cycle)
+  // was verified
   arb_verdict_t m_in[2][int];
   longint m_in_time[2][int];
   longint m_in_offer[2][int];
@@ -953,7 +957,7 @@ module tb_seq_arb;
         if (m_in[0].exists(va.pkt_id)) fail($sformatf("line A packet index %0d reused", va.pkt_id));
         m_in[0][va.pkt_id] = va;
         m_in_time[0][va.pkt_id] = cycle;
-        m_in_offer[0][va.pkt_id] = offer_a;
+        m_in_offer[0][va.pkt_id] = va_verified;
         disp_in[0][va.pkt_id] = va;
         disp_in_time[0][va.pkt_id] = cycle;
         if (ripe_window && va.channel != ripe_channel && cycle - offer_a > ripe_wait_max)
@@ -967,7 +971,7 @@ module tb_seq_arb;
         if (m_in[1].exists(vb.pkt_id)) fail($sformatf("line B packet index %0d reused", vb.pkt_id));
         m_in[1][vb.pkt_id] = vb;
         m_in_time[1][vb.pkt_id] = cycle;
-        m_in_offer[1][vb.pkt_id] = offer_b;
+        m_in_offer[1][vb.pkt_id] = vb_verified;
         disp_in[1][vb.pkt_id] = vb;
         disp_in_time[1][vb.pkt_id] = cycle;
         if (ripe_window && vb.channel != ripe_channel && cycle - offer_b > ripe_wait_max)
@@ -1041,15 +1045,31 @@ module tb_seq_arb;
                       free_valid, free_index, time_prev, now_time[31:0],
                       bfh_seq_pkg::counter_only(dut.s1_q.cls) && dut.releasing[v.channel]);
                 end
-                // A decision that changes the channel goes after every older
-                // verdict of its channel, line A first in a tie.
+                // A decision that changes the channel goes after every verdict
+                // of its channel verified before it, line A first in a tie.
                 if (disp != "DROP") begin
+                  for (int k = 0; k < ver_count[0] - offer_count[0]; k++) begin
+                    if (qa[k].v.channel == v.channel && qa[k].verified < offer)
+                      fail($sformatf("ch %0d seq %0h decided ahead of line A seq %0h verified earlier",
+                                     v.channel, v.seq, qa[k].v.seq));
+                  end
+                  for (int k = 0; k < ver_count[1] - offer_count[1]; k++) begin
+                    if (qb[k].v.channel == v.channel && qb[k].verified < offer)
+                      fail($sformatf("ch %0d seq %0h decided ahead of line B seq %0h verified earlier",
+                                     v.channel, v.seq, qb[k].v.seq));
+                  end
+                  if (va_valid && !(va_ready) && va.channel == v.channel && va_verified < offer)
+                    fail($sformatf("ch %0d seq %0h decided ahead of line A's offered seq %0h",
+                                   v.channel, v.seq, va.seq));
+                  if (vb_valid && !(vb_ready) && vb.channel == v.channel && vb_verified < offer)
+                    fail($sformatf("ch %0d seq %0h decided ahead of line B's offered seq %0h",
+                                   v.channel, v.seq, vb.seq));
                   for (int l = 0; l < 2; l++) begin
                     foreach (m_in[l][q]) begin
                       if (m_in[l][q].channel == v.channel &&
                           (m_in_offer[l][q] < offer || (m_in_offer[l][q] == offer && l < b)))
                         fail($sformatf(
-                             "ch %0d seq %0h decided ahead of line %0d seq %0h offered earlier",
+                             "ch %0d seq %0h decided ahead of line %0d seq %0h verified earlier",
                              v.channel, v.seq, l, m_in[l][q].seq));
                     end
                   end
@@ -1193,23 +1213,56 @@ module tb_seq_arb;
     return -1;
   endfunction
 
+  // Each line's verdicts are verified one a cycle at most, in line order,
+  // and wait as a verdict buffer would until their report is taken. A
+  // verdict is offered only after its verification, and no more verdicts
+  // wait verified than a verdict buffer holds packets.
+  int ver_count[2] = '{0, 0};  // verified
+  longint va_verified = 0, vb_verified = 0;
+  int offer_count[2] = '{0, 0};  // offered at the port
+  int taken_count[2] = '{0, 0};
+
   task automatic drive_inputs();
     int p;
+    if (a_taken) taken_count[0]++;
+    if (b_taken) taken_count[1]++;
+    // verifications
+    verified = '0;
+    if (qa.size() > ver_count[0] - offer_count[0] &&
+        ver_count[0] - taken_count[0] < HoldPackets - 2) begin
+      if (qa[ver_count[0] - offer_count[0]].ready <= cycle) begin
+        qa[ver_count[0] - offer_count[0]].verified = cycle;
+        verified[0] = 1'b1;
+        ver_count[0]++;
+      end
+    end
+    if (qb.size() > ver_count[1] - offer_count[1] &&
+        ver_count[1] - taken_count[1] < HoldPackets - 2) begin
+      if (qb[ver_count[1] - offer_count[1]].ready <= cycle) begin
+        qb[ver_count[1] - offer_count[1]].verified = cycle;
+        verified[1] = 1'b1;
+        ver_count[1]++;
+      end
+    end
     // verdicts: valid held until taken
     if (!va_valid || a_taken) begin
       p = free_slot(0);
-      if (qa.size() != 0 && qa[0].ready <= cycle && p >= 0) begin
+      if (qa.size() != 0 && ver_count[0] > offer_count[0] && p >= 0) begin
+        va_verified = qa[0].verified;
         va = qa.pop_front().v;
         va.pkt_id = PktIdW'(p);
         va_valid = 1;
+        offer_count[0]++;
       end else va_valid = 0;
     end
     if (!vb_valid || b_taken) begin
       p = free_slot(1);
-      if (qb.size() != 0 && qb[0].ready <= cycle && p >= 0) begin
+      if (qb.size() != 0 && ver_count[1] > offer_count[1] && p >= 0) begin
+        vb_verified = qb[0].verified;
         vb = qb.pop_front().v;
         vb.pkt_id = PktIdW'(p);
         vb_valid = 1;
+        offer_count[1]++;
       end else vb_valid = 0;
     end
     serve_replies();
