@@ -6,3 +6,5 @@ dv/top/tb_server.sv
 dv/top/tb_cover_rx.sv
 dv/top/tb_cover.sv
 dv/top/tb_top.sv
+formal/bfh_select_props.sv
+formal/bfh_select_props_bind.sv
