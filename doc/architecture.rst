@@ -116,6 +116,11 @@ only where the receiver always accepts.
      - valid/ready
      - One per packet in line order, named by ``pkt_id``, the packet's slot
        in its verdict buffer. A failed packet has ``pass`` low.
+   * - line verdict strobe
+     - ghash (parser in the clear build) to verdict_buf and seq_arb
+     - valid
+     - One per packet in line order. seq_arb takes each line's verification
+       cycle from it.
    * - ``disp_t``
      - seq_arb to verdict_buf
      - valid
@@ -493,16 +498,27 @@ flags for a gap entry and for the release.
 Order of the lines' verdicts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A verdict's verification cycle is the first cycle in which it is valid at
-seq_arb's port, so an early report counts from its early cycle, and a verdict
-that waits at its port keeps its cycle. Each port stamps its verdict with a
-16-bit cycle count. A state-changing verdict leaves its port, for a decision
-or for the park, only while the other port holds no older verdict of the same
-channel, and line A goes first when both stamps are equal. This also keeps
-the two ports from putting verdicts of one channel into its list in one
-cycle. A port's verdict does not enter the park in a cycle in which a
-verdict of its channel is being decided, which keeps the list updates of one
-channel apart. The lists keep the order in which verdicts enter them.
+A verdict's verification cycle is the cycle in which its line's verdict is
+known, the tag compare of the encrypted build or the end of the packet in the
+clear build. seq_arb takes each line's verdict strobe beside the verdict
+buffer, and keeps a queue of each line's verification cycles as 16-bit cycle
+counts, one place for each packet slot. Reports follow the verdicts in line
+order, so the head of a line's queue belongs to the verdict at its port, or
+to the next one that the verdict buffer will report. An early report is
+taken before its verification is seen, and the queue's count owes it until
+then.
+
+A state-changing verdict leaves its port, for a decision or for the park,
+only while the other line has no verdict verified before it that is not yet
+taken, whether that verdict is at the port or still in its verdict buffer.
+Line A goes first when both are verified in the same cycle. seq_arb cannot
+see the channels of verdicts that wait in a verdict buffer, so the rule holds
+across channels. A verdict of a counter class is exempt. When both ports park
+verdicts of one channel in the same cycle, the older enters the list first,
+unless the older's line holds a further verdict verified before the younger.
+A port's verdict does not enter the park in a cycle in which a verdict of its
+channel is being decided, which keeps the list updates of one channel apart.
+The lists keep the order in which verdicts enter them.
 
 A channel's verdicts are therefore decided in the order of their
 verification cycles, line A first in a tie, except for those of a counter
@@ -511,14 +527,14 @@ sequence verified in the same cycle are decided line A first also when both
 are parked. A copy that fails is dropped at once, and its peer copy, parked
 or not, then wins. A session reset is a verdict like any other and is decided
 in its place among its channel's parked verdicts, and the verdicts behind it
-are then classified against the new session.
+are then classified against the new session. Verdicts that wait in a verdict
+buffer, for example after the marker room flag was clear, leave the two
+ports in verification order too, so the line that was held longer at its
+input does not win copies that the other line verified first.
 
-The verification cycle is taken at seq_arb, not at GHASH. A verdict can wait
-in its verdict buffer behind the verdict at its port, which waits at most
-``VerdictWait`` cycles (Event arbitration). A copy verified up to that many
-cycles after its peer copy on the other line can therefore still win. The
-specification states this. A 16-bit stamp is enough, because the two stamps
-that are compared both belong to verdicts at the ports.
+A 16-bit count is enough, because a verified verdict is taken within the
+verdict buffer's space of about 1,000 cycles of line traffic once the room
+flag is set.
 
 Depth of the park
 ^^^^^^^^^^^^^^^^^
@@ -623,18 +639,20 @@ The sources are granted in this order:
    exhaustion requests, in that order.
 
 The park's turn is overdue once the ports have been granted four times while
-its candidate could have been granted. Whether a
-verdict source requests at all is decided before the select, from registers
-and the port inputs: its channel's state, release and list, and the order of
-the two ports by stamp. The turns are registers, so the select stays off the
+its candidate could have been granted. Whether a verdict source requests at
+all is decided before the select, from registers and the port inputs: its
+channel's state, release and list, and the order of the two lines' verdicts
+by verification cycle. The turns are registers, so the select stays off the
 64-bit compares.
 
 A verdict at a port whose channel is free waits for the follow-up or start
-step that is due, for the other port's verdict and for the next step, so it
-is granted at most three cycles late. It is then decided three cycles late,
-and its first beat leaves at cycle 24 of the Budgets. A ripe low-priority
-source and an overdue turn of the park each add up to two cycles, and so does
-a deferred start right behind a release that ended with a run step. Any verdict source that can be granted waits at most 16 cycles,
+step that is due, for the other port's verdict if that was verified first,
+and for the next step, so it is granted at most three cycles late. It is
+then decided three cycles late, and its first beat leaves at cycle 24 of the
+Budgets. A ripe low-priority source and an overdue turn of the park each add
+up to two cycles, and so does a deferred start right behind a release that
+ended with a run step. Any verdict source that can be granted waits at most
+16 cycles,
 counting cycles in which it can be granted (``VerdictWait``). In any run of
 such cycles the follow-up and start steps take at most one more than half,
 because a start is granted only when no release runs, the ports take at most

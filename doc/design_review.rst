@@ -674,14 +674,18 @@ Protocol models.
        copies parked.
      - document
    * - K10
-     - The verification cycle is taken at seq_arb's port. While a port was
-       held, a copy verified later on the other line could win.
+     - The verification cycle was taken at seq_arb's port. While a port was
+       held, or while verdicts waited in a verdict buffer, a copy verified
+       later on the other line could win.
      - medium
-     - With K4 no port waits for its park. The specification states that the
-       order is taken at the core, at most 16 cycles after the verdict ahead
-       on the line.
-     - specification; seq_arb unit test (order of each channel's decisions
-       checked against the verification cycles)
+     - seq_arb takes each line's verdict strobe and keeps a queue of each
+       line's verification cycles. A state-changing verdict leaves its port
+       only while the other line holds no verdict verified before it, so the
+       lines' verdicts leave in verification order.
+     - seq_arb unit test (each channel's decisions checked against the
+       verification cycles of every verdict verified, also those not yet
+       offered); top-level ``failover_clear``, which an earlier state of the
+       park failed with winner inversions
    * - K11
      - The counter classes were said to include replies that fill no gap,
        which needs a gap lookup that the ports do not have.

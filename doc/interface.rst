@@ -333,11 +333,8 @@ Sequencing
 Each channel has a next expected sequence ``next`` (the lowest sequence not yet
 delivered or declared lost) and a highest accepted sequence ``highest``. Verified
 packets of a channel are classified one at a time, in the order of their
-verdicts. The order of a verdict is the cycle in which it reaches the sequencing
-core, which is at most 16 cycles after the verdict ahead of it on its line, so a
-copy verified up to that many cycles after its peer copy on the other line can
-still win. When a line A and a line B verdict of a channel reach it in the same
-cycle, line A is classified first. A reply (line R) verdict is classified in line B's
+verdicts, which is the order of their verification on both lines. When a line A
+and a line B verdict are verified in the same cycle, line A is classified first. A reply (line R) verdict is classified in line B's
 order. Channels are classified independently, and a verdict never waits for one
 of another channel.
 
