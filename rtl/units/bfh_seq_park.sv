@@ -61,7 +61,7 @@ module bfh_seq_park #(
   // A verdict's entry is its packet slot, which its verdict buffer keeps
   // until the disposition, so every verdict has one and the park never fills.
   logic [ParkEntries-1:0] listed_entry_q;  // entry is on its channel's list
-  verdict_t data_q[ParkEntries];
+  logic [ParkEntries-1:0] passed_q;  // the parked verdict passed
   logic [EntryBits-1:0] link_q[ParkEntries];
   logic [EntryBits-1:0] head_q[Channels];
   logic [EntryBits-1:0] tail_q[Channels];
@@ -265,7 +265,6 @@ module bfh_seq_park #(
       cand_valid_q   <= 1'b0;
       cand_channel_q <= '0;
       cand_entry_o   <= '0;
-      cand_o         <= '0;
       gap_free_q     <= 1'b0;
     end else begin
       pick_valid_q   <= pick_valid;
@@ -273,9 +272,49 @@ module bfh_seq_park #(
       cand_valid_q   <= pick_valid_q;
       cand_channel_q <= pick_channel_q;
       cand_entry_o   <= head_q[pick_channel_q];
-      cand_o         <= data_q[head_q[pick_channel_q]];
       gap_free_q     <= gap_free_i;
     end
+  end
+
+  // VERDICTS
+  // Each line's parked verdicts sit in a RAM at their slots, written as a
+  // port hands a verdict over and read for the candidate. The pass bit is a
+  // flop of its own, because a verdict that its decision parks has passed
+  // also when it was reported early.
+  verdict_t                        line_rdata[2];
+  logic     [$bits(verdict_t)-1:0] line_rbits[2];
+  logic     [        SlotBits-1:0] head_slot;
+
+  assign head_slot = head_q[pick_channel_q][SlotBits-1:0];
+
+  for (genvar l = 0; l < 2; l++) begin : g_verdicts
+    verdict_t wdata;
+
+    always_comb begin
+      wdata = port_i[l];
+      wdata.msg_count = '0;
+    end
+
+    bfh_ram_1r1w #(
+        .Words(Cfg.HoldPackets),
+        .Width($bits(verdict_t))
+    ) u_verdicts (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (port_ready_o[l]),
+        .waddr_i(port_entry[l][SlotBits-1:0]),
+        .wdata_i(wdata),
+        .re_i   (pick_valid_q),
+        .raddr_i(head_slot),
+        .rdata_o(line_rbits[l])
+    );
+
+    assign line_rdata[l] = verdict_t'(line_rbits[l]);
+  end
+
+  always_comb begin
+    cand_o = line_rdata[cand_entry_o[EntryBits-1]];
+    cand_o.pass = passed_q[cand_entry_o];
   end
 
   assign cand_free_o = discard_q[cand_channel_q] != '0;
@@ -358,21 +397,18 @@ module bfh_seq_park #(
     end
   end
 
-  // Payload and links hold no control state and are written only with an
-  // entry, the payload at every verdict a port hands over.
+  // Pass bits and links hold no control state and are written only with an
+  // entry, the pass bit at every verdict a port hands over.
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < 2; l++) begin
-      if (port_ready_o[l]) begin
-        data_q[port_entry[l]] <= port_i[l];
-        data_q[port_entry[l]].msg_count <= '0;
-      end
+      if (port_ready_o[l]) passed_q[port_entry[l]] <= port_i[l].pass;
       if (port_move[l] && !(pair && l != int'(older)) && count_q[port_i[l].channel] != '0) begin
         link_q[tail_q[port_i[l].channel]] <= port_entry[l];
       end
     end
     if (pair) link_q[port_entry[older]] <= port_entry[!older];
     // A verdict parked at its decision has passed, also when it was reported early.
-    if (s1_keep_port) data_q[s1_entry_i].pass <= 1'b1;
+    if (s1_keep_port) passed_q[s1_entry_i] <= 1'b1;
   end
 
   assign parked_o = listed_entry_q;

@@ -1,5 +1,6 @@
 rtl/bfh_pkg.sv
 rtl/common/bfh_fifo.sv
+rtl/common/bfh_ram_1r1w.sv
 rtl/units/bfh_gap_rr.sv
 rtl/units/bfh_seq_pkg.sv
 rtl/units/bfh_seq_argmax.sv
