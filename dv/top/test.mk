@@ -31,8 +31,6 @@ TOP_DIR = $(BUILD)/top
 # README's known issues. It still runs and prints its result, but does not fail
 # the target.
 TOP_KNOWN_FAIL :=
-TOP_KNOWN_FAIL += release_overlap
-TOP_KNOWN_FAIL += release_overlap_clear
 TOP_KNOWN_FAIL += auth_edges_clear
 
 # Further fixed seeds of some tests, named TEST.SEED

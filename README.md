@@ -158,6 +158,27 @@ they carry no tag:
 | latency of other channels | 9 to 12 cycles during reorder exhaustion, 9 to 11 with the reorder buffer full, 9 to 12 while a session reset releases a 400-packet backlog | `make top-reorder_low_water_clear`, `make top-reorder_full_clear`, `make top-drain_reset_clear` |
 | loss declaration and request pacing | 430, 830, 1280 and 1990 cycles for retry limits 0, 1, 3 and 5; at least 152 cycles between requests with `REQ_PACING` 150 | `make top-loss_bound_clear`, `make top-req_pacing_clear` |
 
+Figures of `release_overlap` by case, net of the messages that the limits do
+not count (latency target 24 cycles, peer fill 8). The cases are two session
+resets whose new sessions start on lines A and B in one cycle (a), two
+channels releasing 21 loss markers each (b), fills of two channels in one
+cycle and their second fills 30 cycles later behind the pending drains (c), a
+restart whose new session runs on both lines in the same cycles with another
+channel's packets right behind (d), and fills of two channels in one cycle
+that take the short and long lanes ahead of a heartbeat fill (e).
+
+| case | latency, encrypted | peer fill over the in-order latency, encrypted | latency, clear | peer fill, clear |
+|---|---|---|---|---|
+| a | 20 to 22 cycles over 20 packets | at most 0 cycles over 5 fills | 8 to 11 over 21 | at most 0 over 5 |
+| b | 20 to 22 over 16 | at most 1 over 9 | 8 to 11 over 16 | at most 1 over 9 |
+| c | 20 to 22 over 25 | at most 0 over 3 | 8 to 11 over 26 | at most 0 over 3 |
+| d | 20 to 23 over 30 | at most 4 over 6 | 8 to 12 over 32 | at most 4 over 6 |
+| e | 22 over 25 | at most 3 over 3 | 11 over 26 | at most 8 over 3 |
+
+The targets `make top-release_overlap` and `make top-release_overlap_clear`
+measured them. The zero-message fill of case e released its packet 33 cycles
+after its last input beat (25 on the clear build).
+
 Further top-level figures:
 
 | figure | value | make target |
@@ -180,6 +201,7 @@ Unit figures:
 | request accepted to first request beat | 2 cycles | `make unit-retx_if` |
 | release to first beat of a short run while another channel drains 300 packets | 2 cycles | `make unit-reorder` |
 | wait of another channel's verdict while a release with due gap events runs | at most 1 cycle | `make unit-seq_arb` |
+| offer to acceptance of other channels' verdicts while two releases decided in one cycle overlap and a flush discards parked verdicts | at most 4 cycles over the four seeds | `make unit-seq_arb` |
 | wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 14 for two interleaved chains | `make unit-reorder` |
 | release to first beat of the third of three runs of idle channels released within three cycles | 2 cycles | `make unit-reorder` |
 | rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
@@ -206,15 +228,17 @@ Figures are in ps.
 | `bfh_aes_ctr` | 127,732 | 8,203 | 0 | +1910.2 (1089.8) | +1808.3 |
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
 | `bfh_verdict_buf` | 31,683 | 6,940 | 10 | +1035.8 (1964.2) | +909.8 |
-| `bfh_seq_arb` | 58,061 | 14,022 | 0 | +1288.1 (1711.9) | +1229.5 |
+| `bfh_seq_arb` | 84,567 | 18,326 | 4 | +1105.2 (1894.8) | +978.7 |
 | `bfh_gap_mgr` | 94,469 | 16,015 | 0 | +1302.0 (1698.0) | +1001.1 |
 | `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
 | `bfh_deliver` | 79,631 | 17,244 | 0 | +1812.4 (1187.6) | +1654.1 |
 | `bfh_retx_if` | 16,355 | 3,896 | 0 | +1457.8 (1542.2) | +1425.4 |
 | `bfh_csr` | 71,652 | 20,992 | 0 | +1615.0 (1385.0) | +1455.2 |
 
-The rows of `bfh_rx_parse`, `bfh_verdict_buf`, `bfh_reorder`, `bfh_deliver`
-and the full top come from `make synth-NAME` on the committed design. The other
+The rows of `bfh_rx_parse`, `bfh_verdict_buf`, `bfh_reorder`, `bfh_deliver`,
+`bfh_seq_arb` and the full top come from `make synth-NAME` on the committed
+design, `bfh_seq_arb` with the park, whose parked verdicts sit in four
+register-file macros. The other
 rows come from one `make -j2 synth` of the design before the release streams,
 the lead lane and the parser's credit wait, whose RTL of those units is the
 committed one, except for one line of `bfh_seq_decide` that now passes a
@@ -435,21 +459,28 @@ The missed targets and the proofs not decided are listed below.
 None of the issues traced so far is a data corruption or a hang. Some failures
 of the long random runs, below, are not traced yet.
 
-- While releases of held data on two channels overlap, they take every decision
-  slot of the sequencing core until the first ends (up to four cycles per gap
-  released), and a verdict whose channel is releasing holds its line. The
-  latency and peer-fill targets do not hold then, and the specification's
-  Targets state this condition. The `release_overlap` and
-  `release_overlap_clear` top-level tests measure it and fail: a peer fill 40
-  cycles late while two channels release 21 loss markers each, and a latency of
-  58 cycles behind a session reset whose new session runs on both lines in the
-  same cycles (41 and 47 on the clear build), net of the messages the limits do
-  not count. A change of the sequencing core that parks such verdicts, gives
-  waiting verdicts turns between follow-up steps and orders line verdicts by
-  their verification cycle passes every top-level test, both of these
-  included, but its unit test did not build for the coverage run and the
-  sequencing core's proofs did not elaborate with it, so it is not in this
-  design.
+- The sequencing core parks the verdicts of a channel whose held data is being
+  released and runs one release at a time (`doc/architecture.rst`, Parked
+  verdicts). `release_overlap` and `release_overlap_clear` pass with it, with
+  their figures under Measured results. What remains of the review of the park
+  (`doc/design_review.rst`, K2, K3 and K5):
+  - A verdict that must start a release (a store behind its channel's pending
+    drain, a fill behind it, a session reset or the first packet after a flush
+    with records pending) waits while another channel's release runs, up to
+    about 250 cycles for a restart over 62 gap entries. A peer fill of a
+    channel whose previous records are still leaving can then miss the
+    peer-fill target. No test shows it, and it is not fixed (K3).
+  - seq_arb reports the parked packets to the verdict buffers (`parked_o`) and
+    the channels with parked verdicts to the gap table (`gap_hold_o`). Neither
+    unit takes them yet, so both are tied off in the core. Until they do, a
+    parked packet can take a release stream's preload and delay a direct
+    delivery of its line by three cycles (K2), and a fill parked behind its
+    channel's deferred loss release can lose to the later deadline of the gap
+    it fills, which is then reported lost (K5). No test shows either.
+  - A loss marker whose release waits for another channel's release is queued
+    within 620 cycles of its declaration instead of 440, as the specification
+    now states. The figure is derived only, and the reference model's
+    allowance has not been changed to it yet.
 - The requirements name the message in progress at the output as the latency
   target's only condition. The specification's Targets add two: first messages
   of other packets, lead lane messages and the due turns that were ready before
@@ -501,24 +532,22 @@ of the long random runs, below, are not traced yet.
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
   and losses in the spans it allows are checked more loosely (test plan, Long
   mode).
-- A low-priority event of the sequencing core waits at most A + 6E + 30 cycles
-  (430 at the shipped size, 70 at the formal size), counting cycles with marker
-  room. Assertions check it in every simulation. The proof that a ripe source is
-  passed by at most two other ripe sources holds (`make formal`), and the bound
-  itself is proved on the source select only with one gap entry (52 cycles,
-  `make formal`). At the formal size of four entries abc pdr gave no result after
-  40 minutes on the whole bound or 16 minutes on a single source. The proofs have
-  not confirmed the step of the derivation that counts a release of another
-  channel only while two releases interleave: when the marker room flag is clear
-  between its steps, a single release takes every counted cycle.
-- The pipeline rules that the source select proof takes as given are checked as
-  assertions in the seq_arb unit test only, not in the top-level tests.
+- A low-priority event of the sequencing core waits at most A + 4E + 18
+  cycles by the derivation with one release at a time, and the assertions in
+  every simulation and the proofs check the looser A + 6E + 30 (430 at the
+  shipped size, 52 at one gap entry). The bound is proved on the source select
+  only with one gap entry (`make formal`). At the formal size of four entries
+  it was not decided on the design before the park, and it has not been run
+  again. The select's proof model lets two releases interleave, which the core
+  never does.
 - The proofs of at most once, order and the gap table of the sequencing core are
   bounded at depth 10, and the core proofs tie the marker room flag to set. The
   gap manager's own table and its loss bound are proved unbounded, the loss
   bound only while `PEER_WAIT` and `RETRY_INTERVAL` times 2 to the power
   `RETRY_LIMIT` stay below 2^29 time units and the time input advances by less
   than 2^24 units a cycle. `REPLY_TIMEOUT` is not part of these proofs.
+- The protocol models have no park of the sequencing core. They decide each
+  verdict when it arrives and let releases interleave.
 - The pipeline model has no lead lane and releases each verdict buffer's
   packets in line order on one stream. The lead lane's hand-off to the long
   lane, the three release streams, the store engine and dispositions in any
@@ -542,6 +571,8 @@ of the long random runs, below, are not traced yet.
   the request path. Each starts from a register in the neighbouring unit. The unit
   layouts budget them with the SDC's port delays, and only the full-top synthesis
   times them whole.
+- The reduced layout of `bfh_seq_arb` has not been run with the park, whose
+  RAMs add register-file macros to the unit.
 - The layouts of `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are of
   reduced sizes, whose tops clear the unused high bits of channel, gap index and
   cell handle fields. The full top is not laid out, and the equivalence check
