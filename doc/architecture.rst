@@ -407,8 +407,10 @@ Each line's park has an entry for every packet slot of its verdict buffer
 (64), named by the verdict's ``pkt_id``. The verdict buffer keeps a slot
 until its disposition, so every verdict has its entry and the park never
 fills. A line waits for its park only as long as its parser waits for the
-verdict buffer's credits. The entries are flops, and the verdict of every
-verdict that leaves a port is written into its entry. The parked verdicts of
+verdict buffer's credits. Every verdict that leaves a port is written into
+its entry, in a RAM of 64 verdicts per line behind the RAM wrapper (two
+register-file macros of 64 x 64 per line), and the pass bits, the links and
+the lists are flops. The parked verdicts of
 a channel form one list across both parks, in the order of their
 verification cycles (below), with head, tail and count per channel. A
 state-changing verdict joins its channel's list when the channel is releasing
@@ -1165,6 +1167,10 @@ RAMs
      - reorder drain
      - 256 x 142 and 256 x 13
      - 1R1W each
+   * - Parked verdicts, one per packet slot
+     - seq_arb (one per line)
+     - 64 x 106
+     - 1R1W
    * - Gap table, channel state, flow table
      - gap_mgr, seq_arb, csr
      - 64, 32 and 64 entries
