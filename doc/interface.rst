@@ -308,13 +308,17 @@ sequencing logic. Replies and every frame of the reply port are counted on line 
 
 A frame that meets more than one row counts only in the first.
 
-A frame that passes these checks is announced to the decrypt path. If it then ends
-before the end that its UDP length gives, it is counted ``TRUNCATED``, and if its
-last beat carries a MAC error it is counted ``MAC_ERROR``. Either way the packet
-fails authentication and is handled as a lost copy. While such a frame is padded
-out internally the port's ``tready`` stays low for at most as many cycles as the
-frame had missing 16-byte blocks plus two, and the following frames on that line are
-not affected.
+A frame that passes these checks is announced to the decrypt path, also when it
+ends in the beat that completes its clear header. If it then ends before the end
+that its UDP length gives, it is counted ``TRUNCATED``, and if its last beat carries
+a MAC error it is counted ``MAC_ERROR`` instead. Either way the packet fails
+authentication, counts in its channel's ``AUTH_FAIL`` and is handled as a lost copy.
+The rule is the same on both builds. A MAC error therefore counts in ``AUTH_FAIL``
+whenever its frame completed the clear header and passed the checks above, and only
+in ``MAC_ERROR`` when the frame ended before its clear header was complete (first
+row). While such a frame is padded out internally the port's ``tready`` stays low
+for at most as many cycles as the frame had missing 16-byte blocks plus two, and the
+following frames on that line are not affected.
 
 Authentication
 --------------
@@ -461,7 +465,8 @@ A new gap waits ``PEER_WAIT`` time units for the other line to fill it. When the
 that did not open the gap is stale for the channel, it does not wait. It then asks
 for a retransmission of its whole remaining range, and repeats the request after
 ``RETRY_INTERVAL``, ``2 * RETRY_INTERVAL``, ``4 * RETRY_INTERVAL`` and so on, as long
-as fewer than ``RETRY_LIMIT`` requests have been sent. When the last interval ends,
+as it has made fewer than ``RETRY_LIMIT`` requests. A request counts at its deadline,
+whether or not a frame leaves for it (Retransmission requests). When the last interval ends,
 or right after the peer wait when ``RETRY_LIMIT`` is 0, the gap is declared lost.
 A gap keeps the ``PEER_WAIT`` and ``RETRY_INTERVAL`` values that it takes when it
 opens, and every open gap reads ``RETRY_LIMIT`` at each of its deadlines.
@@ -472,23 +477,35 @@ marker for its range is delivered, followed by the held packets above it, and
 channel's bit in ``LOST_STATUS``.
 
 A fill inside a gap splits it. Both parts keep the gap's state, deadline and retry
-count, and the part above the fill asks for its own range at its next request.
+count, and the part above the fill asks for its own range at its next deadline. A
+request that the gap has made already covers both parts (Retransmission requests).
 
 The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
 ``P + I * (2^L - 1)`` time units from its opening to its loss declaration. A gap
 of a channel that has verified packets waiting for a release of that channel is
 declared only once they have been classified, so that such a packet can still
-fill it. The declaration is reported within 440 cycles: it counts in ``LOST``,
-sets ``LOST_STATUS`` and, when the gap is the channel's lowest, queues its loss
-marker behind the channel's earlier records. When the held data of another
-channel is being released at the declaration, the loss marker is queued within
-620 cycles instead, while the count and the status keep the 440 cycles. The gap
-table reports declarations and
-evictions one at a time, so a declaration with ``n`` reports or evictions issued
-ahead of it is reported within ``(n + 1) * 440`` cycles. These figures count only
-cycles in which fewer than 153 loss and reset markers of all channels wait to leave
-the block. A gap also ends early when the table or the reorder buffer runs out, as
-below.
+fill it. The declaration is then reported: it counts in ``LOST``, sets ``LOST_STATUS`` and,
+when the gap is the channel's lowest, queues its loss marker behind the
+channel's earlier records.
+
+The gap table issues reports and evictions one at a time, and a declaration with
+``n`` reports or evictions issued ahead of it is reported within ``(n + 1) * 440``
+cycles. Reports are issued round robin over the 64 table entries, starting after
+the entry whose report was issued last, and an eviction does not move that point.
+An eviction is issued ahead of pending reports, but after an eviction a pending
+report is issued before the next eviction. While a declaration waits, every other
+entry therefore issues at most one report ahead of it, and at most one eviction
+goes ahead of each of those reports and of its own. With the report or eviction
+that was already issued when it was declared, ``n`` is at most 128. Every
+declaration is reported within 129 * 440 = 56,760 cycles, however often other
+gaps are declared lost or evicted meanwhile, and within 440 cycles when no report
+or eviction is issued ahead of it. When the held data of another channel is being
+released at the declaration, the loss marker of a lowest gap is queued up to 180
+cycles after its report, within 620 cycles when nothing is issued ahead of it,
+while the count and the status keep their figures.
+These figures count only cycles in which fewer than 153 loss and reset markers
+of all channels wait to leave the block. A gap also ends early when the table or
+the reorder buffer runs out, as below.
 
 Every gap counts once in ``GAP_OPEN``. A fill from line A or B counts in
 ``FILL_PEER`` and a fill from a reply in ``FILL_RETX``. Each accepted packet counts
@@ -539,9 +556,10 @@ Resources
 
 The gap table has 64 entries shared by all channels. When a new gap finds it full,
 the lowest gap of the channel holding the most entries is declared lost at once,
-and the new gap takes an entry once that gap is released, within the 440 cycles of
-a loss report (Gaps). Each eviction counts in
-``GAP_FULL``.
+and the new gap takes an entry once that gap is released. The eviction waits for
+the report or eviction already issued, or, in the 5 cycles after an earlier
+eviction, for one report, so the new gap takes an entry within 2 * 440 + 5 = 885
+cycles (Gaps). Each eviction counts in ``GAP_FULL``.
 
 The reorder buffer holds 2048 cells of 64 bytes. A held packet takes one cell per
 64 bytes of text, and a heartbeat takes one cell. A packet that cannot get its cells
@@ -552,14 +570,41 @@ less those of packets decided for storage and not yet written) fall below
 gaps (released cells not counted) is declared lost, which releases that
 channel's held data.
 
-Up to 16 requests are outstanding. A gap whose wait has ended while every request
-slot is busy waits for a slot, counted once per wait in ``SLOTS_FULL``. Waiting gaps
-queue for the slots one at a time, and a wait is counted when its gap reaches the
-head of that queue and finds every slot busy. A slot frees when its whole range has
-been answered, when its gap is filled, closed or declared lost, or
-``REPLY_TIMEOUT`` after the request. A request leaves when the first beat of its
-frame is taken on the request port, and requests leave at least ``REQ_PACING``
-time units apart.
+Retransmission requests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Up to 16 requests are outstanding, one for each gap. A gap whose wait has ended
+while every request slot is busy waits for a slot, counted once per wait in
+``SLOTS_FULL``. Waiting gaps queue for the slots one at a time, and a wait is
+counted when its gap reaches the head of that queue and finds every slot busy. A
+request leaves when the first beat of its frame is taken on the request port, and
+requests leave at least ``REQ_PACING`` time units apart.
+
+A gap's request falls due at its deadline and is made when it reaches the head of
+the queue for the slots, 3 cycles after the deadline when no other request
+waits. It carries the gap's range at that moment. The range is read again when
+the frame is built, 2 cycles before the frame's first beat is offered (``tvalid``
+rises). The frame starts at the gap's lowest open sequence at that
+moment. It ends at the gap's highest open sequence, or at the end of the
+request's range when a fill inside the gap has split it since the request was
+made, so that the part above the fill is asked for in the same frame. Sequences
+filled while the request waited for a slot, for the pacing interval or behind
+other requests are therefore not asked for, apart from those inside a split
+range. A sequence whose copy has left the output before the first beat is
+offered is never asked for.
+
+When the gap splits after its deadline but before its request is made, each part
+makes a request for its own range. A split after the frame is built leaves the
+part above the fill to ask at its next deadline (Gaps).
+
+A request whose gap has been filled completely, flushed or declared lost when its
+range is read sends no frame and is not counted in ``REQ_SENT``. Its slot frees
+as it does when the gap closes.
+
+A slot's range is the range of its request until the frame is built, and the
+range of the frame from then on. A slot frees when its whole range has been
+answered, when its gap is filled, closed or declared lost, or ``REPLY_TIMEOUT``
+after its frame left.
 
 Message output
 --------------
@@ -624,7 +669,11 @@ header's epoch, and the key is read once per packet, so a packet always uses one
 consistent key. The key is read when the parser takes the input beat that completes
 the clear header, which is within 8 cycles of that beat's acceptance while the port
 is not held back, and a packet keeps that snapshot to its verdict. While the
-parser holds the port back the read waits with it, so no bound is given then.
+parser holds the port back the read waits with it, so no bound is given then. A
+line reads at most one key every five cycles, and line B counts its replies in
+that. Only a frame that ends in the beat of its clear header (a cut frame) brings
+the next header closer, and the next header beat then waits at the parser for the
+rest of the five cycles.
 
 To load a key, the host writes ``KEY_WORD0`` to ``KEY_WORD7``, ``KEY_SALT`` and
 ``KEY_CTRL`` and then writes 1 (commit) to ``KEY_CMD``. The commit is refused with
@@ -771,9 +820,13 @@ Where requests meet
      - the order is free: the gap takes the old or the new value of each register.
        Gaps that open later take the new value, and open gaps keep theirs
    * - a write to ``RETRY_LIMIT`` while gaps are open
-     - the new limit applies at once to every open gap. A gap that has already sent
+     - the new limit applies at once to every open gap. A gap that has already made
        as many requests as the new limit is declared lost at its next deadline
        instead of asking again
+   * - a fill, flush or loss declaration of a gap in the 4 cycles before the first
+       beat of its request's frame is offered
+     - the order is free: the frame's range may or may not reflect it, and a
+       frame that leaves counts in ``REQ_SENT``
 
 Registers
 ---------
@@ -1081,8 +1134,9 @@ the clear build the key registers are unmapped.
      - ``NOT_REPLY``
      -
 
-``REPLY_MATCHED`` counts verified replies that fall in an outstanding request,
-``REPLY_PARTIAL`` counts requests that freed with part of their range unanswered, and
+``REPLY_MATCHED`` counts verified replies that fall in the range of a request slot,
+``REPLY_PARTIAL`` counts slots that freed with part of their range unanswered after
+a frame of theirs had left, and
 ``REPLY_UNMATCHED`` counts verified replies outside every outstanding request.
 
 Interrupts

@@ -222,6 +222,24 @@ Specification
      - ``truncation``, ``clear``
      - ``c_cnt_truncated``
    * - receive checks
+     - a frame cut in the beat of its clear header, with and without a MAC
+       error, with another frame right behind it on its port and, on line B,
+       with a reply waiting behind a cut line frame and a line frame behind a
+       cut reply: the key requests of a line stay at least five cycles apart
+       (``KeyReadGap``), checked by the harness and by assertions at the
+       parser's output and the key store's port
+     - rx_parse unit test
+     -
+   * - receive checks
+     - ``tready`` after the last beat of a failing frame (cut or MAC error)
+       stays low at most its missing blocks plus two cycles, while credits come
+       back at once: every cut of a long frame back to back with the next
+       frame, a frame cut early in a long text with a frame cut near its header
+       right behind, cuts in the header beat, and cut frames on both ports of
+       line B
+     - rx_parse unit test
+     -
+   * - receive checks
      - a whole frame's TAG record leaves at most 6 cycles after the port took
        its last beat, also while the verdict buffer withholds packet or beat
        credits
@@ -1014,7 +1032,8 @@ These top-level tests come from failures of the long runs:
    * - ``auth_edges``, ``auth_edges_clear``
      - copies failing for a MAC error on a heartbeat and on a one-byte text,
        and cut at the end of the clear header or one byte after it, each count
-       once in ``AUTH_FAIL``. The clear build fails it (MAC errors not counted).
+       once in ``AUTH_FAIL``. Both builds pass it. The clear build failed it
+       while the header check dropped a MAC error in the header beat.
    * - ``retry_range``, ``retry_range_clear``
      - a retry held back by ``REQ_PACING`` while replies fill the lower half of
        its gap asks only for the rest. It passes, and does not reproduce the

@@ -148,6 +148,8 @@ package bfh_pkg;
 
   // Key snapshot, valid KeyLatency cycles after its request
   localparam int unsigned KeyLatency = 2;
+  // Cycles between two key requests of one line, at least
+  localparam int unsigned KeyReadGap = 5;
 
   typedef struct packed {
     logic               hit;
@@ -347,6 +349,18 @@ package bfh_pkg;
     logic [GapIdxW-1:0] index;
     logic [GenW-1:0]    gen;
   } retx_cancel_t;
+
+  typedef struct packed {
+    logic [GapIdxW-1:0] index;
+    logic [GenW-1:0]    gen;
+  } retx_read_t;
+
+  typedef struct packed {
+    logic               hit;         // entry open under that generation, loss not declared
+    logic               split;       // split since the request, frame runs to the request's end
+    logic [SeqW-1:0]    lo;
+    logic [15:0]        count;
+  } retx_range_t;
 
   typedef struct packed {
     logic [ChanW-1:0]   channel;

@@ -257,6 +257,29 @@ module bfh_rx_parse #(
   assign body_need = (in_beat.last || (text_left_q < BlkCntW'(EndCredits))) ?
       text_left_q : BlkCntW'(EndCredits);
 
+  // START SPACING
+  // A frame that ends in its header beat lets the next START follow four
+  // cycles after its own, but the key store serves each line once in
+  // KeyReadGap cycles, so the next header beat waits out the rest of the gap.
+  // The clear build reads no keys and keeps the four cycles of the format.
+  localparam int unsigned StartGap = (Cfg.Encrypted != 0) ? KeyReadGap : 32'(HdrBeat) + 1;
+  localparam int unsigned StartWaitW = $clog2(StartGap);
+
+  logic [StartWaitW-1:0] start_wait_q;  // cycles until a START may go
+  logic                  start_free;
+
+  assign start_free = (start_wait_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_wait_q <= '0;
+    end else if (start_go) begin
+      start_wait_q <= StartWaitW'(StartGap - 1);
+    end else if (!start_free) begin
+      start_wait_q <= start_wait_q - 1'b1;
+    end
+  end
+
   // READY
   always_comb begin
     unique case (phase_q)
@@ -268,7 +291,7 @@ module bfh_rx_parse #(
           // frame may only start in the cycle that sends it.
           in_ready = (fin_text_q == '0) || ((fin_text_q == BlkCntW'(1)) && fin_text_go);
         end else begin
-          in_ready = (fin_text_q == '0) && !fin_tag_q &&
+          in_ready = (fin_text_q == '0) && !fin_tag_q && start_free &&
               (head_err || ((pkt_credit_q != '0) && (NeedW'(beat_credit_q) >= NeedW'(head_need))));
         end
       end
@@ -340,7 +363,7 @@ module bfh_rx_parse #(
         fin_zero_q  <= start_short;
         fin_tag_q   <= 1'b1;
         fin_armed_q <= 1'b1;
-        fin_bad_q   <= start_short;
+        fin_bad_q   <= start_short || in_beat.user;
       end else if (start_go && (hdr_end_beat == HdrBeat)) begin
         fin_text_q  <= hdr_text_blocks;
         fin_zero_q  <= 1'b0;
@@ -419,7 +442,7 @@ module bfh_rx_parse #(
       rec.data = rec_block;
     end else if (fin_tag_go) begin
       rec.kind = BLK_TAG;
-      rec.data = fin_zero_q ? '0 : tag_q;
+      rec.data = (fin_zero_q || (Cfg.Encrypted == 0)) ? '0 : tag_q;
       rec.bad  = fin_bad_q;
     end else if (fin_text_go) begin
       rec.kind = BLK_TEXT;
@@ -488,9 +511,9 @@ module bfh_rx_parse #(
     end else if (head_last_beat && head_err) begin
       err_now   = 1'b1;
       err_cause = head_cause;
-    end else if (head_last_beat && start_short) begin
+    end else if (head_last_beat && in_beat.last && (start_short || in_beat.user)) begin
       err_now   = 1'b1;
-      err_cause = LERR_TRUNCATED;
+      err_cause = in_beat.user ? LERR_MAC_ERROR : LERR_TRUNCATED;
     end else if (body_beat && body_short) begin
       err_now   = 1'b1;
       err_cause = in_beat.user ? LERR_MAC_ERROR : LERR_TRUNCATED;
@@ -552,6 +575,9 @@ module bfh_rx_parse #(
   else $error("bfh_rx_parse: START not two cycles after the key request");
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_go |=> !start_go [* 3])
   else $error("bfh_rx_parse: descriptor register overwritten before use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   key_req_valid_o |=> !key_req_valid_o [* (KeyReadGap - 1)])
+  else $error("bfh_rx_parse: key requests closer than %0d cycles", KeyReadGap);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start_go |-> (fin_text_q == '0) && !fin_tag_q)
   else $error("bfh_rx_parse: START before the previous packet ended");

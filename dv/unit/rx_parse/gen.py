@@ -111,6 +111,7 @@ class Frame:
         self.src = src
         self.at = 0
         self.gap = 0
+        self.missing = -1
 
 
 def build(setup, enc, channel, seq, text_len=None, vlan=False, epoch=1, **over):
@@ -181,10 +182,8 @@ def reference(setup, frame, enc, merge, line):
     # every frame of the reply MAC counts on line R
     from_reply = merge and frame.src == 1
     fline = LINE_R if reply or from_reply else line
-    if frame.mac_error and beats <= 4:
-        return ("err", LERR_MAC_ERROR, fline)
     if n < text_start:
-        return ("err", LERR_RUNT, fline)
+        return ("err", LERR_MAC_ERROR if frame.mac_error else LERR_RUNT, fline)
     ip0 = 14 + v
     udp0 = ip0 + 20
     dst = struct.unpack(">I", fr[ip0 + 16 : ip0 + 20])[0]
@@ -243,6 +242,11 @@ def reference(setup, frame, enc, merge, line):
         recs += [("T", None)] * blocks
         recs.append(("G", 1, None))
         cause = LERR_MAC_ERROR if frame.mac_error else LERR_TRUNCATED
+        # blocks of text and tag that the frame did not complete
+        ends = [min(16 * k + 16, text_len) for k in range(blocks)]
+        if enc:
+            ends.append(text_len + 16)
+        frame.missing = sum(1 for e in ends if n - text_start < e)
         return ("rec", recs, (cause, fline))
     for k in range(blocks):
         block = fr[text_start + 16 * k : min(text_start + 16 * k + 16, text_start + text_len)]
@@ -269,6 +273,9 @@ class Writer:
 
     def section(self, name, jitter, credit_mode, measure, frames, order=None):
         self.out.write("SEC %s %d %d %d\n" % (name, jitter, credit_mode, measure))
+        expect_order = order if order is not None else range(len(frames))
+        results = {idx: reference(self.setup, frames[idx], self.enc, self.merge, self.line)
+                   for idx in expect_order}
         ids = []
         for frame in frames:
             fid = self.next_id
@@ -276,7 +283,8 @@ class Writer:
             ids.append(fid)
             data = frame.data
             beats = (len(data) + 15) // 16
-            self.out.write("F %d %d %d %d %d\n" % (fid, frame.src, frame.at, frame.gap, beats))
+            self.out.write("F %d %d %d %d %d %d\n" % (fid, frame.src, frame.at, frame.gap, beats,
+                                                     frame.missing))
             for b in range(beats):
                 chunk = data[16 * b : 16 * b + 16]
                 keep = (1 << len(chunk)) - 1
@@ -284,9 +292,8 @@ class Writer:
                 user = int(last and frame.mac_error)
                 word = int.from_bytes(chunk, "little")
                 self.out.write("B %032x %04x %d %d\n" % (word, keep, last, user))
-        expect_order = order if order is not None else range(len(frames))
         for idx in expect_order:
-            kind, *rest = reference(self.setup, frames[idx], self.enc, self.merge, self.line)
+            kind, *rest = results[idx]
             if kind == "err":
                 cause, err_line = rest
                 self.out.write("XE %d %d\n" % (cause, err_line))
@@ -420,6 +427,39 @@ def pad_frames(setup, enc, rng, seq):
     return out, seq
 
 
+def spacing_frames(setup, enc, rng, seq):
+    """Frames that end in the beat of their clear header, each with a good frame right behind."""
+    out = []
+    for vlan in (False, True):
+        hdr_end = 58 + (4 if vlan else 0)
+        for cut in range(hdr_end, 65):
+            for mac_error in (False, True):
+                seq += 1
+                out.append(good(setup, enc, rng, seq, text_len=rng.choice([0, 1, 4, 6, 40]),
+                                vlan=vlan, cut=cut, mac_error=mac_error))
+                seq += 1
+                out.append(good(setup, enc, rng, seq, text_len=rng.choice([0, 1, 20]),
+                                vlan=rng.random() < 0.5))
+    return out, seq
+
+
+def pair_frames(setup, enc, rng, seq):
+    """A frame cut early in a long text, with a frame cut near its header right behind."""
+    out = []
+    for k in range(24):
+        vlan = k % 2 == 1
+        hdr_end = 58 + (4 if vlan else 0)
+        seq += 1
+        out.append(good(setup, enc, rng, seq, text_len=rng.choice([300, 800, 1440]), vlan=vlan,
+                        cut=rng.randint(hdr_end, 200), mac_error=k % 5 == 4))
+        seq += 1
+        out.append(good(setup, enc, rng, seq, text_len=rng.choice([0, 6, 40, 100]),
+                        vlan=rng.random() < 0.5, cut=rng.randint(hdr_end + 4, 90)))
+        seq += 1
+        out.append(good(setup, enc, rng, seq, text_len=rng.choice([0, 20, 64])))
+    return out, seq
+
+
 def small_frames(setup, enc, rng, seq):
     """Short texts whose packet can end inside the header beat (clear build)."""
     out = []
@@ -449,11 +489,22 @@ def write_harness(path, rng, enc, merge, line):
     frames, seq = trunc_frames(setup, enc, rng, seq)
     w.section("truncation", 1, 1, 0, frames)
 
+    # The same cuts back to back with every credit returned at once, where
+    # the padding bound holds at the port
+    frames, seq = trunc_frames(setup, enc, rng, seq)
+    w.section("truncation_packed", 0, 0, 0, frames)
+
     frames, seq = pad_frames(setup, enc, rng, seq)
     w.section("padding", 1, 1, 0, frames)
 
     frames, seq = small_frames(setup, enc, rng, seq)
     w.section("small", 1, 0, 0, frames)
+
+    frames, seq = spacing_frames(setup, enc, rng, seq)
+    w.section("start_spacing", 0, 0, 0, frames)
+
+    frames, seq = pair_frames(setup, enc, rng, seq)
+    w.section("truncation_pairs", 0, 0, 0, frames)
 
     # Credit exhaustion: many packets, then many long packets, credits held back
     frames = []
@@ -597,6 +648,31 @@ def write_merge(w, setup, enc, rng, seq):
     seq += 5
     order_frames = [r0, b0, b1, r1, r2, b2, r3, b3]
     w.section("merge_order", 0, 0, 0, order_frames, order=range(len(order_frames)))
+
+    # Frames that end in their header beat, with a frame of the other port
+    # waiting behind them. A line frame wins the boundary when both arrive
+    # together, and a reply that arrives a cycle earlier goes first.
+    frames = []
+    at = 0
+    for k in range(48):
+        vlan = k % 2 == 1
+        cut = rng.randint(58 + (4 if vlan else 0), 64)
+        mac_error = k % 3 == 2
+        tl = rng.choice([0, 1, 6, 40, 200])
+        if k % 4 < 2:
+            seq += 1
+            first = timed(good(setup, enc, rng, seq, text_len=tl, vlan=vlan, cut=cut,
+                               mac_error=mac_error), 0, at)
+            second = timed(reply(rng.randint(0, 28), text_len=rng.choice([0, 1, 20])), 1, at)
+        else:
+            first = timed(reply(rng.randint(0, 28), text_len=tl, vlan=vlan, cut=cut,
+                                mac_error=mac_error), 1, at)
+            seq += 1
+            second = timed(good(setup, enc, rng, seq, text_len=rng.choice([0, 1, 20])), 0,
+                           at + 1)
+        frames += [first, second]
+        at += 40
+    w.section("merge_spacing", 0, 0, 0, frames, order=range(len(frames)))
 
 
 def main():
