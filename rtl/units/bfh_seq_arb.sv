@@ -195,72 +195,35 @@ module bfh_seq_arb #(
   logic                granted;
 
   // RELEASES
-  // One release runs at a time. A channel is releasing while its follow-up
-  // step waits or is decided, and while its loss release is deferred.
-  logic [Channels-1:0] deferred_q;
   logic [Channels-1:0] releasing;
-  logic                s1_step;  // the decision stage holds a release step
-  logic                s1_may_follow;  // it may leave a follow-up step
-  logic                s1_changes;  // it may change its channel's state
-  logic                slot_busy;
+  logic                slot_busy;  // a release runs or a loss waits
+  logic                s1_changes;  // the decision may change its channel's state
+  logic                s1_may_follow;  // and may leave a follow-up step
+  logic                start_valid;  // a deferred loss release may start
+  logic [ChanBits-1:0] start_channel;
 
-  assign s1_step = s1_q.valid && (s1_q.kind == EV_FOLLOW || s1_q.kind == EV_DEFER);
-  assign s1_changes = s1_q.valid && !(s1_q.kind == EV_VERDICT &&
-      (s1_q.discard || counter_only(s1_q.cls)));
-  assign s1_may_follow = s1_q.valid && ((s1_step && !(s1_q.kind == EV_FOLLOW &&
-      s1_q.follow.kind == FOLLOW_RUN)) || s1_q.kind == EV_GAP || s1_q.kind == EV_EXHAUST ||
-      (s1_q.kind == EV_VERDICT && s1_q.cls inside {CLS_SYNC, CLS_IN_ORDER, CLS_RESET}));
-  assign slot_busy = follow_q.valid || (|deferred_q);
-
-  always_comb begin
-    for (int c = 0; c < Channels; c++) begin
-      releasing[c] = deferred_q[c] || (follow_q.valid && follow_q.channel == ChanBits'(c)) ||
-          (s1_step && s1_q.channel == ChanBits'(c));
-    end
-  end
-
-  // Deferred loss starts go in the order of their deferrals, so a loss
-  // release waits only for those deferred before it. A channel is queued
-  // once. One whose flag a flush has cleared leaves the queue unstarted.
-  logic [Channels-1:0] queued_q;
-  logic                defer_head_valid;
-  logic [ChanBits-1:0] defer_head;
-  logic                defer_push;
-  logic                defer_pop;
-  logic                defer_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(Channels+1)-1:0] defer_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign defer_push = s1_q.valid && defer_now &&
-      (!queued_q[s1_q.channel] || (defer_pop && defer_head == s1_q.channel));
-  assign defer_pop = defer_head_valid && (!deferred_q[defer_head] ||
-      (granted && grant == SRC_DEFER));
-
-  bfh_fifo #(
-      .T    (logic [ChanBits-1:0]),
-      .Depth(Channels)
-  ) u_defer_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (defer_push),
-      .in_ready_o (defer_ready),
-      .in_data_i  (s1_q.channel),
-      .out_valid_o(defer_head_valid),
-      .out_ready_i(defer_pop),
-      .out_data_o (defer_head),
-      .count_o    (defer_count)
+  bfh_seq_release #(
+      .Cfg(Cfg)
+  ) u_release (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s1_valid_i      (s1_q.valid),
+      .s1_kind_i       (s1_q.kind),
+      .s1_channel_i    (s1_q.channel),
+      .s1_cls_i        (s1_q.cls),
+      .s1_follow_i     (s1_q.follow.kind),
+      .s1_discard_i    (s1_q.discard),
+      .defer_i         (defer_now),
+      .follow_valid_i  (follow_q.valid),
+      .follow_channel_i(follow_q.channel),
+      .start_i         (granted && grant == SRC_DEFER),
+      .releasing_o     (releasing),
+      .slot_busy_o     (slot_busy),
+      .s1_changes_o    (s1_changes),
+      .s1_may_follow_o (s1_may_follow),
+      .start_valid_o   (start_valid),
+      .start_channel_o (start_channel)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-    end else begin
-      if (defer_pop) queued_q[defer_head] <= 1'b0;
-      if (defer_push) queued_q[s1_q.channel] <= 1'b1;
-    end
-  end
 
   // PARK
   typedef struct packed {
@@ -353,10 +316,7 @@ module bfh_seq_arb #(
 
   always_comb begin
     req[SRC_FOLLOW] = '{valid: follow_q.valid, channel: follow_q.channel};
-    req[SRC_DEFER] = '{
-        valid: defer_head_valid && deferred_q[defer_head] && !s1_may_follow,
-        channel: defer_head
-    };
+    req[SRC_DEFER] = '{valid: start_valid, channel: start_channel};
     req[SRC_PARK] = '{valid: cand_req, channel: cand.channel};
     req[SRC_A] = '{valid: port_req[0], channel: verdict_a_i.channel};
     req[SRC_B] = '{valid: port_req[1], channel: verdict_b_i.channel};
@@ -470,7 +430,7 @@ module bfh_seq_arb #(
       .flush_channel_i      (flush_channel_i),
       .exhaust_channel_i    (exhaust_request_channel),
       .follow_i             (follow_q),
-      .defer_channel_i      (defer_head),
+      .defer_channel_i      (start_channel),
       .grant_i              (grant),
       .granted_i            (granted),
       .stage_o              (s1_d),
@@ -625,21 +585,11 @@ module bfh_seq_arb #(
       s2_gap_q     <= 1'b0;
       s2_channel_q <= '0;
       follow_q     <= '0;
-      deferred_q   <= '0;
     end else begin
       s1_q         <= s1_d;
       s2_gap_q     <= s1_q.valid && gap_valid_d;
       s2_channel_q <= s1_q.channel;
       follow_q     <= follow_d;
-      if (granted && grant == SRC_DEFER) begin
-        deferred_q[defer_head] <= 1'b0;
-      end
-      if (s1_q.valid && s1_q.kind == EV_FLUSH) begin
-        deferred_q[s1_q.channel] <= 1'b0;
-      end
-      if (s1_q.valid && defer_now) begin
-        deferred_q[s1_q.channel] <= 1'b1;
-      end
     end
   end
 
@@ -830,12 +780,7 @@ module bfh_seq_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    granted && grant == SRC_DEFER |-> !follow_q.valid && !s1_may_follow)
   else $error("bfh_seq_arb: deferred loss started beside a release");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) defer_push |-> defer_ready)
-  else $error("bfh_seq_arb: deferred loss queue full");
-  for (genvar c = 0; c < Channels; c++) begin : g_deferred
-    assert property (@(posedge clk_i) disable iff (!rst_ni) deferred_q[c] |-> queued_q[c])
-    else $error("bfh_seq_arb: deferred loss of channel %0d not queued", c);
-  end
+
 
   logic [SeqBits-1:0] next_step;
   assign next_step = state_d.next - s1_q.state.next;
