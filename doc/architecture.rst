@@ -121,6 +121,16 @@ only where the receiver always accepts.
      - valid
      - One per packet in line order. seq_arb takes each line's verification
        cycle from it.
+   * - ``parked_o``
+     - seq_arb to verdict_buf
+     - level
+     - One bit per packet slot of each line, set while the slot's verdict is
+       parked. The verdict buffers do not take it yet (README, Known issues).
+   * - ``gap_hold_o``
+     - seq_arb to gap_mgr
+     - level
+     - One bit per channel, set while the channel has parked verdicts. The
+       gap table does not take it yet (README, Known issues).
    * - ``disp_t``
      - seq_arb to verdict_buf
      - valid

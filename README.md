@@ -204,7 +204,7 @@ Unit figures:
 | loss report of a higher gap entry while two lower entries are declared lost again and again, each event taken 8 cycles after it is raised | 23 cycles after its declaration, 2 events ahead of it | `make unit-gap_mgr` |
 | release to first beat of a short run while another channel drains 300 packets | 2 cycles | `make unit-reorder` |
 | wait of another channel's verdict while a release with due gap events runs | at most 1 cycle | `make unit-seq_arb` |
-| offer to acceptance of other channels' verdicts while two releases decided in one cycle overlap and a flush discards parked verdicts | at most 4 cycles over the four seeds | `make unit-seq_arb` |
+| offer to acceptance of other channels' verdicts while two releases decided in one cycle overlap and a flush discards parked verdicts | at most 3 cycles over the four seeds | `make unit-seq_arb` |
 | wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 14 for two interleaved chains | `make unit-reorder` |
 | release to first beat of the third of three runs of idle channels released within three cycles | 2 cycles | `make unit-reorder` |
 | rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
@@ -336,7 +336,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | formal, invariants of the source select's pipeline model | proved, unbounded (k-induction) | `make formal` |
 | formal, a ripe low-priority source left untaken in at most two cycles in which it could be granted | proved, unbounded | `make formal` |
 | formal, low-priority source granted within A + 6E + 30 cycles with one gap entry (52 cycles), each source alone, the flush and the exhaustion request once for each channel they hold | proved, unbounded (abc pdr, 1.3 to 6.7 minutes a task) | `make formal` |
-| formal, the same bound at the formal size of four gap entries (70 cycles) | undecided, abc pdr without a result after 40 minutes | not run by a target |
+| formal, the same bound at the formal size of four gap entries (70 cycles) | undecided on the design before the park, abc pdr without a result after 40 minutes; not run with the park | not run by a target |
+| assertions, every verdict source of the select granted within 16 cycles in which it can be granted (`VerdictWait`), and the select's pipeline rules (`bfh_select_props`) | checked in the seq_arb unit test and in every top-level test | `make test` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
 | gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 230 s, on the netlist of the design before the release streams | `make synth-bfh_top_enc`, `make gates-top` |
