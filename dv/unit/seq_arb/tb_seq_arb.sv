@@ -1567,10 +1567,12 @@ module tb_seq_arb;
     push(0, make_verdict(LINE_A, x, rx, 40, 1, 0), 0);
     push(1, make_verdict(LINE_B, y, ry, 40, 1, 0), 0);
     // A flush of y waits while y releases and ripens meanwhile, so it is
-    // taken ahead of y's parked verdicts and discards them.
+    // taken ahead of y's parked verdicts and discards them. It is requested
+    // once y has parked a verdict, because the release may be short.
     fork
       begin
-        wait_idle(4);
+        for (int i = 0; i < 200 && !(dut.releasing[y] && dut.u_park.count_q[y] != 0); i++)
+          @(negedge clk);
         flush(y);
       end
     join_none
@@ -1722,13 +1724,6 @@ module tb_seq_arb;
     if (m_disp[0].size() + m_disp[1].size() != 0) fail("decisions without disposition");
     if (m_in[0].size() + m_in[1].size() != 0) fail("verdicts accepted and never decided");
     if (qa.size() + qb.size() != 0) fail("stimulus left over");
-    if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
-        cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
-        cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
-        cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2 ||
-        cov_moved == 0 || cov_wait_release == 0 || cov_overlap == 0 || cov_discard == 0 ||
-        cov_deferred == 0)
-      fail("a required case was not reached");
     $display("COVER peer_fill %0d retx_fill %0d drain_fill %0d reset %0d holdoff %0d split %0d",
              cov_peer_fill, cov_retx_fill, cov_drain_fill, cov_reset, cov_holdoff, cov_split);
     $display("COVER lost %0d stale_event %0d park %0d evict %0d full_drop %0d exhaust %0d",
@@ -1739,6 +1734,13 @@ module tb_seq_arb;
     $display("COVER parked_at_port %0d parked_for_release %0d deferred_loss %0d discard %0d",
              cov_moved, cov_wait_release, cov_deferred, cov_discard);
     $display("COVER stale_against_release %0d", cov_stale_midway);
+    if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
+        cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
+        cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
+        cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2 ||
+        cov_moved == 0 || cov_wait_release == 0 || cov_overlap == 0 || cov_discard == 0 ||
+        cov_deferred == 0)
+      fail("a required case was not reached");
     $display("MEASURE seq_arb other_channel_wait_during_overlap_cycles max %0d", overlap_wait_max);
     if (overlap_wait_max < 0 || overlap_wait_max > VerdictWaitTb)
       fail($sformatf("verdicts of other channels waited %0d cycles while two releases overlapped",
