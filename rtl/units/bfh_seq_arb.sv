@@ -14,86 +14,86 @@ module bfh_seq_arb #(
     // verdict reports may come a cycle ahead of their pass bit
     parameter bit                EarlyReport = 1'b0
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
     // Only the low 32 bits of time and some of the registers are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [        bfh_pkg::TimeW-1:0]                   time_i,
-    input  regs_t                                                         regs_i,
+    input  logic           [        bfh_pkg::TimeW-1:0]                      time_i,
+    input  regs_t                                                            regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // verdicts, line A first in a tie
-    input  logic                                                          verdict_a_valid_i,
-    output logic                                                          verdict_a_ready_o,
-    input  verdict_t                                                      verdict_a_i,
-    input  logic                                                          verdict_a_early_i,
-    input  logic                                                          verdict_a_late_pass_i,
-    input  logic                                                          verdict_b_valid_i,
-    output logic                                                          verdict_b_ready_o,
-    input  verdict_t                                                      verdict_b_i,
-    input  logic                                                          verdict_b_early_i,
-    input  logic                                                          verdict_b_late_pass_i,
+    input  logic                                                             verdict_a_valid_i,
+    output logic                                                             verdict_a_ready_o,
+    input  verdict_t                                                         verdict_a_i,
+    input  logic                                                             verdict_a_early_i,
+    input  logic                                                             verdict_a_late_pass_i,
+    input  logic                                                             verdict_b_valid_i,
+    output logic                                                             verdict_b_ready_o,
+    input  verdict_t                                                         verdict_b_i,
+    input  logic                                                             verdict_b_early_i,
+    input  logic                                                             verdict_b_late_pass_i,
     // a verdict of each line is known, in line order, one a cycle at most
-    input  logic           [                       1:0]                   verified_i,
+    input  logic           [                       1:0]                      verified_i,
     // other events
-    input  logic                                                          gap_evt_valid_i,
-    output logic                                                          gap_evt_ready_o,
-    input  gap_evt_t                                                      gap_evt_i,
-    input  logic                                                          exhaust_valid_i,
-    input  logic                                                          drain_room_i,
-    output logic                                                          exhaust_ready_o,
-    input  logic                                                          flush_valid_i,
-    output logic                                                          flush_ready_o,
-    input  logic           [  $clog2(Cfg.Channels)-1:0]                   flush_channel_i,
-    input  logic                                                          drain_done_valid_i,
-    input  logic           [  $clog2(Cfg.Channels)-1:0]                   drain_done_channel_i,
+    input  logic                                                             gap_evt_valid_i,
+    output logic                                                             gap_evt_ready_o,
+    input  gap_evt_t                                                         gap_evt_i,
+    input  logic                                                             exhaust_valid_i,
+    input  logic                                                             drain_room_i,
+    output logic                                                             exhaust_ready_o,
+    input  logic                                                             flush_valid_i,
+    output logic                                                             flush_ready_o,
+    input  logic           [  $clog2(Cfg.Channels)-1:0]                      flush_channel_i,
+    input  logic                                                             drain_done_valid_i,
+    input  logic           [  $clog2(Cfg.Channels)-1:0]                      drain_done_channel_i,
     // reorder allocator
-    input  logic                                                          alloc_valid_i,
-    input  logic           [     $clog2(Cfg.Cells)-1:0]                   alloc_handle_i,
-    output logic                                                          alloc_pop_o,
-    input  logic           [                       1:0]                   cells_freed_i,
+    input  logic                                                             alloc_valid_i,
+    input  logic           [     $clog2(Cfg.Cells)-1:0]                      alloc_handle_i,
+    output logic                                                             alloc_pop_o,
+    input  logic           [                       1:0]                      cells_freed_i,
     // gap table
-    input  logic                                                          gap_free_valid_i,
-    input  logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_free_index_i,
-    output logic                                                          gap_evict_req_o,
-    output lookup_t                                                       gap_lookup_o,
-    output logic                                                          gap_lookup_by_index_o,
-    output logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_lookup_index_o,
-    input  hit_t                                                          gap_hit_i,
-    input  logic           [         bfh_pkg::GenW-1:0]                   gap_hit_gen_i,
-    input  logic           [  $clog2(Cfg.Channels)-1:0]                   gap_hit_channel_i,
-    input  logic                                                          gap_hit_next_valid_i,
-    input  logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_hit_next_index_i,
-    output logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_read_index_o,
+    input  logic                                                             gap_free_valid_i,
+    input  logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_free_index_i,
+    output logic                                                             gap_evict_req_o,
+    output lookup_t                                                          gap_lookup_o,
+    output logic                                                             gap_lookup_by_index_o,
+    output logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_lookup_index_o,
+    input  hit_t                                                             gap_hit_i,
+    input  logic           [         bfh_pkg::GenW-1:0]                      gap_hit_gen_i,
+    input  logic           [  $clog2(Cfg.Channels)-1:0]                      gap_hit_channel_i,
+    input  logic                                                             gap_hit_next_valid_i,
+    input  logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_hit_next_index_i,
+    output logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_read_index_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hit_t                                                          gap_read_i,
+    input  hit_t                                                             gap_read_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                          gap_op_valid_o,
-    output gap_op_t                                                       gap_op_o,
-    output logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_op_link_o,
+    output logic                                                             gap_op_valid_o,
+    output gap_op_t                                                          gap_op_o,
+    output logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_op_link_o,
     // decisions
-    output logic                                                          disp_a_valid_o,
-    output disp_t                                                         disp_a_o,
-    output logic                                                          disp_b_valid_o,
-    output disp_t                                                         disp_b_o,
-    output logic                                                          list_op_valid_o,
-    output list_op_t                                                      list_op_o,
+    output logic                                                             disp_a_valid_o,
+    output disp_t                                                            disp_a_o,
+    output logic                                                             disp_b_valid_o,
+    output disp_t                                                            disp_b_o,
+    output logic                                                             list_op_valid_o,
+    output list_op_t                                                         list_op_o,
     // counters, interrupts and line state
-    output logic                                                          cnt_valid_o,
-    output cnt_evt_t                                                      cnt_o,
-    output logic                                                          lerr_valid_o,
-    output lerr_evt_t                                                     lerr_o,
-    output logic                                                          reorder_full_o,
-    output logic                                                          gap_lost_valid_o,
-    output logic           [  $clog2(Cfg.Channels)-1:0]                   gap_lost_channel_o,
-    output logic                                                          stale_set_valid_o,
-    output bfh_pkg::line_e                                                stale_set_line_o,
-    output logic           [  $clog2(Cfg.Channels)-1:0]                   stale_set_channel_o,
-    output logic           [                       1:0][Cfg.Channels-1:0] line_stale_o,
+    output logic                                                             cnt_valid_o,
+    output cnt_evt_t                                                         cnt_o,
+    output logic                                                             lerr_valid_o,
+    output lerr_evt_t                                                        lerr_o,
+    output logic                                                             reorder_full_o,
+    output logic                                                             gap_lost_valid_o,
+    output logic           [  $clog2(Cfg.Channels)-1:0]                      gap_lost_channel_o,
+    output logic                                                             stale_set_valid_o,
+    output bfh_pkg::line_e                                                   stale_set_line_o,
+    output logic           [  $clog2(Cfg.Channels)-1:0]                      stale_set_channel_o,
+    output logic           [                       1:0][   Cfg.Channels-1:0] line_stale_o,
     // Packets whose verdicts are parked, which the verdict buffers do not
     // preload, and channels with parked verdicts, whose gaps the gap table
     // does not declare lost meanwhile
     output logic           [                       1:0][Cfg.HoldPackets-1:0] parked_o,
-    output logic           [          Cfg.Channels-1:0]                   gap_hold_o
+    output logic           [          Cfg.Channels-1:0]                      gap_hold_o
 );
 
   import bfh_pkg::*;
@@ -126,25 +126,25 @@ module bfh_seq_arb #(
   } chan_state_t;
 
   typedef struct packed {
-    logic                valid;
-    follow_e             kind;
-    logic [ChanBits-1:0] channel;
-    logic                gap_valid;
-    logic [IdxBits-1:0]  gap;
-    logic [CellBits-1:0] handle;
-    logic                reset;      // part of a session reset
-    logic [SeqBits-1:0]  seq;        // session reset: the new packet
-    logic [CellCntBits-1:0] cells;   // RUN: cells of the packet
+    logic                   valid;
+    follow_e                kind;
+    logic [ChanBits-1:0]    channel;
+    logic                   gap_valid;
+    logic [IdxBits-1:0]     gap;
+    logic [CellBits-1:0]    handle;
+    logic                   reset;      // part of a session reset
+    logic [SeqBits-1:0]     seq;        // session reset: the new packet
+    logic [CellCntBits-1:0] cells;      // RUN: cells of the packet
   } follow_t;
 
   typedef struct packed {
     logic                   valid;
     event_e                 kind;
     logic                   line_b;
-    logic                   early;           // verdict pass bit arrives in the decision cycle
-    logic                   head;            // verdict from the park, its list's head
-    logic                   port;            // verdict from a port
-    logic                   discard;         // parked verdict that a flush discarded
+    logic                   early;    // verdict pass bit arrives in the decision cycle
+    logic                   head;     // verdict from the park, its list's head
+    logic                   port;     // verdict from a port
+    logic                   discard;  // parked verdict that a flush discarded
     logic [EntryBits-1:0]   entry;
     verdict_t               verdict;
     gap_evt_t               evt;
@@ -196,7 +196,10 @@ module bfh_seq_arb #(
 
   // RELEASES
   logic [Channels-1:0] releasing;
-  logic                slot_busy;  // a release runs or a loss waits
+  logic                slot_busy;  // not free for the decision's channel
+  logic [Channels-1:0] channel_busy;
+  logic [Channels-1:0] slot_waiting;  // parked head waits for the slot
+  logic                slot_claim;
   logic                s1_changes;  // the decision may change its channel's state
   logic                s1_may_follow;  // and may leave a follow-up step
   logic                start_valid;  // a deferred loss release may start
@@ -214,11 +217,14 @@ module bfh_seq_arb #(
       .s1_follow_i     (s1_q.follow.kind),
       .s1_discard_i    (s1_q.discard),
       .defer_i         (defer_now),
+      .claim_i         (slot_claim),
+      .waiting_i       (slot_waiting),
       .follow_valid_i  (follow_q.valid),
       .follow_channel_i(follow_q.channel),
       .start_i         (granted && grant == SRC_DEFER),
       .releasing_o     (releasing),
       .slot_busy_o     (slot_busy),
+      .channel_busy_o  (channel_busy),
       .s1_changes_o    (s1_changes),
       .s1_may_follow_o (s1_may_follow),
       .start_valid_o   (start_valid),
@@ -231,25 +237,25 @@ module bfh_seq_arb #(
     logic [ChanBits-1:0] channel;
   } request_t;
 
-  logic                       park_now;
-  logic                       park_gap_now;
-  logic     [            1:0] port_valid;
-  verdict_t                   port        [2];
-  logic     [            1:0] port_early;
-  class_e                     port_cls    [2];
-  class_e                     port_cls_q  [2];
-  logic     [            1:0] port_ready;
-  logic     [            1:0] port_req;
-  logic     [            1:0] port_free;
-  logic     [  EntryBits-1:0] port_entry  [2];
-  logic                       cand_req;
-  logic                       cand_free;
-  verdict_t                   cand;
-  logic     [  EntryBits-1:0] cand_entry;
+  logic                     park_now;
+  logic                     park_gap_now;
+  logic     [          1:0] port_valid;
+  verdict_t                 port         [2];
+  logic     [          1:0] port_early;
+  class_e                   port_cls     [2];
+  class_e                   port_cls_q   [2];
+  logic     [          1:0] port_ready;
+  logic     [          1:0] port_req;
+  logic     [          1:0] port_free;
+  logic     [EntryBits-1:0] port_entry   [2];
+  logic                     cand_req;
+  logic                     cand_free;
+  verdict_t                 cand;
+  logic     [EntryBits-1:0] cand_entry;
 
   // Early reports, ignored unless the build uses them
-  logic                       early_a;
-  logic                       early_b;
+  logic                     early_a;
+  logic                     early_b;
 
   assign early_a = EarlyReport && verdict_a_early_i;
   assign early_b = EarlyReport && verdict_b_early_i;
@@ -281,7 +287,7 @@ module bfh_seq_arb #(
       .grant_i        (grant),
       .granted_i      (granted),
       .releasing_i    (releasing),
-      .slot_busy_i    (slot_busy),
+      .channel_busy_i (channel_busy),
       .gap_free_i     (gap_free_valid_i),
       .s1_verdict_i   (s1_q.valid && s1_q.kind == EV_VERDICT),
       .s1_channel_i   (s1_q.channel),
@@ -295,6 +301,7 @@ module bfh_seq_arb #(
       .write_i        ({hold_clear, state_we}),
       .write_channel_i('{s1_q.channel, hold_sweep_q}),
       .parked_o       (parked_o),
+      .waiting_o      (slot_waiting),
       .listed_o       (gap_hold_o),
       .evict_req_o    (gap_evict_req_o)
   );
@@ -310,7 +317,7 @@ module bfh_seq_arb #(
   logic                       exhaust_held_q;  // request presented and not yet taken
   logic     [   ChanBits-1:0] exhaust_held_channel_q;
   logic     [   ChanBits-1:0] exhaust_request_channel;
-  request_t                   req             [Sources];
+  request_t                   req                                                    [Sources];
   logic     [    Sources-1:0] free;
   logic     [    Sources-1:0] room;
 
@@ -544,25 +551,27 @@ module bfh_seq_arb #(
   // the outputs, which keeps the late bit off the decision logic's inputs.
   assign late_pass = s1_q.line_b ? verdict_b_late_pass_i : verdict_a_late_pass_i;
   assign failed_early = s1_q.early && !late_pass;
+  assign slot_claim = s1_q.valid && s1_q.kind == EV_VERDICT && (s1_q.head || s1_q.port) &&
+      park_now && !park_gap_now;
 
   always_comb begin
-    park_now     = park_now_raw && !failed_early;
-    park_gap_now = park_gap_raw && !failed_early;
-    defer_now    = defer_raw && !failed_early;
-    state_we     = state_we_raw && !failed_early;
-    disp_valid_d = disp_valid_d_raw || failed_early;
-    disp_d       = disp_d_raw;
-    list_valid_d = list_valid_d_raw && !failed_early;
-    gap_valid_d  = gap_valid_d_raw && !failed_early;
-    cnt_d        = cnt_d_raw;
-    lerr_d       = lerr_d_raw;
-    lost_d       = lost_d_raw && !failed_early;
-    full_d       = full_d_raw && !failed_early;
-    follow_d     = follow_d_raw;
-    store        = store_raw && !failed_early;
-    drain_inc    = drain_inc_raw && !failed_early;
-    seg_we       = seg_we_raw && !failed_early;
-    seen_valid   = seen_valid_raw && !failed_early;
+    park_now      = park_now_raw && !failed_early;
+    park_gap_now  = park_gap_raw && !failed_early;
+    defer_now     = defer_raw && !failed_early;
+    state_we      = state_we_raw && !failed_early;
+    disp_valid_d  = disp_valid_d_raw || failed_early;
+    disp_d        = disp_d_raw;
+    list_valid_d  = list_valid_d_raw && !failed_early;
+    gap_valid_d   = gap_valid_d_raw && !failed_early;
+    cnt_d         = cnt_d_raw;
+    lerr_d        = lerr_d_raw;
+    lost_d        = lost_d_raw && !failed_early;
+    full_d        = full_d_raw && !failed_early;
+    follow_d      = follow_d_raw;
+    store         = store_raw && !failed_early;
+    drain_inc     = drain_inc_raw && !failed_early;
+    seg_we        = seg_we_raw && !failed_early;
+    seen_valid    = seen_valid_raw && !failed_early;
     disp_d.pkt_id = s1_q.verdict.pkt_id;
     if (failed_early) begin
       disp_d                = '0;

@@ -23,9 +23,9 @@ module bfh_seq_park #(
     output logic [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] cand_entry_o,
     input bfh_seq_pkg::src_e grant_i,
     input logic granted_i,
-    // channels that are releasing, and whether a release runs or a loss waits
+    // channels that are releasing, and for which the release slot is not free
     input logic [Cfg.Channels-1:0] releasing_i,
-    input logic slot_busy_i,
+    input logic [Cfg.Channels-1:0] channel_busy_i,  // release slot not free for it
     input logic gap_free_i,
     // decision stage
     input logic s1_verdict_i,  // a verdict is decided
@@ -42,6 +42,7 @@ module bfh_seq_park #(
     input logic [$clog2(Cfg.Channels)-1:0] write_channel_i[2],
     // slots whose verdicts are parked, and channels that have parked verdicts
     output logic [2*Cfg.HoldPackets-1:0] parked_o,
+    output logic [Cfg.Channels-1:0] waiting_o,  // head waits for the release slot
     output logic [Cfg.Channels-1:0] listed_o,
     output logic evict_req_o
 );
@@ -243,7 +244,7 @@ module bfh_seq_park #(
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
       pickable[c] = count_q[c] != '0 && (discard_q[c] != '0 || (!releasing_i[c] &&
-          !(wait_gap_q[c] && !gap_free_q) && !(wait_slot_q[c] && slot_busy_i)));
+          !(wait_gap_q[c] && !gap_free_q) && !(wait_slot_q[c] && channel_busy_i[c])));
     end
   end
 
@@ -411,7 +412,8 @@ module bfh_seq_park #(
     if (s1_keep_port) passed_q[s1_entry_i] <= 1'b1;
   end
 
-  assign parked_o = listed_entry_q;
+  assign parked_o  = listed_entry_q;
+  assign waiting_o = wait_slot_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

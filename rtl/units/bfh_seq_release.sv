@@ -12,13 +12,16 @@ module bfh_seq_release #(
     input bfh_seq_pkg::follow_e s1_follow_i,  // kind of a follow-up step
     input logic s1_discard_i,
     input logic defer_i,  // the decision defers a loss release
+    input logic claim_i,  // the decision parks a verdict for the slot
+    input logic [Cfg.Channels-1:0] waiting_i,  // parked head waits for the slot
     // follow-up step waiting for its grant
     input logic follow_valid_i,
     input logic [$clog2(Cfg.Channels)-1:0] follow_channel_i,
     // a deferred loss start is granted
     input logic start_i,
     output logic [Cfg.Channels-1:0] releasing_o,
-    output logic slot_busy_o,  // a release runs or a loss waits
+    output logic slot_busy_o,  // not free for the decision's channel
+    output logic [Cfg.Channels-1:0] channel_busy_o,  // not free for the channel
     output logic s1_changes_o,  // may change its channel's state
     output logic s1_may_follow_o,  // may leave a follow-up step
     output logic start_valid_o,
@@ -43,8 +46,6 @@ module bfh_seq_release #(
   assign s1_may_follow_o = s1_valid_i && ((s1_step && !(s1_kind_i == EV_FOLLOW &&
       s1_follow_i == FOLLOW_RUN)) || s1_kind_i == EV_GAP || s1_kind_i == EV_EXHAUST ||
       (s1_kind_i == EV_VERDICT && s1_cls_i inside {CLS_SYNC, CLS_IN_ORDER, CLS_RESET}));
-  assign slot_busy_o = follow_valid_i || (|deferred_q);
-
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
       releasing_o[c] = deferred_q[c] || (follow_valid_i && follow_channel_i == ChanBits'(c)) ||
@@ -52,10 +53,13 @@ module bfh_seq_release #(
     end
   end
 
-  // DEFERRED LOSS STARTS
-  // They go in the order of their deferrals, so a loss release waits only for
-  // those deferred before it. A channel is queued once. One whose flag a
-  // flush has cleared leaves the queue unstarted.
+  // WAITING STARTERS
+  // Deferred loss releases and parked heads that wait for the slot take it
+  // in the order in which they first asked, so a starter waits for the
+  // releases of at most the other channels. A channel is queued once. While
+  // the head is a parked verdict's claim, the slot is kept free for its
+  // channel alone. An entry whose flags a flush or a decision has cleared
+  // leaves the queue when it reaches the head.
   logic [          Channels-1:0] queued_q;
   logic                          head_valid;
   logic [          ChanBits-1:0] head;
@@ -66,10 +70,19 @@ module bfh_seq_release #(
   logic [$clog2(Channels+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign push = s1_valid_i && defer_i && (!queued_q[s1_channel_i] || (pop && head == s1_channel_i));
-  assign pop = head_valid && (!deferred_q[head] || start_i);
+  assign push = s1_valid_i && (defer_i || claim_i) &&
+      (!queued_q[s1_channel_i] || (pop && head == s1_channel_i));
+  assign pop = head_valid && !waiting_i[head] && (!deferred_q[head] || start_i);
   assign start_valid_o = head_valid && deferred_q[head] && !s1_may_follow_o;
   assign start_channel_o = head;
+
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      channel_busy_o[c] = follow_valid_i ||
+          (head_valid && !(head == ChanBits'(c) && !deferred_q[head]));
+    end
+  end
+  assign slot_busy_o = channel_busy_o[s1_channel_i];
 
   bfh_fifo #(
       .T    (logic [ChanBits-1:0]),
@@ -109,6 +122,8 @@ module bfh_seq_release #(
   for (genvar c = 0; c < Channels; c++) begin : g_deferred
     assert property (@(posedge clk_i) disable iff (!rst_ni) deferred_q[c] |-> queued_q[c])
     else $error("bfh_seq_release: deferred loss of channel %0d not queued", c);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_i[c] |-> queued_q[c])
+    else $error("bfh_seq_release: parked head of channel %0d waits for the slot unqueued", c);
   end
 `endif
 
