@@ -318,7 +318,12 @@ whenever its frame completed the clear header and passed the checks above, and o
 in ``MAC_ERROR`` when the frame ended before its clear header was complete (first
 row). While such a frame is padded out internally the port's ``tready`` stays low
 for at most as many cycles as the frame had missing 16-byte blocks plus two, and the
-following frames on that line are not affected.
+following frames on that line are not affected. The bound holds while the output
+backpressure does not reach the line. When the host holds ``msg_tready_i`` low long
+enough for the line's buffering to fill, the port is held back for a cut frame as for
+any other frame (Message output), and the bound counts only from the first cycle in
+which the line's buffering has room for the frame's missing blocks again, which is
+not visible at the ports.
 
 Authentication
 --------------
@@ -481,12 +486,10 @@ count, and the part above the fill asks for its own range at its next deadline. 
 request that the gap has made already covers both parts (Retransmission requests).
 
 The bound for a gap with peer wait ``P``, interval ``I`` and limit ``L`` is
-``P + I * (2^L - 1)`` time units from its opening to its loss declaration. A gap
-of a channel that has verified packets waiting for a release of that channel is
-declared only once they have been classified, so that such a packet can still
-fill it. The declaration is then reported: it counts in ``LOST``, sets ``LOST_STATUS`` and,
-when the gap is the channel's lowest, queues its loss marker behind the
-channel's earlier records.
+``P + I * (2^L - 1)`` time units from its opening to its loss declaration,
+when its channel is not held (below). The declaration is then reported: it
+counts in ``LOST``, sets ``LOST_STATUS`` and, when the gap is the channel's
+lowest, queues its loss marker behind the channel's earlier records.
 
 The gap table issues reports and evictions one at a time, and a declaration with
 ``n`` reports or evictions issued ahead of it is reported within ``(n + 1) * 440``
@@ -506,6 +509,17 @@ while the count and the status keep their figures.
 These figures count only cycles in which fewer than 153 loss and reset markers
 of all channels wait to leave the block. A gap also ends early when the table or
 the reorder buffer runs out, as below.
+
+A declaration is held while verified copies of the gap's channel wait in the
+sequencing core for a release of that channel, because one of them may fill the
+gap. The gap keeps its deadline and retry count, and it is declared in the first
+cycle after the hold ends. The report figures above then count from that cycle.
+A hold lasts at most 1,098 cycles (8E + 2C + 522, with E = 64 table entries and
+C = 32 channels), counted like those figures, unless releases of other channels
+start while the channel's waiting copies are decided. Each such release adds up
+to 262 cycles, and their number is not bounded. Retries, fills, splits,
+evictions, the ends on a full table or reorder buffer and the reports of gaps
+already declared are not held.
 
 Every gap counts once in ``GAP_OPEN``. A fill from line A or B counts in
 ``FILL_PEER`` and a fill from a reply in ``FILL_RETX``. Each accepted packet counts

@@ -209,6 +209,7 @@ Unit figures:
 | release to first beat of the third of three runs of idle channels released within three cycles | 2 cycles | `make unit-reorder` |
 | rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
 | exhaustion request after the store op that takes the unreserved cells one below `LOW_WATER` | 2 cycles, none while they stand at the mark | `make unit-reorder` |
+| declaration of a gap whose channel is held across its deadline | in the cycle the hold falls, 0 cycles after it; with a full table under the hold the eviction is issued and the 63 other gaps are declared in the cycle of the fall | `make unit-gap_mgr` |
 | first request after a `PEER_WAIT` write around a gap's opening | after the new wait for a write in the cycle before the opening, after the old wait for a write in or after it | `make unit-gap_mgr` |
 
 ## Synthesis
@@ -225,14 +226,14 @@ Figures are in ps.
 
 | run | cells | registers | macros | estimate (period) | static |
 |---|---|---|---|---|---|
-| `bfh_top_enc` | 861,421 | 138,453 | 91 | +1338.7 (1661.3) | +1140.2 |
+| `bfh_top_enc` | 887,229 | 142,794 | 95 | +1260.5 (1739.5) | +912.5 |
 | `bfh_rx_parse` | 11,031 | 1,386 | 0 | +1677.7 (1322.3) | +1689.2 |
 | `bfh_key_store` | 26,712 | 5,252 | 10 | +1740.7 (1259.3) | +1432.8 |
 | `bfh_aes_ctr` | 127,732 | 8,203 | 0 | +1910.2 (1089.8) | +1808.3 |
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
 | `bfh_verdict_buf` | 31,683 | 6,940 | 10 | +1035.8 (1964.2) | +909.8 |
 | `bfh_seq_arb` | 84,567 | 18,326 | 4 | +1105.2 (1894.8) | +978.7 |
-| `bfh_gap_mgr` | 99,583 | 16,167 | 0 | +1303.7 (1696.3) | +979.7 |
+| `bfh_gap_mgr` | 105,712 | 16,167 | 0 | +1301.1 (1698.9) | +994.8 |
 | `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
 | `bfh_deliver` | 79,631 | 17,244 | 0 | +1812.4 (1187.6) | +1654.1 |
 | `bfh_retx_if` | 17,460 | 3,901 | 0 | +1450.9 (1549.1) | +1455.4 |
@@ -240,9 +241,11 @@ Figures are in ps.
 
 The rows of `bfh_rx_parse`, `bfh_verdict_buf`, `bfh_reorder`, `bfh_deliver`,
 `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_retx_if` and the full top come from
-`make synth-NAME` on the committed design, `bfh_seq_arb` with the park, whose
-parked verdicts sit in four register-file macros, and the full top before the
-park, the range read and the report order of the gap manager. The other
+`make synth-NAME` on the committed design, `bfh_seq_arb` with the park,
+whose parked verdicts sit in four register-file macros, before its queue of
+release starters, `bfh_gap_mgr` with the declaration hold, and the full top
+with the park, before the queue of release starters and the declaration
+hold. The other
 rows come from one `make -j2 synth` of the design before the release streams,
 the lead lane and the parser's credit wait, whose RTL of those units is the
 committed one, except for one line of `bfh_seq_decide` that now passes a
@@ -250,7 +253,9 @@ store's cell count to the reorder. Each run meets 333 MHz with at least 25 ps
 in both figures.
 
 The full top meets 333 MHz in both figures, with no failing endpoint (`make
-synth-bfh_top_enc`, 871 s on a loaded machine). On the design before the
+synth-bfh_top_enc`, 1,300 s on a loaded machine). Its estimated period is set
+by the path from the park's read pointer of the verification order to the gap
+table's lookup result (44 levels). On the design before the
 release streams its estimated period was set by the path from `rst_ni` to
 `s_axil_arready_o`, which has 600 ps of port delay at each end.
 
@@ -297,13 +302,13 @@ the limit, and `bfh_deliver` with its nine splitters. `bfh_seq_arb`,
 | `bfh_ghash` | whole | 41,453 / 45,389 | 0 | +1755.1 / +1994.9 | +41.4 / +24.6 | 0 | 0 | proved |
 | `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 9,225 / 10,051 | 0 | +1645.9 / +2000.5 | +40.2 / +35.0 | 0 | 0 | proved |
 | `bfh_seq_arb` | reduced: 8 channels | 26,115 / 29,450 | 0 | +1148.0 / +1443.9 | +48.0 / +24.7 | 0 | 0 | proved |
-| `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 25,231 / 28,313 | 0 | +1247.1 / +1476.7 | +53.9 / +28.9 | 0 | 0 | proved |
+| `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 26,869 / 30,207 | 0 | +1172.9 / +1453.5 | +54.0 / +28.6 | 0 | 0 | proved |
 | `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 37,707 / 59,541 before the lead lane; with it the run fails | 31 | +1073.9 / +1548.4 before the lead lane | +15.0 / +21.6 before the lead lane | 18 (fails) | 0 | proved before the lead lane |
 | `bfh_csr` | reduced: 8 channels, 16 flow entries | 28,922 / 34,287 | 0 | +1552.3 / +1630.0 | +58.7 / +25.4 | 0 | 0 | proved |
 
-The rows of `bfh_verdict_buf`, `bfh_deliver` and `bfh_reorder` come from
-`make pnr-bfh_verdict_buf`, `make pnr-bfh_deliver` and `make pnr-bfh_reorder`
-on the committed design. Two of them fail on router DRC at the pins of the
+The rows of `bfh_verdict_buf`, `bfh_deliver`, `bfh_gap_mgr` and `bfh_reorder`
+come from `make pnr-bfh_verdict_buf`, `make pnr-bfh_deliver`,
+`make pnr-bfh_gap_mgr` and `make pnr-bfh_reorder` on the committed design. Two of them fail on router DRC at the pins of the
 `fakeregfile_128x64` macros, next to their power stripes on M4: the verdict
 buffer with 6 violations (4 spacing, 2 end of line) at one macro of its text
 RAM, and the reduced reorder with 18 (9 spacing, 6 end of line, 2 end-of-line
@@ -331,7 +336,7 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
 | formal, gap manager's table: neighbour links, chain order and first flags per channel, entry counts, free offers | proved, unbounded (k-induction, 9 to 17 s) | `make formal` |
-| formal, gap filled or declared lost within 2L + 3 cycles once P + I (2^L - 1) time units have passed since it opened (L the largest `RETRY_LIMIT` seen), registers free and changing, `PEER_WAIT` and `RETRY_INTERVAL` times 2^`RETRY_LIMIT` below 2^29 units | proved, unbounded (k-induction, four tasks of 14 s to 2.9 minutes, and a lemma of 10 s) | `make formal` |
+| formal, gap filled or declared lost within 2L + 3 cycles once P + I (2^L - 1) time units have passed since it opened (L the largest `RETRY_LIMIT` seen), registers free and changing, `PEER_WAIT` and `RETRY_INTERVAL` times 2^`RETRY_LIMIT` below 2^29 units, the channel hold free and the cycles in which it holds the declaration not counted, at most 16 of them per gap | proved, unbounded (k-induction, four tasks of 12 s to 1.7 minutes, and a lemma of 8 s) | `make formal` |
 | formal, LOST event of a declared gap taken within (2E + 1)(W + 1) + 1 cycles with marker room, and an eviction that the table asks for loaded within 2 (W + 1) + 5, W = 70 the core's event wait at the formal size of four entries | proved, unbounded (k-induction, 8 to 10 s) | `make formal` |
 | formal, invariants of the source select's pipeline model | proved, unbounded (k-induction) | `make formal` |
 | formal, a ripe low-priority source left untaken in at most two cycles in which it could be granted | proved, unbounded | `make formal` |
@@ -592,8 +597,8 @@ of the long random runs, below, are not traced yet.
   violations) and the reduced `bfh_reorder` (18), all at the pins of
   `fakeregfile_128x64` macros beside their M4 power stripes (section Place and
   route). Both passed before the release streams and the lead lane added
-  register file macros. The other nine runs have not been repeated on the
-  committed design, and the gate-level runs used the netlist of the design
+  register file macros. The other runs, except `bfh_deliver` and
+  `bfh_gap_mgr`, have not been repeated on the committed design, and the gate-level runs used the netlist of the design
   before the release streams.
 - The layouts read the platform's own macro abstracts, with each macro moved by
   at most 24 nm off the M5 tracks that would run through its pins, a 20 um halo
