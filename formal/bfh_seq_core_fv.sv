@@ -193,7 +193,7 @@ module bfh_seq_core_fv
       .free_valid_o     (free_valid),
       .free_index_o     (free_index),
       .evict_req_i      (evict_req),
-      .gap_hold_i       ('0),
+      .gap_hold_i       (gap_hold),
       .evt_valid_o      (evt_valid),
       .evt_ready_i      (evt_ready),
       .evt_o            (evt),

@@ -376,12 +376,12 @@ module bfh_core #(
   end
 
   // SEQUENCING
-  // Park notices of the sequencing core. The verdict buffers and the gap
-  // table do not take them yet.
+  // Parked packets of the sequencing core. The verdict buffers do not take
+  // them yet.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0][Cfg.HoldPackets-1:0] seq_parked;
-  logic [Cfg.Channels-1:0]         seq_gap_hold;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [Cfg.Channels-1:0]         seq_gap_hold;
 
   bfh_seq_arb #(
       .Cfg        (Cfg),
@@ -478,7 +478,7 @@ module bfh_core #(
       .free_valid_o     (gap_free_valid),
       .free_index_o     (gap_free_index),
       .evict_req_i      (gap_evict_req),
-      .gap_hold_i       ('0),
+      .gap_hold_i       (seq_gap_hold),
       .evt_valid_o      (gap_evt_valid),
       .evt_ready_i      (gap_evt_ready),
       .evt_o            (gap_evt),

@@ -168,7 +168,7 @@ module tb_seq_arb;
       .free_valid_o     (free_valid),
       .free_index_o     (free_index),
       .evict_req_i      (evict_req),
-      .gap_hold_i       ('0),
+      .gap_hold_i       (gap_hold),
       .evt_valid_o      (gevt_valid),
       .evt_ready_i      (gevt_ready),
       .evt_o            (gevt),
