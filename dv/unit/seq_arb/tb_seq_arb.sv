@@ -404,7 +404,7 @@ module tb_seq_arb;
   int cov_evict = 0, cov_timer = 0;
   int cov_meet_lines = 0, cov_meet_flush = 0;
   int cov_moved = 0, cov_wait_release = 0, cov_deferred = 0, cov_stale_midway = 0;
-  int cov_overlap = 0, cov_discard = 0;
+  int cov_overlap = 0, cov_discard = 0, cov_held = 0;
 
   // Cycles from a line verdict's offer to its grant, for verdicts of other
   // channels while a release with a waiting gap event runs on one channel
@@ -930,6 +930,7 @@ module tb_seq_arb;
   // GAP TIMER CHECKS
   longint entry_origin[Entries];
   bit entry_no_wait[Entries];
+  longint entry_held[Entries];  // cycles its due declaration was held
   int timer_bound;
   longint evict_seen = 0;
 
@@ -1141,17 +1142,24 @@ module tb_seq_arb;
       if (gop_valid && gop.op == GAP_OP_OPEN) begin
         entry_origin[gop.index]  = cycle;
         entry_no_wait[gop.index] = line_stale[(gop.line==LINE_B)?0 : 1][gop.channel];
+        entry_held[gop.index]    = 0;
       end
       if (gop_valid && gop.op == GAP_OP_SPLIT) begin
         entry_origin[gop.index]  = entry_origin[gop_link];
         entry_no_wait[gop.index] = entry_no_wait[gop_link];
+        entry_held[gop.index]    = entry_held[gop_link];
       end
       if (gevt_valid && gevt_ready && gevt.kind == GAP_EVT_EVICT) evict_seen++;
-      // Loss declared exactly on the retry schedule from the gap's opening
+      // Loss declared exactly on the retry schedule from the gap's opening,
+      // not counting the cycles in which the park held the declaration
       for (int i = 0; i < Entries; i++) begin
+        if (gaps.declare_vec[i] && gaps.hold_vec[i]) begin
+          entry_held[i]++;
+          cov_held++;
+        end
         if (gaps.lose_vec[i]) begin
           longint age, due;
-          age = cycle - entry_origin[i];
+          age = cycle - entry_origin[i] - entry_held[i];
           due = RetryInterval * ((1 << RetryLimit) - 1) + (entry_no_wait[i] ? 0 : PeerWait);
           if (age < due || age > due + TimerSlack)
             fail($sformatf("entry %0d declared lost after %0d cycles, schedule %0d", i, age, due));
@@ -1734,7 +1742,7 @@ module tb_seq_arb;
     $display("COVER meet_lines %0d meet_flush %0d", cov_meet_lines, cov_meet_flush);
     $display("COVER parked_at_port %0d parked_for_release %0d deferred_loss %0d discard %0d",
              cov_moved, cov_wait_release, cov_deferred, cov_discard);
-    $display("COVER stale_against_release %0d", cov_stale_midway);
+    $display("COVER stale_against_release %0d held_declaration %0d", cov_stale_midway, cov_held);
     if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
         cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
         cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
