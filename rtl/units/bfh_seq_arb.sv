@@ -200,6 +200,7 @@ module bfh_seq_arb #(
   logic [Channels-1:0] channel_busy;
   logic [Channels-1:0] slot_waiting;  // parked head waits for the slot
   logic                slot_claim;
+  logic                claim_valid;  // the slot is kept for a parked head
   logic                s1_changes;  // the decision may change its channel's state
   logic                s1_may_follow;  // and may leave a follow-up step
   logic                start_valid;  // a deferred loss release may start
@@ -227,6 +228,7 @@ module bfh_seq_arb #(
       .channel_busy_o  (channel_busy),
       .s1_changes_o    (s1_changes),
       .s1_may_follow_o (s1_may_follow),
+      .claim_valid_o   (claim_valid),
       .start_valid_o   (start_valid),
       .start_channel_o (start_channel)
   );
@@ -288,6 +290,8 @@ module bfh_seq_arb #(
       .granted_i      (granted),
       .releasing_i    (releasing),
       .channel_busy_i (channel_busy),
+      .claim_valid_i  (claim_valid),
+      .claim_channel_i(start_channel),
       .gap_free_i     (gap_free_valid_i),
       .s1_verdict_i   (s1_q.valid && s1_q.kind == EV_VERDICT),
       .s1_channel_i   (s1_q.channel),

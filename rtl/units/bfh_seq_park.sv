@@ -26,6 +26,8 @@ module bfh_seq_park #(
     // channels that are releasing, and for which the release slot is not free
     input logic [Cfg.Channels-1:0] releasing_i,
     input logic [Cfg.Channels-1:0] channel_busy_i,  // release slot not free for it
+    input logic claim_valid_i,  // the slot is kept for this channel's head
+    input logic [$clog2(Cfg.Channels)-1:0] claim_channel_i,
     input logic gap_free_i,
     // decision stage
     input logic s1_verdict_i,  // a verdict is decided
@@ -248,6 +250,12 @@ module bfh_seq_park #(
     end
   end
 
+  // The head that the release slot is kept for goes ahead of the round
+  // robin, so the slot idles only for its pick and grant.
+  logic pick_claim;
+
+  assign pick_claim = claim_valid_i && pickable[claim_channel_i];
+
   bfh_gap_rr #(
       .Requests(Channels)
   ) u_pick (
@@ -268,8 +276,8 @@ module bfh_seq_park #(
       cand_entry_o   <= '0;
       gap_free_q     <= 1'b0;
     end else begin
-      pick_valid_q   <= pick_valid;
-      pick_channel_q <= pick_channel;
+      pick_valid_q   <= pick_valid || pick_claim;
+      pick_channel_q <= pick_claim ? claim_channel_i : pick_channel;
       cand_valid_q   <= pick_valid_q;
       cand_channel_q <= pick_channel_q;
       cand_entry_o   <= head_q[pick_channel_q];

@@ -24,6 +24,7 @@ module bfh_seq_release #(
     output logic [Cfg.Channels-1:0] channel_busy_o,  // not free for the channel
     output logic s1_changes_o,  // may change its channel's state
     output logic s1_may_follow_o,  // may leave a follow-up step
+    output logic claim_valid_o,  // a parked head's claim is at the front
     output logic start_valid_o,
     output logic [$clog2(Cfg.Channels)-1:0] start_channel_o
 );
@@ -75,6 +76,7 @@ module bfh_seq_release #(
   assign pop = head_valid && !waiting_i[head] && (!deferred_q[head] || start_i);
   assign start_valid_o = head_valid && deferred_q[head] && !s1_may_follow_o;
   assign start_channel_o = head;
+  assign claim_valid_o = head_valid && waiting_i[head] && !deferred_q[head];
 
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
