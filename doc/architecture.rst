@@ -513,11 +513,11 @@ A verdict of a free channel goes to a decision, in its first cycle at the
 port or later, and does not enter the park. When its decision cannot go
 ahead, it stays in its entry as the only one of its channel's list. That
 happens to a store that needs a new gap entry while none is free, and to a
-decision that would start a release while another one runs or a deferred
-loss waits. A list head whose decision cannot go ahead stays the head. The
-channel's flag for a gap entry or for the release then keeps it out of the
-round robin until that resource is free, and the flags for a gap entry form
-the eviction request to the gap table.
+decision that would start a release while the release slot is not free for
+its channel (One release at a time). A list head whose decision cannot go
+ahead stays the head. The channel's flag for a gap entry or for the release
+then keeps it out of the round robin until that resource is free, and the
+flags for a gap entry form the eviction request to the gap table.
 
 seq_arb reports two things from the park's registers. The verdict buffers
 get the slots whose verdicts are parked, and they preload no such packet on
@@ -680,8 +680,8 @@ Only one release runs at a time. Its follow-up steps are always granted
 first, so the release keeps its channel busy from its first step to its last,
 and the cycles between its steps go to the other sources. Follow-up steps
 therefore take at most every other decision slot, and two releases never
-interleave. A decision that would start a release while another one runs, or
-while a deferred loss waits, does not start it:
+interleave. A decision that would start a release while the slot is not
+free for its channel does not start it:
 
 * A verdict (a store behind a pending drain, a fill behind a pending drain, a
   first packet after a flush with records pending, a session reset) stays in
@@ -694,17 +694,27 @@ while a deferred loss waits, does not start it:
   channel's deferred-loss flag. A peer fill still delivers its packet and
   releases the run up to the lost gap in its own decision.
 
-Deferred loss starts are served in the order of their deferrals, from a
-queue of channels with one place for each channel. A start is granted when no
-release runs or may start in the decision stage and its channel is not busy.
+Both kinds of waiting starter, parked heads with the release flag and
+deferred losses, take the slot in the order in which they first asked for
+it, from one queue of channels with one place for each channel. The slot is
+free for a channel when no release runs and the queue is empty, or when the
+channel's parked head is at the front of the queue. It is then free for that
+channel alone, so a starter waits for the releases of at most the channels
+queued before it, and a verdict of another channel that would start a
+release parks and joins the queue. The park picks the head that the slot is
+kept for ahead of its round robin, so the slot idles only while that head is
+picked and granted. An entry leaves the queue when its
+deferred loss starts, or when it reaches the front with neither flag set,
+because a decision or a flush has cleared it. A deferred start at the front
+is granted when no release runs or may start in the decision stage and its
+channel is not busy.
 Its decision is the loss step of a release: the lowest gap's marker, the
 entry freed, and the follow-up steps above it. The gap was counted when it
 was declared, so the start counts nothing. The channel counts as releasing
 while its flag is set, so its state-changing verdicts park, but a gap event,
 a flush or an exhaustion request of that channel can still be granted, since
 none of them uses the lowest gap's release. A flush clears the flag and frees
-the gap, and the deferred marker is then not delivered. The channel leaves
-the queue unstarted when it reaches the head.
+the gap, and the deferred marker is then not delivered.
 
 A verdict that must start a release therefore waits for a release of another
 channel that is already running. Such a verdict is a store behind its
@@ -834,18 +844,23 @@ The same task proves that an eviction the table asks for is loaded within
 low-priority wait at that size.
 
 When a declared gap is its channel's lowest and its release is deferred, its
-marker waits for the release that runs and for the deferred releases queued
-before it. The channels of those releases are releasing while they wait, so
-none of them opens a gap, and together they hold at most the E entries of
-the table when the gap is declared. Their steps therefore number at most
-2E + 2, two cycles each, and each queued start adds at most two cycles, one
-per channel (C). From the request's ripening, the wait to its grant (A + 4E
-+ 18), its decision and these releases add up to A + 8E + 2C + 24 cycles,
-which is 616 at the shipped size (C = 32). With the two cycles in which the
+marker waits for the release that runs and for the starters queued before
+it. The channels of those starters are releasing or have parked verdicts
+while they wait, so none of them opens a gap, and together they hold at most
+the E entries of the table when the gap is declared. Their steps therefore
+number at most 2E + 2, two cycles each. A deferred start adds at most two
+cycles. A parked head adds up to 14, because the slot idles for about ten
+cycles while the head is picked two cycles ahead, passed by at most three
+ripe low-priority grants and four port verdicts, and decided, and its release
+may take two steps more than the entries it frees. There is one starter per
+channel (C). From the request's ripening, the wait to its grant (A + 4E +
+18), its decision and these releases add up to A + 8E + 14C + 24 cycles,
+which is 1,000 at the shipped size (C = 32). With the two cycles in which the
 gap table raises the event and the two of the output registers, the marker
-is queued within 620 cycles of the declaration, and within the 440 cycles of
-the report when no other channel's release runs. No assertion or proof
-checks the marker's part.
+is queued within 1,004 cycles of the declaration, and within the 440 cycles
+of the report when no other channel's release runs or waits. Without parked
+heads in the queue the figure is A + 8E + 2C + 28, which is 620 cycles. No
+assertion or proof checks the marker's part.
 
 A declaration of a gap whose channel has parked verdicts waits in the gap
 table until they are decided (Parked verdicts). That wait adds to both
@@ -853,17 +868,20 @@ figures, and it lasts while a channel's list is not empty, counting cycles
 with the room flag set:
 
 * the releases that start before the channel's own, the running one and the
-  deferred ones queued before it, at most 4E + 4 + 2C cycles as for a
-  deferred marker above,
+  starters queued before it, at most 4E + 4 + 14C cycles as for a deferred
+  marker above,
 * the channel's own release, at most 4E + 6 cycles,
 * the list's drain, at most four cycles for each of the channel's parked
   verdicts while no other release runs, and there are at most 128, the
   packet slots of both lines.
 
-That is 8E + 2C + 522 cycles, 1,098 at the shipped size. A release that a
-verdict of another channel starts while the list drains adds its own length,
-at most 4E + 6 cycles, and the design does not bound how many such releases
-can start first. The figure is derived only.
+That is 8E + 14C + 522 cycles, 1,482 at the shipped size. Releases of other
+channels that start while the list drains do not hold up the decisions of its
+verdicts that start no release. A further parked verdict of the channel that
+must start a release of its own joins the queue of starters again, and it
+adds at most the releases queued before it and its own, 8E + 14C + 10 cycles
+(970 at the shipped size). There are at most 128 such verdicts, so the hold
+is bounded. The figures are derived only.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
 their channel until granted and a small model of the rest of the core. In the
@@ -1370,8 +1388,8 @@ while at most two packets of other channels of its line are still leaving.
        flag set (Event arbitration). A loss declaration is then reported
        within 440 cycles when no other event of the gap table is ahead of it,
        and within 56,760 cycles with the 128 that can be. Its loss marker
-       can come 180 cycles later when it waits for another channel's
-       release. A ripe low-priority source costs a verdict up to two
+       can come 564 cycles later when it waits for releases of other
+       channels. A ripe low-priority source costs a verdict up to two
        cycles. A verdict of a free channel at a port is granted at most
        three cycles late otherwise, and any verdict that can be granted
        waits at most 16 cycles (``VerdictWait``).

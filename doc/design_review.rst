@@ -715,9 +715,12 @@ Protocol models.
      - seq_arb reports the channels with parked verdicts (``gap_hold_o``),
        and the gap table declares none of their gaps lost until those
        verdicts are decided. The specification adds the wait to the
-       declaration. The gap table's side belongs to the gap table's own
-       change and is tied off in the core until it is merged.
-     - not covered yet; a case for the gap table's unit test is written
+       declaration. Parked heads that wait for the release slot take it in
+       the order of their requests with the deferred loss starts, so the
+       wait is bounded.
+     - seq_arb unit test (loss schedule less the held cycles, with the gap
+       table's hold driven by the park); gap_mgr unit test and loss bound
+       proof (hold driven freely)
    * - K6
      - The derived queueing of a deferred loss marker within 362 cycles, and
        the specification's 440, did not hold. Entries freed while the marker
@@ -728,8 +731,9 @@ Protocol models.
      - Deferred starts are served in the order of their deferrals. A channel
        that waits for its start is releasing and opens no gap, so the
        releases ahead of a marker hold at most the E entries. The marker is
-       queued within 620 cycles when another release runs, and the
-       specification states that figure beside the 440 cycles of the count.
+       queued within 620 cycles when another release runs, and within 1,004
+       when parked heads also wait for the release slot. The specification
+       states that figure beside the 440 cycles of the count.
      - derivation only; assertions on the queue of deferred starts in every
        simulation
    * - K7

@@ -503,8 +503,9 @@ that was already issued when it was declared, ``n`` is at most 128. Every
 declaration is reported within 129 * 440 = 56,760 cycles, however often other
 gaps are declared lost or evicted meanwhile, and within 440 cycles when no report
 or eviction is issued ahead of it. When the held data of another channel is being
-released at the declaration, the loss marker of a lowest gap is queued up to 180
-cycles after its report, within 620 cycles when nothing is issued ahead of it,
+released at the declaration, or waits to be, the loss marker of a lowest gap is
+queued up to 564 cycles after its report, within 1,004 cycles when nothing is
+issued ahead of it,
 while the count and the status keep their figures.
 These figures count only cycles in which fewer than 153 loss and reset markers
 of all channels wait to leave the block. A gap also ends early when the table or
@@ -514,10 +515,11 @@ A declaration is held while verified copies of the gap's channel wait in the
 sequencing core for a release of that channel, because one of them may fill the
 gap. The gap keeps its deadline and retry count, and it is declared in the first
 cycle after the hold ends. The report figures above then count from that cycle.
-A hold lasts at most 1,098 cycles (8E + 2C + 522, with E = 64 table entries and
-C = 32 channels), counted like those figures, unless releases of other channels
-start while the channel's waiting copies are decided. Each such release adds up
-to 262 cycles, and their number is not bounded. Retries, fills, splits,
+A hold lasts at most 1,482 cycles (8E + 14C + 522, with E = 64 table entries
+and C = 32 channels), counted like those figures, when one of the channel's
+waiting copies starts a release. Each further copy that starts a release adds
+at most 970 cycles (8E + 14C + 10), and there are at most 128 waiting copies.
+Retries, fills, splits,
 evictions, the ends on a full table or reorder buffer and the reports of gaps
 already declared are not held.
 

@@ -232,7 +232,7 @@ Figures are in ps.
 | `bfh_aes_ctr` | 127,732 | 8,203 | 0 | +1910.2 (1089.8) | +1808.3 |
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
 | `bfh_verdict_buf` | 31,683 | 6,940 | 10 | +1035.8 (1964.2) | +909.8 |
-| `bfh_seq_arb` | 84,567 | 18,326 | 4 | +1105.2 (1894.8) | +978.7 |
+| `bfh_seq_arb` | 87,477 | 18,326 | 4 | +1112.6 (1887.4) | +1064.0 |
 | `bfh_gap_mgr` | 105,712 | 16,167 | 0 | +1301.1 (1698.9) | +994.8 |
 | `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
 | `bfh_deliver` | 79,631 | 17,244 | 0 | +1812.4 (1187.6) | +1654.1 |
@@ -242,11 +242,9 @@ Figures are in ps.
 The rows of `bfh_rx_parse`, `bfh_verdict_buf`, `bfh_reorder`, `bfh_deliver`,
 `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_retx_if` and the full top come from
 `make synth-NAME` on the committed design, `bfh_seq_arb` with the park,
-whose parked verdicts sit in four register-file macros, before its queue of
-release starters, `bfh_gap_mgr` with the declaration hold, and the full top
-with the park, before the queue of release starters and the declaration
-hold. The other
-rows come from one `make -j2 synth` of the design before the release streams,
+whose parked verdicts sit in four register-file macros, `bfh_gap_mgr` with
+the declaration hold, and the full top with the park, before the queue of
+release starters and the declaration hold. The other rows come from one `make -j2 synth` of the design before the release streams,
 the lead lane and the parser's credit wait, whose RTL of those units is the
 committed one, except for one line of `bfh_seq_decide` that now passes a
 store's cell count to the reorder. Each run meets 333 MHz with at least 25 ps
@@ -488,17 +486,19 @@ of the long random runs, below, are not traced yet.
     about 250 cycles for a restart over 62 gap entries. A peer fill of a
     channel whose previous records are still leaving can then miss the
     peer-fill target. No test shows it, and it is not fixed (K3).
-  - seq_arb reports the parked packets to the verdict buffers (`parked_o`) and
-    the channels with parked verdicts to the gap table (`gap_hold_o`). Neither
-    unit takes them yet, so both are tied off in the core. Until they do, a
-    parked packet can take a release stream's preload and delay a direct
-    delivery of its line by three cycles (K2), and a fill parked behind its
-    channel's deferred loss release can lose to the later deadline of the gap
-    it fills, which is then reported lost (K5). No test shows either.
-  - A loss marker whose release waits for another channel's release is queued
-    within 620 cycles of its declaration instead of 440, as the specification
-    now states. The figure is derived only, and the reference model's
-    allowance has not been changed to it yet.
+  - seq_arb reports the parked packets to the verdict buffers (`parked_o`),
+    which do not take them yet, so the notice is tied off in the core. Until
+    they do, a parked packet can take a release stream's preload and delay a
+    direct delivery of its line by three cycles (K2). No test shows it.
+  - The gap table holds the deadline declarations of channels with parked
+    verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (1,482
+    cycles, and 970 more for each further parked verdict that starts a
+    release) is derived from the sequencing core's design and checked by no
+    test or proof. No top-level test measures a hold.
+  - A loss marker whose release waits for releases of other channels is
+    queued within 1,004 cycles of its declaration instead of 440, as the
+    specification now states. The figure is derived only, and the reference
+    model's allowance has not been changed to it yet.
 - The requirements name the message in progress at the output as the latency
   target's only condition. The specification's Targets add two: first messages
   of other packets, lead lane messages and the due turns that were ready before
