@@ -47,6 +47,7 @@ module bfh_seq_release #(
   assign s1_may_follow_o = s1_valid_i && ((s1_step && !(s1_kind_i == EV_FOLLOW &&
       s1_follow_i == FOLLOW_RUN)) || s1_kind_i == EV_GAP || s1_kind_i == EV_EXHAUST ||
       (s1_kind_i == EV_VERDICT && s1_cls_i inside {CLS_SYNC, CLS_IN_ORDER, CLS_RESET}));
+
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
       releasing_o[c] = deferred_q[c] || (follow_valid_i && follow_channel_i == ChanBits'(c)) ||
