@@ -327,8 +327,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | long mode of the random test, seeds 1 to 20 on both builds, on the design before the release streams | 6 of 40 runs pass, see Long random runs | `make random-long SEEDS="..."` |
 | long mode on seed 1, encrypted build | 22,263 packets delivered, PASS | `make top-random_long.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
-| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.7 % (4233 of 4246 lines) | `make coverage` |
-| branch coverage of rtl/ under Verilator, both builds | 98.9 % (1341 of 1356 branches) | `make coverage` |
+| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4477 of 4494 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator, both builds | 98.9 % (1416 of 1432 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
 | protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all, not run again since the release streams and the lead lane | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
