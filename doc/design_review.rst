@@ -677,12 +677,9 @@ Protocol models.
        of another channel leaves three cycles later than the budget.
      - high
      - seq_arb reports the slots whose verdicts are parked (``parked_o``),
-       and the verdict buffers preload none of them and drop such a preload.
-       The verdict buffer's side belongs to the verdict buffer's own change.
-       Until it is merged, the notice is tied off in the core and the case
-       remains.
-     - not covered yet; the verdict buffer's unit test takes it with the
-       notice
+       and the verdict buffers load none of them ahead.
+     - verdict buffer unit test (park bits driven freely); top-level tests
+       with the notice connected in the core
    * - K3
      - A store behind a pending drain starts a release, and only one release
        runs at a time. A peer fill of a channel whose previous records are

@@ -497,17 +497,13 @@ of the long random runs, below, are not traced yet.
   released and runs one release at a time (`doc/architecture.rst`, Parked
   verdicts). `release_overlap` and `release_overlap_clear` pass with it, with
   their figures under Measured results. What remains of the review of the park
-  (`doc/design_review.rst`, K2, K3 and K5):
+  (`doc/design_review.rst`, K3 and K5):
   - A verdict that must start a release (a store behind its channel's pending
     drain, a fill behind it, a session reset or the first packet after a flush
     with records pending) waits while another channel's release runs, up to
     about 250 cycles for a restart over 62 gap entries. A peer fill of a
     channel whose previous records are still leaving can then miss the
     peer-fill target. No test shows it, and it is not fixed (K3).
-  - seq_arb reports the parked packets to the verdict buffers (`parked_o`),
-    which do not take them yet, so the notice is tied off in the core. Until
-    they do, a parked packet can take a release stream's preload and delay a
-    direct delivery of its line by three cycles (K2). No test shows it.
   - The gap table holds the deadline declarations of channels with parked
     verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (1,482
     cycles, and 970 more for each further parked verdict that starts a
