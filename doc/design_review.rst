@@ -677,9 +677,12 @@ Protocol models.
        of another channel leaves three cycles later than the budget.
      - high
      - seq_arb reports the slots whose verdicts are parked (``parked_o``),
-       and the verdict buffers load none of them ahead.
-     - verdict buffer unit test (park bits driven freely); top-level tests
-       with the notice connected in the core
+       and the verdict buffers load none of them ahead. The verdict buffer
+       checks that a bit is low a cycle before its disposition, while
+       seq_arb lowers it in the cycle of the disposition, so the bits are
+       tied low in the core until seq_arb lowers them a cycle earlier.
+     - verdict buffer unit test (park bits driven freely); connected in the
+       core, the top-level tests fail only on that check
    * - K3
      - A store behind a pending drain starts a release, and only one release
        runs at a time. A peer fill of a channel whose previous records are

@@ -497,7 +497,11 @@ of the long random runs, below, are not traced yet.
   released and runs one release at a time (`doc/architecture.rst`, Parked
   verdicts). `release_overlap` and `release_overlap_clear` pass with it, with
   their figures under Measured results. What remains of the review of the park
-  (`doc/design_review.rst`, K3 and K5):
+  (`doc/design_review.rst`, K2, K3 and K5):
+  - The verdict buffers' park bits are tied low in the core, because seq_arb
+    lowers a slot's bit in the cycle of its disposition and the verdict
+    buffer checks that it fell a cycle earlier. Until then a parked packet
+    can take a load ahead and delay a direct delivery of its line (K2).
   - A verdict that must start a release (a store behind its channel's pending
     drain, a fill behind it, a session reset or the first packet after a flush
     with records pending) waits while another channel's release runs, up to
