@@ -117,6 +117,21 @@ only where the receiver always accepts.
      - valid/ready
      - One per packet in line order, named by ``pkt_id``, the packet's slot
        in its verdict buffer. A failed packet has ``pass`` low.
+   * - line verdict strobe
+     - ghash (parser in the clear build) to verdict_buf and seq_arb
+     - valid
+     - One per packet in line order. seq_arb takes each line's verification
+       cycle from it.
+   * - ``parked_o``
+     - seq_arb to verdict_buf
+     - level
+     - One bit per packet slot of each line, set while the slot's verdict is
+       parked. The verdict buffers do not take it yet (README, Known issues).
+   * - ``gap_hold_o``
+     - seq_arb to gap_mgr
+     - level
+     - One bit per channel, set while the channel has parked verdicts. The
+       gap table does not take it yet (README, Known issues).
    * - ``disp_t``
      - seq_arb to verdict_buf
      - valid
@@ -553,22 +568,191 @@ the table when the entry splits reads only the lower part at its issue, so the
 split copies the pending flag into the upper part, which then asks for its own
 range.
 
+Parked verdicts
+~~~~~~~~~~~~~~~
+
+A verdict of a channel that is releasing held data must not decide on the
+channel's state before the release has ended, and it must not hold its line
+meanwhile. It leaves its port for its line's park, where it waits without a
+decision slot. A channel is releasing from the decision that leaves its first
+follow-up step until the decision of its last step, and while a loss release
+of it is deferred (Event arbitration). The park replaces the one-entry park
+register per line of the earlier design, which held its line while a verdict
+waited for a free gap entry. Such a verdict now waits in the park as well.
+
+Each line's park has an entry for every packet slot of its verdict buffer
+(64), named by the verdict's ``pkt_id``. The verdict buffer keeps a slot
+until its disposition, so every verdict has its entry and the park never
+fills. A line waits for its park only as long as its parser waits for the
+verdict buffer's credits. Every verdict that leaves a port is written into
+its entry, in a RAM of 64 verdicts per line behind the RAM wrapper (two
+register-file macros of 64 x 64 per line), and the pass bits, the links and
+the lists are flops. The parked verdicts of
+a channel form one list across both parks, in the order of their
+verification cycles (below), with head, tail and count per channel. A
+state-changing verdict joins its channel's list when the channel is releasing
+or the list is not empty, so a channel's verdicts are decided in order, and a
+parked verdict holds back only the later verdicts of its own channel. Every
+cycle a round robin over the channels whose list is not empty and that are
+not releasing picks one head, and the head's verdict is read into a candidate
+register in the next cycle. The park therefore offers one candidate to the
+select, from registers. The select checks again that the candidate is still
+its channel's head and that the channel is still free.
+
+A verdict of a free channel goes to a decision, in its first cycle at the
+port or later, and does not enter the park. When its decision cannot go
+ahead, it stays in its entry as the only one of its channel's list. That
+happens to a store that needs a new gap entry while none is free, and to a
+decision that would start a release while the release slot is not free for
+its channel (One release at a time). A list head whose decision cannot go
+ahead stays the head. The channel's flag for a gap entry or for the release
+then keeps it out of the round robin until that resource is free, and the
+flags for a gap entry form the eviction request to the gap table.
+
+seq_arb reports two things from the park's registers. The verdict buffers
+get the slots whose verdicts are parked, and they preload no such packet on
+a release stream or the store engine, and drop one already preloaded. The
+gap table gets the channels that have parked verdicts, and it declares none
+of their gaps lost until those verdicts are decided, so a parked fill is not
+overtaken by the deadline of the gap it fills. The entry keeps its deadline,
+and the declaration follows once the channel's list is empty.
+
+Decisions that change only counters
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A verdict whose outcome changes only counters does not wait for the release.
+The read stage classifies it against the channel's state at that time, as it
+does every verdict. The classes FAIL, HOLDOFF, STALE and LATE drop the packet
+and leave the channel's state, the gap table and the tickets as they are, and
+none of them needs the gap lookup. A verdict of one of these classes is
+granted whatever its channel is doing, it writes no channel state, and its
+decision does not make its channel busy. Each class stays a drop whatever the
+release still does:
+
+* FAIL depends on no state.
+* HOLDOFF depends only on the hold-off fields. The reset decision writes them
+  before its release starts, and no release step changes them.
+* STALE means that ``s`` lies below ``next``. A release moves ``next`` only up
+  within a session, so the sequence stays delivered or covered by a marker. A
+  session reset in flight starts a session in which the copy is a hold-off
+  drop or far from the new ``next``, which is also a drop.
+* LATE is a reply below ``next`` or above ``highest``, or one of a channel
+  that is not synchronised. A release keeps ``highest`` and moves ``next`` up,
+  and the session that a reset in flight starts has no gap yet.
+
+A reply at ``next`` or inside (``next``, ``highest``] needs the gap lookup to
+tell a fill from a duplicate. It counts as state-changing and parks while its
+channel is releasing.
+
+The classes are also safe ahead of earlier parked verdicts of the channel,
+for the same reasons, because a parked verdict can only add held data, fill a
+gap or reset the session. Only the counter that names a drop can differ from
+a decision taken after the release. A copy that is stale against ``next``
+before a release may lie more than ``Wb`` below it afterwards, and a copy
+that is stale against the old session of a reset in flight may lie outside
+its old window. We drop such a copy as stale, and the specification states
+that these copies are classified against the channel's state at their
+decision (Sequencing).
+
+The class feeds the grant only from a register. The read stage classifies the
+verdict at each port in every cycle, and a register keeps the class for the
+next cycle. The class is dropped when the decision or the hold-off sweep of
+that cycle wrote the channel's state, and for an early report, whose pass bit
+was not known. A verdict granted for such a registered class is decided with
+that class. In its first cycle at the port, a verdict of a channel that is
+busy, releasing or listed therefore waits. From its second cycle, a verdict
+of a counter class is granted as soon as it gets a slot, and a verdict of a
+releasing or listed channel goes to the park. The grant itself never waits
+for the 64-bit compares. A verdict of a channel that is being flushed in the
+decision stage is not granted for its registered class, because the flush
+may make it the first packet of the next session.
+
+A flush discards the parked verdicts of its channel. It records the
+channel's list count, and that many list heads are then decided as drops
+without a counter when the round robin reaches them, whatever the channel is
+doing. Verdicts that join the list after the flush are not discarded, and
+the first of them synchronises the channel. The flush clears the channel's
+flags for a gap entry and for the release.
+
+Order of the lines' verdicts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A verdict's verification cycle is the cycle in which its line's verdict is
+known, the tag compare of the encrypted build or the end of the packet in the
+clear build. seq_arb takes each line's verdict strobe beside the verdict
+buffer, and keeps a queue of each line's verification cycles as 16-bit cycle
+counts, one place for each packet slot. Reports follow the verdicts in line
+order, so the head of a line's queue belongs to the verdict at its port, or
+to the next one that the verdict buffer will report. An early report is
+taken before its verification is seen, and the queue's count owes it until
+then.
+
+A state-changing verdict leaves its port, for a decision or for the park,
+only while the other line has no verdict verified before it that is not yet
+taken, whether that verdict is at the port or still in its verdict buffer.
+Line A goes first when both are verified in the same cycle. seq_arb cannot
+see the channels of verdicts that wait in a verdict buffer, so the rule holds
+across channels. A verdict of a counter class is exempt. When both ports park
+verdicts of one channel in the same cycle, the older enters the list first,
+unless the older's line holds a further verdict verified before the younger.
+A port's verdict does not enter the park in a cycle in which a verdict of its
+channel is being decided, which keeps the list updates of one channel apart.
+The lists keep the order in which verdicts enter them.
+
+A channel's verdicts are therefore decided in the order of their
+verification cycles, line A first in a tie, except for those of a counter
+class, which are decided as soon as they get a slot. Two copies of one
+sequence verified in the same cycle are decided line A first also when both
+are parked. A copy that fails is dropped at once, and its peer copy, parked
+or not, then wins. A session reset is a verdict like any other and is decided
+in its place among its channel's parked verdicts, and the verdicts behind it
+are then classified against the new session. Verdicts that wait in a verdict
+buffer, for example after the marker room flag was clear, leave the two
+ports in verification order too, so the line that was held longer at its
+input does not win copies that the other line verified first.
+
+A 16-bit count is enough, because a verified verdict is taken within the
+verdict buffer's space of about 1,000 cycles of line traffic once the room
+flag is set.
+
+Depth of the park
+^^^^^^^^^^^^^^^^^
+
+The longest release is a publisher restart over a full gap table. The reset
+releases the E entries at two steps each, then the reset marker and the new
+packet's run, which is 2E + 2 steps of two cycles, 260 cycles at E = 64.
+Only one release runs at a time and its steps are always granted first
+(Event arbitration), so nothing stretches it. A line brings at most one line
+verdict per minimum frame, a heartbeat of the clear build, 84 bytes with
+preamble and gap, one every 8.96 cycles at 25 Gb/s. Line B also brings
+replies between its frames. The park holds whatever the verdict buffer holds,
+which is 64 packets and 256 text beats per line, and the verdict buffer's
+space lasts about 1,000 cycles of 128-byte traffic, four times the longest
+release (Verdict buffer). After the release the channel's parked verdicts
+leave one every three to four cycles. A line copy whose peer copy is still
+parked is not stale yet and parks as well, so both copies of each packet go
+through the list and the list drains at about one packet per seven cycles
+against one arriving every 8.96 cycles.
+
 Event arbitration
 ~~~~~~~~~~~~~~~~~
 
 An event is granted and read in one cycle and decided in the next. The read
 includes the gap lookup. gap_mgr registers the hit, so its range lookup ends in
 a register, and the decision stage takes the hit from there rather than from the
-stage record. The loop from that register through the park decision, the grant
-and the lookup back into it is timed only by the full-top synthesis run. The
+stage record. A decision that parks a verdict keeps it in the park entry that
+its grant reserved, so the decision no longer feeds the grant, and the loop
+from the hit register back into the lookup is cut at seq_arb's registers. The
 neighbour read and the free-entry pick still pass through gap_mgr in the same
 cycle. A release that needs more than one list operation (a run behind a pending
 drain, a lost gap and the run above it, a session reset) continues as follow-up
-steps, each decided two cycles after the one before. A channel is busy while one
-of its events is in the decision stage and, when that event changes the gap
-table, for one cycle more. The follow-up step of a release is always granted
-first, so its channel stays busy from the first step to the last. Every other
-source waits while its channel is busy or the marker room flag is clear.
+steps, each decided two cycles after the one before. A channel is busy while a
+decision that may change its state is in the decision stage and, when that
+decision changes the gap table, for one cycle more. A decision of a counter
+class (Parked verdicts) makes no channel busy. Every source other than the
+follow-up steps waits while its channel is busy, and every source other than
+the follow-up steps and the deferred-loss starts waits while the marker room
+flag is clear.
 
 A follow-up step reads from the gap table only the entry it names, which is
 the next gap above the one whose close may still be in flight. That close
@@ -579,37 +763,126 @@ taken by the decision of the cycle before, and the cell reservation is
 updated in the decision cycle, so two verdicts of different channels in
 consecutive cycles never share an entry, a handle or a cell.
 
-The other sources are granted in this order: the parked verdicts, verdicts A and
-B, and then the low-priority sources, which are gap events, host flushes and
-exhaustion requests. Each low-priority source has an age, the number of cycles
-it has requested with the room flag set since it was last granted. At age A = 16
-it is ripe. A ripe source is eligible in a cycle when its channel is not busy
-and the room flag is set. While a ripe source is eligible, only follow-up steps
-and eligible ripe sources are granted, the ripe sources in the order in which
+One release at a time
+^^^^^^^^^^^^^^^^^^^^^
+
+Only one release runs at a time. Its follow-up steps are always granted
+first, so the release keeps its channel busy from its first step to its last,
+and the cycles between its steps go to the other sources. Follow-up steps
+therefore take at most every other decision slot, and two releases never
+interleave. A decision that would start a release while the slot is not
+free for its channel does not start it:
+
+* A verdict (a store behind a pending drain, a fill behind a pending drain, a
+  first packet after a flush with records pending, a session reset) stays in
+  its park entry, with its channel's release flag set, and is decided again
+  once no release runs.
+* A loss release is deferred. That covers a gap event or an exhaustion
+  request for the channel's lowest gap, and a peer fill whose next gap is
+  already lost. The decision declares the gap lost in the table as it would
+  for a gap above the lowest, with its count and report, and sets the
+  channel's deferred-loss flag. A peer fill still delivers its packet and
+  releases the run up to the lost gap in its own decision.
+
+Both kinds of waiting starter, parked heads with the release flag and
+deferred losses, take the slot in the order in which they first asked for
+it, from one queue of channels with one place for each channel. The slot is
+free for a channel when no release runs and the queue is empty, or when the
+channel's parked head is at the front of the queue. It is then free for that
+channel alone, so a starter waits for the releases of at most the channels
+queued before it, and a verdict of another channel that would start a
+release parks and joins the queue. The park picks the head that the slot is
+kept for ahead of its round robin, so the slot idles only while that head is
+picked and granted. An entry leaves the queue when its
+deferred loss starts, or when it reaches the front with neither flag set,
+because a decision or a flush has cleared it. A deferred start at the front
+is granted when no release runs or may start in the decision stage and its
+channel is not busy.
+Its decision is the loss step of a release: the lowest gap's marker, the
+entry freed, and the follow-up steps above it. The gap was counted when it
+was declared, so the start counts nothing. The channel counts as releasing
+while its flag is set, so its state-changing verdicts park, but a gap event,
+a flush or an exhaustion request of that channel can still be granted, since
+none of them uses the lowest gap's release. A flush clears the flag and frees
+the gap, and the deferred marker is then not delivered.
+
+A verdict that must start a release therefore waits for a release of another
+channel that is already running. Such a verdict is a store behind its
+channel's pending drain, a session reset or a first packet after a flush, so
+its channel's earlier records are still leaving, but a release of another
+channel can take longer than they do. We have not removed this wait. It is
+listed in the README's known issues.
+
+Source order
+^^^^^^^^^^^^
+
+The sources are granted in this order:
+
+1. the follow-up step of the running release,
+2. eligible ripe low-priority sources, as described below,
+3. a deferred-loss start, which begins a release,
+4. the park's candidate, when its turn is overdue,
+5. the two ports, in turn, the port granted last going to the back,
+6. the park's candidate,
+7. the low-priority sources that are not ripe: gap events, host flushes and
+   exhaustion requests, in that order.
+
+The park's turn is overdue once the ports have been granted four times while
+its candidate could have been granted. Whether a verdict source requests at
+all is decided before the select, from registers and the port inputs: its
+channel's state, release and list, and the order of the two lines' verdicts
+by verification cycle. The turns are registers, so the select stays off the
+64-bit compares.
+
+A verdict at a port whose channel is free waits for the follow-up or start
+step that is due, for the other port's verdict if that was verified first,
+and for the next step, so it is granted at most three cycles late. It is
+then decided three cycles late, and its first beat leaves at cycle 24 of the
+Budgets. A ripe low-priority source and an overdue turn of the park each add
+up to two cycles, and so does a deferred start right behind a release that
+ended with a run step. Any verdict source that can be granted waits at most
+16 cycles,
+counting cycles in which it can be granted (``VerdictWait``). In any run of
+such cycles the follow-up and start steps take at most one more than half,
+because a start is granted only when no release runs, the ports take at most
+four grants before the park's overdue turn, and each of the three low-priority
+sources takes at most one, because it needs A more cycles to ripen again.
+That is k <= k/2 + 1 + 4 + 3, so k <= 16. The select asserts it in every
+simulation (``verdict_wait``).
+
+Low-priority sources
+^^^^^^^^^^^^^^^^^^^^
+
+Each low-priority source has an age, the number of cycles it has requested
+with the room flag set since it was last granted. At age A = 16 it is ripe. A
+ripe source is eligible in a cycle when its channel is not busy and the room
+flag is set. While a ripe source is eligible, only follow-up steps and
+eligible ripe sources are granted, the ripe sources in the order in which
 they ripened. Sources that ripen in the same cycle are ordered gap event,
 flush, exhaustion, and a source that is granted goes behind the sources that
 are ripe when it ripens again. The order is set a cycle before a source
-ripens and does not depend on the grant, which keeps it off the grant path. A ripe source that is
-not eligible holds nothing back, so verdicts keep the slots that it cannot
-use, and each ripe source granted delays them by one cycle. Every low-priority
-request keeps its channel until it is granted. Gap events and flushes name
-theirs in the request, and an exhaustion request keeps the fullest channel that
-it named first, whose decision checks again that the lowest gap is open.
+ripens and does not depend on the grant, which keeps it off the grant path. A
+ripe source that is not eligible holds nothing back, so verdicts keep the
+slots that it cannot use, and each ripe source granted delays them by one
+cycle. Every low-priority request keeps its channel until it is granted. Gap
+events and flushes name theirs in the request, and an exhaustion request
+keeps the fullest channel that it named first, whose decision checks again
+that the lowest gap is open.
 
 The bound on the wait of a low-priority request counts only cycles in which
-the room flag is set. Once it is ripe, the request waits only for releases
-and for the other ripe sources. A release of its own channel that is in
-progress, or that another ripe source starts on it, can run to its end. No
-verdict of that channel is granted meanwhile, because the channel is busy
-or the ripe request is eligible, so together these releases free at most the
-E entries of the table, at two steps per entry, plus three steps for each
-release (a first run, the reset marker and the new packet's run). Each step
-takes two cycles, because the channel is busy in the cycle after it. Other
-channels' releases can take every cycle only when two of them interleave,
-and then only until the shorter ends. Their steps share the E entries too.
-A ripe source that is eligible is passed only by a ripe source that ripened
-before it. That source ripens again at least A cycles after its grant, behind
-the waiting one, so each of the two others passes it at most once.
+the room flag is set. Once it is ripe, the request waits only for a release
+of its own channel and for the other ripe sources. A release of another
+channel delays it by nothing, because its steps leave every other cycle free
+and the ripe request goes ahead of everything but those steps. A release of
+its own channel that runs when it ripens, or that another ripe source starts
+on it, runs to its end. Together these free at most the E entries of the
+table at two steps each, and the longer one adds the reset marker and the new
+packet's run. No verdict of the channel is granted meanwhile, because the
+channel is busy or the ripe request is eligible. A deferred loss of its own
+channel does not hold it. A ripe source that is eligible is passed only by a
+ripe source that ripened before it. That source ripens again at least A
+cycles after its grant, behind the waiting one, so each of the two others
+passes it at most once.
 
 .. list-table::
    :header-rows: 1
@@ -619,25 +892,33 @@ the waiting one, so each of the two others passes it at most once.
      - Cycles
    * - Until ripe
      - A = 16
-   * - Releases of its own channel (2E + 9 steps of two cycles) and the
-       busy cycles after the last
-     - 4E + 21
-   * - Two interleaved releases of other channels, until the shorter ends
-     - 2E + 6
-   * - Grants of the two other ripe sources and its own
-     - 3
-   * - Bound, at the shipped size (E = 64) and the formal size (E = 4)
-     - A + 6E + 30, which is 430 and 70
+   * - Releases of its own channel (2E + 2 steps of two cycles) and the two
+       busy cycles after each of two releases
+     - 4E + 8
+   * - Busy cycles after the decisions of the two other ripe sources on its
+       channel
+     - 4
+   * - Grants of the two other ripe sources and its own, each behind a
+       follow-up step
+     - 6
+   * - Derived bound
+     - A + 4E + 18, which is 290 at the shipped size (E = 64)
+   * - Bound checked by the assertion and the proof, unchanged from the
+       design without the park
+     - A + 6E + 30, which is 430 at the shipped size and 52 at one gap
+       entry
 
-The bound is checked as an assertion at the end of ``bfh_seq_select`` in
-every simulation (``low_wait``), and written as one immediate assertion for
-the proof (``low_wait_bound``). The gap table raises the
-event of a declaration within two cycles, and the decision and the output
-registers take two more, so a declaration whose event is raised first is
-reported within 440 cycles. Each event ahead of it in the gap table adds the
-same 440 cycles, and at most 2E = 128 go ahead (the gap manager's report
-order above), so a declaration is reported within 129 x 440 = 56,760 cycles
-whatever else is declared or evicted meanwhile.
+The checked figure stays at A + 6E + 30, so the loss report bound of the
+specification and the reference model's allowance stay as they are. The
+bound is checked as an assertion at the end of ``bfh_seq_select`` in every
+simulation (``low_wait``), and written as one immediate assertion for the
+proof (``low_wait_bound``). The gap table raises the event of a declaration
+within two cycles, and the decision and the output registers take two more,
+so a declaration whose event is raised first is reported within 440 cycles.
+Each event ahead of it in the gap table adds the same 440 cycles, and at
+most 2E = 128 go ahead (the gap manager's report order above), so a
+declaration is reported within 129 x 440 = 56,760 cycles whatever else is
+declared or evicted meanwhile.
 
 The report order is proved at the formal size (E = 4) with the core's event
 wait as a parameter W. The proof top counts, for every entry with a loss
@@ -652,39 +933,68 @@ The same task proves that an eviction the table asks for is loaded within
 2(W + 1) + 5 cycles with marker room. The task runs with W = 70, the core's
 low-priority wait at that size.
 
+When a declared gap is its channel's lowest and its release is deferred, its
+marker waits for the release that runs and for the starters queued before
+it. The channels of those starters are releasing or have parked verdicts
+while they wait, so none of them opens a gap, and together they hold at most
+the E entries of the table when the gap is declared. Their steps therefore
+number at most 2E + 2, two cycles each. A deferred start adds at most two
+cycles. A parked head adds up to 14, because the slot idles for about ten
+cycles while the head is picked two cycles ahead, passed by at most three
+ripe low-priority grants and four port verdicts, and decided, and its release
+may take two steps more than the entries it frees. There is one starter per
+channel (C). From the request's ripening, the wait to its grant (A + 4E +
+18), its decision and these releases add up to A + 8E + 14C + 24 cycles,
+which is 1,000 at the shipped size (C = 32). With the two cycles in which the
+gap table raises the event and the two of the output registers, the marker
+is queued within 1,004 cycles of the declaration, and within the 440 cycles
+of the report when no other channel's release runs or waits. Without parked
+heads in the queue the figure is A + 8E + 2C + 28, which is 620 cycles. No
+assertion or proof checks the marker's part.
+
+A declaration of a gap whose channel has parked verdicts waits in the gap
+table until they are decided (Parked verdicts). That wait adds to both
+figures, and it lasts while a channel's list is not empty, counting cycles
+with the room flag set:
+
+* the releases that start before the channel's own, the running one and the
+  starters queued before it, at most 4E + 4 + 14C cycles as for a deferred
+  marker above,
+* the channel's own release, at most 4E + 6 cycles,
+* the list's drain, at most four cycles for each of the channel's parked
+  verdicts while no other release runs, and there are at most 128, the
+  packet slots of both lines.
+
+That is 8E + 14C + 522 cycles, 1,482 at the shipped size. Releases of other
+channels that start while the list drains do not hold up the decisions of its
+verdicts that start no release. A further parked verdict of the channel that
+must start a release of its own joins the queue of starters again, and it
+adds at most the releases queued before it and its own, 8E + 14C + 10 cycles
+(970 at the shipped size). There are at most 128 such verdicts, so the hold
+is bounded. The figures are derived only.
+
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
 their channel until granted and a small model of the rest of the core. In the
 model the decision stage holds the grant of the cycle before, and a decision
-may leave a gap operation or a follow-up step of its channel. A release has
-at most two steps more than the gap entries it frees after a verdict and one
+may leave a gap operation or a follow-up step of its channel, or be of a
+counter class, which leaves neither and holds no channel. A release has at
+most two steps more than the gap entries it frees after a verdict and one
 more after any other event, a decision that leaves a follow-up step adds no
-entry, only other verdicts add one, and the table holds E entries. The
-seq_arb unit test checks these rules on the core (``bfh_select_props``). The
-proof shows that an eligible ripe source is passed by at most two grants of
-other ripe sources (``turn_passes``). It proves the bound with one gap entry
-(E = 1, 52 cycles): abc pdr proves it for each low-priority source on its
-own, the flush and the exhaustion request once for each channel they hold
-(``wait_gap``, ``wait_flush_*``, ``wait_exhaust_*``), and ``low_wait_bound``
-follows from these. At the formal size (E = 4, 70 cycles) the bound is
-not decided: abc pdr ran past 40 minutes on the whole bound and past 16
-minutes on a single source without a result, and k-induction fails its step
-from an unreachable state in which ripe sources have waited past the bound
-while the room flag stays clear. The proof does not confirm one step of the
-derivation above. A single release of
-another channel takes every cycle with the room flag set when the flag is
-clear in the cycles between its steps. With a looser model, in which a
-verdict could both add an entry and start a release, and an exhaustion
-request that could change its channel, a flush waited 71 cycles at the
-formal size.
+entry, only other verdicts add one, and the table holds E entries. The model
+lets two releases interleave, which the core never does, so it covers more
+than the core. The seq_arb unit test and every top-level test check these
+rules on the core (``bfh_select_props``). The proof shows that an eligible
+ripe source is passed by at most two grants of other ripe sources
+(``turn_passes``). It proves the bound with one gap entry (E = 1, 52
+cycles): abc pdr proves it for each low-priority source on its own, the flush
+and the exhaustion request once for each channel they hold (``wait_gap``,
+``wait_flush_*``, ``wait_exhaust_*``), and ``low_wait_bound`` follows from
+these. At the formal size (E = 4, 70 cycles) the bound was not decided on the
+design without the park: abc pdr ran past 40 minutes on the whole bound and
+past 16 minutes on a single source without a result.
 
 The bound's proofs at one gap entry, the model's own invariants at one and
 at four entries, and the pass count run in ``make formal``.
-
-Two releases of different channels that interleave take every decision slot
-until the shorter ends, and a verdict waits for them. This needs a session
-reset, a release of lost gaps or a fill behind a pending drain on two
-channels within two cycles. The latency and peer-fill targets hold only
-without such a pair (interface, Targets).
 
 Reorder buffer
 --------------
@@ -944,7 +1254,9 @@ Flow control
      - Beat credit per TEXT record, packet credit per START, returned by the
        verdict buffer as it frees space.
    * - Verdict buffer to seq_arb
-     - valid/ready, one event per cycle over all sources.
+     - valid/ready. A verdict leaves its port for a decision, at most one
+       event per cycle over all sources, or for its line's park, which has an
+       entry for each of the line's packet slots.
    * - seq_arb to verdict buffer, reorder, gap_mgr
      - valid only, always accepted. Dispositions of one line may arrive out of
        line order.
@@ -996,6 +1308,13 @@ uses decision order only, so it holds while parked verdicts make a line's
 dispositions arrive out of line order. Freeing in line order can keep a
 finished packet's space behind an unfinished one, but the oldest packet needs
 no more space to finish.
+
+A parked verdict waits for its channel's release, for the end of the running
+release or for a free gap entry. The running release always has its steps
+granted, a deferred loss starts once it ends, and a verdict waiting for a gap
+entry raises the eviction request. Parked verdicts therefore always reach
+their decisions. A park never fills, because it has an entry for each packet
+slot of its verdict buffer.
 
 A drain item waits for three things, each of which makes progress:
 
@@ -1107,6 +1426,10 @@ RAMs
      - reorder drain
      - 256 x 142 and 256 x 13
      - 1R1W each
+   * - Parked verdicts, one per packet slot
+     - seq_arb (one per line)
+     - 64 x 106
+     - 1R1W
    * - Gap table, channel state, flow table
      - gap_mgr, seq_arb, csr
      - 64, 32 and 64 entries
@@ -1190,9 +1513,12 @@ fifth led packet for a slot (Verdict buffer) is outside this budget.
        cycles, 430 at the shipped size, counting cycles with the marker room
        flag set (Event arbitration). A loss declaration is then reported
        within 440 cycles when no other event of the gap table is ahead of it,
-       and within 56,760 cycles with the 128 that can be. A ripe low-priority
-       source costs a verdict one cycle, and two interleaved releases delay
-       verdicts as stated there.
+       and within 56,760 cycles with the 128 that can be. Its loss marker
+       can come 564 cycles later when it waits for releases of other
+       channels. A ripe low-priority source costs a verdict up to two
+       cycles. A verdict of a free channel at a port is granted at most
+       three cycles late otherwise, and any verdict that can be granted
+       waits at most 16 cycles (``VerdictWait``).
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed
@@ -1362,7 +1688,11 @@ The pipeline model leaves out:
 - the round robin of the lanes (any startable item may start, and the long
   lane may serve any active channel), which covers every service order,
 - the full size of the file's constants (sequences 0 to 3, 3 cells), which
-  runs far past five minutes.
+  runs far past five minutes,
+- the park, the one-release rule and deferred losses of the sequencing core.
+  The model decides each verdict when it arrives and lets releases
+  interleave. The seq_arb unit test, the proofs of the core and of the select
+  and the top-level tests cover the park.
 
 Decisions
 ~~~~~~~~~

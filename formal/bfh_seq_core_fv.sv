@@ -18,6 +18,7 @@ module bfh_seq_core_fv
     input  arb_verdict_t                      verdict_b_i,
     input  logic                              verdict_b_early_i,
     input  logic                              verdict_b_late_pass_i,
+    input  logic         [               1:0] verified_i,
     input  logic                              exhaust_valid_i,
     output logic                              exhaust_ready_o,
     input  logic                              flush_valid_i,
@@ -74,6 +75,8 @@ module bfh_seq_core_fv
   bfh_pkg::line_e                                                   stale_line;
   logic           [  ChanW-1:0]                                     stale_channel;
   logic                                                             gap_full;
+  logic           [        1:0][bfh_pkg::BfhCfgFormal.HoldPackets-1:0] parked;
+  logic           [bfh_pkg::BfhCfgFormal.Channels-1:0]              gap_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bfh_seq_arb #(
@@ -104,6 +107,7 @@ module bfh_seq_core_fv
       .verdict_b_i          (verdict_b_i),
       .verdict_b_early_i    (verdict_b_early_i),
       .verdict_b_late_pass_i(verdict_b_late_pass_i),
+      .verified_i           (verified_i),
       .gap_evt_valid_i      (evt_valid),
       .gap_evt_ready_o      (evt_ready),
       .gap_evt_i            (evt),
@@ -151,7 +155,9 @@ module bfh_seq_core_fv
       .stale_set_valid_o    (stale_valid),
       .stale_set_line_o     (stale_line),
       .stale_set_channel_o  (stale_channel),
-      .line_stale_o         (line_stale)
+      .line_stale_o         (line_stale),
+      .parked_o             (parked),
+      .gap_hold_o           (gap_hold)
   );
 
   bfh_gap_mgr #(
@@ -187,7 +193,7 @@ module bfh_seq_core_fv
       .free_valid_o     (free_valid),
       .free_index_o     (free_index),
       .evict_req_i      (evict_req),
-      .gap_hold_i       ('0),
+      .gap_hold_i       (gap_hold),
       .evt_valid_o      (evt_valid),
       .evt_ready_i      (evt_ready),
       .evt_o            (evt),

@@ -345,6 +345,12 @@ module bfh_core #(
   end
 
   // VERDICT BUFFERS
+  // Packets parked in seq_arb. The verdict buffers take them once the bits
+  // fall a cycle ahead of the disposition, which they do not yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][Cfg.HoldPackets-1:0] seq_parked;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar line = 0; line < Lines; line++) begin : g_vbuf
     bfh_verdict_buf #(
         .Cfg        (Cfg),
@@ -387,6 +393,8 @@ module bfh_core #(
   end
 
   // SEQUENCING
+  logic [Cfg.Channels-1:0] seq_gap_hold;
+
   bfh_seq_arb #(
       .Cfg        (Cfg),
       .EarlyReport(Cfg.Encrypted != 0)
@@ -405,6 +413,7 @@ module bfh_core #(
       .verdict_b_i          (arb[1]),
       .verdict_b_early_i    (arb_early[1]),
       .verdict_b_late_pass_i(arb_late_pass[1]),
+      .verified_i           (verdict_valid),
       .gap_evt_valid_i      (gap_evt_valid),
       .gap_evt_ready_o      (gap_evt_ready),
       .gap_evt_i            (gap_evt),
@@ -452,7 +461,9 @@ module bfh_core #(
       .stale_set_valid_o    (stale_set_valid),
       .stale_set_line_o     (stale_set_line),
       .stale_set_channel_o  (stale_set_channel),
-      .line_stale_o         (line_stale)
+      .line_stale_o         (line_stale),
+      .parked_o             (seq_parked),
+      .gap_hold_o           (seq_gap_hold)
   );
 
   bfh_gap_mgr #(
@@ -479,7 +490,7 @@ module bfh_core #(
       .free_valid_o     (gap_free_valid),
       .free_index_o     (gap_free_index),
       .evict_req_i      (gap_evict_req),
-      .gap_hold_i       ('0),
+      .gap_hold_i       (seq_gap_hold),
       .evt_valid_o      (gap_evt_valid),
       .evt_ready_i      (gap_evt_ready),
       .evt_o            (gap_evt),

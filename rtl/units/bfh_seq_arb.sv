@@ -14,79 +14,86 @@ module bfh_seq_arb #(
     // verdict reports may come a cycle ahead of their pass bit
     parameter bit                EarlyReport = 1'b0
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
     // Only the low 32 bits of time and some of the registers are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [        bfh_pkg::TimeW-1:0]                   time_i,
-    input  regs_t                                                         regs_i,
+    input  logic           [        bfh_pkg::TimeW-1:0]                      time_i,
+    input  regs_t                                                            regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // verdicts, line A first in a tie
-    input  logic                                                          verdict_a_valid_i,
-    output logic                                                          verdict_a_ready_o,
-    input  verdict_t                                                      verdict_a_i,
-    input  logic                                                          verdict_a_early_i,
-    input  logic                                                          verdict_a_late_pass_i,
-    input  logic                                                          verdict_b_valid_i,
-    output logic                                                          verdict_b_ready_o,
-    input  verdict_t                                                      verdict_b_i,
-    input  logic                                                          verdict_b_early_i,
-    input  logic                                                          verdict_b_late_pass_i,
+    input  logic                                                             verdict_a_valid_i,
+    output logic                                                             verdict_a_ready_o,
+    input  verdict_t                                                         verdict_a_i,
+    input  logic                                                             verdict_a_early_i,
+    input  logic                                                             verdict_a_late_pass_i,
+    input  logic                                                             verdict_b_valid_i,
+    output logic                                                             verdict_b_ready_o,
+    input  verdict_t                                                         verdict_b_i,
+    input  logic                                                             verdict_b_early_i,
+    input  logic                                                             verdict_b_late_pass_i,
+    // a verdict of each line is known, in line order, one a cycle at most
+    input  logic           [                       1:0]                      verified_i,
     // other events
-    input  logic                                                          gap_evt_valid_i,
-    output logic                                                          gap_evt_ready_o,
-    input  gap_evt_t                                                      gap_evt_i,
-    input  logic                                                          exhaust_valid_i,
-    input  logic                                                          drain_room_i,
-    output logic                                                          exhaust_ready_o,
-    input  logic                                                          flush_valid_i,
-    output logic                                                          flush_ready_o,
-    input  logic           [  $clog2(Cfg.Channels)-1:0]                   flush_channel_i,
-    input  logic                                                          drain_done_valid_i,
-    input  logic           [  $clog2(Cfg.Channels)-1:0]                   drain_done_channel_i,
+    input  logic                                                             gap_evt_valid_i,
+    output logic                                                             gap_evt_ready_o,
+    input  gap_evt_t                                                         gap_evt_i,
+    input  logic                                                             exhaust_valid_i,
+    input  logic                                                             drain_room_i,
+    output logic                                                             exhaust_ready_o,
+    input  logic                                                             flush_valid_i,
+    output logic                                                             flush_ready_o,
+    input  logic           [  $clog2(Cfg.Channels)-1:0]                      flush_channel_i,
+    input  logic                                                             drain_done_valid_i,
+    input  logic           [  $clog2(Cfg.Channels)-1:0]                      drain_done_channel_i,
     // reorder allocator
-    input  logic                                                          alloc_valid_i,
-    input  logic           [     $clog2(Cfg.Cells)-1:0]                   alloc_handle_i,
-    output logic                                                          alloc_pop_o,
-    input  logic           [                       1:0]                   cells_freed_i,
+    input  logic                                                             alloc_valid_i,
+    input  logic           [     $clog2(Cfg.Cells)-1:0]                      alloc_handle_i,
+    output logic                                                             alloc_pop_o,
+    input  logic           [                       1:0]                      cells_freed_i,
     // gap table
-    input  logic                                                          gap_free_valid_i,
-    input  logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_free_index_i,
-    output logic                                                          gap_evict_req_o,
-    output lookup_t                                                       gap_lookup_o,
-    output logic                                                          gap_lookup_by_index_o,
-    output logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_lookup_index_o,
-    input  hit_t                                                          gap_hit_i,
-    input  logic           [         bfh_pkg::GenW-1:0]                   gap_hit_gen_i,
-    input  logic           [  $clog2(Cfg.Channels)-1:0]                   gap_hit_channel_i,
-    input  logic                                                          gap_hit_next_valid_i,
-    input  logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_hit_next_index_i,
-    output logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_read_index_o,
+    input  logic                                                             gap_free_valid_i,
+    input  logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_free_index_i,
+    output logic                                                             gap_evict_req_o,
+    output lookup_t                                                          gap_lookup_o,
+    output logic                                                             gap_lookup_by_index_o,
+    output logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_lookup_index_o,
+    input  hit_t                                                             gap_hit_i,
+    input  logic           [         bfh_pkg::GenW-1:0]                      gap_hit_gen_i,
+    input  logic           [  $clog2(Cfg.Channels)-1:0]                      gap_hit_channel_i,
+    input  logic                                                             gap_hit_next_valid_i,
+    input  logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_hit_next_index_i,
+    output logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_read_index_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hit_t                                                          gap_read_i,
+    input  hit_t                                                             gap_read_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                          gap_op_valid_o,
-    output gap_op_t                                                       gap_op_o,
-    output logic           [$clog2(Cfg.GapEntries)-1:0]                   gap_op_link_o,
+    output logic                                                             gap_op_valid_o,
+    output gap_op_t                                                          gap_op_o,
+    output logic           [$clog2(Cfg.GapEntries)-1:0]                      gap_op_link_o,
     // decisions
-    output logic                                                          disp_a_valid_o,
-    output disp_t                                                         disp_a_o,
-    output logic                                                          disp_b_valid_o,
-    output disp_t                                                         disp_b_o,
-    output logic                                                          list_op_valid_o,
-    output list_op_t                                                      list_op_o,
+    output logic                                                             disp_a_valid_o,
+    output disp_t                                                            disp_a_o,
+    output logic                                                             disp_b_valid_o,
+    output disp_t                                                            disp_b_o,
+    output logic                                                             list_op_valid_o,
+    output list_op_t                                                         list_op_o,
     // counters, interrupts and line state
-    output logic                                                          cnt_valid_o,
-    output cnt_evt_t                                                      cnt_o,
-    output logic                                                          lerr_valid_o,
-    output lerr_evt_t                                                     lerr_o,
-    output logic                                                          reorder_full_o,
-    output logic                                                          gap_lost_valid_o,
-    output logic           [  $clog2(Cfg.Channels)-1:0]                   gap_lost_channel_o,
-    output logic                                                          stale_set_valid_o,
-    output bfh_pkg::line_e                                                stale_set_line_o,
-    output logic           [  $clog2(Cfg.Channels)-1:0]                   stale_set_channel_o,
-    output logic           [                       1:0][Cfg.Channels-1:0] line_stale_o
+    output logic                                                             cnt_valid_o,
+    output cnt_evt_t                                                         cnt_o,
+    output logic                                                             lerr_valid_o,
+    output lerr_evt_t                                                        lerr_o,
+    output logic                                                             reorder_full_o,
+    output logic                                                             gap_lost_valid_o,
+    output logic           [  $clog2(Cfg.Channels)-1:0]                      gap_lost_channel_o,
+    output logic                                                             stale_set_valid_o,
+    output bfh_pkg::line_e                                                   stale_set_line_o,
+    output logic           [  $clog2(Cfg.Channels)-1:0]                      stale_set_channel_o,
+    output logic           [                       1:0][   Cfg.Channels-1:0] line_stale_o,
+    // Packets whose verdicts are parked, which the verdict buffers do not
+    // preload, and channels with parked verdicts, whose gaps the gap table
+    // does not declare lost meanwhile
+    output logic           [                       1:0][Cfg.HoldPackets-1:0] parked_o,
+    output logic           [          Cfg.Channels-1:0]                      gap_hold_o
 );
 
   import bfh_pkg::*;
@@ -100,6 +107,7 @@ module bfh_seq_arb #(
   localparam int unsigned CellCntBits = CellBits + 1;
   localparam int unsigned GapCntBits = IdxBits + 1;
   localparam int unsigned DrainBits = TicketW + 1;
+  localparam int unsigned EntryBits = park_entry_bits(Cfg.HoldPackets);
 
   // STAGE RECORDS
   typedef struct packed {
@@ -118,27 +126,26 @@ module bfh_seq_arb #(
   } chan_state_t;
 
   typedef struct packed {
-    logic                valid;
-    follow_e             kind;
-    logic [ChanBits-1:0] channel;
-    logic                gap_valid;
-    logic [IdxBits-1:0]  gap;
-    logic [CellBits-1:0] handle;
-    logic                reset;      // part of a session reset
-    logic [SeqBits-1:0]  seq;        // session reset: the new packet
-    logic [CellCntBits-1:0] cells;   // RUN: cells of the packet
+    logic                   valid;
+    follow_e                kind;
+    logic [ChanBits-1:0]    channel;
+    logic                   gap_valid;
+    logic [IdxBits-1:0]     gap;
+    logic [CellBits-1:0]    handle;
+    logic                   reset;      // part of a session reset
+    logic [SeqBits-1:0]     seq;        // session reset: the new packet
+    logic [CellCntBits-1:0] cells;      // RUN: cells of the packet
   } follow_t;
-
-  typedef struct packed {
-    logic     valid;
-    verdict_t verdict;
-  } park_t;
 
   typedef struct packed {
     logic                   valid;
     event_e                 kind;
     logic                   line_b;
-    logic                   early;           // verdict pass bit arrives in the decision cycle
+    logic                   early;    // verdict pass bit arrives in the decision cycle
+    logic                   head;     // verdict from the park, its list's head
+    logic                   port;     // verdict from a port
+    logic                   discard;  // parked verdict that a flush discarded
+    logic [EntryBits-1:0]   entry;
     verdict_t               verdict;
     gap_evt_t               evt;
     follow_t                follow;
@@ -161,8 +168,6 @@ module bfh_seq_arb #(
   logic s2_gap_q;  // gap operation of the last decision in flight
   logic [ChanBits-1:0] s2_channel_q;
   follow_t follow_q;
-  park_t park_a_q;
-  park_t park_b_q;
   logic [DeadlineW-1:0] now;
   logic [DeadlineW-1:0] now_q;  // time of the previous cycle
   logic [DeadlineW-1:0] hold_end_q;  // hold-off deadline of a reset decided now
@@ -182,56 +187,164 @@ module bfh_seq_arb #(
     end
   end
 
-  // SELECT
-  // Requests go to the select with their channels, which it holds back while
-  // the channel is in the pipeline. Sources other than the follow-ups need
-  // room in the drain queue.
+  logic [ChanBits-1:0] hold_sweep_q;
+  logic                hold_clear;
+  logic                state_we;  // channel state of the decision written
+  logic                defer_now;  // the decision defers its channel's loss release
+  src_e                grant;
+  logic                granted;
+
+  // RELEASES
+  logic [Channels-1:0] releasing;
+  logic                slot_busy;  // not free for the decision's channel
+  logic [Channels-1:0] channel_busy;
+  logic [Channels-1:0] slot_waiting;  // parked head waits for the slot
+  logic                slot_claim;
+  logic                claim_valid;  // the slot is kept for a parked head
+  logic                s1_changes;  // the decision may change its channel's state
+  logic                s1_may_follow;  // and may leave a follow-up step
+  logic                start_valid;  // a deferred loss release may start
+  logic [ChanBits-1:0] start_channel;
+
+  bfh_seq_release #(
+      .Cfg(Cfg)
+  ) u_release (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s1_valid_i      (s1_q.valid),
+      .s1_kind_i       (s1_q.kind),
+      .s1_channel_i    (s1_q.channel),
+      .s1_cls_i        (s1_q.cls),
+      .s1_follow_i     (s1_q.follow.kind),
+      .s1_discard_i    (s1_q.discard),
+      .defer_i         (defer_now),
+      .claim_i         (slot_claim),
+      .waiting_i       (slot_waiting),
+      .follow_valid_i  (follow_q.valid),
+      .follow_channel_i(follow_q.channel),
+      .start_i         (granted && grant == SRC_DEFER),
+      .releasing_o     (releasing),
+      .slot_busy_o     (slot_busy),
+      .channel_busy_o  (channel_busy),
+      .s1_changes_o    (s1_changes),
+      .s1_may_follow_o (s1_may_follow),
+      .claim_valid_o   (claim_valid),
+      .start_valid_o   (start_valid),
+      .start_channel_o (start_channel)
+  );
+
+  // PARK
   typedef struct packed {
     logic                valid;
     logic [ChanBits-1:0] channel;
   } request_t;
 
-  logic                       park_now;
+  logic                     park_now;
+  logic                     park_gap_now;
+  logic     [          1:0] port_valid;
+  verdict_t                 port         [2];
+  logic     [          1:0] port_early;
+  class_e                   port_cls     [2];
+  class_e                   port_cls_q   [2];
+  logic     [          1:0] port_ready;
+  logic     [          1:0] port_req;
+  logic     [          1:0] port_free;
+  logic     [EntryBits-1:0] port_entry   [2];
+  logic                     cand_req;
+  logic                     cand_free;
+  verdict_t                 cand;
+  logic     [EntryBits-1:0] cand_entry;
+
+  // Early reports, ignored unless the build uses them
+  logic                     early_a;
+  logic                     early_b;
+
+  assign early_a = EarlyReport && verdict_a_early_i;
+  assign early_b = EarlyReport && verdict_b_early_i;
+  assign port_valid = {verdict_b_valid_i, verdict_a_valid_i};
+  assign port[0] = verdict_a_i;
+  assign port[1] = verdict_b_i;
+  assign port_early = {early_b, early_a};
+
+  bfh_seq_park #(
+      .Cfg      (Cfg),
+      .verdict_t(verdict_t)
+  ) u_park (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .port_valid_i   (port_valid),
+      .port_i         (port),
+      .port_early_i   (port_early),
+      .verified_i     (verified_i),
+      .port_cls_i     (port_cls),
+      .port_ready_o   (port_ready),
+      .port_req_o     (port_req),
+      .port_free_o    (port_free),
+      .port_cls_q_o   (port_cls_q),
+      .port_entry_o   (port_entry),
+      .cand_req_o     (cand_req),
+      .cand_free_o    (cand_free),
+      .cand_o         (cand),
+      .cand_entry_o   (cand_entry),
+      .grant_i        (grant),
+      .granted_i      (granted),
+      .releasing_i    (releasing),
+      .channel_busy_i (channel_busy),
+      .claim_valid_i  (claim_valid),
+      .claim_channel_i(start_channel),
+      .gap_free_i     (gap_free_valid_i),
+      .s1_verdict_i   (s1_q.valid && s1_q.kind == EV_VERDICT),
+      .s1_channel_i   (s1_q.channel),
+      .s1_entry_i     (s1_q.entry),
+      .s1_head_i      (s1_q.head),
+      .s1_port_i      (s1_q.port),
+      .keep_i         (park_now),
+      .keep_gap_i     (park_gap_now),
+      .flush_i        (s1_q.valid && s1_q.kind == EV_FLUSH),
+      .flush_channel_i(s1_q.channel),
+      .write_i        ({hold_clear, state_we}),
+      .write_channel_i('{s1_q.channel, hold_sweep_q}),
+      .parked_o       (parked_o),
+      .waiting_o      (slot_waiting),
+      .listed_o       (gap_hold_o),
+      .evict_req_o    (gap_evict_req_o)
+  );
+
+  // SELECT
+  // Requests go to the select with their channels, which it holds back while
+  // the channel's state may change in the pipeline, unless the request needs
+  // no free channel. Sources other than the follow-ups and the deferred loss
+  // starts need room in the drain queue.
   logic                       exhaust_ok;
   logic     [   ChanBits-1:0] exhaust_channel;
   logic     [CellCntBits-1:0] exhaust_cells;
   logic                       exhaust_held_q;  // request presented and not yet taken
   logic     [   ChanBits-1:0] exhaust_held_channel_q;
   logic     [   ChanBits-1:0] exhaust_request_channel;
-  request_t                   req             [Sources];
+  request_t                   req                                                    [Sources];
+  logic     [    Sources-1:0] free;
   logic     [    Sources-1:0] room;
-  src_e                       grant;
-  logic                       granted;
-
-  // Early reports, ignored unless the build uses them
-  logic                       early_a;
-  logic                       early_b;
-
-  assign early_a = EarlyReport && verdict_a_early_i;
-  assign early_b = EarlyReport && verdict_b_early_i;
 
   always_comb begin
     req[SRC_FOLLOW] = '{valid: follow_q.valid, channel: follow_q.channel};
-    req[SRC_PARK_A] = '{
-        valid: park_a_q.valid && gap_free_valid_i,
-        channel: park_a_q.verdict.channel
-    };
-    req[SRC_PARK_B] = '{
-        valid: park_b_q.valid && gap_free_valid_i,
-        channel: park_b_q.verdict.channel
-    };
-    req[SRC_A] = '{valid: verdict_a_valid_i && !park_a_q.valid, channel: verdict_a_i.channel};
-    req[SRC_B] = '{valid: verdict_b_valid_i && !park_b_q.valid, channel: verdict_b_i.channel};
+    req[SRC_DEFER] = '{valid: start_valid, channel: start_channel};
+    req[SRC_PARK] = '{valid: cand_req, channel: cand.channel};
+    req[SRC_A] = '{valid: port_req[0], channel: verdict_a_i.channel};
+    req[SRC_B] = '{valid: port_req[1], channel: verdict_b_i.channel};
     req[SRC_GAP] = '{valid: gap_evt_valid_i, channel: gap_evt_i.channel};
     req[SRC_FLUSH] = '{valid: flush_valid_i, channel: flush_channel_i};
     req[SRC_EXHAUST] = '{
         valid: exhaust_valid_i && (exhaust_held_q || exhaust_ok),
         channel: exhaust_request_channel
     };
+    free = '0;
+    free[SRC_PARK] = cand_free;
+    free[SRC_A] = port_free[0];
+    free[SRC_B] = port_free[1];
   end
 
-  // A full drain queue admits only the follow-ups of events already taken
-  assign room = {{(Sources - 1) {drain_room_i}}, 1'b1};
+  // A full drain queue admits only the steps of releases already decided
+  assign room = {{(Sources - 2) {drain_room_i}}, 2'b11};
 
   bfh_seq_select #(
       .Cfg      (Cfg),
@@ -240,19 +353,18 @@ module bfh_seq_arb #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .req_i       (req),
+      .free_i      (free),
       .room_i      (room),
-      .s1_valid_i  (s1_q.valid),
+      .s1_valid_i  (s1_changes),
       .s1_channel_i(s1_q.channel),
-      .s1_line_b_i (s1_q.line_b),
       .s2_gap_i    (s2_gap_q),
       .s2_channel_i(s2_channel_q),
-      .park_now_i  (park_now),
       .grant_o     (grant),
       .granted_o   (granted)
   );
 
-  assign verdict_a_ready_o = granted && (grant == SRC_A);
-  assign verdict_b_ready_o = granted && (grant == SRC_B);
+  assign verdict_a_ready_o = port_ready[0];
+  assign verdict_b_ready_o = port_ready[1];
   assign gap_evt_ready_o = granted && (grant == SRC_GAP);
   assign flush_ready_o = granted && (grant == SRC_FLUSH);
   assign exhaust_ready_o = granted && (grant == SRC_EXHAUST);
@@ -311,20 +423,25 @@ module bfh_seq_arb #(
       .window_i             (regs_i.window),
       .stale_dist_i         (regs_i.stale_dist),
       .state_i              (chan_q),
-      .park_a_valid_i       (park_a_q.valid),
-      .park_a_i             (park_a_q.verdict),
-      .park_b_valid_i       (park_b_q.valid),
-      .park_b_i             (park_b_q.verdict),
       .verdict_a_valid_i    (verdict_a_valid_i),
       .verdict_a_i          (verdict_a_i),
       .early_a_i            (early_a),
       .verdict_b_valid_i    (verdict_b_valid_i),
       .verdict_b_i          (verdict_b_i),
       .early_b_i            (early_b),
+      .cand_valid_i         (cand_req),
+      .cand_i               (cand),
+      .cand_entry_i         (cand_entry),
+      .cand_discard_i       (cand_free),
+      .port_free_i          (port_free),
+      .port_cls_q_i         (port_cls_q),
+      .port_entry_i         (port_entry),
+      .port_cls_o           (port_cls),
       .gap_evt_i            (gap_evt_i),
       .flush_channel_i      (flush_channel_i),
       .exhaust_channel_i    (exhaust_request_channel),
       .follow_i             (follow_q),
+      .defer_channel_i      (start_channel),
       .grant_i              (grant),
       .granted_i            (granted),
       .stage_o              (s1_d),
@@ -337,6 +454,8 @@ module bfh_seq_arb #(
   logic                           late_pass;
   logic                           failed_early;
   logic                           park_now_raw;
+  logic                           park_gap_raw;
+  logic                           defer_raw;
   logic                           state_we_raw;
   logic                           disp_valid_d_raw;
   disp_t                          disp_d_raw;
@@ -352,7 +471,6 @@ module bfh_seq_arb #(
   logic                           seg_we_raw;
   logic                           seen_valid_raw;
   chan_state_t                    state_d;
-  logic                           state_we;
   logic                           disp_valid_d;
   disp_t                          disp_d;
   logic                           list_valid_d;
@@ -406,7 +524,10 @@ module bfh_seq_arb #(
       .drain_idle_i    (drain_idle_q[s1_q.channel]),
       .seg_hit_i       (seg_q[gap_hit_i.index]),
       .seg_next_i      (seg_q[gap_hit_next_index_i]),
+      .slot_busy_i     (slot_busy),
       .park_o          (park_now_raw),
+      .park_gap_o      (park_gap_raw),
+      .defer_o         (defer_raw),
       .state_o         (state_d),
       .state_we_o      (state_we_raw),
       .disp_valid_o    (disp_valid_d_raw),
@@ -434,23 +555,27 @@ module bfh_seq_arb #(
   // the outputs, which keeps the late bit off the decision logic's inputs.
   assign late_pass = s1_q.line_b ? verdict_b_late_pass_i : verdict_a_late_pass_i;
   assign failed_early = s1_q.early && !late_pass;
+  assign slot_claim = s1_q.valid && s1_q.kind == EV_VERDICT && (s1_q.head || s1_q.port) &&
+      park_now && !park_gap_now;
 
   always_comb begin
-    park_now     = park_now_raw && !failed_early;
-    state_we     = state_we_raw && !failed_early;
-    disp_valid_d = disp_valid_d_raw || failed_early;
-    disp_d       = disp_d_raw;
-    list_valid_d = list_valid_d_raw && !failed_early;
-    gap_valid_d  = gap_valid_d_raw && !failed_early;
-    cnt_d        = cnt_d_raw;
-    lerr_d       = lerr_d_raw;
-    lost_d       = lost_d_raw && !failed_early;
-    full_d       = full_d_raw && !failed_early;
-    follow_d     = follow_d_raw;
-    store        = store_raw && !failed_early;
-    drain_inc    = drain_inc_raw && !failed_early;
-    seg_we       = seg_we_raw && !failed_early;
-    seen_valid   = seen_valid_raw && !failed_early;
+    park_now      = park_now_raw && !failed_early;
+    park_gap_now  = park_gap_raw && !failed_early;
+    defer_now     = defer_raw && !failed_early;
+    state_we      = state_we_raw && !failed_early;
+    disp_valid_d  = disp_valid_d_raw || failed_early;
+    disp_d        = disp_d_raw;
+    list_valid_d  = list_valid_d_raw && !failed_early;
+    gap_valid_d   = gap_valid_d_raw && !failed_early;
+    cnt_d         = cnt_d_raw;
+    lerr_d        = lerr_d_raw;
+    lost_d        = lost_d_raw && !failed_early;
+    full_d        = full_d_raw && !failed_early;
+    follow_d      = follow_d_raw;
+    store         = store_raw && !failed_early;
+    drain_inc     = drain_inc_raw && !failed_early;
+    seg_we        = seg_we_raw && !failed_early;
+    seen_valid    = seen_valid_raw && !failed_early;
     disp_d.pkt_id = s1_q.verdict.pkt_id;
     if (failed_early) begin
       disp_d                = '0;
@@ -473,35 +598,17 @@ module bfh_seq_arb #(
       s2_gap_q     <= 1'b0;
       s2_channel_q <= '0;
       follow_q     <= '0;
-      park_a_q     <= '0;
-      park_b_q     <= '0;
     end else begin
       s1_q         <= s1_d;
       s2_gap_q     <= s1_q.valid && gap_valid_d;
       s2_channel_q <= s1_q.channel;
       follow_q     <= follow_d;
-      if (granted && grant == SRC_PARK_A) begin
-        park_a_q.valid <= 1'b0;
-      end
-      if (granted && grant == SRC_PARK_B) begin
-        park_b_q.valid <= 1'b0;
-      end
-      if (park_now && !s1_q.line_b) begin
-        park_a_q <= '{valid: 1'b1, verdict: s1_q.verdict};
-      end
-      if (park_now && s1_q.line_b) begin
-        park_b_q <= '{valid: 1'b1, verdict: s1_q.verdict};
-      end
     end
   end
-
-  assign gap_evict_req_o = park_a_q.valid || park_b_q.valid;
 
   // CHANNEL STATE
   // Expired hold-offs are cleared by a sweep, so a deadline never ages past
   // the wrap-safe range of the compare.
-  logic [ChanBits-1:0] hold_sweep_q;
-  logic                hold_clear;
 
   assign hold_clear = chan_q[hold_sweep_q].hold_active && reached(
       now_q, chan_q[hold_sweep_q].hold_deadline
@@ -646,22 +753,27 @@ module bfh_seq_arb #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // One disposition per verdict, in order: each line has at most one verdict
-  // between acceptance and decision.
-  logic [1:0] open_a_q;
-  logic [1:0] open_b_q;
+  // One disposition per verdict: each line has at most its verdict buffer's
+  // packets between acceptance and decision.
+  localparam int unsigned OpenBits = $clog2(Cfg.HoldPackets + 2);
+
+  logic [OpenBits-1:0] open_a_q;
+  logic [OpenBits-1:0] open_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_a_q <= '0;
       open_b_q <= '0;
     end else begin
-      open_a_q <= open_a_q + 2'(verdict_a_valid_i && verdict_a_ready_o) - 2'(disp_a_valid_o);
-      open_b_q <= open_b_q + 2'(verdict_b_valid_i && verdict_b_ready_o) - 2'(disp_b_valid_o);
+      open_a_q <= open_a_q + OpenBits'(verdict_a_valid_i && verdict_a_ready_o) -
+          OpenBits'(disp_a_valid_o);
+      open_b_q <= open_b_q + OpenBits'(verdict_b_valid_i && verdict_b_ready_o) -
+          OpenBits'(disp_b_valid_o);
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) open_a_q <= 2'd2 && open_b_q <= 2'd2)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   open_a_q <= OpenBits'(Cfg.HoldPackets) && open_b_q <= OpenBits'(Cfg.HoldPackets))
   else $error("bfh_seq_arb: verdicts without disposition");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    disp_a_valid_o |-> open_a_q != '0 || $past(
@@ -673,6 +785,15 @@ module bfh_seq_arb #(
       verdict_b_valid_i && verdict_b_ready_o
   ))
   else $error("bfh_seq_arb: disposition B without verdict");
+
+  // One release at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(follow_d.valid && s1_q.valid && follow_q.valid))
+  else $error("bfh_seq_arb: two releases at once");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   granted && grant == SRC_DEFER |-> !follow_q.valid && !s1_may_follow)
+  else $error("bfh_seq_arb: deferred loss started beside a release");
+
 
   logic [SeqBits-1:0] next_step;
   assign next_step = state_d.next - s1_q.state.next;

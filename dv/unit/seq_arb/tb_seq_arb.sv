@@ -8,6 +8,9 @@ module tb_seq_arb;
   localparam int Entries = Cfg.GapEntries;
   localparam int Cells = Cfg.Cells;
   localparam int TicketMod = 1 << TicketW;
+  localparam int HoldPackets = Cfg.HoldPackets;
+  // offer to acceptance of a verdict whose channel is free
+  localparam int VerdictWaitTb = bfh_seq_pkg::VerdictWait;
   localparam logic [63:0] TimeStart = 64'h0000_0001_ffff_c000;  // low word wraps early
 
   // REGISTER SETTINGS
@@ -68,7 +71,10 @@ module tb_seq_arb;
   logic [ChanW-1:0] lost_channel, stale_channel;
   line_e stale_line;
   logic [1:0][Channels-1:0] line_stale;
+  logic [1:0][Cfg.HoldPackets-1:0] parked;
+  logic [Channels-1:0] gap_hold;
   logic req_valid, req_ready, cancel_valid, gap_full;
+  logic [1:0] verified;
   retx_req_t req;
   retx_cancel_t cancel;
 
@@ -85,6 +91,7 @@ module tb_seq_arb;
       .verdict_b_valid_i    (vb_valid),
       .verdict_b_ready_o    (vb_ready),
       .verdict_b_i          (vb),
+      .verified_i           (verified),
       .gap_evt_valid_i      (gevt_valid),
       .gap_evt_ready_o      (gevt_ready),
       .gap_evt_i            (gevt),
@@ -132,7 +139,9 @@ module tb_seq_arb;
       .stale_set_valid_o    (stale_valid),
       .stale_set_line_o     (stale_line),
       .stale_set_channel_o  (stale_channel),
-      .line_stale_o         (line_stale)
+      .line_stale_o         (line_stale),
+      .parked_o             (parked),
+      .gap_hold_o           (gap_hold)
   );
 
   bfh_gap_mgr #(
@@ -159,7 +168,7 @@ module tb_seq_arb;
       .free_valid_o     (free_valid),
       .free_index_o     (free_index),
       .evict_req_i      (evict_req),
-      .gap_hold_i       ('0),
+      .gap_hold_i       (gap_hold),
       .evt_valid_o      (gevt_valid),
       .evt_ready_i      (gevt_ready),
       .evt_o            (gevt),
@@ -217,6 +226,7 @@ module tb_seq_arb;
   typedef struct {
     arb_verdict_t v;
     longint ready;
+    longint verified;  // cycle of its verification
   } pending_t;
 
   pending_t qa[$];
@@ -239,15 +249,16 @@ module tb_seq_arb;
   endfunction
 
   // Line A feeds input A; lines B and R share input B, as the parser merges them.
+  // A line verifies at most one packet a cycle.
   function automatic void push(bit to_b, arb_verdict_t v, int delay);
     pending_t p;
     p.v = v;
     if (!to_b) begin
-      p.ready = (cycle + delay > last_ready_a) ? cycle + delay : last_ready_a;
+      p.ready = (cycle + delay > last_ready_a) ? cycle + delay : last_ready_a + 1;
       last_ready_a = p.ready;
       qa.push_back(p);
     end else begin
-      p.ready = (cycle + delay > last_ready_b) ? cycle + delay : last_ready_b;
+      p.ready = (cycle + delay > last_ready_b) ? cycle + delay : last_ready_b + 1;
       last_ready_b = p.ready;
       qb.push_back(p);
     end
@@ -379,9 +390,12 @@ module tb_seq_arb;
   int m_gen[Entries];
   bit m_gen_valid[Entries];
   Item m_expect[Channels][int];
-  string m_disp[2][$];
-  arb_verdict_t m_in[2][$];
-  longint m_in_time[2][$];
+  string m_disp[2][int];
+  // Accepted verdicts not yet decided, by packet index, with the cycle each
+  // was verified
+  arb_verdict_t m_in[2][int];
+  longint m_in_time[2][int];
+  longint m_in_offer[2][int];
 
   // Coverage of the cases the brief names
   int cov_peer_fill = 0, cov_retx_fill = 0, cov_drain_fill = 0, cov_reset = 0, cov_stale = 0;
@@ -389,6 +403,8 @@ module tb_seq_arb;
   int cov_full_drop = 0, cov_exhaust = 0, cov_flush = 0, cov_window_edge = 0, cov_late = 0;
   int cov_evict = 0, cov_timer = 0;
   int cov_meet_lines = 0, cov_meet_flush = 0;
+  int cov_moved = 0, cov_wait_release = 0, cov_deferred = 0, cov_stale_midway = 0;
+  int cov_overlap = 0, cov_discard = 0, cov_held = 0;
 
   // Cycles from a line verdict's offer to its grant, for verdicts of other
   // channels while a release with a waiting gap event runs on one channel
@@ -396,6 +412,12 @@ module tb_seq_arb;
   int ripe_channel = -1;
   int ripe_wait_max = -1;
   longint offer_a = -1, offer_b = -1;
+
+  // The same, for verdicts of other channels while two releases that were
+  // decided in one cycle overlap
+  bit overlap_window = 0;
+  int overlap_x = -1, overlap_y = -1;
+  int overlap_wait_max = -1;
 
   // A released lost gap keeps its entry until its loss marker leaves, as the
   // release emits the marker and frees the entry together. A release of
@@ -434,7 +456,12 @@ module tb_seq_arb;
     m_resv -= cells;
   endfunction
 
-  // Releases what lies below the channel's lowest gap, and each lost gap reached.
+  // The decision being modelled defers its channel's loss release. The
+  // lowest gap then stays lost in place until the deferred start.
+  bit m_defer = 0;
+
+  // Releases what lies below the channel's lowest gap, and each lost gap
+  // reached, unless the release of a lost gap is deferred.
   function automatic void model_advance(int ch);
     forever begin
       logic [63:0] upto;
@@ -449,7 +476,7 @@ module tb_seq_arb;
       end
       if (run.run.size() != 0) expect_rec(ch, run);
       m_next[ch] = upto;
-      if (m_gaps[ch].size() != 0 && m_gaps[ch][0].lost) begin
+      if (m_gaps[ch].size() != 0 && m_gaps[ch][0].lost && !m_defer) begin
         model_lose_lowest(ch);
       end else begin
         break;
@@ -491,18 +518,21 @@ module tb_seq_arb;
     end
   endfunction
 
-  // One verdict, decided in the cycle the DUT decides it
-  function automatic void model_verdict(int input_b, bit store_ok, int handle, bit free_ok,
-                                        int free_idx, logic [31:0] time_s0, logic [31:0] time_s1);
-    arb_verdict_t v;
+  // One verdict, decided in the cycle the DUT decides it. A drop that the
+  // DUT classified against a channel whose release had not reached its end
+  // may be a stale copy that the finished release would take as a reset.
+  function automatic string model_verdict(int input_b, arb_verdict_t v, bit store_ok, int handle,
+                                          bit free_ok, int free_idx, logic [31:0] time_s0,
+                                          logic [31:0] time_s1, bit dut_drop_midway);
     int ch, k, gi;
     logic [63:0] s, d, dh, dold;
     bit hold_live, in_old, r_line;
     string disp;
     logic [31:0] hdiff;
 
-    v = m_in[input_b].pop_front();
-    void'(m_in_time[input_b].pop_front());
+    m_in[input_b].delete(v.pkt_id);
+    m_in_time[input_b].delete(v.pkt_id);
+    m_in_offer[input_b].delete(v.pkt_id);
     ch = v.channel;
     s = v.seq;
     k = cells_of(v.text_bytes);
@@ -634,6 +664,8 @@ module tb_seq_arb;
     end else if (d[63] && -d <= 64'(StaleDist)) begin
       cov_stale++;
       if (-d == 64'(StaleDist)) cov_window_edge++;
+    end else if (d[63] && dut_drop_midway) begin
+      cov_stale_midway++;
     end else if (!hold_live && !store_ok) begin
       // A reset packet without cells is dropped, and the session stays
       cov_full_drop++;
@@ -660,7 +692,9 @@ module tb_seq_arb;
       m_next[ch] = s + 1;
       m_high[ch] = s;
     end
-    m_disp[input_b].push_back(disp);
+    if (m_disp[input_b].exists(v.pkt_id)) fail($sformatf("packet index %0d decided twice", v.pkt_id));
+    m_disp[input_b][v.pkt_id] = disp;
+    return disp;
   endfunction
 
   function automatic void model_gap_event(gap_evt_t e);
@@ -673,7 +707,7 @@ module tb_seq_arb;
       return;
     end
     if (e.kind == GAP_EVT_EVICT) cov_evict++;
-    if (gi == 0) begin
+    if (gi == 0 && !m_defer) begin
       model_lose_lowest(ch);
       model_advance(ch);
     end else begin
@@ -771,8 +805,8 @@ module tb_seq_arb;
   endfunction
 
   // Disposition in order per line, checked against the model
-  arb_verdict_t disp_in[2][$];
-  longint disp_in_time[2][$];
+  arb_verdict_t disp_in[2][int];
+  longint disp_in_time[2][int];
   int lat_min = 1000, lat_max = 0;
   longint lat_sum = 0;
   int lat_count = 0;
@@ -789,12 +823,14 @@ module tb_seq_arb;
     direct_ticket = -1;
     accepted = 0;
     channel = 0;
-    if (disp_in[input_b].size() == 0) begin
-      fail("disposition without verdict");
+    if (!disp_in[input_b].exists(dsp.pkt_id)) begin
+      fail($sformatf("disposition for packet index %0d without verdict", dsp.pkt_id));
       return;
     end
-    v = disp_in[input_b].pop_front();
-    accepted = disp_in_time[input_b].pop_front();
+    v = disp_in[input_b][dsp.pkt_id];
+    accepted = disp_in_time[input_b][dsp.pkt_id];
+    disp_in[input_b].delete(dsp.pkt_id);
+    disp_in_time[input_b].delete(dsp.pkt_id);
     channel = v.channel;
     if (cycle - accepted < lat_min) lat_min = int'(cycle - accepted);
     if (cycle - accepted > lat_max) lat_max = int'(cycle - accepted);
@@ -805,10 +841,11 @@ module tb_seq_arb;
       DISP_STORE: s = $sformatf("STORE %0d", dsp.handle);
       default: s = "DROP";
     endcase
-    if (m_disp[input_b].size() == 0) fail("disposition before the model's decision");
+    if (!m_disp[input_b].exists(dsp.pkt_id)) fail("disposition before the model's decision");
     else begin
       string e;
-      e = m_disp[input_b].pop_front();
+      e = m_disp[input_b][dsp.pkt_id];
+      m_disp[input_b].delete(dsp.pkt_id);
       if (e != s)
         fail($sformatf(
              "line %s ch %0d seq %0h: DUT %s, model %s", input_b ? "B" : "A", v.channel, v.seq, s, e
@@ -893,6 +930,7 @@ module tb_seq_arb;
   // GAP TIMER CHECKS
   longint entry_origin[Entries];
   bit entry_no_wait[Entries];
+  longint entry_held[Entries];  // cycles its due declaration was held
   int timer_bound;
   longint evict_seen = 0;
 
@@ -910,41 +948,46 @@ module tb_seq_arb;
       direct_a = null;
       direct_b = null;
 
-      // Meetings at the inputs. Line A's copy of a sequence offered in the
-      // same cycle as line B's must be taken first, unless line A has a
-      // parked verdict ahead of it.
+      // Meetings at the inputs. The order of a channel's decisions is
+      // checked below, when they are made.
       if (va_valid && vb_valid && va.channel == vb.channel && va.seq == vb.seq &&
-          vb.line == LINE_B && va.pass && vb.pass) begin
+          vb.line == LINE_B && va.pass && vb.pass)
         cov_meet_lines++;
-        if (vb_ready && !dut.park_a_q.valid) fail("line B's copy taken ahead of line A's");
-      end
       if (flush_valid && va_valid && flush_channel == va.channel) cov_meet_flush++;
       if (va_valid && offer_a < 0) offer_a = cycle;
       if (vb_valid && offer_b < 0) offer_b = cycle;
-      if (va_valid && va_ready) begin
-        if (ripe_window && va.channel != ripe_channel && cycle - offer_a > ripe_wait_max)
-          ripe_wait_max = int'(cycle - offer_a);
-        offer_a = -1;
-      end
-      if (vb_valid && vb_ready) begin
-        if (ripe_window && vb.channel != ripe_channel && cycle - offer_b > ripe_wait_max)
-          ripe_wait_max = int'(cycle - offer_b);
-        offer_b = -1;
-      end
 
       // accepted inputs
       if (va_valid && va_ready) begin
-        m_in[0].push_back(va);
-        m_in_time[0].push_back(cycle);
-        disp_in[0].push_back(va);
-        disp_in_time[0].push_back(cycle);
+        if (m_in[0].exists(va.pkt_id)) fail($sformatf("line A packet index %0d reused", va.pkt_id));
+        m_in[0][va.pkt_id] = va;
+        m_in_time[0][va.pkt_id] = cycle;
+        m_in_offer[0][va.pkt_id] = va_verified;
+        disp_in[0][va.pkt_id] = va;
+        disp_in_time[0][va.pkt_id] = cycle;
+        if (ripe_window && va.channel != ripe_channel && cycle - offer_a > ripe_wait_max)
+          ripe_wait_max = int'(cycle - offer_a);
+        if (overlap_window && va.channel != overlap_x && va.channel != overlap_y &&
+            cycle - offer_a > overlap_wait_max)
+          overlap_wait_max = int'(cycle - offer_a);
+        offer_a = -1;
       end
       if (vb_valid && vb_ready) begin
-        m_in[1].push_back(vb);
-        m_in_time[1].push_back(cycle);
-        disp_in[1].push_back(vb);
-        disp_in_time[1].push_back(cycle);
+        if (m_in[1].exists(vb.pkt_id)) fail($sformatf("line B packet index %0d reused", vb.pkt_id));
+        m_in[1][vb.pkt_id] = vb;
+        m_in_time[1][vb.pkt_id] = cycle;
+        m_in_offer[1][vb.pkt_id] = vb_verified;
+        disp_in[1][vb.pkt_id] = vb;
+        disp_in_time[1][vb.pkt_id] = cycle;
+        if (ripe_window && vb.channel != ripe_channel && cycle - offer_b > ripe_wait_max)
+          ripe_wait_max = int'(cycle - offer_b);
+        if (overlap_window && vb.channel != overlap_x && vb.channel != overlap_y &&
+            cycle - offer_b > overlap_wait_max)
+          overlap_wait_max = int'(cycle - offer_b);
+        offer_b = -1;
       end
+      if (va_valid && va_ready && !(dut.granted && dut.grant == bfh_seq_pkg::SRC_A)) cov_moved++;
+      if (vb_valid && vb_ready && !(dut.granted && dut.grant == bfh_seq_pkg::SRC_B)) cov_moved++;
 
       // outputs
       a_taken = va_valid && va_ready;
@@ -965,27 +1008,83 @@ module tb_seq_arb;
       if (lop_valid) take_list_op(lop);
 
       // decision
+      m_defer = dut.defer_now;
       if (dut.s1_q.valid) begin
         if (dut.park_now) begin
-          cov_park++;
-          if (live_entries() < Entries - 2)
-            fail($sformatf("parked with %0d of %0d gap entries in use", live_entries(), Entries));
+          if (dut.park_gap_now) begin
+            cov_park++;
+            if (live_entries() < Entries - 2)
+              fail($sformatf("parked with %0d of %0d gap entries in use", live_entries(), Entries));
+          end else begin
+            cov_wait_release++;
+          end
         end else begin
           case (int'(dut.s1_q.kind))
             0: begin
-              int b;
+              int b, p;
+              arb_verdict_t v;
+              string disp;
               b = dut.s1_q.line_b;
-              if (m_in[b].size() == 0) fail("decision without accepted verdict");
-              else begin
-                if (m_in[b][0] != dut.s1_q.verdict) fail("decision order differs from input order");
-                dec_time[b].push_back(cycle - m_in_time[b][0]);
-                if (cycle - m_in_time[b][0] < dec_min) dec_min = int'(cycle - m_in_time[b][0]);
-                if (cycle - m_in_time[b][0] > dec_max) dec_max = int'(cycle - m_in_time[b][0]);
-                model_verdict(b, (m_resv >= cells_of(dut.s1_q.verdict.text_bytes)) && alloc_valid,
-                              alloc_handle, free_valid, free_index, time_prev, now_time[31:0]);
+              v = dut.s1_q.verdict;
+              p = v.pkt_id;
+              if (!m_in[b].exists(p) || m_in[b][p].channel != v.channel ||
+                  m_in[b][p].seq != v.seq) begin
+                fail("decision without accepted verdict");
+              end else begin
+                longint offer;
+                offer = m_in_offer[b][p];
+                dec_time[b].push_back(cycle - m_in_time[b][p]);
+                if (cycle - m_in_time[b][p] < dec_min) dec_min = int'(cycle - m_in_time[b][p]);
+                if (cycle - m_in_time[b][p] > dec_max) dec_max = int'(cycle - m_in_time[b][p]);
+                if (dut.s1_q.discard) begin
+                  // discarded by a flush of its channel while it was parked
+                  m_in[b].delete(p);
+                  m_in_time[b].delete(p);
+                  m_in_offer[b].delete(p);
+                  m_disp[b][p] = "DROP";
+                  cov_discard++;
+                  disp = "DROP";
+                end else begin
+                  disp = model_verdict(
+                      b, v, (m_resv >= cells_of(v.text_bytes)) && alloc_valid, alloc_handle,
+                      free_valid, free_index, time_prev, now_time[31:0],
+                      bfh_seq_pkg::counter_only(dut.s1_q.cls) && dut.releasing[v.channel]);
+                end
+                // A decision that changes the channel goes after every verdict
+                // of its channel verified before it, line A first in a tie.
+                if (disp != "DROP") begin
+                  for (int k = 0; k < ver_count[0] - offer_count[0]; k++) begin
+                    if (qa[k].v.channel == v.channel && qa[k].verified < offer)
+                      fail($sformatf("ch %0d seq %0h decided ahead of line A seq %0h verified earlier",
+                                     v.channel, v.seq, qa[k].v.seq));
+                  end
+                  for (int k = 0; k < ver_count[1] - offer_count[1]; k++) begin
+                    if (qb[k].v.channel == v.channel && qb[k].verified < offer)
+                      fail($sformatf("ch %0d seq %0h decided ahead of line B seq %0h verified earlier",
+                                     v.channel, v.seq, qb[k].v.seq));
+                  end
+                  if (va_valid && !(va_ready) && va.channel == v.channel && va_verified < offer)
+                    fail($sformatf("ch %0d seq %0h decided ahead of line A's offered seq %0h",
+                                   v.channel, v.seq, va.seq));
+                  if (vb_valid && !(vb_ready) && vb.channel == v.channel && vb_verified < offer)
+                    fail($sformatf("ch %0d seq %0h decided ahead of line B's offered seq %0h",
+                                   v.channel, v.seq, vb.seq));
+                  for (int l = 0; l < 2; l++) begin
+                    foreach (m_in[l][q]) begin
+                      if (m_in[l][q].channel == v.channel &&
+                          (m_in_offer[l][q] < offer || (m_in_offer[l][q] == offer && l < b)))
+                        fail($sformatf(
+                             "ch %0d seq %0h decided ahead of line %0d seq %0h verified earlier",
+                             v.channel, v.seq, l, m_in[l][q].seq));
+                    end
+                  end
+                end
               end
             end
-            1: model_gap_event(dut.s1_q.evt);
+            1: begin
+              if (m_defer) cov_deferred++;
+              model_gap_event(dut.s1_q.evt);
+            end
             2: begin
               model_flush(dut.s1_q.channel);
               resync_at[dut.s1_q.channel].push_back(m_ticket[dut.s1_q.channel]);
@@ -994,7 +1093,25 @@ module tb_seq_arb;
               int ch;
               ch = dut.s1_q.channel;
               cov_exhaust++;
-              if (m_gaps[ch].size() != 0) begin
+              // A channel whose lowest gap waits for its loss release has no
+              // open lowest gap to declare.
+              if (m_gaps[ch].size() != 0 && !m_gaps[ch][0].lost) begin
+                if (m_defer) begin
+                  m_gaps[ch][0].lost = 1;
+                end else begin
+                  model_lose_lowest(ch);
+                  model_advance(ch);
+                end
+              end
+            end
+            5: begin
+              // deferred start of the lowest lost gap's release
+              int ch;
+              ch = dut.s1_q.channel;
+              if (m_gaps[ch].size() == 0 || !m_gaps[ch][0].lost)
+                fail($sformatf("ch %0d deferred loss start without a lost lowest gap", ch));
+              else begin
+                m_defer = 0;
                 model_lose_lowest(ch);
                 model_advance(ch);
               end
@@ -1025,17 +1142,24 @@ module tb_seq_arb;
       if (gop_valid && gop.op == GAP_OP_OPEN) begin
         entry_origin[gop.index]  = cycle;
         entry_no_wait[gop.index] = line_stale[(gop.line==LINE_B)?0 : 1][gop.channel];
+        entry_held[gop.index]    = 0;
       end
       if (gop_valid && gop.op == GAP_OP_SPLIT) begin
         entry_origin[gop.index]  = entry_origin[gop_link];
         entry_no_wait[gop.index] = entry_no_wait[gop_link];
+        entry_held[gop.index]    = entry_held[gop_link];
       end
       if (gevt_valid && gevt_ready && gevt.kind == GAP_EVT_EVICT) evict_seen++;
-      // Loss declared exactly on the retry schedule from the gap's opening
+      // Loss declared exactly on the retry schedule from the gap's opening,
+      // not counting the cycles in which the park held the declaration
       for (int i = 0; i < Entries; i++) begin
+        if (gaps.declare_vec[i] && gaps.hold_vec[i]) begin
+          entry_held[i]++;
+          cov_held++;
+        end
         if (gaps.lose_vec[i]) begin
           longint age, due;
-          age = cycle - entry_origin[i];
+          age = cycle - entry_origin[i] - entry_held[i];
           due = RetryInterval * ((1 << RetryLimit) - 1) + (entry_no_wait[i] ? 0 : PeerWait);
           if (age < due || age > due + TimerSlack)
             fail($sformatf("entry %0d declared lost after %0d cycles, schedule %0d", i, age, due));
@@ -1085,18 +1209,72 @@ module tb_seq_arb;
   bit reorder_slow = 0;
   int exhaust_gap = 0;
 
+  // A verdict names its packet by a verdict buffer slot, which stays taken
+  // until its disposition. A line without a free slot offers nothing.
+  int slot_next[2] = '{0, 0};
+
+  function automatic int free_slot(int b);
+    for (int k = 0; k < HoldPackets; k++) begin
+      int p;
+      p = (slot_next[b] + k) % HoldPackets;
+      if (!disp_in[b].exists(p)) begin
+        slot_next[b] = (p + 1) % HoldPackets;
+        return p;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Each line's verdicts are verified one a cycle at most, in line order,
+  // and wait as a verdict buffer would until their report is taken. A
+  // verdict is offered only after its verification, and no more verdicts
+  // wait verified than a verdict buffer holds packets.
+  int ver_count[2] = '{0, 0};  // verified
+  longint va_verified = 0, vb_verified = 0;
+  int offer_count[2] = '{0, 0};  // offered at the port
+  int taken_count[2] = '{0, 0};
+
   task automatic drive_inputs();
+    int p;
+    if (a_taken) taken_count[0]++;
+    if (b_taken) taken_count[1]++;
+    // verifications
+    verified = '0;
+    if (qa.size() > ver_count[0] - offer_count[0] &&
+        ver_count[0] - taken_count[0] < HoldPackets - 2) begin
+      if (qa[ver_count[0] - offer_count[0]].ready <= cycle) begin
+        qa[ver_count[0] - offer_count[0]].verified = cycle;
+        verified[0] = 1'b1;
+        ver_count[0]++;
+      end
+    end
+    if (qb.size() > ver_count[1] - offer_count[1] &&
+        ver_count[1] - taken_count[1] < HoldPackets - 2) begin
+      if (qb[ver_count[1] - offer_count[1]].ready <= cycle) begin
+        qb[ver_count[1] - offer_count[1]].verified = cycle;
+        verified[1] = 1'b1;
+        ver_count[1]++;
+      end
+    end
     // verdicts: valid held until taken
     if (!va_valid || a_taken) begin
-      if (qa.size() != 0 && qa[0].ready <= cycle) begin
+      p = free_slot(0);
+      if (qa.size() != 0 && ver_count[0] > offer_count[0] && p >= 0) begin
+        va_verified = qa[0].verified;
         va = qa.pop_front().v;
+        va.pkt_id = PktIdW'(p);
         va_valid = 1;
+        offer_count[0]++;
       end else va_valid = 0;
     end
     if (!vb_valid || b_taken) begin
-      if (qb.size() != 0 && qb[0].ready <= cycle) begin
+      p = free_slot(1);
+      if (qb.size() != 0 && ver_count[1] > offer_count[1] && p >= 0) begin
+        vb_verified = qb[0].verified;
         vb = qb.pop_front().v;
+        vb.pkt_id = PktIdW'(p);
         vb_valid = 1;
+        offer_count[1]++;
       end else vb_valid = 0;
     end
     serve_replies();
@@ -1239,9 +1417,12 @@ module tb_seq_arb;
     pub_next[ch+1] = n + Window + 2;
   endtask
 
-  // Table full: many single-sequence gaps across channels with silent replies
+  // Table full: many single-sequence gaps across channels with silent replies.
+  // The lines' backlogs drain first, so that loss events are taken at once
+  // and the event register is free for an eviction.
   task automatic fill_table();
     silent_pct = 100;
+    for (int i = 0; i < 5000 && (qa.size() + qb.size()) != 0; i++) wait_idle(1);
     for (int i = 0; i < 90; i++) begin
       int ch;
       ch = 24 + (i % 8);
@@ -1359,6 +1540,69 @@ module tb_seq_arb;
     silent_pct = 10;
   endtask
 
+  // Two channels each hold packets above eight gaps, and both publishers
+  // restart in the same cycle, x first seen on line A and y on line B. The
+  // two releases overlap from that cycle on, while the new sessions go on
+  // at once on both lines and park behind their releases. Lines A and B
+  // carry in-order packets of channel d meanwhile, which must not wait.
+  task automatic overlap_resets(int x, int y, int d);
+    logic [63:0] nx, ny, m, rx, ry;
+    silent_pct = 100;
+    nx = pub_next[x];
+    ny = pub_next[y];
+    m  = pub_next[d];
+    push(0, make_verdict(LINE_A, x, nx, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, x, nx, 40, 1, 0), 0);
+    push(0, make_verdict(LINE_A, y, ny, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, y, ny, 40, 1, 0), 0);
+    push(0, make_verdict(LINE_A, d, m, 0, 1, 0), 0);
+    push(1, make_verdict(LINE_B, d, m, 0, 1, 0), 0);
+    wait_idle(6);
+    for (int i = 1; i <= 8; i++) begin
+      push(0, make_verdict(LINE_A, x, nx + 64'(2 * i), 40, 1, 0), 0);
+      push(1, make_verdict(LINE_B, y, ny + 64'(2 * i), 40, 1, 0), 0);
+      push(1, make_verdict(LINE_B, x, nx + 64'(2 * i), 40, 1, 0), 0);
+      push(0, make_verdict(LINE_A, y, ny + 64'(2 * i), 40, 1, 0), 0);
+    end
+    wait_idle(40);
+    // both restarts reach the ports in one cycle
+    rx = nx + 64'(20 + 4 * Window);
+    ry = ny + 64'(20 + 4 * Window);
+    wait (qa.size() == 0 && qb.size() == 0);
+    @(negedge clk);
+    overlap_x = x;
+    overlap_y = y;
+    overlap_window = 1;
+    push(0, make_verdict(LINE_A, x, rx, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, y, ry, 40, 1, 0), 0);
+    // A flush of y waits while y releases and ripens meanwhile, so it is
+    // taken ahead of y's parked verdicts and discards them. It is requested
+    // once y has parked a verdict, because the release may be short.
+    fork
+      begin
+        for (int i = 0; i < 200 && !(dut.releasing[y] && dut.u_park.count_q[y] != 0); i++)
+          @(negedge clk);
+        flush(y);
+      end
+    join_none
+    for (int i = 1; i <= 24; i++) begin
+      push(0, make_verdict(LINE_A, x, rx + 64'(i), 40, 1, 0), 0);
+      push(1, make_verdict(LINE_B, y, ry + 64'(i), 40, 1, 0), 0);
+      push(0, make_verdict(LINE_A, d, m + 64'(i), 0, 1, 0), 0);
+      push(1, make_verdict(LINE_B, x, rx + 64'(i), 40, 1, 0), 0);
+      push(0, make_verdict(LINE_A, y, ry + 64'(i), 40, 1, 0), 0);
+      push(1, make_verdict(LINE_B, d, m + 64'(i), 0, 1, 0), 0);
+      wait_idle(3);
+    end
+    wait_idle(200);
+    overlap_window = 0;
+    cov_overlap++;
+    pub_next[x] = rx + 25;
+    pub_next[y] = ry + 25;
+    pub_next[d] = m + 25;
+    silent_pct = 10;
+  endtask
+
   initial begin
     regs = '0;
     regs.chan_enable = '1;
@@ -1438,6 +1682,8 @@ module tb_seq_arb;
     meet_flush(19);
     release_with_ripe_event(17, 16);
     wait_idle(600);
+    overlap_resets(12, 13, 14);
+    wait_idle(600);
     finish();
   end
 
@@ -1485,12 +1731,8 @@ module tb_seq_arb;
              ));
     end
     if (m_disp[0].size() + m_disp[1].size() != 0) fail("decisions without disposition");
+    if (m_in[0].size() + m_in[1].size() != 0) fail("verdicts accepted and never decided");
     if (qa.size() + qb.size() != 0) fail("stimulus left over");
-    if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
-        cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
-        cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
-        cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2)
-      fail("a required case was not reached");
     $display("COVER peer_fill %0d retx_fill %0d drain_fill %0d reset %0d holdoff %0d split %0d",
              cov_peer_fill, cov_retx_fill, cov_drain_fill, cov_reset, cov_holdoff, cov_split);
     $display("COVER lost %0d stale_event %0d park %0d evict %0d full_drop %0d exhaust %0d",
@@ -1498,6 +1740,20 @@ module tb_seq_arb;
     $display("COVER window_edge %0d late %0d flush %0d stale %0d requests %0d replies %0d",
              cov_window_edge, cov_late, cov_flush, cov_stale, requests_seen, replies_sent);
     $display("COVER meet_lines %0d meet_flush %0d", cov_meet_lines, cov_meet_flush);
+    $display("COVER parked_at_port %0d parked_for_release %0d deferred_loss %0d discard %0d",
+             cov_moved, cov_wait_release, cov_deferred, cov_discard);
+    $display("COVER stale_against_release %0d held_declaration %0d", cov_stale_midway, cov_held);
+    if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
+        cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
+        cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
+        cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2 ||
+        cov_moved == 0 || cov_wait_release == 0 || cov_overlap == 0 || cov_discard == 0 ||
+        cov_deferred == 0)
+      fail("a required case was not reached");
+    $display("MEASURE seq_arb other_channel_wait_during_overlap_cycles max %0d", overlap_wait_max);
+    if (overlap_wait_max < 0 || overlap_wait_max > VerdictWaitTb)
+      fail($sformatf("verdicts of other channels waited %0d cycles while two releases overlapped",
+                     overlap_wait_max));
     $display("MEASURE seq_arb other_channel_wait_during_release_cycles max %0d", ripe_wait_max);
     if (ripe_wait_max < 0 || ripe_wait_max > 4)
       fail($sformatf("verdicts of other channels waited %0d cycles behind a waiting gap event",

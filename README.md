@@ -163,6 +163,31 @@ they carry no tag:
 | latency of other channels | 9 to 12 cycles during reorder exhaustion, 9 to 11 with the reorder buffer full, 9 to 12 while a session reset releases a 400-packet backlog | `make top-reorder_low_water_clear`, `make top-reorder_full_clear`, `make top-drain_reset_clear` |
 | loss declaration and request pacing | 430, 830, 1280 and 1990 cycles for retry limits 0, 1, 3 and 5; at least 152 cycles between requests with `REQ_PACING` 150 | `make top-loss_bound_clear`, `make top-req_pacing_clear` |
 
+Figures of `release_overlap` by case, net of the messages that the limits do
+not count (latency target 24 cycles, peer fill 8). The cases are two session
+resets whose new sessions start on lines A and B in one cycle (a), two
+channels releasing 21 loss markers each (b), fills of two channels in one
+cycle and their second fills 30 cycles later behind the pending drains (c), a
+restart whose new session runs on both lines in the same cycles with another
+channel's packets right behind (d), and fills of two channels in one cycle
+that take the short and long lanes ahead of a heartbeat fill (e).
+
+| case | latency, encrypted | peer fill over the in-order latency, encrypted | latency, clear | peer fill, clear |
+|---|---|---|---|---|
+| a | 20 to 22 cycles over 20 packets | at most 0 cycles over 5 fills | 8 to 11 over 21 | at most 0 over 5 |
+| b | 20 to 22 over 16 | at most 1 over 9 | 8 to 11 over 16 | at most 1 over 9 |
+| c | 20 to 22 over 25 | at most 0 over 3 | 8 to 11 over 26 | at most 0 over 3 |
+| d | 20 to 23 over 30 | at most 4 over 6 | 8 to 12 over 32 | at most 4 over 6 |
+| e | 22 over 25 | at most 3 over 3 | 11 over 26 | at most 8 over 3 |
+
+The targets `make top-release_overlap` and `make top-release_overlap_clear`
+measured them. The zero-message fill of case e released its packet 33 cycles
+after its last input beat (25 on the clear build).
+A sixth case (f), a heartbeat fill whose released packet finds the drain's
+lead, short and long lanes taken, misses the peer-fill limit: 21 cycles net
+(22 on the clear build) against 8, so both tests stay known failures (section
+Known issues).
+
 Further top-level figures:
 
 | figure | value | make target |
@@ -186,6 +211,7 @@ Unit figures:
 | loss report of a higher gap entry while two lower entries are declared lost again and again, each event taken 8 cycles after it is raised | 23 cycles after its declaration, 2 events ahead of it | `make unit-gap_mgr` |
 | release to first beat of a short run while another channel drains 300 packets | 2 cycles | `make unit-reorder` |
 | wait of another channel's verdict while a release with due gap events runs | at most 1 cycle | `make unit-seq_arb` |
+| offer to acceptance of other channels' verdicts while two releases decided in one cycle overlap and a flush discards parked verdicts | at most 3 cycles over the four seeds | `make unit-seq_arb` |
 | wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 14 for two interleaved chains | `make unit-reorder` |
 | release to first beat of the third of three runs of idle channels released within three cycles | 2 cycles | `make unit-reorder` |
 | rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
@@ -209,13 +235,13 @@ Figures are in ps.
 
 | run | cells | registers | macros | estimate (period) | static |
 |---|---|---|---|---|---|
-| `bfh_top_enc` | 861,421 | 138,453 | 91 | +1338.7 (1661.3) | +1140.2 |
+| `bfh_top_enc` | 887,229 | 142,794 | 95 | +1260.5 (1739.5) | +912.5 |
 | `bfh_rx_parse` | 11,031 | 1,386 | 0 | +1677.7 (1322.3) | +1689.2 |
 | `bfh_key_store` | 26,712 | 5,252 | 10 | +1740.7 (1259.3) | +1432.8 |
 | `bfh_aes_ctr` | 127,732 | 8,203 | 0 | +1910.2 (1089.8) | +1808.3 |
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
 | `bfh_verdict_buf` | 53,407 | 10,951 | 10 | +998.7 (2001.3) | +964.2 |
-| `bfh_seq_arb` | 58,061 | 14,022 | 0 | +1288.1 (1711.9) | +1229.5 |
+| `bfh_seq_arb` | 87,477 | 18,326 | 4 | +1112.6 (1887.4) | +1064.0 |
 | `bfh_gap_mgr` | 105,712 | 16,167 | 0 | +1301.1 (1698.9) | +994.8 |
 | `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
 | `bfh_deliver` | 153,889 | 31,879 | 0 | +1264.6 (1735.4) | +1153.5 |
@@ -224,18 +250,22 @@ Figures are in ps.
 
 The rows of `bfh_verdict_buf` and `bfh_deliver` come from `make synth-NAME` on
 the committed design, with the front stream, which adds 4,011 and 14,635
-registers to them. The rows of `bfh_rx_parse`, `bfh_reorder`, `bfh_gap_mgr`,
+registers to them. The row of `bfh_seq_arb` comes from `make synth-NAME` on the
+committed design, with the park, whose parked verdicts sit in four
+register-file macros. The rows of `bfh_rx_parse`, `bfh_reorder`, `bfh_gap_mgr`,
 `bfh_retx_if` and the full top come from `make synth-NAME` on the design before
-the front stream, the full top also before the range read, the report order and
-the declaration hold of the gap manager. The other
-rows come from one `make -j2 synth` of the design before the release streams,
+the front stream, `bfh_gap_mgr` with the declaration hold, and the full top
+with the park, before the queue of release starters and the declaration hold
+of the gap manager. The other
 the lead lane and the parser's credit wait, whose RTL of those units is the
 committed one, except for one line of `bfh_seq_decide` that now passes a
 store's cell count to the reorder. Each run meets 333 MHz with at least 25 ps
 in both figures.
 
 The full top meets 333 MHz in both figures, with no failing endpoint (`make
-synth-bfh_top_enc`, 871 s on a loaded machine). On the design before the
+synth-bfh_top_enc`, 1,300 s on a loaded machine). Its estimated period is set
+by the path from the park's read pointer of the verification order to the gap
+table's lookup result (44 levels). On the design before the
 release streams its estimated period was set by the path from `rst_ni` to
 `s_axil_arready_o`, which has 600 ps of port delay at each end.
 
@@ -311,8 +341,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | long mode of the random test, seeds 1 to 20 on both builds | 25 of 40 runs pass, and every failure is traced (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,335 and 22,377 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
-| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.7 % (4233 of 4246 lines) | `make coverage` |
-| branch coverage of rtl/ under Verilator, both builds | 98.9 % (1341 of 1356 branches) | `make coverage` |
+| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4477 of 4494 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator, both builds | 98.9 % (1416 of 1432 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
 | protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all, not run again since the release streams and the lead lane | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
@@ -323,7 +353,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | formal, invariants of the source select's pipeline model | proved, unbounded (k-induction) | `make formal` |
 | formal, a ripe low-priority source left untaken in at most two cycles in which it could be granted | proved, unbounded | `make formal` |
 | formal, low-priority source granted within A + 6E + 30 cycles with one gap entry (52 cycles), each source alone, the flush and the exhaustion request once for each channel they hold | proved, unbounded (abc pdr, 1.3 to 6.7 minutes a task) | `make formal` |
-| formal, the same bound at the formal size of four gap entries (70 cycles) | undecided, abc pdr without a result after 40 minutes | not run by a target |
+| formal, the same bound at the formal size of four gap entries (70 cycles) | undecided on the design before the park, abc pdr without a result after 40 minutes; not run with the park | not run by a target |
+| assertions, every verdict source of the select granted within 16 cycles in which it can be granted (`VerdictWait`), and the select's pipeline rules (`bfh_select_props`) | checked in the seq_arb unit test and in every top-level test | `make test` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
 | gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 230 s, on the netlist of the design before the release streams | `make synth-bfh_top_enc`, `make gates-top` |
@@ -514,31 +545,31 @@ copy is on the way, and line B key reads closer than the key store's schedule
 allows, which can give a packet the wrong key response. The failures of a
 trial with denser polls of the reorder counters are traced only in part.
 
-- While releases of held data on two channels overlap, they take every decision
-  slot of the sequencing core until the first ends (up to four cycles per gap
-  released), and a verdict whose channel is releasing holds its line. The
-  latency and peer-fill targets do not hold then, and the specification's
-  Targets state this condition. The `release_overlap` and
-  `release_overlap_clear` top-level tests measure it and fail: a peer fill 40
-  cycles late while two channels release 21 loss markers each, and a latency of
-  58 cycles behind a session reset whose new session runs on both lines in the
-  same cycles (41 and 47 on the clear build), net of the messages the limits do
-  not count. A change of the sequencing core that parks such verdicts, gives
-  waiting verdicts turns between follow-up steps and orders line verdicts by
-  their verification cycle passed every top-level test, both of these
-  included, but its unit test did not build for the coverage run and the
-  sequencing core's proofs did not elaborate with it, so it is not in this
-  design. Case (f) of `release_overlap`, added since, waits in the drain and
-  not in the sequencing core (below), and a run of the test on a tree with
-  such a change still missed the peer-fill target there by 21 cycles.
-- The gap table's declaration hold is tied low in `bfh_core`, because the
-  sequencing core does not drive it yet. The hold of the specification's Gaps
-  therefore never occurs in this design, and no top-level test exercises it.
-  The gap manager's unit test and its loss bound proof drive the hold freely.
-  The longest hold stated in Gaps (1,098 cycles) is derived from the sequencing
-  core's design and checked by no test or proof, and releases of other
-  channels that start while a held channel's verified copies are decided
-  lengthen it without a bound.
+- The sequencing core parks the verdicts of a channel whose held data is being
+  released and runs one release at a time (`doc/architecture.rst`, Parked
+  verdicts). Cases (a) to (e) of `release_overlap` and `release_overlap_clear`
+  pass with it, with their figures under Measured results. Both tests stay
+  known failures for their case (f), which waits in the drain (below). What remains of the review of the park
+  (`doc/design_review.rst`, K2, K3 and K5):
+  - The verdict buffers' park bits are tied low in the core, because seq_arb
+    lowers a slot's bit in the cycle of its disposition and the verdict
+    buffer checks that it fell a cycle earlier. Until then a parked packet
+    can take a load ahead and delay a direct delivery of its line (K2).
+  - A verdict that must start a release (a store behind its channel's pending
+    drain, a fill behind it, a session reset or the first packet after a flush
+    with records pending) waits while another channel's release runs, up to
+    about 250 cycles for a restart over 62 gap entries. A peer fill of a
+    channel whose previous records are still leaving can then miss the
+    peer-fill target. No test shows it, and it is not fixed (K3).
+  - The gap table holds the deadline declarations of channels with parked
+    verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (1,482
+    cycles, and 970 more for each further parked verdict that starts a
+    release) is derived from the sequencing core's design and checked by no
+    test or proof. No top-level test measures a hold.
+  - A loss marker whose release waits for releases of other channels is
+    queued within 1,004 cycles of its declaration instead of 440, as the
+    specification now states. The figure is derived only, and the reference
+    model's allowance has not been changed to it yet.
 - The requirements name the message in progress at the output as the latency
   target's only condition. The specification's Targets add one: first messages
   of other packets, lead lane messages and the due turns that were ready before
@@ -609,24 +640,22 @@ trial with denser polls of the reorder counters are traced only in part.
   copy's last beat, so either its decision came later than the model's 64
   cycles of verdict margin, which the specification does not bound while
   releases overlap, or it was dropped without being counted.
-- A low-priority event of the sequencing core waits at most A + 6E + 30 cycles
-  (430 at the shipped size, 70 at the formal size), counting cycles with marker
-  room. Assertions check it in every simulation. The proof that a ripe source is
-  passed by at most two other ripe sources holds (`make formal`), and the bound
-  itself is proved on the source select only with one gap entry (52 cycles,
-  `make formal`). At the formal size of four entries abc pdr gave no result after
-  40 minutes on the whole bound or 16 minutes on a single source. The proofs have
-  not confirmed the step of the derivation that counts a release of another
-  channel only while two releases interleave: when the marker room flag is clear
-  between its steps, a single release takes every counted cycle.
-- The pipeline rules that the source select proof takes as given are checked as
-  assertions in the seq_arb unit test only, not in the top-level tests.
+- A low-priority event of the sequencing core waits at most A + 4E + 18
+  cycles by the derivation with one release at a time, and the assertions in
+  every simulation and the proofs check the looser A + 6E + 30 (430 at the
+  shipped size, 52 at one gap entry). The bound is proved on the source select
+  only with one gap entry (`make formal`). At the formal size of four entries
+  it was not decided on the design before the park, and it has not been run
+  again. The select's proof model lets two releases interleave, which the core
+  never does.
 - The proofs of at most once, order and the gap table of the sequencing core are
   bounded at depth 10, and the core proofs tie the marker room flag to set. The
   gap manager's own table, its loss bound and its report order are proved
   unbounded at four entries, the loss bound only while `PEER_WAIT` and `RETRY_INTERVAL` times 2 to the power
   `RETRY_LIMIT` stay below 2^29 time units and the time input advances by less
   than 2^24 units a cycle. `REPLY_TIMEOUT` is not part of these proofs.
+- The protocol models have no park of the sequencing core. They decide each
+  verdict when it arrives and let releases interleave.
 - The pipeline model has no lead lane and releases each verdict buffer's
   packets in line order on one stream. The lead lane's hand-off to the long
   lane, the three release streams, the store engine and dispositions in any
@@ -654,6 +683,8 @@ trial with denser polls of the reorder counters are traced only in part.
   the request path. Each starts from a register in the neighbouring unit. The unit
   layouts budget them with the SDC's port delays, and only the full-top synthesis
   times them whole.
+- The reduced layout of `bfh_seq_arb` has not been run with the park, whose
+  RAMs add register-file macros to the unit.
 - The layouts of `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are of
   reduced sizes, whose tops clear the unused high bits of channel, gap index and
   cell handle fields. The full top is not laid out, and the equivalence check
