@@ -330,8 +330,9 @@ run passes only when the reference model finds no fault, no assertion fires and
 at least 20,000 packets were delivered.
 
 The table lists `make -j4 random-long-all` on the design of commit 6bf73be, with
-the testbench committed with this table. The run time is the wall time of
-generation and simulation on a shared and heavily loaded machine.
+the testbench of commit 6576d69, which read the final counters after 4000 idle
+output cycles. The run time is the wall time of generation and simulation on a
+shared and heavily loaded machine.
 
 | seed | build | packets delivered | run time (s) | result | traced cause |
 |---|---|---|---|---|---|
