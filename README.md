@@ -330,52 +330,53 @@ run passes only when the reference model finds no fault, no assertion fires and
 at least 20,000 packets were delivered.
 
 The table lists `make -j4 random-long-all` on the design of commit 6bf73be, with
-the testbench of commit 6576d69, which read the final counters after 4000 idle
-output cycles. The run time is the wall time of generation and simulation on a
-shared and heavily loaded machine.
+the testbench of commit 67ae65c. The run time is the wall time of generation and
+simulation on a shared and heavily loaded machine. The same runs with the
+testbench of commit 6576d69, which read the final counters after 4000 idle
+output cycles, gave the same results.
 
 | seed | build | packets delivered | run time (s) | result | traced cause |
 |---|---|---|---|---|---|
-| 1 | encrypted | 22,335 | 215 | PASS |  |
-| 1 | clear | 22,377 | 207 | PASS |  |
-| 2 | encrypted | 21,392 | 204 | FAIL: key read spacing | parser: line B copy cut at its clear header, next frame at once |
-| 2 | clear | 20,634 | 195 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 3 | encrypted | 21,755 | 272 | PASS |  |
-| 3 | clear | 21,865 | 247 | PASS |  |
-| 4 | encrypted | 21,985 | 282 | FAIL: stale retry range, key read spacing | gap manager: retry range taken before the fills it waited behind; parser: line B copy cut at its clear header, next frame at once |
-| 4 | clear | 22,145 | 274 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 5 | encrypted | 21,271 | 233 | PASS |  |
-| 5 | clear | 21,211 | 213 | PASS |  |
-| 6 | encrypted | 22,031 | 243 | PASS |  |
-| 6 | clear | 22,049 | 216 | PASS |  |
-| 7 | encrypted | 21,976 | 187 | PASS |  |
-| 7 | clear | 21,934 | 159 | PASS |  |
-| 8 | encrypted | 21,976 | 178 | FAIL: lost with a good copy | reorder: exhaustion with the buffer nearly empty |
-| 8 | clear | 22,040 | 161 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 9 | encrypted | 22,335 | 238 | PASS |  |
-| 9 | clear | 22,217 | 226 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 10 | encrypted | 21,614 | 287 | PASS |  |
-| 10 | clear | 21,610 | 286 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 11 | encrypted | 22,064 | 312 | PASS |  |
-| 11 | clear | 22,009 | 287 | PASS |  |
-| 12 | encrypted | 22,078 | 266 | FAIL: stale retry range | gap manager: retry range taken before the fills it waited behind |
-| 12 | clear | 22,309 | 240 | FAIL: stale retry range, AUTH_FAIL low | gap manager: retry range taken before the fills it waited behind; parser: MAC error on the beat that ends the clear header not counted |
-| 13 | encrypted | 21,912 | 195 | PASS |  |
-| 13 | clear | 21,981 | 161 | PASS |  |
-| 14 | encrypted | 21,686 | 218 | FAIL: lost with a good copy | reorder: exhaustion with the buffer nearly empty |
-| 14 | clear | 21,762 | 207 | PASS |  |
-| 15 | encrypted | 21,391 | 263 | PASS |  |
-| 15 | clear | 21,383 | 231 | FAIL: stale retry range, AUTH_FAIL low | gap manager: retry range taken before the fills it waited behind; parser: MAC error on the beat that ends the clear header not counted |
-| 16 | encrypted | 21,277 | 250 | PASS |  |
-| 16 | clear | 21,404 | 231 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 17 | encrypted | 21,723 | 284 | FAIL: key read spacing | parser: line B copy cut at its clear header, next frame at once |
-| 17 | clear | 21,722 | 238 | PASS |  |
-| 18 | encrypted | 22,008 | 263 | PASS |  |
-| 18 | clear | 22,117 | 254 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 19 | encrypted | 21,515 | 350 | PASS |  |
-| 19 | clear | 21,759 | 325 | PASS |  |
-| 20 | encrypted | 21,996 | 331 | PASS |  |
-| 20 | clear | 21,705 | 320 | PASS |  |
+| 1 | encrypted | 22,335 | 245 | PASS |  |
+| 1 | clear | 22,377 | 236 | PASS |  |
+| 2 | encrypted | 21,392 | 231 | FAIL: key read spacing | parser: line B copy cut at its clear header, next frame at once |
+| 2 | clear | 20,634 | 227 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 3 | encrypted | 21,755 | 135 | PASS |  |
+| 3 | clear | 21,865 | 136 | PASS |  |
+| 4 | encrypted | 21,985 | 148 | FAIL: stale retry range, key read spacing | gap manager: retry range taken before the fills it waited behind; parser: line B copy cut at its clear header, next frame at once |
+| 4 | clear | 22,145 | 133 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 5 | encrypted | 21,271 | 141 | PASS |  |
+| 5 | clear | 21,211 | 133 | PASS |  |
+| 6 | encrypted | 22,031 | 173 | PASS |  |
+| 6 | clear | 22,049 | 170 | PASS |  |
+| 7 | encrypted | 21,976 | 285 | PASS |  |
+| 7 | clear | 21,934 | 253 | PASS |  |
+| 8 | encrypted | 21,976 | 328 | FAIL: lost with a good copy | reorder: exhaustion with the buffer nearly empty |
+| 8 | clear | 22,040 | 293 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 9 | encrypted | 22,335 | 422 | PASS |  |
+| 9 | clear | 22,217 | 371 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 10 | encrypted | 21,614 | 374 | PASS |  |
+| 10 | clear | 21,610 | 351 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 11 | encrypted | 22,064 | 268 | PASS |  |
+| 11 | clear | 22,009 | 238 | PASS |  |
+| 12 | encrypted | 22,078 | 246 | FAIL: stale retry range | gap manager: retry range taken before the fills it waited behind |
+| 12 | clear | 22,309 | 224 | FAIL: stale retry range, AUTH_FAIL low | gap manager: retry range taken before the fills it waited behind; parser: MAC error on the beat that ends the clear header not counted |
+| 13 | encrypted | 21,912 | 218 | PASS |  |
+| 13 | clear | 21,981 | 196 | PASS |  |
+| 14 | encrypted | 21,686 | 212 | FAIL: lost with a good copy | reorder: exhaustion with the buffer nearly empty |
+| 14 | clear | 21,762 | 215 | PASS |  |
+| 15 | encrypted | 21,391 | 186 | PASS |  |
+| 15 | clear | 21,383 | 169 | FAIL: stale retry range, AUTH_FAIL low | gap manager: retry range taken before the fills it waited behind; parser: MAC error on the beat that ends the clear header not counted |
+| 16 | encrypted | 21,277 | 174 | PASS |  |
+| 16 | clear | 21,404 | 163 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 17 | encrypted | 21,723 | 133 | FAIL: key read spacing | parser: line B copy cut at its clear header, next frame at once |
+| 17 | clear | 21,722 | 122 | PASS |  |
+| 18 | encrypted | 22,008 | 124 | PASS |  |
+| 18 | clear | 22,117 | 113 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
+| 19 | encrypted | 21,515 | 144 | PASS |  |
+| 19 | clear | 21,759 | 149 | PASS |  |
+| 20 | encrypted | 21,996 | 171 | PASS |  |
+| 20 | clear | 21,705 | 165 | PASS |  |
 
 25 of the 40 runs pass. Every failure was traced from the ports with the
 model's copy dump (`PLUSARGS=+copies`, test plan, Long mode):
