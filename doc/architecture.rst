@@ -867,7 +867,11 @@ slots that it cannot use, and each ripe source granted delays them by one
 cycle. Every low-priority request keeps its channel until it is granted. Gap
 events and flushes name theirs in the request, and an exhaustion request
 keeps the fullest channel that it named first, whose decision checks again
-that the lowest gap is open.
+that the lowest gap is open. An exhaustion request raised while no channel
+holds cells above a gap is taken in the cycle it is raised and declares
+nothing. It never reaches the select, because the fullest channel would then
+be channel 0 (the argmax of all zeros), and holding that channel would
+declare whatever gap channel 0 opens before the grant.
 
 The bound on the wait of a low-priority request counts only cycles in which
 the room flag is set. Once it is ripe, the request waits only for a release

@@ -316,6 +316,7 @@ module bfh_seq_arb #(
   // no free channel. Sources other than the follow-ups and the deferred loss
   // starts need room in the drain queue.
   logic                       exhaust_ok;
+  logic                       exhaust_empty;
   logic     [   ChanBits-1:0] exhaust_channel;
   logic     [CellCntBits-1:0] exhaust_cells;
   logic                       exhaust_held_q;  // request presented and not yet taken
@@ -367,7 +368,7 @@ module bfh_seq_arb #(
   assign verdict_b_ready_o = port_ready[1];
   assign gap_evt_ready_o = granted && (grant == SRC_GAP);
   assign flush_ready_o = granted && (grant == SRC_FLUSH);
-  assign exhaust_ready_o = granted && (grant == SRC_EXHAUST);
+  assign exhaust_ready_o = (granted && (grant == SRC_EXHAUST)) || exhaust_empty;
 
   // Channel with the most held cells, two cycles old
   logic [Channels-1:0][CellCntBits-1:0] held_flat;
@@ -390,6 +391,11 @@ module bfh_seq_arb #(
   );
 
   assign exhaust_ok = exhaust_cells != '0;
+
+  // A request raised while no channel holds cells above a gap is taken at
+  // once and declares nothing. Presenting it would name channel 0, the
+  // argmax of all zeros, and declare whatever gap that channel opens next.
+  assign exhaust_empty = exhaust_valid_i && !exhaust_held_q && !exhaust_ok;
 
   // An exhaustion request keeps the channel it first named until it is taken,
   // as the wait bound of the select assumes for every low-priority source. The
