@@ -549,6 +549,26 @@ module bfh_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    exhaust_valid_o && !exhaust_ready_i |=> exhaust_valid_o)
   else $error("bfh_reorder: exhaustion request dropped before it was taken");
+
+  // The request cannot be withdrawn, so it must be taken while the count that
+  // raised it still holds. The bound is that of every low-priority source of
+  // the sequencer (age 16 plus 6 E + 30), in cycles with the room flag set.
+  localparam int unsigned ExhaustWaitBound = 16 + 6 * Cfg.GapEntries + 30;
+  int unsigned shadow_exhaust_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_exhaust_wait <= 0;
+    end else if (!exhaust_valid_o || exhaust_ready_i) begin
+      shadow_exhaust_wait <= 0;
+    end else if (drain_room_o) begin
+      shadow_exhaust_wait <= shadow_exhaust_wait + 1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   exhaust_valid_o |-> shadow_exhaust_wait <= ExhaustWaitBound)
+  else $error("bfh_reorder: exhaustion request waited past %0d cycles with room", ExhaustWaitBound);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
         list_valid_i,
