@@ -840,6 +840,24 @@ module bfh_seq_arb #(
       gap_evt_i
   ))
   else $error("bfh_seq_arb: gap event changed while stalled");
+
+  // Exhaustion request wait, in cycles with room (select age 16 plus 6 E + 30)
+  localparam int unsigned ExhaustWaitBound = 16 + 6 * Cfg.GapEntries + 30;
+  int unsigned exhaust_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exhaust_wait_q <= 0;
+    end else if (!exhaust_valid_i || exhaust_ready_o) begin
+      exhaust_wait_q <= 0;
+    end else if (drain_room_i) begin
+      exhaust_wait_q <= exhaust_wait_q + 1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   exhaust_valid_i |-> exhaust_wait_q <= ExhaustWaitBound)
+  else $error("bfh_seq_arb: exhaustion request waited past %0d cycles with room", ExhaustWaitBound);
 `endif
 
 endmodule
