@@ -36,10 +36,6 @@ TOP_DIR = $(BUILD)/top
 TOP_KNOWN_FAIL :=
 TOP_KNOWN_FAIL += release_overlap
 TOP_KNOWN_FAIL += release_overlap_clear
-TOP_KNOWN_FAIL += low_water_drain
-TOP_KNOWN_FAIL += low_water_drain_clear
-TOP_KNOWN_FAIL += low_water_race
-TOP_KNOWN_FAIL += low_water_race_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7

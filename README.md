@@ -454,7 +454,12 @@ model's copy dump (`PLUSARGS=+copies`, test plan, Long mode):
   data as that data takes the cells below `LOW_WATER`, the exhaustion is not
   dropped but declares the channel's next gap lost, 8000 cycles later over a
   drained buffer. In seeds 8 and 14 the buffer had last stood near `LOW_WATER`
-  32,500 and 2,400 cycles before the early declaration.
+  32,500 and 2,400 cycles before the early declaration. The requests behind
+  these declarations had been raised while no channel held cells above a gap,
+  and the sequencing core presented them only once a channel did. It now takes
+  such a request at once without a decision, and `make random-long SEEDS="8 14"`
+  passes on both builds (21,986 and 21,672 packets delivered on the encrypted
+  build, 22,076 and 21,768 on the clear build).
 
 The failures of the runs on the design before the release streams that are not
 in this list (winner inversions, late loss markers, the padding of clear seed 18
@@ -535,13 +540,25 @@ counterparts of the first four and `random_clear.1`, and `make synth-NAME` of
 the two units. `make test`, `make coverage`, `make formal`, `make mutants`,
 `.ci/run` and the layouts have not run with it.
 
+After these runs the sequencing core was changed to take an exhaustion request
+raised while no channel holds cells above a gap at once, and both ends of the
+request gained a check that it is taken within the low-priority wait. With
+this we ran `make lint`,
+`make elab`, the unit tests of seq_arb and the reorder under the simulator and
+in the coverage build, `make formal-seq-generation`, `formal-seq-bounded` and
+`formal-seq-cover`, the top-level tests `low_water_drain`, `low_water_race`,
+`reorder_full`, `reorder_low_water`, `reorder_cells`, `flush_full`,
+`reset_full`, `drain_backlog` and `gap_table` on both builds, `random.1`,
+`random_clear.1` and `make random-long SEEDS="8 14"`. The select's proofs did
+not run, as the select is unchanged. `make test`, `make coverage`,
+`make mutants`, synthesis, `.ci/run` and the layouts have not run with it.
+
 The missed targets and the proofs not decided are listed below.
 
 ## Known issues
 
-None of the issues traced so far is a hang. Two faults that the long random runs
-show can lose or damage data: a gap declared lost by exhaustion while its good
-copy is on the way, and line B key reads closer than the key store's schedule
+None of the issues traced so far is a hang. One fault that the long random runs
+show can damage data: line B key reads closer than the key store's schedule
 allows, which can give a packet the wrong key response. The failures of a
 trial with denser polls of the reorder counters are traced only in part.
 
@@ -594,16 +611,6 @@ trial with denser polls of the reorder counters are traced only in part.
   packet queues for the lead lane behind two first packets of six messages each
   is released 21 cycles late net of the messages that the limit does not count
   (22 on the clear build), against 8.
-- An exhaustion request of the reorder buffer that is raised while every cell
-  in use waits in the drain is taken only when a gap next opens, however many
-  cells are free by then. `low_water_drain` and `low_water_drain_clear` raise
-  `LOW_WATER` over such a drain and lower it again, and the next gap, which
-  line B fills 200 cycles later, is declared lost about 20 cycles after it
-  opened. Long encrypted seeds 8 and 14 showed the same early declarations,
-  and `low_water_race` and `low_water_race_clear`, drawn from them, fail in 5
-  of their 16 rounds, losing a gap that line B fills 500 cycles after it
-  opened. The sequencing core presents the request only while a channel holds
-  cells.
 - On the clear build of long seed 18, in a run on the design before the release
   streams, line B's `tready` stayed low 9 cycles after
   a truncated frame, against the bound of 4 for its missing blocks. Seed 18
@@ -624,8 +631,8 @@ trial with denser polls of the reorder counters are traced only in part.
   the start of this release (section Long random runs), each with a traced
   cause. The key store's read schedule on line B, the retry range, the clear
   build's MAC-error count and the report order of the gap manager have been
-  fixed since. The early declarations of seeds 8 and 14 are the exhaustion
-  fault above.
+  fixed since, and so have the early declarations of seeds 8 and 14 by
+  exhaustion (section Long random runs).
 - The model's allowance for a full reorder buffer in the long mode rests on a
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
