@@ -207,8 +207,9 @@ module bfh_vbuf_fv
     end
 
     if (rst_ni) begin
-      // The parser sends a START only with a packet credit, and a packet
-      // whose text fits the buffer on a channel that exists (Line path).
+      // The parser sends a START only with a packet credit, for a channel
+      // that exists and a text that fits the buffer, scaled here to the
+      // formal size (microarchitecture, Line path).
       if (start) begin
         assume (pkt_credit_q != '0);
         assume (32'(desc_i.channel) < Cfg.Channels);
@@ -216,20 +217,21 @@ module bfh_vbuf_fv
       end
 
       // AES writes a plaintext beat only for a block that its packet's
-      // descriptor promised, and only with a beat credit (Line path).
+      // descriptor promised, and only with a beat credit (microarchitecture,
+      // Line path).
       if (pt_valid_i) begin
         assume (beat_credit_q != '0);
         assume (beats_owed_q != '0);
       end
 
       // GHASH gives one verdict per started packet in packet order, and
-      // announces each one a cycle ahead (Line path).
+      // announces each one a cycle ahead (microarchitecture, Line path).
       if (verdict_valid_i) assume (verdicts_owed_q != '0);
       assume (verdict_valid_i == soon_q);
 
-      // seq_arb gives one disposition per reported verdict, and a delivery
-      // or a store only for a verdict reported as passed (interfaces,
-      // disp_t, and Decisions that change only counters).
+      // seq_arb gives one disposition per reported verdict, at least a cycle
+      // after the report, and drops every verdict reported as failed
+      // (microarchitecture, Records, and Decisions that change only counters).
       if (disp_valid_i) begin
         assume (32'(disp_i.pkt_id) < Cfg.HoldPackets);
         assume (disp_i.action inside {DISP_DROP, DISP_DELIVER, DISP_STORE});
@@ -237,8 +239,9 @@ module bfh_vbuf_fv
         if (disp_i.action != DISP_DROP) assume (told_pass_q[disp_id]);
       end
 
-      // deliver reports a slot's first message once, after its last beat
-      // has left, and one slot a cycle (Front stream).
+      // deliver reports a slot's first message once, a cycle or more after
+      // its last beat has left (microarchitecture, Verdict buffer), and one
+      // slot a cycle, which the buffer asserts.
       assume ((front_done_i & (front_done_i - 1'b1)) == '0);
       for (int k = 0; k < Fronts; k++) begin
         if (front_done_i[k]) assume (first_out_q[k]);
