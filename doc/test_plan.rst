@@ -255,6 +255,12 @@ Specification
      - ``auth``
      - ``c_msg_loss_marker``
    * - authentication
+     - no beat of a packet whose verdict failed leaves a verdict buffer, its
+       report carries the failure and its only disposition is a drop
+     - checks of ``bfh_vbuf_props`` in the verdict_buf unit test, bounded
+       proofs ``formal-vbuf-bounded`` and ``formal-vbuf-small_bounded``
+     - ``cover_reuse`` of ``formal-vbuf-small_cover``
+   * - authentication
      - key miss (``KEY_MISS``), including a reply under a retired epoch
      - ``keys``
      - ``c_cnt_key_miss``

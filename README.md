@@ -47,7 +47,7 @@ Two builds ship with the same ports. `bfh_top_enc` is the encrypted build.
 | `dv/mutants/` | mutant table, its draw and its runner |
 | `dv/tests/cases/` | stimulus kept from long random runs after shrinking |
 | `model/` | Murphi protocol models |
-| `formal/` | formal proofs of the sequencing core and the gap manager |
+| `formal/` | formal proofs of the sequencing core, the gap manager and the verdict buffer |
 | `syn/` | synthesis constraints |
 | `syn/layout/` | layout config, layout tops of the reduced and stage runs, the macro placement step and the report check |
 | `tools/` | tool commands of the flow |
@@ -354,6 +354,10 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | formal, a ripe low-priority source left untaken in at most two cycles in which it could be granted | proved, unbounded | `make formal` |
 | formal, low-priority source granted within A + 6E + 30 cycles with one gap entry (52 cycles), each source alone, the flush and the exhaustion request once for each channel they hold | proved, unbounded (abc pdr, 1.3 to 6.7 minutes a task) | `make formal` |
 | formal, the same bound at the formal size of four gap entries (70 cycles) | undecided on the design before the park, abc pdr without a result after 40 minutes; not run with the park | not run by a target |
+| formal, verdict buffer: every report carries its packet's verdict, a failed packet gets no disposition but a drop, and no stream, front slot or store engine shows a beat of a packet without a passed verdict and a delivery or store | bounded, depth 13 at four packet slots and 16 beats, depth 16 at two slots and 8 beats (abc bmc3, 80 s and 82 s) | `make formal-vbuf-bounded`, `make formal-vbuf-small_bounded` |
+| formal, verdict buffer: the checks reached, a failed packet dropped before passed ones leave on a stream, the store engine and a front slot (step 7), and a passed packet sent from the slot of a failed one (step 13, two slots) | reached | `make formal-vbuf-cover`, `make formal-vbuf-small_cover` |
+| formal, the same verdict buffer checks, unbounded | undecided, abc pdr without a result (Known issues) | `make formal-known` |
+| assertions of the verdict buffer's failed-packet checks (`bfh_vbuf_props`), on both builds | checked in the verdict_buf unit test, seeds 1 to 3 | `make unit-verdict_buf` |
 | assertions, every verdict source of the select granted within 16 cycles in which it can be granted (`VerdictWait`), and the select's pipeline rules (`bfh_select_props`) | checked in the seq_arb unit test and in every top-level test | `make test` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
@@ -654,6 +658,18 @@ trial with denser polls of the reorder counters are traced only in part.
   unbounded at four entries, the loss bound only while `PEER_WAIT` and `RETRY_INTERVAL` times 2 to the power
   `RETRY_LIMIT` stay below 2^29 time units and the time input advances by less
   than 2^24 units a cycle. `REPLY_TIMEOUT` is not part of these proofs.
+- The verdict buffer's failed-packet checks are proved only bounded, to
+  depth 13 at four packet slots and to depth 16 at two slots, where a passed
+  packet leaves from the slot of a failed one at step 13. abc pdr gave no
+  result on the report checks after 15 minutes at four slots and 10 minutes
+  at two, and on the beat checks after 5 minutes at four slots and 20
+  minutes at two (`FORMAL_KNOWN`). The beat checks need invariants over the
+  engine lists and the pool, which are linked through the slots, and none
+  has been written. The proofs tie a beat to its packet through the engine's
+  loaded slot and its disposition in hand, and do not check that the beat's
+  data was read from that packet's plaintext. The plaintext banks are cut to
+  free data, and `parked_i` is tied low as in the core. The checks run in
+  simulation only in the verdict_buf unit test, not in the top-level tests.
 - The protocol models have no park of the sequencing core. They decide each
   verdict when it arrives and let releases interleave.
 - The pipeline model has no lead lane and releases each verdict buffer's
