@@ -460,4 +460,10 @@ package bfh_pkg;
     logic [CellCntW-1:0]         low_water;
   } bfh_regs_t;
 
+  // Round-robin index: an index below twice the ring size, taken into the ring
+  // by one compare instead of a modulo
+  function automatic int ring_index(input int index, input int size);
+    return (index >= size) ? index - size : index;
+  endfunction
+
 endpackage

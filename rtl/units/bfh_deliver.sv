@@ -274,7 +274,7 @@ module bfh_deliver #(
     line_next = '0;
     for (int step = LineSrc; step >= 1; step--) begin
       logic [LineW-1:0] s;
-      s = LineW'((int'(line_turn_q) + step) % LineSrc);
+      s = LineW'(ring_index(int'(line_turn_q) + step, LineSrc));
       if (later_go[s]) begin
         line_next    = '0;
         line_next[s] = 1'b1;

@@ -221,7 +221,7 @@ module bfh_verdict_buf #(
       pick_index = '0;
       for (int step = Readers; step >= 1; step--) begin
         logic [ReaderW-1:0] e;
-        e = ReaderW'((int'(bank_turn_q[b]) + step) % Readers);
+        e = ReaderW'(ring_index(int'(bank_turn_q[b]) + step, Readers));
         if (asks[e]) begin
           pick       = '0;
           pick[e]    = 1'b1;
@@ -313,7 +313,7 @@ module bfh_verdict_buf #(
     copy_pick_index = '0;
     for (int step = CopyReaders; step >= 1; step--) begin
       logic [CopyW-1:0] k;
-      k = CopyW'((int'(desc_turn_q) + step) % CopyReaders);
+      k = CopyW'(ring_index(int'(desc_turn_q) + step, CopyReaders));
       if (copy_want[k]) begin
         copy_pick       = '0;
         copy_pick[k]    = 1'b1;
