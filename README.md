@@ -114,6 +114,12 @@ encrypted build only:
   robin over the gap table
 - session reset with hold-off, where the new session's first packet is held and
   released behind the old session's data, so its line never waits
+- a park per line with an entry for every packet slot, where the verdicts of a
+  channel whose held data is being released wait without holding their line,
+  drops that change only counters are decided at once, one release runs at a
+  time, the two lines' verdicts of a channel are taken in the order of their
+  verification, and the gap table holds the loss declarations of a channel with
+  parked verdicts
 - reorder buffer of 2048 cells with per-channel chains, exhaustion handling at
   `LOW_WATER`, and a per-channel drain with a short, a long and a lead lane, so one
   channel's backlog delays only that channel
@@ -127,8 +133,8 @@ encrypted build only:
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
 
-The clear build runs every top-level scenario that needs no key or tag (48 of the
-54) and the random test on the same seeds as the encrypted build.
+The clear build runs every top-level scenario that needs no key or tag (52 of the
+58) and the random test on the same seeds as the encrypted build.
 
 ## Measured results
 
@@ -336,9 +342,9 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 57 tests and 6 runs on further seeds (one of them the long mode on seed 1), each checked by the reference model, with a self-test of the model; three known failures | `make test` |
-| top-level tests, clear build | its own test, 51 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, and one stored case from a long run; three known failures | `make test` |
-| long mode of the random test, seeds 1 to 20 on both builds | 25 of 40 runs pass, and every failure is traced (Long random runs) | `make random-long-all` |
+| top-level tests, encrypted build | 58 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`release_overlap`) | `make test` |
+| top-level tests, clear build | its own test, 52 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run; one known failure (`release_overlap_clear`) | `make test` |
+| long mode of the random test, seeds 1 to 20 on both builds, on the design at the start of this release | 25 of 40 runs pass, and every failure is traced (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,335 and 22,377 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
 | line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4477 of 4494 lines) | `make coverage` |
@@ -352,7 +358,7 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | formal, LOST event of a declared gap taken within (2E + 1)(W + 1) + 1 cycles with marker room, and an eviction that the table asks for loaded within 2 (W + 1) + 5, W = 70 the core's event wait at the formal size of four entries | proved, unbounded (k-induction, 8 to 10 s) | `make formal` |
 | formal, invariants of the source select's pipeline model | proved, unbounded (k-induction) | `make formal` |
 | formal, a ripe low-priority source left untaken in at most two cycles in which it could be granted | proved, unbounded | `make formal` |
-| formal, low-priority source granted within A + 6E + 30 cycles with one gap entry (52 cycles), each source alone, the flush and the exhaustion request once for each channel they hold | proved, unbounded (abc pdr, 1.3 to 6.7 minutes a task) | `make formal` |
+| formal, low-priority source granted within A + 6E + 30 cycles with one gap entry (52 cycles), each source alone, the flush and the exhaustion request once for each channel they hold | proved, unbounded (abc pdr, 1 to 34 minutes a task on a loaded machine, the gap event's task the longest) | `make formal` |
 | formal, the same bound at the formal size of four gap entries (70 cycles) | undecided on the design before the park, abc pdr without a result after 40 minutes; not run with the park | not run by a target |
 | formal, verdict buffer: every report carries its packet's verdict, a failed packet gets no disposition but a drop, and no stream, front slot or store engine shows a beat of a packet without a passed verdict and a delivery or store | bounded, depth 13 at four packet slots and 16 beats, depth 16 at two slots and 8 beats (abc bmc3, 80 s and 82 s) | `make formal-vbuf-bounded`, `make formal-vbuf-small_bounded` |
 | formal, verdict buffer: the checks reached, a failed packet dropped before passed ones leave on a stream, the store engine and a front slot (step 7), and a passed packet sent from the slot of a failed one (step 13, two slots) | reached | `make formal-vbuf-cover`, `make formal-vbuf-small_cover` |
@@ -563,9 +569,9 @@ The missed targets and the proofs not decided are listed below.
 
 ## Known issues
 
-None of the issues traced so far is a hang. One fault that the long random runs
-show can damage data: line B key reads closer than the key store's schedule
-allows, which can give a packet the wrong key response. The failures of a
+None of the issues traced so far is a data corruption or a hang. The line B
+key reads closer than the key store's schedule, which the long runs showed and
+which could give a packet the wrong key response, are fixed. The failures of a
 trial with denser polls of the reorder counters are traced only in part.
 
 - The sequencing core parks the verdicts of a channel whose held data is being
@@ -593,6 +599,30 @@ trial with denser polls of the reorder counters are traced only in part.
     queued within 1,004 cycles of its declaration instead of 440, as the
     specification now states. The figure is derived only, and the reference
     model's allowance has not been changed to it yet.
+- The failover case with a full park does not fill a park from the ports:
+  within the longest release a line brings too few packets to fill its 64 slots
+  while the output keeps up. The park's full state is reached only in the
+  seq_arb unit test.
+- `bfh_seq_arb` has 658 lines of logic, above the 600 at which a module is
+  split.
+- An exhaustion request is taken without a decision when the sequencing core's
+  count of held cells, which is two cycles old, shows no channel holding
+  cells. A gap that opened in those two cycles is then not declared lost, and
+  the reorder raises its next request only after its interval of 1024 cycles.
+  A store that finds no cells meanwhile is dropped like a lost copy, as the
+  specification allows, so nothing stalls. No test forces the meeting.
+- A flush's discard run of a channel whose records wait behind a long backlog
+  frees its cells one packet per round of the long lane (60 cells took 5,601
+  cycles in a trial of the reorder's unit test). Reading the discard run to its
+  end in one turn would take 122 to 191 cycles but lengthens the first-read wait
+  of the other long records, so it is not changed.
+- `loss_order` passes also on the design that took loss reports lowest entry
+  first. No shape of storms tried at the ports starved a higher entry there;
+  the proof `gap-report` shows the starvation of the former order and proves
+  the present one.
+- `deliver` has a full splitter behind each of its eight front slots, which
+  nearly doubles its size (153,889 cells against 79,631). A first message
+  always starts at byte 2 of the text, so a smaller splitter would do.
 - The requirements name the message in progress at the output as the latency
   target's only condition. The specification's Targets add one: first messages
   of other packets, lead lane messages and the due turns that were ready before
@@ -636,9 +666,10 @@ trial with denser polls of the reorder counters are traced only in part.
 - The long mode of the random test failed 15 of its 40 runs on the design at
   the start of this release (section Long random runs), each with a traced
   cause. The key store's read schedule on line B, the retry range, the clear
-  build's MAC-error count and the report order of the gap manager have been
-  fixed since, and so have the early declarations of seeds 8 and 14 by
-  exhaustion (section Long random runs).
+  build's MAC-error count and the early declarations of seeds 8 and 14 by
+  exhaustion have been fixed since. The 40 runs have not been repeated on the
+  committed design. Seeds 8 and 14 pass on both builds with the exhaustion
+  fix, and seed 1 of each build runs in `make test`.
 - The model's allowance for a full reorder buffer in the long mode rests on a
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
@@ -660,7 +691,9 @@ trial with denser polls of the reorder counters are traced only in part.
   only with one gap entry (`make formal`). At the formal size of four entries
   it was not decided on the design before the park, and it has not been run
   again. The select's proof model lets two releases interleave, which the core
-  never does.
+  never does. With the park the proof of the gap event's wait (`wait_gap`) took
+  34 minutes on a loaded machine, which takes `make formal`, and so the clean-clone
+  run, well past the half hour that CI aims at.
 - The proofs of at most once, order and the gap table of the sequencing core are
   bounded at depth 10, and the core proofs tie the marker room flag to set. The
   gap manager's own table, its loss bound and its report order are proved
