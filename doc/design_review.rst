@@ -15,8 +15,8 @@ lane added Q20 to Q23. A review of the round-robin order of loss reports and of
 the range read when a request's frame is built added L1 to L9, a review of
 the front stream, which sends the first message of a pooled delivery, added
 M1 to M5, and a review of the sequencing core's park, with the order of line
-A's and line B's verdicts by their verification cycle, added K1 to K11. K3 is
-not fixed, and the row says so.
+A's and line B's verdicts by their verification cycle, added K1 to K11. K2 is
+built but not connected and K3 is not fixed, and the rows say so.
 The architecture carries every fix listed here, except where a row says
 otherwise.
 
