@@ -531,8 +531,8 @@ proof instead. Rows that did not build or whose line was gone after later RTL
 changes have left the table, and new draws added rows in their place. A row whose
 line moved verbatim to another file follows it there.
 
-The last full run (`make mutants` in `.ci/run`) gave 22 killed, 6 proved
-equivalent and 2 waived (rows 13 and 32, each with its reason in the table). Row 26 changes a reset value and is proved equivalent from reset by an
+The last full run (`make mutants` on the committed design) gave 22 killed, 6
+proved equivalent and 2 waived (rows 13 and 32, each with its reason in the table). Row 26 changes a reset value and is proved equivalent from reset by an
 sby miter of both trees. Rows 7 and 27 are proved on their unit with its
 unchanged submodules boxed, row 7 at the two-channel size, and row 18 on the
 splitter with its skid buffer. The top-level test `verdict_fill` kills row 36,
@@ -540,6 +540,9 @@ and `gap_table` kills row 37, which the gap manager's unit test does not. Row
 23 left the table when the splitter's input register removed its line, and row
 37 was drawn in its place. Rows 9 and 20 left it when the release streams
 removed their lines, and rows 38 and 39 were drawn in their place.
+The lines of rows 13, 16 and 38, whose texts are no longer unique in their
+files, moved with the park and the front stream, and the table follows them to
+their new line numbers, as it does the other moved rows.
 
 ## Release
 
@@ -582,14 +585,14 @@ last changes where said, we ran:
   (`formal-seq-*`, `formal-vbuf-*`)
 - `.ci/run` on a clean clone with an empty HOME, on the state with the park
   and before the exhaustion fix, the verdict buffer's proofs and the compare of
-  the round robins (section Known issues gives its run time)
+  the round robins: all six targets passed in 48 minutes
+- `make mutants` on the committed design (section Mutants)
 - the long mode on the 15 runs that failed at the start of this release, all
   of which pass (section Long random runs)
 - `make synth-NAME` of the changed units and `make synth-bfh_top_enc` with the
   park (section Synthesis), and `make pnr-bfh_gap_mgr`
 
-`make model`, `make gates`, `make mutants` in full, and the other layouts have
-not run on this state.
+`make model`, `make gates` and the other layouts have not run on this state.
 
 The missed targets and the proofs not decided are listed below.
 
@@ -717,9 +720,9 @@ trial with denser polls of the reorder counters are traced only in part.
   only with one gap entry (`make formal`). At the formal size of four entries
   it was not decided on the design before the park, and it has not been run
   again. The select's proof model lets two releases interleave, which the core
-  never does. With the park the proof of the gap event's wait (`wait_gap`) took
-  34 minutes on a loaded machine, which takes `make formal`, and so the clean-clone
-  run, well past the half hour that CI aims at.
+  never does. With the park the proof of the gap event's wait (`wait_gap`) takes
+  16 minutes in the clean-clone run (34 on a loaded machine), and `.ci/run` took
+  48 minutes, past the half hour that CI aims at.
 - The proofs of at most once, order and the gap table of the sequencing core are
   bounded at depth 10, and the core proofs tie the marker room flag to set. The
   gap manager's own table, its loss bound and its report order are proved
