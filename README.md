@@ -344,7 +344,7 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 |---|---|---|
 | top-level tests, encrypted build | 58 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`release_overlap`) | `make test` |
 | top-level tests, clear build | its own test, 52 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run; one known failure (`release_overlap_clear`) | `make test` |
-| long mode of the random test, seeds 1 to 20 on both builds, on the design at the start of this release | 25 of 40 runs pass, and every failure is traced (Long random runs) | `make random-long-all` |
+| long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the committed RTL, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,335 and 22,377 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
 | line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4477 of 4494 lines) | `make coverage` |
@@ -495,30 +495,53 @@ fault. They fail on `AUTH_FAIL` one low, on a design without the clear build's
 later fix of that count, and seed 4 also on wins above deliveries (Known
 issues).
 
-The 15 failing runs and the other build of each failing seed were run again
-with `make -j4 random-long` on the committed RTL, with the fixes of the parser,
-the gap manager, the park and the exhaustion request. All 17 pass. The other 23 runs have not been repeated on
-this design.
+All 40 runs were made again on the committed RTL, with the fixes of the parser,
+the gap manager, the park and the exhaustion request, in two groups of
+`make random-long` (the 15 failing runs with the other build of their seeds,
+then the other 23) at four to eight simulations at a time. All 40 pass.
 
 | seed | build | packets delivered | run time (s) | result |
 |---|---|---|---|---|
+| 1 | encrypted | 22,336 | 217 | PASS |
+| 1 | clear | 22,383 | 210 | PASS |
 | 2 | encrypted | 21,384 | 313 | PASS |
 | 2 | clear | 20,697 | 295 | PASS |
+| 3 | encrypted | 21,756 | 204 | PASS |
+| 3 | clear | 21,872 | 186 | PASS |
 | 4 | encrypted | 21,979 | 326 | PASS |
 | 4 | clear | 22,150 | 312 | PASS |
+| 5 | encrypted | 21,282 | 196 | PASS |
+| 5 | clear | 21,210 | 184 | PASS |
+| 6 | encrypted | 22,031 | 206 | PASS |
+| 6 | clear | 22,049 | 196 | PASS |
+| 7 | encrypted | 21,976 | 211 | PASS |
+| 7 | clear | 21,932 | 192 | PASS |
 | 8 | encrypted | 21,986 | 309 | PASS |
 | 8 | clear | 22,076 | 305 | PASS |
+| 9 | encrypted | 22,337 | 206 | PASS |
 | 9 | clear | 22,217 | 316 | PASS |
+| 10 | encrypted | 21,588 | 209 | PASS |
 | 10 | clear | 21,655 | 314 | PASS |
+| 11 | encrypted | 22,055 | 202 | PASS |
+| 11 | clear | 22,025 | 192 | PASS |
 | 12 | encrypted | 22,111 | 286 | PASS |
 | 12 | clear | 22,333 | 276 | PASS |
+| 13 | encrypted | 21,906 | 190 | PASS |
+| 13 | clear | 21,996 | 160 | PASS |
 | 14 | encrypted | 21,672 | 265 | PASS |
 | 14 | clear | 21,768 | 251 | PASS |
+| 15 | encrypted | 21,391 | 185 | PASS |
 | 15 | clear | 21,384 | 271 | PASS |
+| 16 | encrypted | 21,275 | 167 | PASS |
 | 16 | clear | 21,421 | 269 | PASS |
 | 17 | encrypted | 21,719 | 252 | PASS |
 | 17 | clear | 21,739 | 233 | PASS |
+| 18 | encrypted | 21,989 | 180 | PASS |
 | 18 | clear | 22,115 | 165 | PASS |
+| 19 | encrypted | 21,521 | 176 | PASS |
+| 19 | clear | 21,774 | 152 | PASS |
+| 20 | encrypted | 21,997 | 179 | PASS |
+| 20 | clear | 21,751 | 169 | PASS |
 
 ## Mutants
 
@@ -587,8 +610,8 @@ last changes where said, we ran:
   and before the exhaustion fix, the verdict buffer's proofs and the compare of
   the round robins: all six targets passed in 48 minutes
 - `make mutants` on the committed design (section Mutants)
-- the long mode on the 15 runs that failed at the start of this release, all
-  of which pass (section Long random runs)
+- the long mode on seeds 1 to 20 of both builds, all 40 of which pass (section
+  Long random runs)
 - `make synth-NAME` of the changed units and `make synth-bfh_top_enc` with the
   park (section Synthesis), and `make pnr-bfh_gap_mgr`
 
@@ -696,9 +719,8 @@ trial with denser polls of the reorder counters are traced only in part.
   the start of this release (section Long random runs), each with a traced
   cause. The key store's read schedule on line B, the retry range, the clear
   build's MAC-error count and the early declarations of seeds 8 and 14 by
-  exhaustion have been fixed since, and the 15 failing runs pass on the fixed
-  design. The other 23 runs have not been repeated on it, and seed 1 of each
-  build runs in `make test`.
+  exhaustion have been fixed since, and all 40 runs pass on the committed RTL.
+  Seed 1 of each build runs in `make test`.
 - The model's allowance for a full reorder buffer in the long mode rests on a
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
