@@ -287,6 +287,23 @@ module tb_gap_mgr;
     op       = '0;
   endtask
 
+  // Close every entry still in use and let the table settle
+  task automatic close_all();
+    for (int i = 0; i < Entries; i++) begin
+      if (u_dut.entry_q[i].state != GAP_FREE) begin
+        op_valid   = 1'b1;
+        op         = '0;
+        op.op      = GAP_OP_CLOSE;
+        op.index   = IdxW'(i);
+        op.channel = u_dut.entry_q[i].channel;
+        step(1);
+      end
+    end
+    op_valid = 1'b0;
+    op       = '0;
+    step(8);
+  endtask
+
   // ROUNDS
   // One gap per offset: the fill closes the gap at the nominal time of the
   // timer event plus the offset. A round whose close meets the timer must see
@@ -553,19 +570,7 @@ module tb_gap_mgr;
       errors++;
     end
     // close what the churn left open
-    for (int i = 0; i < Entries; i++) begin
-      if (u_dut.entry_q[i].state != GAP_FREE) begin
-        op_valid   = 1'b1;
-        op         = '0;
-        op.op      = GAP_OP_CLOSE;
-        op.index   = IdxW'(i);
-        op.channel = u_dut.entry_q[i].channel;
-        step(1);
-      end
-    end
-    op_valid = 1'b0;
-    op       = '0;
-    step(8);
+    close_all();
   endtask
 
   // RANGE READS
@@ -1100,19 +1105,7 @@ module tb_gap_mgr;
              Cfg.GapEntries - 1);
       errors++;
     end
-    for (int i = 0; i < Cfg.GapEntries; i++) begin
-      if (u_dut.entry_q[i].state != GAP_FREE) begin
-        op_valid   = 1'b1;
-        op         = '0;
-        op.op      = GAP_OP_CLOSE;
-        op.index   = IdxW'(i);
-        op.channel = u_dut.entry_q[i].channel;
-        step(1);
-      end
-    end
-    op_valid = 1'b0;
-    op       = '0;
-    step(8);
+    close_all();
   endtask
 
   // MAIN
