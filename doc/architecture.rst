@@ -617,6 +617,13 @@ of their gaps lost until those verdicts are decided, so a parked fill is not
 overtaken by the deadline of the gap it fills. The entry keeps its deadline,
 and the declaration follows once the channel's list is empty.
 
+A slot's bit falls when its verdict, as its list's head, enters the decision
+stage, which is a cycle before its disposition leaves. The verdict buffer can
+then start loading the packet while the decision is made, and it checks that
+no disposition arrives for a slot whose bit was set in the cycle before. A
+head whose decision keeps it waiting is reported again from the next cycle,
+so a load of it may start once and is then dropped.
+
 Decisions that change only counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -15,8 +15,8 @@ lane added Q20 to Q23. A review of the round-robin order of loss reports and of
 the range read when a request's frame is built added L1 to L9, a review of
 the front stream, which sends the first message of a pooled delivery, added
 M1 to M5, and a review of the sequencing core's park, with the order of line
-A's and line B's verdicts by their verification cycle, added K1 to K11. K2 is
-built but not connected and K3 is not fixed, and the rows say so.
+A's and line B's verdicts by their verification cycle, added K1 to K11. K3 is
+not fixed, and its row says so.
 The architecture carries every fix listed here, except where a row says
 otherwise.
 
@@ -677,12 +677,15 @@ Protocol models.
        of another channel leaves three cycles later than the budget.
      - high
      - seq_arb reports the slots whose verdicts are parked (``parked_o``),
-       and the verdict buffers load none of them ahead. The verdict buffer
-       checks that a bit is low a cycle before its disposition, while
-       seq_arb lowers it in the cycle of the disposition, so the bits are
-       tied low in the core until seq_arb lowers them a cycle earlier.
-     - verdict buffer unit test (park bits driven freely); connected in the
-       core, the top-level tests fail only on that check
+       and the verdict buffers load none of them ahead. A list head's bit
+       falls when the head enters the decision stage, a cycle before its
+       disposition, as the verdict buffer checks. A head that waits again is
+       reported again from the next cycle. The bits are connected in the
+       core.
+     - verdict buffer unit test (park bits driven freely); seq_arb unit test
+       (a bit is set only for a verdict without disposition and is low in
+       the cycle before the disposition); the verdict buffer's check in
+       every top-level test
    * - K3
      - A store behind a pending drain starts a release, and only one release
        runs at a time. A peer fill of a channel whose previous records are

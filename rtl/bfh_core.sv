@@ -345,11 +345,7 @@ module bfh_core #(
   end
 
   // VERDICT BUFFERS
-  // Packets parked in seq_arb. The verdict buffers take them once the bits
-  // fall a cycle ahead of the disposition, which they do not yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0][Cfg.HoldPackets-1:0] seq_parked;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0][Cfg.HoldPackets-1:0] seq_parked;  // packets parked in seq_arb
 
   for (genvar line = 0; line < Lines; line++) begin : g_vbuf
     bfh_verdict_buf #(
@@ -376,7 +372,7 @@ module bfh_core #(
         .arb_late_pass_o(arb_late_pass[line]),
         .disp_valid_i   (disp_valid[line]),
         .disp_i         (disp[line]),
-        .parked_i       ('0),
+        .parked_i       (seq_parked[line]),
         .src_valid_o    (src_valid[line*LineStreams+:LineStreams]),
         .src_ready_i    (src_ready[line*LineStreams+:LineStreams]),
         .src_o          (src[line*LineStreams+:LineStreams]),

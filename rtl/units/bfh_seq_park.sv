@@ -420,7 +420,15 @@ module bfh_seq_park #(
     if (s1_keep_port) passed_q[s1_entry_i] <= 1'b1;
   end
 
-  assign parked_o  = listed_entry_q;
+  // The head in the decision stage is no longer reported, so its bit falls a
+  // cycle ahead of its disposition and the verdict buffer can load the
+  // packet meanwhile. A head that waits again is reported from the next
+  // cycle, after one cycle in which a load of it may start.
+  always_comb begin
+    parked_o = listed_entry_q;
+    if (s1_verdict_i && s1_head_i) parked_o[s1_entry_i] = 1'b0;
+  end
+
   assign waiting_o = wait_slot_q;
 
   // ASSERTIONS

@@ -934,6 +934,35 @@ module tb_seq_arb;
   int timer_bound;
   longint evict_seen = 0;
 
+  // PARK BITS
+  // A slot's parked bit is set only while its verdict is accepted and not
+  // disposed of, and it is low in the cycle before the disposition, which
+  // the verdict buffer checks as well.
+  logic [1:0][HoldPackets-1:0] parked_last = '0;
+  bit parked_seen[2][HoldPackets];
+  int cov_parked_disp = 0;
+
+  function automatic void park_bits_check();
+    for (int l = 0; l < 2; l++) begin
+      for (int p = 0; p < HoldPackets; p++) begin
+        if (parked[l][p]) begin
+          if (!disp_in[l].exists(p))
+            fail($sformatf("line %0d slot %0d reported parked without a verdict", l, p));
+          parked_seen[l][p] = 1;
+        end
+      end
+    end
+    if (da_valid && parked_last[0][da.pkt_id])
+      fail($sformatf("line A slot %0d disposed of while parked a cycle before", da.pkt_id));
+    if (db_valid && parked_last[1][db.pkt_id])
+      fail($sformatf("line B slot %0d disposed of while parked a cycle before", db.pkt_id));
+    if (da_valid && parked_seen[0][da.pkt_id]) cov_parked_disp++;
+    if (db_valid && parked_seen[1][db.pkt_id]) cov_parked_disp++;
+    if (da_valid) parked_seen[0][da.pkt_id] = 0;
+    if (db_valid) parked_seen[1][db.pkt_id] = 0;
+    parked_last = parked;
+  endfunction
+
   // MONITOR
   // Every cycle: inputs taken, outputs of the previous decision, then the
   // decision of this cycle, then the frees and drain completions.
@@ -994,6 +1023,7 @@ module tb_seq_arb;
       b_taken = vb_valid && vb_ready;
       flush_taken = flush_valid && flush_ready;
       exh_taken = exh_valid && exh_ready;
+      park_bits_check();
       if (da_valid) take_disp(0, da, direct_a, ticket_a, acc_a, ch_a);
       if (db_valid) take_disp(1, db, direct_b, ticket_b, acc_b, ch_b);
       if (direct_a != null) got_rec(ch_a, ticket_a, direct_a);
@@ -1742,13 +1772,14 @@ module tb_seq_arb;
     $display("COVER meet_lines %0d meet_flush %0d", cov_meet_lines, cov_meet_flush);
     $display("COVER parked_at_port %0d parked_for_release %0d deferred_loss %0d discard %0d",
              cov_moved, cov_wait_release, cov_deferred, cov_discard);
-    $display("COVER stale_against_release %0d held_declaration %0d", cov_stale_midway, cov_held);
+    $display("COVER stale_against_release %0d held_declaration %0d parked_disposition %0d",
+             cov_stale_midway, cov_held, cov_parked_disp);
     if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
         cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
         cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
         cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2 ||
         cov_moved == 0 || cov_wait_release == 0 || cov_overlap == 0 || cov_discard == 0 ||
-        cov_deferred == 0)
+        cov_deferred == 0 || cov_parked_disp == 0)
       fail("a required case was not reached");
     $display("MEASURE seq_arb other_channel_wait_during_overlap_cycles max %0d", overlap_wait_max);
     if (overlap_wait_max < 0 || overlap_wait_max > VerdictWaitTb)

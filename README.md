@@ -631,11 +631,7 @@ trial with denser polls of the reorder counters are traced only in part.
   verdicts). Cases (a) to (e) of `release_overlap` and `release_overlap_clear`
   pass with it, with their figures under Measured results. Both tests stay
   known failures for their case (f), which waits in the drain (below). What remains of the review of the park
-  (`doc/design_review.rst`, K2, K3 and K5):
-  - The verdict buffers' park bits are tied low in the core, because seq_arb
-    lowers a slot's bit in the cycle of its disposition and the verdict
-    buffer checks that it fell a cycle earlier. Until then a parked packet
-    can take a load ahead and delay a direct delivery of its line (K2).
+  (`doc/design_review.rst`, K3 and K5):
   - A verdict that must start a release (a store behind its channel's pending
     drain, a fill behind it, a session reset or the first packet after a flush
     with records pending) waits while another channel's release runs, up to
@@ -761,7 +757,7 @@ trial with denser polls of the reorder counters are traced only in part.
   has been written. The proofs tie a beat to its packet through the engine's
   loaded slot and its disposition in hand, and do not check that the beat's
   data was read from that packet's plaintext. The plaintext banks are cut to
-  free data, and `parked_i` is tied low as in the core. The checks run in
+  free data, and `parked_i` is tied low. The checks run in
   simulation only in the verdict_buf unit test, not in the top-level tests.
 - The protocol models have no park of the sequencing core. They decide each
   verdict when it arrives and let releases interleave.
