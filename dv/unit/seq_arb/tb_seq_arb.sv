@@ -1417,6 +1417,8 @@ module tb_seq_arb;
       if (qa.size() < 2) flood_one();
       waited++;
     end
+    if (!(gevt_valid && gevt.channel == ch0))
+      fail($sformatf("ch %0d gap event not raised within %0d cycles", ch0, waited));
     push(0, make_verdict(LINE_A, ch0, base0 + 1, 0, 1, 0), 0);
     repeat (6) flood_one();
     push(0, make_verdict(LINE_A, ch1, base1 + 2, 0, 1, 0), 0);
