@@ -106,7 +106,6 @@ module bfh_seq_arb #(
   localparam int unsigned CellBits = $clog2(Cfg.Cells);
   localparam int unsigned CellCntBits = CellBits + 1;
   localparam int unsigned GapCntBits = IdxBits + 1;
-  localparam int unsigned DrainBits = TicketW + 1;
   localparam int unsigned EntryBits = park_entry_bits(Cfg.HoldPackets);
 
   // STAGE RECORDS
@@ -158,10 +157,7 @@ module bfh_seq_arb #(
   } stage_t;
 
   chan_state_t chan_q[Channels];
-  logic [DrainBits-1:0] drain_q[Channels];
-  logic [DrainBits-1:0] drain_d[Channels];
   logic [Channels-1:0] drain_idle_q;  // no drain record pending
-  logic [Channels-1:0] drain_idle_d;
   logic [CellCntBits-1:0] seg_q[Cfg.GapEntries];
   logic [CellCntBits-1:0] resv_q;
   stage_t s1_q;
@@ -241,9 +237,6 @@ module bfh_seq_arb #(
 
   logic                     park_now;
   logic                     park_gap_now;
-  logic     [          1:0] port_valid;
-  verdict_t                 port         [2];
-  logic     [          1:0] port_early;
   class_e                   port_cls     [2];
   class_e                   port_cls_q   [2];
   logic     [          1:0] port_ready;
@@ -261,10 +254,6 @@ module bfh_seq_arb #(
 
   assign early_a = EarlyReport && verdict_a_early_i;
   assign early_b = EarlyReport && verdict_b_early_i;
-  assign port_valid = {verdict_b_valid_i, verdict_a_valid_i};
-  assign port[0] = verdict_a_i;
-  assign port[1] = verdict_b_i;
-  assign port_early = {early_b, early_a};
 
   bfh_seq_park #(
       .Cfg      (Cfg),
@@ -272,9 +261,9 @@ module bfh_seq_arb #(
   ) u_park (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .port_valid_i   (port_valid),
-      .port_i         (port),
-      .port_early_i   (port_early),
+      .port_valid_i   ({verdict_b_valid_i, verdict_a_valid_i}),
+      .port_i         ('{verdict_a_i, verdict_b_i}),
+      .port_early_i   ({early_b, early_a}),
       .verified_i     (verified_i),
       .port_cls_i     (port_cls),
       .port_ready_o   (port_ready),
@@ -315,13 +304,8 @@ module bfh_seq_arb #(
   // the channel's state may change in the pipeline, unless the request needs
   // no free channel. Sources other than the follow-ups and the deferred loss
   // starts need room in the drain queue.
-  logic                       exhaust_ok;
-  logic                       exhaust_empty;
+  logic                       exhaust_req;
   logic     [   ChanBits-1:0] exhaust_channel;
-  logic     [CellCntBits-1:0] exhaust_cells;
-  logic                       exhaust_held_q;  // request presented and not yet taken
-  logic     [   ChanBits-1:0] exhaust_held_channel_q;
-  logic     [   ChanBits-1:0] exhaust_request_channel;
   request_t                   req                                                    [Sources];
   logic     [    Sources-1:0] free;
   logic     [    Sources-1:0] room;
@@ -334,10 +318,7 @@ module bfh_seq_arb #(
     req[SRC_B] = '{valid: port_req[1], channel: verdict_b_i.channel};
     req[SRC_GAP] = '{valid: gap_evt_valid_i, channel: gap_evt_i.channel};
     req[SRC_FLUSH] = '{valid: flush_valid_i, channel: flush_channel_i};
-    req[SRC_EXHAUST] = '{
-        valid: exhaust_valid_i && (exhaust_held_q || exhaust_ok),
-        channel: exhaust_request_channel
-    };
+    req[SRC_EXHAUST] = '{valid: exhaust_req, channel: exhaust_channel};
     free = '0;
     free[SRC_PARK] = cand_free;
     free[SRC_A] = port_free[0];
@@ -368,49 +349,21 @@ module bfh_seq_arb #(
   assign verdict_b_ready_o = port_ready[1];
   assign gap_evt_ready_o = granted && (grant == SRC_GAP);
   assign flush_ready_o = granted && (grant == SRC_FLUSH);
-  assign exhaust_ready_o = (granted && (grant == SRC_EXHAUST)) || exhaust_empty;
 
-  // Channel with the most held cells, two cycles old
-  logic [Channels-1:0][CellCntBits-1:0] held_flat;
-
-  always_comb begin
-    for (int c = 0; c < Channels; c++) begin
-      held_flat[c] = chan_q[c].held;
-    end
-  end
-
-  bfh_seq_argmax #(
-      .Values(Channels),
-      .Width (CellCntBits)
-  ) u_fullest (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .value_i(held_flat),
-      .index_o(exhaust_channel),
-      .max_o  (exhaust_cells)
+  bfh_seq_exhaust #(
+      .Cfg    (Cfg),
+      .state_t(chan_state_t)
+  ) u_exhaust (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (exhaust_valid_i),
+      .room_i   (drain_room_i),
+      .ready_o  (exhaust_ready_o),
+      .taken_i  (granted && grant == SRC_EXHAUST),
+      .state_i  (chan_q),
+      .req_o    (exhaust_req),
+      .channel_o(exhaust_channel)
   );
-
-  assign exhaust_ok = exhaust_cells != '0;
-
-  // A request raised while no channel holds cells above a gap is taken at
-  // once and declares nothing. Presenting it would name channel 0, the
-  // argmax of all zeros, and declare whatever gap that channel opens next.
-  assign exhaust_empty = exhaust_valid_i && !exhaust_held_q && !exhaust_ok;
-
-  // An exhaustion request keeps the channel it first named until it is taken,
-  // as the wait bound of the select assumes for every low-priority source. The
-  // decision still checks that the channel has an open lowest gap.
-  assign exhaust_request_channel = exhaust_held_q ? exhaust_held_channel_q : exhaust_channel;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      exhaust_held_q         <= 1'b0;
-      exhaust_held_channel_q <= '0;
-    end else begin
-      exhaust_held_q         <= req[SRC_EXHAUST].valid && !exhaust_ready_o;
-      exhaust_held_channel_q <= exhaust_request_channel;
-    end
-  end
 
   // READ
   stage_t s1_d;
@@ -445,7 +398,7 @@ module bfh_seq_arb #(
       .port_cls_o           (port_cls),
       .gap_evt_i            (gap_evt_i),
       .flush_channel_i      (flush_channel_i),
-      .exhaust_channel_i    (exhaust_request_channel),
+      .exhaust_channel_i    (exhaust_channel),
       .follow_i             (follow_q),
       .defer_channel_i      (start_channel),
       .grant_i              (grant),
@@ -613,81 +566,32 @@ module bfh_seq_arb #(
   end
 
   // CHANNEL STATE
-  // Expired hold-offs are cleared by a sweep, so a deadline never ages past
-  // the wrap-safe range of the compare.
-
-  assign hold_clear = chan_q[hold_sweep_q].hold_active && reached(
-      now_q, chan_q[hold_sweep_q].hold_deadline
-  ) && !(state_we && s1_q.channel == hold_sweep_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_sweep_q <= '0;
-      for (int c = 0; c < Channels; c++) begin
-        chan_q[c] <= '0;
-      end
-    end else begin
-      hold_sweep_q <= hold_sweep_q + 1'b1;
-      if (hold_clear) begin
-        chan_q[hold_sweep_q].hold_active <= 1'b0;
-      end
-      if (state_we) begin
-        chan_q[s1_q.channel] <= state_d;
-      end
-    end
-  end
-
-  // The idle flag is formed from compares of the count before the step, so
-  // the late increment only selects one of them.
-  always_comb begin
-    for (int c = 0; c < Channels; c++) begin
-      logic inc;
-      logic done;
-      inc = drain_inc && s1_q.channel == ChanBits'(c);
-      done = drain_done_valid_i && drain_done_channel_i == ChanBits'(c);
-      drain_d[c] = drain_q[c] + DrainBits'(inc) - DrainBits'(done);
-      if (inc == done) begin
-        drain_idle_d[c] = drain_q[c] == '0;
-      end else if (done) begin
-        drain_idle_d[c] = drain_q[c] == DrainBits'(1);
-      end else begin
-        drain_idle_d[c] = drain_q[c] == '1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_idle_q <= '1;
-      for (int c = 0; c < Channels; c++) begin
-        drain_q[c] <= '0;
-      end
-    end else begin
-      drain_idle_q <= drain_idle_d;
-      for (int c = 0; c < Channels; c++) begin
-        drain_q[c] <= drain_d[c];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Cfg.GapEntries; i++) begin
-        seg_q[i] <= '0;
-      end
-    end else if (seg_we) begin
-      seg_q[seg_index] <= seg_value;
-    end
-  end
-
-  // Cells not yet promised to a store
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resv_q <= CellCntBits'(Cfg.Cells);
-    end else begin
-      resv_q <= resv_q - (store ? s1_q.cells : '0) + CellCntBits'(cells_freed_i);
-    end
-  end
+  bfh_seq_state #(
+      .Cfg    (Cfg),
+      .state_t(chan_state_t)
+  ) u_state (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .now_i               (now_q),
+      .state_we_i          (state_we),
+      .channel_i           (s1_q.channel),
+      .state_i             (state_d),
+      .drain_inc_i         (drain_inc),
+      .seg_we_i            (seg_we),
+      .seg_index_i         (seg_index),
+      .seg_value_i         (seg_value),
+      .store_i             (store),
+      .store_cells_i       (s1_q.cells),
+      .drain_done_valid_i  (drain_done_valid_i),
+      .drain_done_channel_i(drain_done_channel_i),
+      .cells_freed_i       (cells_freed_i),
+      .state_o             (chan_q),
+      .hold_clear_o        (hold_clear),
+      .hold_channel_o      (hold_sweep_q),
+      .drain_idle_o        (drain_idle_q),
+      .seg_o               (seg_q),
+      .resv_o              (resv_q)
+  );
 
   // OUTPUT REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -800,7 +704,6 @@ module bfh_seq_arb #(
                    granted && grant == SRC_DEFER |-> !follow_q.valid && !s1_may_follow)
   else $error("bfh_seq_arb: deferred loss started beside a release");
 
-
   logic [SeqBits-1:0] next_step;
   assign next_step = state_d.next - s1_q.state.next;
 
@@ -810,17 +713,8 @@ module bfh_seq_arb #(
                    !(s1_q.kind == EV_FOLLOW && s1_q.follow.kind == FOLLOW_RESET) &&
                    !(s1_q.kind == EV_VERDICT && s1_q.cls == CLS_RESET) |-> !next_step[SeqBits-1])
   else $error("bfh_seq_arb: next moved backwards");
+
   // Pipeline and resources
-  assert property (@(posedge clk_i) disable iff (!rst_ni) resv_q <= CellCntBits'(Cfg.Cells))
-  else $error("bfh_seq_arb: reservation above the cell count");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   drain_done_valid_i |-> drain_q[drain_done_channel_i] != '0 ||
-                   (drain_inc && s1_q.channel == drain_done_channel_i))
-  else $error("bfh_seq_arb: drain done without a pending record");
-  for (genvar c = 0; c < Channels; c++) begin : g_drain
-    assert property (@(posedge clk_i) disable iff (!rst_ni) drain_idle_q[c] == (drain_q[c] == '0))
-    else $error("bfh_seq_arb: idle flag of channel %0d disagrees with its drain count", c);
-  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    verdict_a_valid_i && !verdict_a_ready_o && !early_a |=>
                    verdict_a_valid_i &&
@@ -841,23 +735,7 @@ module bfh_seq_arb #(
   ))
   else $error("bfh_seq_arb: gap event changed while stalled");
 
-  // Exhaustion request wait, in cycles with room (select age 16 plus 6 E + 30)
-  localparam int unsigned ExhaustWaitBound = 16 + 6 * Cfg.GapEntries + 30;
-  int unsigned exhaust_wait_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      exhaust_wait_q <= 0;
-    end else if (!exhaust_valid_i || exhaust_ready_o) begin
-      exhaust_wait_q <= 0;
-    end else if (drain_room_i) begin
-      exhaust_wait_q <= exhaust_wait_q + 1;
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   exhaust_valid_i |-> exhaust_wait_q <= ExhaustWaitBound)
-  else $error("bfh_seq_arb: exhaustion request waited past %0d cycles with room", ExhaustWaitBound);
 `endif
 
 endmodule

@@ -16,6 +16,8 @@ rtl/units/bfh_seq_read.sv
 rtl/units/bfh_seq_decide.sv
 rtl/units/bfh_seq_park.sv
 rtl/units/bfh_seq_release.sv
+rtl/units/bfh_seq_state.sv
+rtl/units/bfh_seq_exhaust.sv
 rtl/units/bfh_seq_arb.sv
 dv/unit/seq_arb/tb_seq_arb.sv
 formal/bfh_seq_props.sv

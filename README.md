@@ -651,8 +651,6 @@ trial with denser polls of the reorder counters are traced only in part.
   within the longest release a line brings too few packets to fill its 64 slots
   while the output keeps up. The park's full state is reached only in the
   seq_arb unit test.
-- `bfh_seq_arb` has 658 lines of logic, above the 600 at which a module is
-  split.
 - An exhaustion request is taken without a decision when the sequencing core's
   count of held cells, which is two cycles old, shows no channel holding
   cells. A gap that opened in those two cycles is then not declared lost, and
