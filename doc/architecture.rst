@@ -960,8 +960,8 @@ which is 1,000 at the shipped size (C = 32). With the two cycles in which the
 gap table raises the event and the two of the output registers, the marker
 is queued within 1,004 cycles of the declaration, and within the 440 cycles
 of the report when no other channel's release runs or waits. Without parked
-heads in the queue the figure is A + 8E + 2C + 28, which is 620 cycles. No
-assertion or proof checks the marker's part.
+heads in the queue the figure is A + 8E + 2C + 28, which is 620 cycles. An
+assertion checks the marker's part (below), and no proof does.
 
 A declaration of a gap whose channel has parked verdicts waits in the gap
 table until they are decided (Parked verdicts). That wait adds to both
@@ -982,7 +982,14 @@ verdicts that start no release. A further parked verdict of the channel that
 must start a release of its own joins the queue of starters again, and it
 adds at most the releases queued before it and its own, 8E + 14C + 10 cycles
 (970 at the shipped size). There are at most 128 such verdicts, so the hold
-is bounded. The figures are derived only.
+is bounded. Both figures are checked as assertions at the end of
+``bfh_seq_arb`` in every simulation. The hold check counts, per channel, the
+cycles with room while its list is not empty and the releases its heads
+start meanwhile. The marker check counts from the first cycle in which the
+gap event is offered, so its bound is the 1,004 cycles less the gap table's
+two. The seq_arb unit test queues the resets of thirty channels behind one
+release and measures both figures (queue phase), far below the bounds,
+because nothing delays its short releases.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
 their channel until granted and a small model of the rest of the core. In the

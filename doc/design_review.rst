@@ -722,8 +722,9 @@ Protocol models.
        the order of their requests with the deferred loss starts, so the
        wait is bounded.
      - seq_arb unit test (loss schedule less the held cycles, with the gap
-       table's hold driven by the park); gap_mgr unit test and loss bound
-       proof (hold driven freely)
+       table's hold driven by the park, and the queue phase); hold-length
+       assertion of seq_arb in every simulation; gap_mgr unit test and loss
+       bound proof (hold driven freely)
    * - K6
      - The derived queueing of a deferred loss marker within 362 cycles, and
        the specification's 440, did not hold. Entries freed while the marker
@@ -737,8 +738,9 @@ Protocol models.
        queued within 620 cycles when another release runs, and within 1,004
        when parked heads also wait for the release slot. The specification
        states that figure beside the 440 cycles of the count.
-     - derivation only; assertions on the queue of deferred starts in every
-       simulation
+     - assertions on the queue of deferred starts and on the deferred
+       marker's wait in every simulation; seq_arb unit test, queue phase
+       (thirty queued resets ahead of a deferred marker)
    * - K7
      - A flush after a deferred declaration cleared the deferred release, so
        the marker of a reported loss was never delivered, which the

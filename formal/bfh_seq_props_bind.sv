@@ -45,7 +45,8 @@ module bfh_seq_props_tap #(
     assign entry_lo[i]      = tb_seq_arb.gaps.entry_q[i].lo;
     assign entry_hi[i]      = tb_seq_arb.gaps.entry_q[i].hi;
     assign entry_gen[i]     = tb_seq_arb.gaps.entry_q[i].gen;
-    assign entry_expired[i] = tb_seq_arb.gaps.entry_q[i].expired;
+    // A declaration that is due while its channel's hold is up counts as made.
+    assign entry_expired[i] = tb_seq_arb.gaps.entry_q[i].expired || tb_seq_arb.gaps.declare_vec[i];
   end
 
   // Loss bound of an open gap in cycles, one time unit a cycle, as in the

@@ -736,6 +736,98 @@ module bfh_seq_arb #(
   else $error("bfh_seq_arb: gap event changed while stalled");
 
 
+  // HOLD AND DEFERRED MARKER FIGURES
+  // Both count cycles with the room flag set. A channel with parked verdicts
+  // holds its declarations for the releases queued around its own and its
+  // own (8E + 14C + 10), four cycles for each parked verdict of both lines,
+  // and the same releases again for each further parked verdict that starts
+  // one. A loss release deferred at a gap event has its marker out within
+  // A + 8E + 14C + 26 cycles of the event's offer (A = 16).
+  localparam int unsigned QueueWait = 8 * Cfg.GapEntries + 14 * Channels + 10;
+  localparam int unsigned HoldBound = QueueWait + 8 * Cfg.HoldPackets;
+  localparam int unsigned MarkerBound = 16 + 8 * Cfg.GapEntries + 14 * Channels + 26;
+
+  int unsigned hold_q        [Channels];
+  int unsigned hold_starts_q [Channels];  // releases started by its parked verdicts
+  int unsigned hold_max_q;
+  int unsigned evt_age_q;  // gap event at the port
+  int unsigned evt_age_s1_q;  // gap event in the decision stage
+  int unsigned marker_age_q  [Channels];
+  logic        [Channels-1:0] marker_due_q;
+  int unsigned marker_max_q;
+  logic                       head_starts;
+  logic                       marker_out;
+
+  assign head_starts = s1_q.valid && s1_q.kind == EV_VERDICT && s1_q.head &&
+      (follow_d.valid || defer_now);
+  assign marker_out = list_op_valid_o && list_op_o.op == LIST_MARKER &&
+      list_op_o.marker == KIND_LOSS;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_max_q   <= 0;
+      evt_age_q    <= 0;
+      evt_age_s1_q <= 0;
+      marker_due_q <= '0;
+      marker_max_q <= 0;
+      for (int c = 0; c < Channels; c++) begin
+        hold_q[c]        <= 0;
+        hold_starts_q[c] <= 0;
+        marker_age_q[c]  <= 0;
+      end
+    end else begin
+      for (int c = 0; c < Channels; c++) begin
+        if (!gap_hold_o[c]) begin
+          hold_q[c]        <= 0;
+          hold_starts_q[c] <= 0;
+        end else begin
+          hold_q[c] <= hold_q[c] + 32'(drain_room_i);
+          if (head_starts && s1_q.channel == ChanBits'(c)) hold_starts_q[c] <= hold_starts_q[c] + 1;
+          if (hold_q[c] + 32'(drain_room_i) > hold_max_q) hold_max_q <= hold_q[c] + 32'(drain_room_i);
+        end
+        if (marker_due_q[c]) begin
+          marker_age_q[c] <= marker_age_q[c] + 32'(drain_room_i);
+        end
+        if (marker_due_q[c] && marker_out && list_op_o.channel == ChanBits'(c)) begin
+          marker_due_q[c] <= 1'b0;
+          if (marker_age_q[c] > marker_max_q) marker_max_q <= marker_age_q[c];
+        end
+      end
+      evt_age_q <= (gap_evt_valid_i && !gap_evt_ready_o) ? evt_age_q + 32'(drain_room_i) : 0;
+      evt_age_s1_q <= evt_age_q + 32'(drain_room_i);
+      if (s1_q.valid && s1_q.kind == EV_GAP && defer_now) begin
+        marker_due_q[s1_q.channel] <= 1'b1;
+        marker_age_q[s1_q.channel] <= evt_age_s1_q + 32'(drain_room_i);
+      end
+      if (s1_q.valid && s1_q.kind == EV_FLUSH) marker_due_q[s1_q.channel] <= 1'b0;
+    end
+  end
+
+  for (genvar c = 0; c < Channels; c++) begin : g_figures
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     gap_hold_o[c] |-> hold_q[c] <= HoldBound + QueueWait *
+                     ((hold_starts_q[c] > 1) ? hold_starts_q[c] - 1 : 0))
+    else
+      $error(
+          "bfh_seq_arb: channel %0d held its declarations %0d cycles with %0d releases started",
+          c,
+          hold_q[c],
+          hold_starts_q[c]
+      );
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     marker_due_q[c] && marker_out && list_op_o.channel == ChanBits'(c) |->
+                     marker_age_q[c] <= MarkerBound)
+    else
+      $error(
+          "bfh_seq_arb: deferred loss marker of channel %0d out %0d cycles after its event",
+          c,
+          marker_age_q[c]
+      );
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     marker_due_q[c] |-> marker_age_q[c] <= MarkerBound)
+    else $error("bfh_seq_arb: deferred loss marker of channel %0d waits past %0d cycles", c,
+                MarkerBound);
+  end
 `endif
 
 endmodule

@@ -1236,6 +1236,7 @@ module tb_seq_arb;
 
   // DRIVERS
   int free_cursor = 0;
+  bit alloc_steady = 0;  // the allocator always offers a handle
   bit reorder_slow = 0;
   int exhaust_gap = 0;
 
@@ -1310,7 +1311,7 @@ module tb_seq_arb;
     serve_replies();
 
     // allocator offer
-    alloc_valid  = pool.size() != 0 && ($urandom_range(19) != 0);
+    alloc_valid  = pool.size() != 0 && (alloc_steady || $urandom_range(19) != 0);
     alloc_handle = (pool.size() != 0) ? CellW'(pool[0]) : '0;
 
     // drain: one record at a time, two cells a cycle
@@ -1635,6 +1636,64 @@ module tb_seq_arb;
     silent_pct = 10;
   endtask
 
+  // Longest queue of releases: thirty channels hold two gaps each with a
+  // packet above each gap and restart in a burst, so all but the first park
+  // and queue for the release slot. The lowest gap of channel 30 is declared
+  // lost as the queue forms, so its deferred marker waits for the queued
+  // releases. Channel 31 restarts last, with two packets of its new session
+  // behind the reset, which are stored behind its pending drain and start a
+  // release each, so its declarations are held through the queue, its own
+  // releases and its list.
+  localparam int QueueChannels = 30;
+  localparam int MarkerChannel = 30;
+  localparam int HoldChannel = 31;
+  bit queue_marker_seen = 0;
+  int queue_starts_max = 0;
+
+  task automatic long_queue();
+    logic [63:0] n[Channels];
+    logic [63:0] r[Channels];
+    silent_pct = 100;
+    for (int c = 0; c < Channels; c++) begin
+      n[c] = pub_next[c];
+      r[c] = n[c] + 64'(20 + 4 * Window);
+    end
+    // Every store gets its handle.
+    alloc_steady = 1;
+    push(0, make_verdict(LINE_A, HoldChannel, n[HoldChannel], 40, 1, 0), 0);
+    for (int c = 0; c < QueueChannels; c++) begin
+      line_e line;
+      line = (c % 2 != 0) ? LINE_B : LINE_A;
+      push(c % 2, make_verdict(line, c, n[c], 40, 1, 0), 0);
+      push(c % 2, make_verdict(line, c, n[c] + 2, 40, 1, 0), 0);
+      push(c % 2, make_verdict(line, c, n[c] + 4, 40, 1, 0), 0);
+    end
+    // Line B is stale for channel 30, so its gap is declared lost once the
+    // resets have queued.
+    push(0, make_verdict(LINE_A, MarkerChannel, n[MarkerChannel], 40, 1, 0), 0);
+    push(0, make_verdict(LINE_A, MarkerChannel, n[MarkerChannel] + 2, 40, 1, 0), 0);
+    wait (qa.size() == 0 && qb.size() == 0);
+    wait_idle(4);
+    for (int c = 0; c < QueueChannels; c++) begin
+      push(c % 2, make_verdict((c % 2 != 0) ? LINE_B : LINE_A, c, r[c], 40, 1, 0), 0);
+    end
+    for (int k = 0; k < 3; k++) begin
+      push(1, make_verdict(LINE_B, HoldChannel, r[HoldChannel] + 64'(k), 40, 1, 0), 0);
+    end
+    for (int i = 0; i < 3000 && !(queue_marker_seen && gap_hold == '0); i++) begin
+      @(negedge clk);
+      if (dut.marker_due_q[MarkerChannel]) queue_marker_seen = 1;
+      if (dut.hold_starts_q[HoldChannel] > queue_starts_max)
+        queue_starts_max = dut.hold_starts_q[HoldChannel];
+    end
+    alloc_steady = 0;
+    wait_idle(400);
+    for (int c = 0; c < QueueChannels; c++) pub_next[c] = r[c] + 1;
+    pub_next[MarkerChannel] = n[MarkerChannel] + 3;
+    pub_next[HoldChannel] = r[HoldChannel] + 3;
+    silent_pct = 10;
+  endtask
+
   initial begin
     regs = '0;
     regs.chan_enable = '1;
@@ -1715,6 +1774,8 @@ module tb_seq_arb;
     release_with_ripe_event(17, 16);
     wait_idle(600);
     overlap_resets(12, 13, 14);
+    wait_idle(600);
+    long_queue();
     wait_idle(600);
     finish();
   end
@@ -1797,6 +1858,12 @@ module tb_seq_arb;
     $display("MEASURE seq_arb peer_fill_to_release_cycles min %0d max %0d count %0d", fill_min,
              fill_max, fill_count);
     if (fill_count == 0) fail("no peer-fill release measured");
+    $display("MEASURE seq_arb declaration_hold_cycles max %0d bound %0d plus %0d per further start",
+             dut.hold_max_q, dut.HoldBound, dut.QueueWait);
+    $display("MEASURE seq_arb deferred_marker_cycles max %0d bound %0d", dut.marker_max_q,
+             dut.MarkerBound);
+    if (!queue_marker_seen) fail("the long queue deferred no loss marker");
+    if (queue_starts_max < 2) fail("the long queue's held channel started fewer than two releases");
     if (errors == 0)
       $display(
           "PASS tb_seq_arb items %0d seqs %0d lost %0d", delivered_items, delivered_seqs, lost_seqs

@@ -365,6 +365,7 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | formal, the same verdict buffer checks, unbounded | undecided, abc pdr without a result (Known issues) | `make formal-known` |
 | assertions of the verdict buffer's failed-packet checks (`bfh_vbuf_props`), on both builds | checked in the verdict_buf unit test, seeds 1 to 3 | `make unit-verdict_buf` |
 | assertions, every verdict source of the select granted within 16 cycles in which it can be granted (`VerdictWait`), and the select's pipeline rules (`bfh_select_props`) | checked in the seq_arb unit test and in every top-level test | `make test` |
+| assertions, a channel's declarations held at most 8E + 14C + 10 + 8P cycles with room (1,482), and 8E + 14C + 10 (970) more for each further release that its parked verdicts start, and a loss marker deferred at a gap event out within A + 8E + 14C + 26 cycles of the event's offer (1,002) | checked in the seq_arb unit test and in every top-level test; largest seen in the unit test 891 cycles of hold and 282 of marker wait, seeds 1 to 4 | `make unit-seq_arb`, `make test` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
 | gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 230 s, on the netlist of the design before the release streams | `make synth-bfh_top_enc`, `make gates-top` |
@@ -641,12 +642,16 @@ trial with denser polls of the reorder counters are traced only in part.
   - The gap table holds the deadline declarations of channels with parked
     verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (1,482
     cycles, and 970 more for each further parked verdict that starts a
-    release) is derived from the sequencing core's design and checked by no
-    test or proof. No top-level test measures a hold.
-  - A loss marker whose release waits for releases of other channels is
-    queued within 1,004 cycles of its declaration instead of 440, as the
-    specification now states. The figure is derived only, and the reference
-    model's allowance has not been changed to it yet.
+    release) and the queueing of a deferred loss marker within 1,004 cycles
+    of its declaration are derived from the sequencing core's design. Both
+    are checked by assertions of seq_arb in every simulation, and no proof
+    covers them. The longest case reached is the queue phase of the seq_arb
+    unit test, whose holds stay at or below 891 cycles and whose deferred
+    markers leave within 282 cycles of their events on seeds 1 to 4, well
+    short of the bounds, because its queued releases are short and no port
+    verdict or ripe source delays them. No top-level test is built to
+    measure a hold. The reference model's allowance for the marker has not
+    been changed to the 1,004 cycles yet.
 - The failover case with a full park does not fill a park from the ports:
   within the longest release a line brings too few packets to fill its 64 slots
   while the output keeps up. The park's full state is reached only in the
