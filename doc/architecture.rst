@@ -72,8 +72,8 @@ Units
        drain.
    * - ``bfh_deliver``
      - 1
-     - Seventeen sources (three release streams and four front slots of
-       each line, three drain lanes) with their own message splitters,
+     - Twenty sources (three release streams and four front slots of
+       each line, six drain lanes) with their own message splitters,
        ticket check per channel, output tagging.
    * - ``bfh_csr``
      - 1
@@ -1056,7 +1056,7 @@ runs therefore never runs out of items, however many runs it holds.
 An item is short when it is a marker, or a run or discard run of at most four
 cells (``ShortCells``), and long otherwise. ``bfh_seq_arb`` gives the cells of
 every run in its list op, from the cells it keeps per gap entry for the
-segment above the gap, above the highest gap, or of the single packet. Three
+segment above the gap, above the highest gap, or of the single packet. Six
 lanes read the items out, each with its own walk engine, cell queue and
 deliver source:
 
@@ -1067,14 +1067,15 @@ deliver source:
   boundaries. A channel whose item has not yet read its first packet is fresh.
   When fresh channels and others wait, the lane alternates between the two
   groups, round robin within each, one packet per turn.
-- The lead lane takes only items that start straight from the list pipeline
-  (below), in release order, and reads the first packet of a run, or a
-  marker. The rest of the run moves to its channel's slot in the long lane.
+- Four lead lanes (``LeadLanes``) take only items that start straight from
+  the list pipeline (below), one item each, and read the first packet of a
+  run, or a marker. The rest of the run moves to its channel's slot in the
+  long lane.
 
 A channel's records are read in one lane at a time. An item starts only when
 no record of its channel that another lane started is still undelivered,
 which the drain counts per channel from the start of the record until
-``drain_done``. A run that the lead lane starts counts as one record, which
+``drain_done``. A run that a lead lane starts counts as one record, which
 the long lane ends. Discard runs output nothing and are not counted. Every
 lane therefore delivers a channel's records in ticket order. The one
 exception is a lead-lane record of a single packet or marker: once deliver
@@ -1086,12 +1087,14 @@ A released item whose channel has nothing queued and no undelivered record in
 any lane starts straight from the list pipeline, in the first of these that
 fits:
 
-1. the lead lane, when it is idle and holds no earlier item,
+1. the lowest lead lane that is idle and holds no cell, when no item waits
+   in the lead lanes' queue,
 2. the short lane, when the item is short and that lane holds no cell and has
    no pop in flight,
 3. the long lane, when it holds no cell and has no turn in flight, as a turn
    that starts at once,
-4. the lead lane's queue, in release order.
+4. the lead lanes' queue, in release order. The queue's head starts in the
+   lowest lead lane that is idle and holds no cell.
 
 Its first read goes out in the cycle of the release decision, in any slot,
 and a marker leaves a cycle after its start. The queue holds one item per
@@ -1111,17 +1114,18 @@ it. A queued item that finds its lane idle therefore leaves the lists a cycle
 after its request appears, or two cycles while its channel's release chain is
 still pushing, and a backlog keeps a candidate ready for the lane.
 
-When the lead lane has read the first packet of a run that goes on, the rest
+When a lead lane has read the first packet of a run that goes on, the rest
 takes its channel's long-lane slot with the next packet's handle, the run's
 last handle and its ticket, and is not fresh. The slot is free then, because
 no other item of the channel can start while the run's record is undelivered.
-The slot's turns may start once the lead lane has handed that packet's last
-beat to deliver. The long lane then reads ahead but shows the turn's cells to
-deliver only after deliver has reported the end of the lead lane's packet
-(``drain_part``), so two sources never hold messages of one record at once.
-The short lane holds a channel's cells the same way, for the next record
+Only one lane has a read result in a cycle, so at most one rest is handed on a
+cycle. The slot's turns may start once the lead lane has handed that packet's
+last beat to deliver. The long lane then reads ahead but shows the turn's
+cells to deliver only after deliver has reported the end of the lead lane's
+packet (``drain_part``), so two sources never hold messages of one record at
+once. The short lane holds a channel's cells the same way, for the next record
 after a lead-lane record of one packet. Deliver reports the end of every
-packet and marker that it takes from the lead lane, a zero-message packet
+packet and marker that it takes from a lead lane, a zero-message packet
 included, one report a cycle. The next packet then reaches deliver in the
 cycle after that report when its cell is already waiting. A held cell keeps
 the cells behind it in its lane waiting as well, until deliver has passed the
@@ -1131,22 +1135,41 @@ A cell read returns its data, its cell link and, for a packet's first cell,
 its descriptor and packet link to the lane that issued it. The lanes share the
 drain's two slots in four. The first read of an item that starts straight
 from the list pipeline goes first and may take a writer's slot, then the lead
-lane reads, then the short lane, then the long lane. Two slots in four carry
-eight beats in four cycles against the one beat a cycle of the output, so a
-granted lane's two-cell queue stays ahead of its output. A writer that lost
-its slot to a first read is served first in the next drain slot that no
+lanes read, the lowest first, then the short lane, then the long lane. Two
+slots in four carry eight beats in four cycles against the one beat a cycle
+of the output, so a granted lane's two-cell queue stays ahead of its output.
+A lead lane reads one packet and stops while its queue is full, so the lower
+lead lanes take no more reads than their share of the output. A writer that
+lost its slot to a first read is served first in the next drain slot that no
 other first read takes, and each writer stages two cells, so the write is
 only delayed.
 
+A record that starts at once in the short or long lane sets ``lead`` in the
+beats of its first packet, and deliver queues those messages with the first
+messages, as it does every message of a lead lane (Deliver and ordering). A
+fresh record therefore never waits for the turn of the short and long lanes,
+which falls due only after two line messages.
+
 A released item of a channel that has nothing in the drain therefore never
-waits for a record of another channel in the lists. It starts at once unless
-the lead lane and the empty short and long lanes are all taken, and then it
-waits for the first packets of the items that entered the lead lane before it,
-at most one for each other channel. Each of those can in turn wait at deliver
-for its own channel's earlier records, such as the direct fill that released
-it. At the output every lead-lane message counts as a first message, and a
-record that starts in the short or long lane waits for the turn of those lanes
-(Deliver and ordering).
+waits for a record of another channel in the lists, and at the output its
+first packet ranks with the first messages. It starts at once unless the four
+lead lanes hold first packets of other channels that have not yet passed to
+deliver, and the short and long lanes are busy as well. Each of those packets
+waits at deliver for the message in progress, for the first messages ready
+before it and for its own channel's earlier records, such as the direct fill
+that released it. The item then waits in the queue until a lead lane has
+passed its packet on, and the peer-fill target does not allow that wait
+(Budgets).
+
+Four lead lanes and the empty short and long lanes let six records of idle
+channels start at once while one long message holds the output, as the four
+front stream slots do for a line's led packets. Case f of ``release_overlap``
+releases six. A lead lane for every channel would remove the queue at the cost
+of 28 more lanes. Each lead lane beyond the first adds a walk engine with a
+two-cell queue (about 2,000 flops, since a queued cell holds 758 bits), a
+written-flag lookup and a link bank lookup in the reorder, and a splitter
+(about 1,800 flops) and an age request at deliver. The ``lead`` bit adds one
+flop per beat register on the paths from the lanes to deliver's requests.
 
 Only markers need room. ``bfh_seq_arb`` takes no new event while fewer than 104
 marker entries are free (``MarkerReserve``). The follow-up steps of the events
@@ -1159,27 +1182,28 @@ Deliver and ordering
 
 ``bfh_deliver`` has a source for each release stream of each line (six), one
 for each slot of each line's front stream (eight) and one for each drain lane
-(``DrainLanes``: short, long and lead). Each source splits packets into
-messages, and every message starts on a beat boundary and ends with ``tlast``.
-A splitter holds two beats of its source in a window, and a beat that finds the
-window full waits in an input register, so the ready to the source is a
-register. Its items leave through a two-entry skid buffer, so its own select
-sees a registered ready and not the arbiter's grant. A zero-message packet
-produces no beat.
+(``DrainLanes``: short, long and the four lead lanes). Each source splits
+packets into messages, and every message starts on a beat boundary and ends
+with ``tlast``. A splitter holds two beats of its source in a window, and a
+beat that finds the window full waits in an input register, so the ready to
+the source is a register. Its items leave through a two-entry skid buffer, so
+its own select sees a registered ready and not the arbiter's grant. A
+zero-message packet produces no beat.
 
 A message is never interrupted: the arbiter switches sources only at message
 boundaries. Between messages it grants in this order:
 
 1. First messages. A line source's head is a first message when it is the
    first message of a packet, or the end of a packet without messages. The
-   heads of the front stream slots and of the lead lane are always first
-   messages. The turn of the short and long
+   heads of the front stream slots and of the lead lanes are always first
+   messages, and so is the head of the short or long lane while it carries
+   ``lead`` (Drain). The turn of the short and long
    lanes joins them once it is due, which is when those lanes have let two
    line messages pass while one of them had a message that could go. First
    messages are granted in the order in which they became ready. Those that
    became ready in the same cycle go by source: line A stream 0 first, then
-   the other line streams, the front stream slots, the lead lane and the
-   due turn.
+   the other line streams, the front stream slots, the lead lanes, the
+   marked heads of the short and long lanes and the due turn.
 2. Later messages of line packets, round robin over the six release
    streams.
    Once they have let two first messages pass while one of them could go,
@@ -1191,9 +1215,9 @@ A source goes only when its head carries its channel's next ticket, and one
 that cannot go holds nothing back. The turn of the short and long lanes goes
 to the short lane, unless the long lane has let two short-lane messages pass.
 The end of a record that has no beat takes a turn like a message, so
-``drain_done`` carries at most one record per cycle. A packet end of the lead
-lane is reported as ``drain_part`` (Drain), and a packet of that lane without
-messages takes a turn for it as well.
+``drain_done`` carries at most one record per cycle. A packet end of a lead
+lane is reported as ``drain_part`` (Drain), and a packet of those lanes
+without messages takes a turn for it as well.
 
 Deliver checks the ticket of a slot's first beat in the cycle in which it is
 offered, and refuses the beat when the ticket is not its channel's next
@@ -1207,18 +1231,19 @@ first message and sends none of it.
 A first message of a line packet therefore waits for the message in progress
 at the output and then only for what became ready before it: the first
 messages of at most thirteen other packets, one per other release stream and
-front stream slot, one lead lane message and one message of each of the two
-due turns, sixteen in all. The later messages of other packets never hold
-it. A packet that took a free stream meets nothing else, because a stream
+front stream slot, one message of each lead lane, one of each of the short and
+long lanes (a marked head or the due turn) and one message of the due turn of
+later line messages, twenty in all. The later messages of other packets never
+hold it. A packet that took a free stream meets nothing else, because a stream
 counts as free only once its splitter is empty, and a pooled packet that is
-led has its first message sent by a slot of its own. A later message of a
-line packet waits for the message in progress, for two first messages until
-its turn falls due and then for the first messages ready before that, and
-for at most one later message of each other release stream. The throughput
-mix has messages of at most two beats, so there a first message waits at
-most 2 + 16 x 2 = 34 beats, all of them among the waits that the latency
-target allows. A lead lane message, and a due turn, wait at most for the
-message in progress and the sixteen first messages ready before them.
+led has its first message sent by a slot of its own. A later message of a line
+packet waits for the message in progress, for two first messages until its
+turn falls due and then for the first messages ready before that, and for at
+most one later message of each other release stream. The throughput mix has
+messages of at most two beats, so there a first message waits at most 2 + 20 x
+2 = 42 beats, all of them among the waits that the latency target allows. A
+lead lane message, a marked head and a due turn wait at most for the message
+in progress and the twenty first messages ready before them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -1279,14 +1304,14 @@ Flow control
        granted, valid only, one a cycle over all slots.
    * - Drain items to a lane
      - An item waits while its channel has an undelivered record in another
-       lane. The long lane holds one item per channel. The lead lane reads one
-       packet or marker at a time, and its queue holds one item per channel.
-   * - Long lane to deliver, rest of a run that the lead lane started
+       lane. The long lane holds one item per channel. Each lead lane reads one
+       packet or marker at a time, and their queue holds one item per channel.
+   * - Long lane to deliver, rest of a run that a lead lane started
      - The turn's cells wait in the lane until deliver reports the end of the
        lead lane's packet.
    * - Deliver to drain and seq_arb
      - ``drain_done`` at each record end from a drain lane and ``drain_part``
-       at each packet or marker end from the lead lane, valid only, at most
+       at each packet or marker end from a lead lane, valid only, at most
        one of each a cycle.
    * - gap_mgr to retx_if to request MAC
      - valid/ready, paced.
@@ -1328,20 +1353,22 @@ A drain item waits for three things, each of which makes progress:
 - before it starts, a record of its channel in another lane, which that
   lane finishes because a started item waits only for the first two,
 - for the rest of a run in the long lane, the end of the run's first packet
-  in the lead lane, which waits only for the first two.
+  in its lead lane, which waits only for the first two.
 
 An item that has not started holds nothing, so within a lane the head item
 holds the items behind it only while it waits for the first two. A long-lane
 turn that waits for the lead lane holds the long lane's output, and the lead
 lane's packet does not wait for the long lane. The drain's turn falls due
-after two line messages and then waits at most for the message in progress
-and eight first messages, the lead lane's head waits only for those, and the
-long lane gets the drain's turn after two short-lane messages. The pipeline
-model checks this argument at its size, with the short lane, the long-lane
-slots and the session-reset store path, but with no lead lane and with one
-release stream per verdict buffer that releases in line order. The lead lane,
-the streams, the store engine and out-of-order dispositions rest on the
-argument above and on the unit tests of the reorder and the verdict buffer.
+after two line messages and then waits at most for the message in progress and
+the first messages ready before it, a lead lane's head and a marked head of
+the short or long lane wait only for those, and the long lane gets the drain's
+turn after two short-lane messages. A queued item waits for a lead lane, and
+every lead lane frees once deliver has taken its packet. The pipeline model
+checks this argument at its size, with the short lane, the long-lane slots and
+the session-reset store path, but with no lead lane and with one release
+stream per verdict buffer that releases in line order. The lead lanes, the
+streams, the store engine and out-of-order dispositions rest on the argument
+above and on the unit tests of the reorder and the verdict buffer.
 
 This rule is the reason why the session-reset packet and a resynchronising
 packet after a flush are stored rather than delivered directly. A direct
@@ -1500,18 +1527,18 @@ fifth led packet for a slot (Verdict buffer) is outside this budget.
        fill the limit applies to the first released packet or marker, counted
        from the later of the verdict and the write of that packet's first
        cell, which can still be on its way from a verdict buffer. That record
-       starts in the cycle of the release decision (Drain) unless the lead
-       lane and the empty short and long lanes are all taken. Its first read
-       goes out in that cycle, taking a writer's slot if needed, to leave a
-       cycle for a same-cycle line A event, and its first beat reaches
-       deliver two cycles after the list op. Its own channel's earlier
-       records and the message in progress at the output add their time.
-       Three waits remain that the target does not allow: the first packets
-       of other channels' items that entered the lead lane before it, with
-       what those wait for at deliver, the first messages of other sources
-       that became ready before it, and, for a record that starts in the
-       short or long lane, the two line messages before those lanes' turn
-       falls due (Deliver and ordering).
+       starts in the cycle of the release decision (Drain) unless the four
+       lead lanes and the empty short and long lanes are all taken. Its first
+       read goes out in that cycle, taking a writer's slot if needed, to leave
+       a cycle for a same-cycle line A event, and its first beat reaches
+       deliver two cycles after the list op. There its first packet ranks
+       with the first messages, in a lead lane or marked with ``lead`` in the
+       short or long lane. Its own channel's earlier records, the message in
+       progress at the output and the first messages of other sources ready
+       before it add their time, as the target allows. One wait remains that
+       the target does not allow: a record that finds all six lanes taken
+       waits in the lead lanes' queue until a lead lane has passed its packet
+       to deliver.
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room

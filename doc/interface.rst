@@ -408,15 +408,16 @@ Released records (runs of held packets, loss markers and reset markers) leave
 through a drain that keeps every channel's records in their own order and
 serves the channels independently. A record is short when it is a marker or a
 run of at most four 64-byte cells, and long otherwise. The drain reads records
-in three lanes, which share the message output at message boundaries.
+in a short lane, a long lane and four lead lanes, which share the message
+output at message boundaries.
 
 * Short records are read round robin over the channels, one whole record per
   turn.
 * Long records are read one packet per turn. A channel whose record has not
   yet had its first packet read is fresh. When fresh channels and others wait,
   the turns alternate between the two groups, round robin within each.
-* The lead lane reads the first packet of a record released while its
-  channel has no record waiting in the drain, in release order, and the
+* A lead lane reads the first packet of a record released while its
+  channel has no record waiting in the drain, one record at a time, and the
   record's later packets continue as a long record.
 * A channel's records leave in order. A record starts only after the
   channel's records in the other lanes have left.
@@ -426,20 +427,21 @@ in three lanes, which share the message output at message boundaries.
   message sent by one of the four slots of the line's front stream, and its
   later messages follow on a release stream. The first message of a line
   packet goes ahead of the later messages of packets already leaving. The lead
-  lane's messages queue with the first messages, and so does the turn of the
-  short and long lanes once it falls due, after they have let two line
-  messages pass. First messages leave in the order in which they are ready.
-  Later messages of line packets go next, and their turn queues with the first
+  lanes' messages queue with the first messages, and so do the messages of
+  the first packet of a record that started at once in the short or long
+  lane, and the turn of the short and long lanes once it falls due, after
+  they have let two line messages pass. First messages leave in the order in
+  which they are ready. Later messages of line packets go next, and their turn queues with the first
   messages once they have let two first messages pass. The short and long
   lanes take the output when no line message can go. Their turn goes to the
   short lane, unless the long lane has let two short-lane messages pass.
 
 A record released while its channel has no record waiting in the drain starts
-reading at once in the lead lane when that lane is idle, otherwise in the
-short lane when the record is short and that lane holds nothing, otherwise in
-the long lane when that lane holds nothing, and otherwise it waits in the
-lead lane. A record without output (the discard run of a flush) waits as a
-fresh long record instead. A first read waits at most for the following,
+reading at once in a lead lane that holds nothing when no earlier record waits
+for one, otherwise in the short lane when the record is short and that lane
+holds nothing, otherwise in the long lane when that lane holds nothing, and
+otherwise it waits for a lead lane, in release order. A record without output
+(the discard run of a flush) waits as a fresh long record instead. A first read waits at most for the following,
 where a packet is at most 23 cells and a four-cell record at most 84
 messages:
 
@@ -449,9 +451,10 @@ messages:
    * - record
      - first read waits for
    * - first record of a channel with nothing waiting in the drain, when the
-       lead lane and the empty short and long lanes are taken
-     - the first packet of each record that entered the lead lane before it,
-       at most one for each other channel
+       four lead lanes and the empty short and long lanes are taken
+     - the records that wait for a lead lane ahead of it, each until a lead
+       lane has passed its packet to the output, at most one for each other
+       channel
    * - short, waiting in the drain
      - the record being read in the short lane and one short record of each
        other channel ahead of it in the round robin
