@@ -244,6 +244,7 @@ package bfh_pkg;
     logic               last;      // last beat of the packet or marker
     logic               rec_last;  // last beat of the ticketed record
     logic               skip_first;  // first message sent by the line's front stream
+    logic               lead;      // drain: first packet of a record started at once
   } src_beat_t;
 
   // VERDICT BUFFER TO REORDER WRITER

@@ -5,7 +5,7 @@ module bfh_reorder #(
     parameter type               list_op_t       = bfh_pkg::list_op_t,
     parameter type               src_beat_t      = bfh_pkg::src_beat_t,
     parameter type               hdr_t           = bfh_pkg::item_hdr_t,
-    parameter int unsigned       DrainLanes      = 3,
+    parameter int unsigned       DrainLanes      = 6,
     parameter int unsigned       Markers         = 256,
     parameter int unsigned       MarkerReserve   = 104,
     parameter int unsigned       ExhaustInterval = 1024
@@ -25,7 +25,7 @@ module bfh_reorder #(
     input  store_t                            store_b_i,
     input  logic                              list_valid_i,
     input  list_op_t                          list_op_i,
-    output logic      [       DrainLanes-1:0] lane_valid_o,          // short, long and lead lane
+    output logic      [       DrainLanes-1:0] lane_valid_o,          // short, long and lead lanes
     input  logic      [       DrainLanes-1:0] lane_ready_i,
     output src_beat_t [       DrainLanes-1:0] lane_beat_o,
     input  logic                              drain_done_valid_i,

@@ -1,9 +1,9 @@
-// Reorder drain with per-channel item lists and a short, a long and a lead lane.
+// Reorder drain with per-channel item lists and a short, a long and four lead lanes.
 module bfh_reorder_drain #(
     parameter bfh_pkg::bfh_cfg_t Cfg           = bfh_pkg::BfhCfgEnc,
     parameter type               src_beat_t    = bfh_pkg::src_beat_t,
     parameter type               hdr_t         = bfh_pkg::item_hdr_t,
-    parameter int unsigned       DrainLanes    = 3,
+    parameter int unsigned       DrainLanes    = 6,
     parameter int unsigned       Markers       = 256,
     parameter int unsigned       MarkerReserve = 104,
     parameter int unsigned       ShortCells    = 4
@@ -54,7 +54,8 @@ module bfh_reorder_drain #(
   localparam int unsigned OwnW = 4;  // undelivered records of a channel
   localparam int unsigned LaneShort = 0;
   localparam int unsigned LaneLong = 1;
-  localparam int unsigned LaneLead = 2;
+  localparam int unsigned LaneLead = 2;  // first lead lane
+  localparam int unsigned LeadLanes = DrainLanes - LaneLead;
 
   typedef enum logic [1:0] {
     OWN_SHORT,
@@ -635,8 +636,9 @@ module bfh_reorder_drain #(
       .Cfg(Cfg),
       .item_t(item_t),
       .src_beat_t(src_beat_t),
-      .hdr_t(hdr_t)
-  ) lead_lane (
+      .hdr_t(hdr_t),
+      .LeadLanes(LeadLanes)
+  ) lead_lanes (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .take_i(lead_take),
@@ -652,36 +654,41 @@ module bfh_reorder_drain #(
       .unsent_o(lead_unsent),
       .part_valid_i(part_valid_i),
       .part_channel_i(part_channel_i),
-      .read_valid_o(lane_read[LaneLead]),
-      .read_steal_o(lane_steal[LaneLead]),
-      .read_grant_i(lane_grant[LaneLead]),
-      .read_cell_o(lane_cell[LaneLead]),
-      .read_first_o(lane_first[LaneLead]),
-      .flag_cell_o(flag_cell_o[LaneLead]),
-      .flag_written_i(flag_written_i[LaneLead]),
+      .read_valid_o(lane_read[DrainLanes-1:LaneLead]),
+      .read_steal_o(lane_steal[DrainLanes-1:LaneLead]),
+      .read_grant_i(lane_grant[DrainLanes-1:LaneLead]),
+      .read_cell_o(lane_cell[DrainLanes-1:LaneLead]),
+      .read_first_o(lane_first[DrainLanes-1:LaneLead]),
+      .flag_cell_o(flag_cell_o[DrainLanes-1:LaneLead]),
+      .flag_written_i(flag_written_i[DrainLanes-1:LaneLead]),
       .cell_data_i(cell_data_i),
       .cell_link_i(cell_link_i),
       .cell_hdr_i(cell_hdr_i),
-      .link_read_o(lane_link_read[LaneLead]),
-      .link_handle_o(lane_link_handle[LaneLead]),
+      .link_read_o(lane_link_read[DrainLanes-1:LaneLead]),
+      .link_handle_o(lane_link_handle[DrainLanes-1:LaneLead]),
       .link_next_i(link_next_i),
-      .pending_o(lane_pending[LaneLead]),
-      .pending_cell_o(lane_pending_cell[LaneLead]),
-      .out_valid_o(lane_valid_o[LaneLead]),
-      .out_ready_i(lane_ready_i[LaneLead]),
-      .out_beat_o(lane_beat_o[LaneLead])
+      .pending_o(lane_pending[DrainLanes-1:LaneLead]),
+      .pending_cell_o(lane_pending_cell[DrainLanes-1:LaneLead]),
+      .out_valid_o(lane_valid_o[DrainLanes-1:LaneLead]),
+      .out_ready_i(lane_ready_i[DrainLanes-1:LaneLead]),
+      .out_beat_o(lane_beat_o[DrainLanes-1:LaneLead])
   );
 
   // CELL READS
   // The first read of an item that starts at once goes first and may take a
-  // writer's slot. Then the lead lane reads, then the short lane, then the
-  // long lane. Results return to the lane that read.
+  // writer's slot. Then the lead lanes read, the lowest first, then the short
+  // lane, then the long lane. Results return to the lane that read.
   always_comb begin
     read_pick = '0;
     if (|(lane_read & lane_steal)) begin
       read_pick = lane_read & lane_steal;
-    end else if (lane_read[LaneLead]) begin
-      read_pick[LaneLead] = 1'b1;
+    end else if (lane_read[DrainLanes-1:LaneLead] != '0) begin
+      for (int l = DrainLanes - 1; l >= int'(LaneLead); l--) begin
+        if (lane_read[l]) begin
+          read_pick    = '0;
+          read_pick[l] = 1'b1;
+        end
+      end
     end else if (lane_read[LaneShort]) begin
       read_pick[LaneShort] = 1'b1;
     end else begin
@@ -725,8 +732,8 @@ module bfh_reorder_drain #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (DrainLanes == 3)
-    else $error("bfh_reorder_drain: built for a short, a long and a lead lane");
+    assert (DrainLanes > LaneLead)
+    else $error("bfh_reorder_drain: built for a short, a long and at least one lead lane");
   end
   for (genvar c = 0; c < Channels; c++) begin : gen_owned
     assert property (@(posedge clk_i) disable iff (!rst_ni)

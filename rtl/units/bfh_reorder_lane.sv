@@ -57,6 +57,7 @@ module bfh_reorder_lane #(
     logic                               last;        // cell ends the packet
     logic                               rec_last;    // cell ends the record
     logic                               blank;       // marker or zero-length packet
+    logic                               lead;        // first packet of an item started at once
   } cell_rec_t;
 
 
@@ -70,6 +71,7 @@ module bfh_reorder_lane #(
   logic                                     walk_first;  // next read is a packet's first cell
   logic                                     walk_written;  // next cell's write has landed
   logic                                     walk_steal;  // run started straight from the list
+  logic                                     item_lead;  // started at once, first packet unread
   logic      [                   CellW-1:0] next_cell;
   logic      [                   CellW-1:0] link_cell;
   logic      [                BeatCntW-1:0] beats_left;  // beats of the packet after the read
@@ -202,6 +204,7 @@ module bfh_reorder_lane #(
       walk_first   <= 1'b0;
       walk_written <= 1'b0;
       walk_steal   <= 1'b0;
+      item_lead    <= 1'b0;
       pending      <= 1'b0;
     end else begin
       pending      <= read;
@@ -210,6 +213,7 @@ module bfh_reorder_lane #(
       if (start) begin
         busy       <= 1'b1;
         walk_first <= 1'b1;
+        item_lead  <= start_known_i;
       end
       if (read) begin
         walk_first <= 1'b0;
@@ -222,6 +226,9 @@ module bfh_reorder_lane #(
           busy <= 1'b0;
         end else if (result_packet_end) begin
           walk_first <= 1'b1;
+        end
+        if (result_packet_end) begin
+          item_lead <= 1'b0;
         end
       end
     end
@@ -272,6 +279,7 @@ module bfh_reorder_lane #(
     cell_push_rec.last           = result_packet_end;
     cell_push_rec.rec_last       = result_run_end;
     cell_push_rec.blank          = (result_hdr.text_bytes == '0);
+    cell_push_rec.lead           = item_lead;
     cell_push_rec.hdr.kind       = KIND_DATA;
     cell_push_rec.hdr.line       = result_hdr.line;
     cell_push_rec.hdr.channel    = item.channel;
@@ -342,6 +350,7 @@ module bfh_reorder_lane #(
     out_beat_o.first    = out_cell.first && (lane == '0);
     out_beat_o.last     = out_cell.last && (lane == out_cell.final_lane);
     out_beat_o.rec_last = out_cell.rec_last && (lane == out_cell.final_lane);
+    out_beat_o.lead     = out_cell.lead;
   end
 
   assign out_valid_o = (cell_valid || cell_direct) && !hold_i[out_cell.hdr.channel[ChanBits-1:0]];

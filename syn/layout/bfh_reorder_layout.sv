@@ -5,7 +5,7 @@ module bfh_reorder_layout #(
     parameter type               list_op_t       = bfh_pkg::list_op_t,
     parameter type               src_beat_t      = bfh_pkg::src_beat_t,
     parameter type               hdr_t           = bfh_pkg::item_hdr_t,
-    parameter int unsigned       DrainLanes      = 3,
+    parameter int unsigned       DrainLanes      = 6,
     parameter int unsigned       Markers         = 32,
     parameter int unsigned       MarkerReserve   = 10,
     parameter int unsigned       ExhaustInterval = 1024

@@ -13,8 +13,10 @@ module tb_reorder;
   localparam int unsigned ShareWrites = 400;  // one-cell packets held at the writers
   localparam int unsigned ShareStart = 8;  // detach to first read, and one slot round
   localparam int ChainGapMax = 8;  // cycles between beats of a channel whose items wait
-  localparam int unsigned Lanes = 3;  // short, long and lead lane
-  localparam int unsigned LaneLead = 2;
+  localparam int ShownMax = 4;  // release to first beat shown, as on an idle buffer
+  localparam int QueuedMax = 6;  // a lead lane's last beat to the next run's, slot wait included
+  localparam int unsigned Lanes = 6;  // short, long and four lead lanes
+  localparam int unsigned LaneLead = 2;  // first lead lane
   // Cells kept out of the reservation. The sequencer promises every cell,
   // and a writer that waits for a cell takes one held for another client.
   localparam int HeldCells = 0;
@@ -125,6 +127,7 @@ module tb_reorder;
   longint cycle_of_op;  // edge that took the latest timed op
   longint lead_sent_at[Channels];  // last beat of the channel's lead lane packet taken
   int seen_lane[Channels];  // lane of that beat
+  bit seen_marked[Channels];  // that beat carries the lead mark
   longint long_valid_at[Channels];  // first beat shown by the long lane since then
   longint seen_first[Channels];  // first beat of a channel since the watch was armed
   bit gap_watch[Channels];  // record the longest wait between beats of the channel
@@ -133,6 +136,7 @@ module tb_reorder;
   int unsigned chan_beats[Channels];
   int unsigned lane_beats[Lanes];
   int unsigned lead_parts;  // lead lane packets whose record goes on in the long lane
+  int unsigned marked_beats;  // beats of first packets of records started at once
   logic [TicketW-1:0] next_ticket[Channels];
   logic [63:0] next_seq;
 
@@ -226,13 +230,14 @@ module tb_reorder;
       int unsigned c;
       c = lane_beat[l].hdr.channel;
       if (lane_valid[l] && seen_valid[c] < 0) begin
-        seen_valid[c] = cycle;
-        seen_lane[c]  = l;
+        seen_valid[c]  = cycle;
+        seen_lane[c]   = l;
+        seen_marked[c] = lane_beat[l].lead;
       end
       if (lane_valid[l] && l == 1 && long_valid_at[c] < 0) long_valid_at[c] = cycle;
       // A lane other than the lead lane may not show a channel whose lead
       // lane packet deliver has not yet reported as ended.
-      if (lane_valid[l] && l != LaneLead && part_open[c]) begin
+      if (lane_valid[l] && l < LaneLead && part_open[c]) begin
         $error("reorder: lane %0d shows channel %0d before its lead lane packet ended", l, c);
         errors++;
       end
@@ -251,20 +256,27 @@ module tb_reorder;
                  exp.beat.hdr.ticket);
           errors++;
         end
-        if (l == LaneLead && !exp.first_packet) begin
+        if (l >= LaneLead && !exp.first_packet) begin
           $error("reorder: channel %0d ticket %0d, a later packet, on the lead lane", c,
                  exp.beat.hdr.ticket);
           errors++;
         end
-        if (l == LaneLead) part_open[c] = 1'b1;
-        if (l == LaneLead && exp.beat.last) lead_sent_at[c] = cycle;
-        if (l == LaneLead && exp.beat.last && !exp.beat.rec_last) lead_parts++;
+        // Only the first packet of a record that started at once is marked
+        if (lane_beat[l].lead && !exp.first_packet) begin
+          $error("reorder: channel %0d ticket %0d, a later packet, marked on lane %0d", c,
+                 exp.beat.hdr.ticket, l);
+          errors++;
+        end
+        if (lane_beat[l].lead) marked_beats++;
+        if (l >= LaneLead) part_open[c] = 1'b1;
+        if (l >= LaneLead && exp.beat.last) lead_sent_at[c] = cycle;
+        if (l >= LaneLead && exp.beat.last && !exp.beat.rec_last) lead_parts++;
         if (exp.beat.rec_last) open_items--;
-        if (exp.beat.rec_last || (l == LaneLead && exp.beat.last)) begin
+        if (exp.beat.rec_last || (l >= LaneLead && exp.beat.last)) begin
           report_t r;
           r.channel = c;
           r.record = exp.beat.rec_last;
-          r.part = (l == LaneLead) && exp.beat.last;
+          r.part = (l >= LaneLead) && exp.beat.last;
           r.at = cycle + 1 + $urandom_range(4);
           if (reports.size() != 0 && reports[$].at > r.at) r.at = reports[$].at;
           reports.push_back(r);
@@ -589,15 +601,22 @@ module tb_reorder;
     alloc_pop  = 1'b0;
     list_valid = 1'b0;
     drive_writers();
-    // Deliver takes one beat a cycle, the lead lane in one cycle of three
-    // when it has one, and otherwise the short lane first. It reports the
+    // Deliver takes one beat a cycle, a lead lane in one cycle of three
+    // when one has a beat, and otherwise the short lane first. It reports the
     // ends in output order, at most one a cycle.
     lane_ready = '0;
     if ($urandom_range(99) < drain_ready_pct) begin
       logic [Lanes-1:0] open_lanes;
+      int lead_pick;
       foreach (lane_block[l]) open_lanes[l] = lane_valid[l] && !lane_block[l];
-      if (open_lanes[LaneLead] && (open_lanes[1:0] == '0 || $urandom_range(2) == 0))
-        lane_ready[LaneLead] = 1'b1;
+      lead_pick = -1;
+      for (int k = 0; k < Lanes - LaneLead; k++) begin
+        int l;
+        l = LaneLead + (k + int'(cycle)) % (Lanes - LaneLead);
+        if (lead_pick < 0 && open_lanes[l]) lead_pick = l;
+      end
+      if (lead_pick >= 0 && (open_lanes[1:0] == '0 || $urandom_range(2) == 0))
+        lane_ready[lead_pick] = 1'b1;
       else if (open_lanes[0] && (!open_lanes[1] || $urandom_range(2) != 0)) lane_ready[0] = 1'b1;
       else if (open_lanes[1]) lane_ready[1] = 1'b1;
     end
@@ -938,51 +957,86 @@ module tb_reorder;
     result = int'(seen_valid[channel] - start);
   endtask
 
-  // Runs of idle channels released in quick succession each start at once,
-  // the first in the lead lane and the next two in the empty short and long
-  // lanes. A fourth waits in the lead lane's queue for the first's first
-  // packet. A long run continues in the long lane, which shows its next
-  // packet only after deliver has reported the end of the first.
-  task automatic lead_phase(output int third_wait, output int fourth_wait,
+  // Deliver takes nothing from the lead lanes, or from every lane
+  task automatic block_lead(bit on);
+    for (int l = LaneLead; l < Lanes; l++) lane_block[l] = on;
+  endtask
+
+  task automatic block_all(bit on);
+    foreach (lane_block[l]) lane_block[l] = on;
+  endtask
+
+  // Six runs of idle channels released in quick succession while deliver
+  // takes nothing, as behind one long message at the output: a one-packet
+  // run of 22 cells, runs of two and eight one-cell packets and a run whose
+  // first packet has two cells take the four lead lanes, and a short run and
+  // a one-cell run start in the empty short and long lanes with their first
+  // packets marked. Each is shown at once. A seventh waits in the queue and
+  // starts in the lead lane that deliver empties first. A long run continues
+  // in the long lane, which shows its next packet only after deliver has
+  // reported the end of the first.
+  task automatic lead_phase(output int marked_wait, output int queued_wait,
                             output int handoff_gap);
     int unused;
-    store_written(1, 1, 250);
-    store_written(2, 4, 60);
-    store_written(3, 2, 200);
+    int wait_of[8];
+    int lanes_expected[8];
+    store_written(1, 1, 1390);
+    store_written(2, 2, 40);
+    store_written(3, 8, 40);
+    store_written(4, 1, 120);
     store_written(4, 1, 40);
-    watch_start(1);
-    watch_start(2);
+    store_written(5, 1, 120);
+    store_written(5, 1, 40);
+    store_written(6, 1, 22);
+    store_written(7, 1, 40);
+    lanes_expected = '{-1, LaneLead, LaneLead + 1, LaneLead + 2, LaneLead + 3, 0, 1, LaneLead + 1};
+    block_all(1'b1);
+    for (int c = 1; c <= 6; c++) shown_detach(c, chain[c].size(), wait_of[c]);
+    marked_wait = wait_of[6];
+    for (int c = 1; c <= 6; c++) begin
+      if (wait_of[c] > ShownMax) begin
+        $error("reorder: run %0d of six released in a row shown %0d cycles after its release",
+               c, wait_of[c]);
+        errors++;
+      end
+      if (c >= 5 && !seen_marked[c]) begin
+        $error("reorder: run of channel %0d started at once on lane %0d, first packet unmarked",
+               c, seen_lane[c]);
+        errors++;
+      end
+    end
+    watch_start(7);
     step();
-    do_detach(1, 1);
-    step();
-    do_detach(2, 4);
-    idle(1);
-    shown_detach(3, 2, third_wait);
-    watch_start(4);
-    step();
-    do_detach(4, 1);
-    cycle_of_op = cycle + 1;
-    while (seen_valid[4] < 0) idle(1);
-    fourth_wait = int'(seen_valid[4] - lead_sent_at[1]);
-    if (seen_lane[1] != LaneLead || seen_lane[2] != 0 || seen_lane[3] != 1 ||
-        seen_lane[4] != LaneLead) begin
-      $error("reorder: four releases took lanes %0d %0d %0d %0d", seen_lane[1], seen_lane[2],
-             seen_lane[3], seen_lane[4]);
+    do_detach(7, 1);
+    idle(30);
+    if (seen_valid[7] >= 0) begin
+      $error("reorder: seventh run shown while every lane held another");
       errors++;
     end
+    lane_block[LaneLead+1] = 1'b0;
+    while (seen_valid[7] < 0) idle(1);
+    queued_wait = int'(seen_valid[7] - lead_sent_at[2]);
+    for (int c = 1; c <= 7; c++) begin
+      if (seen_lane[c] != lanes_expected[c]) begin
+        $error("reorder: run of channel %0d on lane %0d, expected %0d", c, seen_lane[c],
+               lanes_expected[c]);
+        errors++;
+      end
+    end
+    block_all(1'b0);
     settle();
 
-    // Deliver holds the lead lane back for a while, so the rest of the run
+    // Deliver holds the lead lanes back for a while, so the rest of the run
     // waits in the long lane.
     store_written(5, 8, 150);
-    lane_block[LaneLead] = 1'b1;
+    block_lead(1'b1);
     shown_detach(5, 8, unused);
     idle(40);
     if (long_valid_at[5] >= 0) begin
       $error("reorder: rest of a lead run shown before its first packet left");
       errors++;
     end
-    lane_block[LaneLead] = 1'b0;
+    block_lead(1'b0);
     while (long_valid_at[5] < 0 && expected[5].size() != 0) idle(1);
     handoff_gap = int'(long_valid_at[5] - part_report_at[5]);
     settle();
@@ -1003,7 +1057,9 @@ module tb_reorder;
     end
     for (int i = 0; i < cycles; i++) begin
       step();
-      if (i % 64 == 0) lane_block[LaneLead] = ($urandom_range(3) == 0);
+      if (i % 64 == 0) begin
+        for (int l = LaneLead; l < Lanes; l++) lane_block[l] = ($urandom_range(3) == 0);
+      end
       if (i % 2000 == 1999) begin
         for (int b = 28; b < 32; b++) begin
           if (chain[b].size() != 0) begin
@@ -1024,7 +1080,7 @@ module tb_reorder;
         do_marker(c);
       end
     end
-    lane_block[LaneLead] = 1'b0;
+    block_lead(1'b0);
     settle();
   endtask
 
@@ -1062,7 +1118,8 @@ module tb_reorder;
     part_valid = 1'b0;
     part_channel = '0;
     expected_total = 0;
-    lane_beats = '{0, 0, 0};
+    lane_beats = '{default: 0};
+    marked_beats = 0;
     lead_parts = 0;
     foreach (seen_first[c]) begin
       seen_first[c] = -1;
@@ -1286,9 +1343,9 @@ module tb_reorder;
         errors++;
       end
       lead_phase(lead_one, lead_long, lead_gap);
-      $display("MEASURE reorder release_to_first_beat cycles %0d (third run in a row, lead lane busy), %0d after the first's last beat (fourth, queued in the lead lane), part report to next packet %0d",
+      $display("MEASURE reorder release_to_first_beat cycles %0d (sixth run in a row, long lane, every lane held), %0d after the last beat of the lead lane that deliver emptied (seventh, queued), part report to next packet %0d",
                lead_one, lead_long, lead_gap);
-      if (lead_one > detach_cycles || lead_long > 2) begin
+      if (lead_one > detach_cycles || lead_long > QueuedMax) begin
         $error("reorder: runs released in quick succession waited %0d and %0d cycles",
                lead_one, lead_long);
         errors++;
@@ -1344,10 +1401,21 @@ module tb_reorder;
              detach_hb_cycles);
       errors++;
     end
-    $display("MEASURE reorder lane_beats short %0d long %0d lead %0d, lead packets handed on %0d",
-             lane_beats[0], lane_beats[1], lane_beats[LaneLead], lead_parts);
+    $display("MEASURE reorder lane_beats short %0d long %0d lead %0d %0d %0d %0d, marked %0d, lead packets handed on %0d",
+             lane_beats[0], lane_beats[1], lane_beats[LaneLead], lane_beats[LaneLead+1],
+             lane_beats[LaneLead+2], lane_beats[LaneLead+3], marked_beats, lead_parts);
     if (lead_parts < 200) begin
-      $error("reorder: only %0d runs went on from the lead lane to the long lane", lead_parts);
+      $error("reorder: only %0d runs went on from the lead lanes to the long lane", lead_parts);
+      errors++;
+    end
+    for (int l = LaneLead; l < Lanes; l++) begin
+      if (lane_beats[l] == 0) begin
+        $error("reorder: lead lane %0d sent nothing", l);
+        errors++;
+      end
+    end
+    if (marked_beats == 0) begin
+      $error("reorder: no record started at once in the short or long lane");
       errors++;
     end
     if (errors == 0 && checked_beats > 10000 && flushed_packets > 0 && heartbeats > 100) begin
