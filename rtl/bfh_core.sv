@@ -66,7 +66,7 @@ module bfh_core #(
   localparam int unsigned CreditW = $clog2(Cfg.HoldBeats + 1);
   localparam int unsigned ChanBits = $clog2(Cfg.Channels);
   localparam int unsigned LineErrPorts = 4;
-  localparam int unsigned DrainLanes = 3;  // short, long and lead lane
+  localparam int unsigned DrainLanes = 6;  // short, long and four lead lanes
 
   // REGISTERS
   bfh_regs_t                                               regs;

@@ -5,8 +5,8 @@ module bfh_deliver #(
     parameter  type               hdr_t       = bfh_pkg::item_hdr_t,
     parameter  type               user_t      = bfh_pkg::msg_user_t,
     parameter  type               err_evt_t   = bfh_pkg::line_err_evt_t,
-    // drain lanes: short, long and, when present, lead
-    parameter  int unsigned       DrainLanes  = 3,
+    // drain lanes: short, long and the lead lanes
+    parameter  int unsigned       DrainLanes  = 6,
     localparam int unsigned       LineSources = 2 * bfh_pkg::LineStreams,
     localparam int unsigned       Fronts      = 2 * bfh_pkg::LineFronts
 ) (
@@ -47,12 +47,14 @@ module bfh_deliver #(
   localparam int unsigned LineW = $clog2(LineSrc);
   localparam int unsigned SourceShort = LineSrc;
   localparam int unsigned SourceLong = LineSrc + 1;
-  localparam bit HasLead = (DrainLanes > 2);
-  // Indices that exist whatever the lane count, used only with HasLead
-  localparam int unsigned SourceLead = HasLead ? LineSrc + 2 : SourceLong;
-  // First-message requests: the line sources, the lead lane and the due turn
-  localparam int unsigned Requests = LineSrc + (HasLead ? 3 : 2);
-  localparam int unsigned RequestLead = HasLead ? LineSrc : 0;
+  localparam int unsigned SourceLead = LineSrc + 2;  // first lead lane
+  localparam int unsigned Leads = DrainLanes - 2;
+  // First-message requests: the line sources, the lead lanes, the marked
+  // packets of the short and long lanes and the two due turns
+  localparam int unsigned Requests = LineSrc + Leads + 4;
+  localparam int unsigned RequestLead = LineSrc;
+  localparam int unsigned RequestShort = LineSrc + Leads;
+  localparam int unsigned RequestLong = RequestShort + 1;
   localparam int unsigned RequestTurn = Requests - 2;
   localparam int unsigned RequestLater = Requests - 1;
   localparam int unsigned LaterWaitMax = 2;  // first messages a waiting later message lets pass
@@ -87,6 +89,7 @@ module bfh_deliver #(
   logic [Sources-1:0] item_rec_end;
   logic [Sources-1:0] item_pkt_end;
   logic [Sources-1:0] item_error;
+  logic [Sources-1:0] item_lead;
   logic [Sources-1:0] split_idle;
 
   // ARBITER
@@ -139,7 +142,7 @@ module bfh_deliver #(
         .src_beat_t(src_beat_t),
         .hdr_t(hdr_t),
         .user_t(user_t),
-        .PartEnds(HasLead && s == SourceLead)
+        .PartEnds(s >= SourceLead)
     ) split (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
@@ -157,6 +160,7 @@ module bfh_deliver #(
         .out_rec_end_o(item_rec_end[s]),
         .out_pkt_end_o(item_pkt_end[s]),
         .out_error_o(item_error[s]),
+        .out_lead_o(item_lead[s]),
         .idle_o(split_idle[s])
     );
   end
@@ -190,11 +194,12 @@ module bfh_deliver #(
   end
 
   // FIRST MESSAGES
-  // The first message of a line packet, the lead lane's head and the due
-  // turn of the short and long lanes are granted in the order in which they
-  // became ready, ahead of the later messages of line packets. Later messages
-  // that have let two first messages pass get a due turn among them too, so
-  // a backlog of short packets cannot hold a long packet back for ever.
+  // The first message of a line packet, the lead lanes' heads, the first
+  // message of a marked packet of the short or long lane and the due turn of
+  // those lanes are granted in the order in which they became ready, ahead of
+  // the later messages of line packets. Later messages that have let two first
+  // messages pass get a due turn among them too, so a backlog of short packets
+  // cannot hold a long packet back for ever.
   logic [   LineSrc-1:0] later_go;  // a later message that can go
   logic                  later_can_go;
   logic [LaterWaitW-1:0] later_wait;
@@ -217,17 +222,29 @@ module bfh_deliver #(
       first_req[s]   = item_valid[s] && (item_user[s].msg_index == '0);
       first_renew[s] = grant_q[s];
     end
-    if (HasLead) begin
-      first_req[RequestLead]   = item_valid[SourceLead];
-      first_renew[RequestLead] = grant_q[SourceLead];
+    for (int l = 0; l < Leads; l++) begin
+      first_req[RequestLead+l]   = item_valid[SourceLead+l];
+      first_renew[RequestLead+l] = grant_q[SourceLead+l];
     end
+    // Only the first message of a marked packet ranks with the first
+    // messages, and the packet's later messages wait for the lanes' turn.
+    first_req[RequestShort] = item_valid[SourceShort] && item_lead[SourceShort] &&
+        (item_user[SourceShort].msg_index == '0);
+    first_renew[RequestShort] = grant_q[SourceShort];
+    first_req[RequestLong] = item_valid[SourceLong] && item_lead[SourceLong] &&
+        (item_user[SourceLong].msg_index == '0);
+    first_renew[RequestLong] = grant_q[SourceLong];
     first_req[RequestTurn] = turn_due && (item_valid[SourceShort] || item_valid[SourceLong]);
     first_renew[RequestTurn] = grant_q[SourceShort] || grant_q[SourceLong];
     first_req[RequestLater] = later_due;
     first_renew[RequestLater] = later_granted_q;
     first_req_go = first_req;
     for (int s = 0; s < LineSrc; s++) first_req_go[s] = first_req[s] && can_go[s];
-    if (HasLead) first_req_go[RequestLead] = first_req[RequestLead] && can_go[SourceLead];
+    for (int l = 0; l < Leads; l++) begin
+      first_req_go[RequestLead+l] = first_req[RequestLead+l] && can_go[SourceLead+l];
+    end
+    first_req_go[RequestShort] = first_req[RequestShort] && can_go[SourceShort];
+    first_req_go[RequestLong]  = first_req[RequestLong] && can_go[SourceLong];
     first_req_go[RequestTurn]  = first_req[RequestTurn] && drain_can_go;
     first_req_go[RequestLater] = later_due && later_can_go;
   end
@@ -246,9 +263,11 @@ module bfh_deliver #(
   always_comb begin
     first_go = '0;
     for (int s = 0; s < LineSrc; s++) first_go[s] = first_req_go[s];
-    if (HasLead) first_go[SourceLead] = first_req_go[RequestLead];
-    first_go[SourceShort] = first_req_go[RequestTurn] && can_go[SourceShort];
-    first_go[SourceLong]  = first_req_go[RequestTurn] && can_go[SourceLong];
+    for (int l = 0; l < Leads; l++) first_go[SourceLead+l] = first_req_go[RequestLead+l];
+    first_go[SourceShort] = (first_req_go[RequestTurn] && can_go[SourceShort]) ||
+        first_req_go[RequestShort];
+    first_go[SourceLong] = (first_req_go[RequestTurn] && can_go[SourceLong]) ||
+        first_req_go[RequestLong];
     for (int s = 0; s < LineSrc; s++) begin
       first_go[s] = first_go[s] || (first_req_go[RequestLater] && later_go[s]);
     end
@@ -290,7 +309,9 @@ module bfh_deliver #(
       grant[owner] = can_go[owner];
     end else if (first_req_go != '0) begin
       for (int s = 0; s < LineSrc; s++) grant[s] = first_pick[s];
-      if (HasLead) grant[SourceLead] = first_pick[RequestLead];
+      for (int l = 0; l < Leads; l++) grant[SourceLead+l] = first_pick[RequestLead+l];
+      if (first_pick[RequestShort]) grant[SourceShort] = 1'b1;
+      if (first_pick[RequestLong]) grant[SourceLong] = 1'b1;
       if (first_pick[RequestTurn]) grant[drain_pick?SourceLong : SourceShort] = 1'b1;
       if (first_pick[RequestLater]) grant[LineSrc-1:0] = line_next;
     end else if (line_can_go) begin
@@ -415,7 +436,7 @@ module bfh_deliver #(
     end else begin
       done_valid     <= drain_granted && item_rec_end[grant_index];
       done_channel   <= item_user[grant_index].channel;
-      part_valid     <= HasLead && grant[SourceLead] && item_pkt_end[SourceLead];
+      part_valid     <= (grant[Sources-1:SourceLead] & item_pkt_end[Sources-1:SourceLead]) != '0;
       part_channel   <= item_user[grant_index].channel;
       err_valid      <= granted && item_error[grant_index];
       err_event.line <= item_user[grant_index].line;
@@ -455,6 +476,10 @@ module bfh_deliver #(
     end
   end
 
+  initial begin
+    assert (DrainLanes > 2)
+    else $error("bfh_deliver: built for a short, a long and at least one lead lane");
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
   else $error("bfh_deliver: two sources granted");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

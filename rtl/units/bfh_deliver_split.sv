@@ -23,6 +23,7 @@ module bfh_deliver_split #(
     output logic                             out_rec_end_o,
     output logic                             out_pkt_end_o,  // item ends a packet or marker
     output logic                             out_error_o,
+    output logic                             out_lead_o,     // item of a marked drain packet
     output logic                             idle_o          // nothing held
 );
 
@@ -50,6 +51,7 @@ module bfh_deliver_split #(
   logic      [        1:0]            win_last;
   logic      [        1:0]            win_rec_last;
   logic      [        1:0]            win_skip;
+  logic      [        1:0]            win_lead;
   logic      [        7:0]            win_bytes                                   [WindowBytes];
 
   // PACKET STATE
@@ -346,6 +348,7 @@ module bfh_deliver_split #(
       win_last[0]     <= win_last[1];
       win_rec_last[0] <= win_rec_last[1];
       win_skip[0]     <= win_skip[1];
+      win_lead[0]     <= win_lead[1];
     end
     if (accept) begin
       if (drop == 2'd2 || (drop == 2'd1 && !win_valid[1]) || (drop == 2'd0 && !win_valid[0])) begin
@@ -354,12 +357,14 @@ module bfh_deliver_split #(
         win_last[0]     <= feed_beat.last;
         win_rec_last[0] <= feed_beat.rec_last;
         win_skip[0]     <= feed_beat.skip_first;
+        win_lead[0]     <= feed_beat.lead;
       end else begin
         win_data[1]     <= feed_beat.data;
         win_hdr[1]      <= feed_beat.hdr;
         win_last[1]     <= feed_beat.last;
         win_rec_last[1] <= feed_beat.rec_last;
         win_skip[1]     <= feed_beat.skip_first;
+        win_lead[1]     <= feed_beat.lead;
       end
     end
   end
@@ -379,6 +384,7 @@ module bfh_deliver_split #(
     logic               rec_end;
     logic               pkt_end;
     logic               error;
+    logic               lead;
   } item_t;
 
   item_t item_d;
@@ -392,6 +398,7 @@ module bfh_deliver_split #(
     item_d.pkt_end         = (action == ACT_MARKER) || (action == ACT_END) ||
         ((action == ACT_DROP) && win_last[0]) || ((action == ACT_EMIT) && packet_end);
     item_d.error = emit_error;
+    item_d.lead = win_lead[0];
     item_d.user.kind = hdr.kind;
     item_d.user.line = hdr.line;
     item_d.user.channel = hdr.channel;
@@ -432,6 +439,7 @@ module bfh_deliver_split #(
   assign out_rec_end_o = item_q.rec_end;
   assign out_pkt_end_o = item_q.pkt_end;
   assign out_error_o = item_q.error;
+  assign out_lead_o = item_q.lead;
   assign out_valid_o = out_valid;
   assign idle_o = !out_valid && !hold_valid && (win_valid == 2'b00) && !started && !discard &&
       !in_valid_i;

@@ -9,12 +9,12 @@ module tb_deliver;
   localparam int unsigned LineSources = 2 * LineStreams;  // release streams of lines A and B
   localparam int unsigned Fronts = 2 * LineFronts;  // front stream slots of lines A and B
   localparam int unsigned LineSrc = LineSources + Fronts;
-  localparam int unsigned DrainLanes = 3;  // short, long and lead lanes
+  localparam int unsigned DrainLanes = 6;  // short, long and four lead lanes
   localparam int unsigned Sources = LineSrc + DrainLanes;
   localparam int unsigned FrontA = LineSources;
   localparam int unsigned Short = LineSrc;
   localparam int unsigned Long = LineSrc + 1;
-  localparam int unsigned Lead = LineSrc + 2;
+  localparam int unsigned Lead = LineSrc + 2;  // first lead lane
   localparam int unsigned StallLimit = 20000;
 
   logic clk = 1'b0;
@@ -373,17 +373,18 @@ module tb_deliver;
     out_beat_t   beat;
     line_e       line;
     int unsigned deferred_before;
+    bit          marked;
     if (source >= LineSources && source < LineSrc) begin
       add_led((source - LineSources) / LineFronts, channel, max_msg, fault_pct);
       return;
     end
-    // The lead lane serves its own channels, and a record of a channel whose
-    // run still continues from the lead lane goes to the short lane.
-    // A run continued from the lead lane enters the long lane alone: while
-    // one is pending no other record goes to the long lane, and a run starts
-    // on the lead lane only when the long lane is empty. A queued record
+    // Each lead lane serves two channels of its own, and a record of a
+    // channel whose run still continues from a lead lane goes to the short
+    // lane. A run continued from a lead lane enters the long lane alone:
+    // while one is pending no other record goes to the long lane, and a run
+    // starts on a lead lane only when the long lane is empty. A queued record
     // ahead of the continuation could otherwise wait on a record behind it.
-    if (source == Lead) channel = 16 + channel % 8;
+    if (source >= Lead) channel = 16 + 2 * (source - Lead) + channel % 2;
     if (source == Long && continuation_pending()) source = Short;
     if (source >= Short && $urandom_range(5) == 0) begin
       h = new_header(channel, LINE_A);
@@ -406,13 +407,16 @@ module tb_deliver;
       expected[channel].push_back(beat);
       markers++;
       exp_done[channel]++;
-      if (source == Lead) begin
+      if (source >= Lead) begin
         exp_part[channel]++;
         cont_beats[channel].push_back(0);
       end
     end else begin
       run = (source >= Short) ? $urandom_range(4, 1) : 1;
-      if (source == Lead && (src_q[Long].size() != 0 || continuation_pending())) run = 1;
+      if (source >= Lead && (src_q[Long].size() != 0 || continuation_pending())) run = 1;
+      // A record that starts at once in the short or long lane marks its
+      // first packet, whose messages then rank with the first messages.
+      marked = (source == Short || source == Long) && $urandom_range(2) == 0;
       deferred_before = deferred[channel].size();
       for (int p = 0; p < run; p++) begin
         line = (source < LineStreams) ? LINE_A : (source < LineSources) ?
@@ -423,12 +427,13 @@ module tb_deliver;
         h.hdr.msg_count = MsgCntW'(count);
         // The lead lane reads a run's first packet, and the long lane the rest
         // once the drain has seen that packet leave.
-        defer = (source == Lead && p != 0);
+        defer = (source >= Lead && p != 0);
+        h.lead = marked && p == 0;
         send_packet(source, h, p == run - 1);
         defer = 1'b0;
       end
       if (source >= Short) exp_done[channel]++;
-      if (source == Lead) begin
+      if (source >= Lead) begin
         exp_part[channel]++;
         cont_beats[channel].push_back(deferred[channel].size() - deferred_before);
       end
@@ -494,6 +499,10 @@ module tb_deliver;
   int unsigned first_passed = 0;
   int unsigned first_waits = 0;  // grants made while a first message could go
 
+  function automatic bit marked_first(int unsigned source);
+    return dut.item_lead[source] && dut.item_user[source].msg_index == '0;
+  endfunction
+
   function automatic bit line_can_go();
     for (int s = 0; s < LineSrc; s++) if (dut.can_go[s]) return 1'b1;
     return 1'b0;
@@ -507,13 +516,15 @@ module tb_deliver;
       end
     end
     if (rst_n && arb_watch && dut.granted && !dut.locked) begin
-      if (dut.grant_index == Short || dut.grant_index == Long) begin
+      // The first message of a marked packet of the short or long lane goes
+      // among the first messages
+      if ((dut.grant_index == Short || dut.grant_index == Long) && !marked_first(dut.grant_index)) begin
         if (line_can_go()) drain_run++;
         if (drain_run > drain_run_max) drain_run_max = drain_run;
       end else if (dut.grant_index < LineSrc) begin
         drain_run = 0;
       end
-      if (dut.grant_index == Short && dut.can_go[Long]) begin
+      if (dut.grant_index == Short && !marked_first(Short) && dut.can_go[Long]) begin
         short_run++;
         if (short_run > short_run_max) short_run_max = short_run;
       end else if (dut.grant_index == Long) begin
@@ -641,7 +652,7 @@ module tb_deliver;
   // Drain and part counts of a one-packet record, and the channel's next ticket
   function automatic void count_record(int unsigned source, int unsigned channel);
     if (source >= Short) exp_done[channel]++;
-    if (source == Lead) begin
+    if (source >= Lead) begin
       exp_part[channel]++;
       cont_beats[channel].push_back(0);
     end
@@ -653,7 +664,8 @@ module tb_deliver;
   // while it leaves. Returns the cycles from the short packet's first beat at
   // its source to its first output beat, less the beats that the message in
   // progress still sent after that beat.
-  task automatic measure_behind_long(int unsigned source, int unsigned other, output int result);
+  task automatic measure_behind_long(int unsigned source, int unsigned other, output int result,
+                                     input bit marked = 1'b0);
     src_beat_t h;
     longint start;
     int unsigned in_progress;
@@ -670,6 +682,7 @@ module tb_deliver;
     for (int i = 0; i < 10; i++) text.push_back(byte'($urandom));
     h = new_header(6, LINE_A);
     h.hdr.msg_count = 1;
+    h.lead = marked;
     send_packet(other, h, 1'b1);
     count_record(other, 6);
     start = -1;
@@ -721,7 +734,7 @@ module tb_deliver;
   initial begin
     int latency[Sources];
     int latency_long;
-    int behind[6];
+    int behind[8];
     longint start;
     int unsigned beats_before;
     real rate_long;
@@ -774,8 +787,13 @@ module tb_deliver;
     measure_behind_long(0, 4, behind[3]);
     measure_behind_long(0, FrontA, behind[4]);
     measure_behind_long(1, FrontA + LineFronts + 1, behind[5]);
-    $display("MEASURE deliver behind_long cycles %0d %0d %0d %0d, front stream %0d %0d (short packet behind a long one, less the beats of the message in progress)",
-             behind[0], behind[1], behind[2], behind[3], behind[4], behind[5]);
+    // A marked packet of the short or long lane does not wait for the turn
+    // of those lanes, which falls due only after two line messages.
+    measure_behind_long(0, Short, behind[6], 1'b1);
+    measure_behind_long(3, Long, behind[7], 1'b1);
+    $display("MEASURE deliver behind_long cycles %0d %0d %0d %0d, front stream %0d %0d, marked short lane %0d, marked long lane %0d (short packet behind a long one, less the beats of the message in progress)",
+             behind[0], behind[1], behind[2], behind[3], behind[4], behind[5], behind[6],
+             behind[7]);
     foreach (behind[i]) begin
       if (behind[i] > latency[0]) begin
         $error("deliver: a first message waited %0d cycles beyond the message in progress", behind[i]);
