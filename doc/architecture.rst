@@ -1145,29 +1145,32 @@ other first read takes, and each writer stages two cells, so the write is
 only delayed.
 
 A record that starts at once in the short or long lane sets ``lead`` in the
-beats of its first packet, and deliver queues those messages with the first
-messages, as it does every message of a lead lane (Deliver and ordering). A
-fresh record therefore never waits for the turn of the short and long lanes,
-which falls due only after two line messages.
+beats of its first packet, and deliver queues the first message of that packet
+with the first messages (Deliver and ordering). A fresh record therefore never
+waits for the turn of the short and long lanes, which falls due only after two
+line messages. The packet's later messages wait for that turn as before, so a
+marked packet puts no more than its first message ahead of another packet's.
 
 A released item of a channel that has nothing in the drain therefore never
-waits for a record of another channel in the lists, and at the output its
-first packet ranks with the first messages. It starts at once unless the four
-lead lanes hold first packets of other channels that have not yet passed to
-deliver, and the short and long lanes are busy as well. Each of those packets
+waits for a record of another channel in the lists, and at the output its first
+message ranks with the first messages. It starts at once unless the four lead
+lanes hold first packets of other channels that have not yet passed to
+deliver, and the short and long lanes are busy as well. It then waits in the
+queue until a lead lane has passed its packet on. Each packet in a lead lane
 waits at deliver for the message in progress, for the first messages ready
 before it and for its own channel's earlier records, such as the direct fill
-that released it. The item then waits in the queue until a lead lane has
-passed its packet on, and the peer-fill target does not allow that wait
-(Budgets).
+that released it, and then sends all of its messages. The peer-fill target
+does not allow that wait (Budgets). Five releases of idle channels while one
+long line message holds the output are enough when each first packet has
+several messages (design review, Q24).
 
 Four lead lanes and the empty short and long lanes let six records of idle
-channels start at once while one long message holds the output, as the four
-front stream slots do for a line's led packets. Case f of ``release_overlap``
-releases six. A lead lane for every channel would remove the queue at the cost
-of 28 more lanes. Each lead lane beyond the first adds a walk engine with a
-two-cell queue (about 2,000 flops, since a queued cell holds 758 bits), a
-written-flag lookup and a link bank lookup in the reorder, and a splitter
+channels start at once. When the long message that holds the output comes from
+one of them, as in case f of ``release_overlap``, five more start at once and
+the next one waits. A lead lane for every channel would remove the queue at
+the cost of 28 more lanes. Each lead lane beyond the first adds a walk engine
+with a two-cell queue (about 2,000 flops, since a queued cell holds 758 bits),
+a written-flag lookup and a link bank lookup in the reorder, and a splitter
 (about 1,800 flops) and an age request at deliver. The ``lead`` bit adds one
 flop per beat register on the paths from the lanes to deliver's requests.
 
@@ -1196,14 +1199,14 @@ boundaries. Between messages it grants in this order:
 1. First messages. A line source's head is a first message when it is the
    first message of a packet, or the end of a packet without messages. The
    heads of the front stream slots and of the lead lanes are always first
-   messages, and so is the head of the short or long lane while it carries
-   ``lead`` (Drain). The turn of the short and long
+   messages, and so is the first message of a packet of the short or long
+   lane that carries ``lead`` (Drain). The turn of the short and long
    lanes joins them once it is due, which is when those lanes have let two
    line messages pass while one of them had a message that could go. First
    messages are granted in the order in which they became ready. Those that
    became ready in the same cycle go by source: line A stream 0 first, then
    the other line streams, the front stream slots, the lead lanes, the
-   marked heads of the short and long lanes and the due turn.
+   marked first messages of the short and long lanes and the due turn.
 2. Later messages of line packets, round robin over the six release
    streams.
    Once they have let two first messages pass while one of them could go,
@@ -1232,18 +1235,19 @@ A first message of a line packet therefore waits for the message in progress
 at the output and then only for what became ready before it: the first
 messages of at most thirteen other packets, one per other release stream and
 front stream slot, one message of each lead lane, one of each of the short and
-long lanes (a marked head or the due turn) and one message of the due turn of
-later line messages, twenty in all. The later messages of other packets never
-hold it. A packet that took a free stream meets nothing else, because a stream
-counts as free only once its splitter is empty, and a pooled packet that is
-led has its first message sent by a slot of its own. A later message of a line
-packet waits for the message in progress, for two first messages until its
-turn falls due and then for the first messages ready before that, and for at
-most one later message of each other release stream. The throughput mix has
-messages of at most two beats, so there a first message waits at most 2 + 20 x
-2 = 42 beats, all of them among the waits that the latency target allows. A
-lead lane message, a marked head and a due turn wait at most for the message
-in progress and the twenty first messages ready before them.
+long lanes (a marked first message or the due turn) and one message of the due
+turn of later line messages, twenty in all. The later messages of other
+packets never hold it. A packet that took a free stream meets nothing else,
+because a stream counts as free only once its splitter is empty, and a pooled
+packet that is led has its first message sent by a slot of its own. A later
+message of a line packet waits for the message in progress, for two first
+messages until its turn falls due and then for the first messages ready before
+that, and for at most one later message of each other release stream. The
+throughput mix has messages of at most two beats, so there a first message
+waits at most 2 + 20 x 2 = 42 beats, all of them among the waits that the
+latency target allows. A lead lane message, a marked first message and a due
+turn wait at most for the message in progress and the twenty first messages
+ready before them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -1360,15 +1364,16 @@ holds the items behind it only while it waits for the first two. A long-lane
 turn that waits for the lead lane holds the long lane's output, and the lead
 lane's packet does not wait for the long lane. The drain's turn falls due
 after two line messages and then waits at most for the message in progress and
-the first messages ready before it, a lead lane's head and a marked head of
-the short or long lane wait only for those, and the long lane gets the drain's
-turn after two short-lane messages. A queued item waits for a lead lane, and
-every lead lane frees once deliver has taken its packet. The pipeline model
-checks this argument at its size, with the short lane, the long-lane slots and
-the session-reset store path, but with no lead lane and with one release
-stream per verdict buffer that releases in line order. The lead lanes, the
-streams, the store engine and out-of-order dispositions rest on the argument
-above and on the unit tests of the reorder and the verdict buffer.
+the first messages ready before it, a lead lane's head and a marked first
+message of the short or long lane wait only for those, and the long lane gets
+the drain's turn after two short-lane messages. A queued item waits for a lead
+lane, and every lead lane frees once deliver has taken its packet. The
+pipeline model checks this argument at its size, with the short lane, the
+long-lane slots and the session-reset store path, but with no lead lane and
+with one release stream per verdict buffer that releases in line order. The
+lead lanes, the streams, the store engine and out-of-order dispositions rest
+on the argument above and on the unit tests of the reorder and the verdict
+buffer.
 
 This rule is the reason why the session-reset packet and a resynchronising
 packet after a flush are stored rather than delivered directly. A direct
@@ -1531,14 +1536,15 @@ fifth led packet for a slot (Verdict buffer) is outside this budget.
        lead lanes and the empty short and long lanes are all taken. Its first
        read goes out in that cycle, taking a writer's slot if needed, to leave
        a cycle for a same-cycle line A event, and its first beat reaches
-       deliver two cycles after the list op. There its first packet ranks
+       deliver two cycles after the list op. There its first message ranks
        with the first messages, in a lead lane or marked with ``lead`` in the
        short or long lane. Its own channel's earlier records, the message in
        progress at the output and the first messages of other sources ready
        before it add their time, as the target allows. One wait remains that
        the target does not allow: a record that finds all six lanes taken
        waits in the lead lanes' queue until a lead lane has passed its packet
-       to deliver.
+       to deliver, and that packet's later messages and its own channel's
+       earlier records are part of the wait (design review, Q24).
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room

@@ -5,20 +5,20 @@ The plan was reviewed before design work started, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the sequencing and line
 path added S1 to S6, a review of the per-channel drain added D1 to D14, a
-review of the sequencing core's event arbitration added A1 to A7, a review
-of the registered gap lookup added G1 and G2, and a review of the drain's
-timing changes added D17 and D18. A proof of the select found A8 and A9, and a
-review of its ripening-order grant added P1 and P2. A review of the line
-release streams, which let a line release several packets at once and take
+review of the sequencing core's event arbitration added A1 to A7, a review of
+the registered gap lookup added G1 and G2, and a review of the drain's timing
+changes added D17 and D18. A proof of the select found A8 and A9, and a review
+of its ripening-order grant added P1 and P2. A review of the line release
+streams, which let a line release several packets at once and take
 dispositions in any order, added V1 to V6, and a review of the drain's lead
-lane added Q20 to Q23. A review of the round-robin order of loss reports and of
-the range read when a request's frame is built added L1 to L9, a review of
-the front stream, which sends the first message of a pooled delivery, added
-M1 to M5, and a review of the sequencing core's park, with the order of line
-A's and line B's verdicts by their verification cycle, added K1 to K11. K2 is
-built but not connected and K3 is not fixed, and the rows say so.
-The architecture carries every fix listed here, except where a row says
-otherwise.
+lane added Q20 to Q23. A review of the round-robin order of loss reports and
+of the range read when a request's frame is built added L1 to L9, a review of
+the front stream, which sends the first message of a pooled delivery, added M1
+to M5, and a review of the sequencing core's park, with the order of line A's
+and line B's verdicts by their verification cycle, added K1 to K11. A review
+of the drain's four lead lanes added Q24 to Q27. K2 is built but not
+connected, and K3 and Q24 are not fixed, and the rows say so. The architecture
+carries every fix listed here, except where a row says otherwise.
 
 The last column names the tests and runs that cover each finding. The protocol models
 in ``model/`` have run, and their results are in the architecture, section
@@ -568,6 +568,57 @@ Protocol models.
      - "Release order across channels" gives the output order with the lead
        lane's messages among the first messages.
      - specification text, no test of its own
+   * - Q24
+     - A lead lane holds a record's whole first packet. While one long line
+       message holds the output, fills of four idle channels start runs
+       whose first packets have six 4-beat messages each in the four lead
+       lanes, and a fifth channel's record waits in the queue. The lanes'
+       messages leave in the order in which they became ready, so the queued
+       record starts only once a lane has passed its sixth message and then
+       waits for the other lanes' heads as well. About 13 messages beyond
+       the allowed one per source, 55 cycles net against 8.
+     - high
+     - Not fixed. The known issues and the architecture (Drain, Budgets)
+       state the wait. A lead lane that carries only the first message of
+       its record's first packet, with the rest read by the long lane behind
+       a ``skip_first`` lead-in, and a queue that gives a lead lane only to
+       a record whose channel's earlier records can go, would remove it.
+     - reorder unit test, lead phase (a seventh run released while every
+       lane is held starts only after deliver empties a lead lane); no
+       top-level test builds the case
+   * - Q25
+     - The specification's row for the first read of a queued record named
+       only the records queued ahead of it. The first record in the queue
+       got no wait at all, although it waits until one of the packets in the
+       lead lanes has passed to the output.
+     - medium
+     - The row counts k + 1 lead-lane packets for a record with k records
+       queued ahead of it, the packets in the lead lanes at its queueing
+       included, each of which can wait for its own channel's earlier
+       records.
+     - specification text; reorder unit test, lead phase
+   * - Q26
+     - Every message of a marked packet of the short or long lane ranked
+       with the first messages. Its second message, ready before an
+       in-order packet's first message, went ahead of it, and the latency
+       target allows no later message of another packet.
+     - medium
+     - Deliver ranks only the first message of a marked packet with the
+       first messages, and the packet's later messages wait for the lanes'
+       turn. That first message is a first message of another packet, which
+       the Targets allow, so they are unchanged.
+     - deliver unit test (marked packets behind a long line packet, no
+       grant passes a first message that could go, later messages of marked
+       packets counted with the drain messages between line messages)
+   * - Q27
+     - The architecture said that six records of idle channels start at once
+       while one long message holds the output. When that message comes
+       from a lead lane, as in case f of ``release_overlap``, only five
+       more start at once.
+     - low
+     - The architecture gives six records in all, five besides the one
+       whose message holds the output.
+     - document only; top-level ``release_overlap`` case f
    * - L1
      - After an eviction, a report was loaded at once and the next eviction
        waited for the register to stay empty for five cycles, which never

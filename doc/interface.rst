@@ -427,14 +427,14 @@ output at message boundaries.
   message sent by one of the four slots of the line's front stream, and its
   later messages follow on a release stream. The first message of a line
   packet goes ahead of the later messages of packets already leaving. The lead
-  lanes' messages queue with the first messages, and so do the messages of
-  the first packet of a record that started at once in the short or long
-  lane, and the turn of the short and long lanes once it falls due, after
-  they have let two line messages pass. First messages leave in the order in
-  which they are ready. Later messages of line packets go next, and their turn queues with the first
-  messages once they have let two first messages pass. The short and long
-  lanes take the output when no line message can go. Their turn goes to the
-  short lane, unless the long lane has let two short-lane messages pass.
+  lanes' messages queue with the first messages, and so does the first
+  message of a record that started at once in the short or long lane, and the
+  turn of the short and long lanes once it falls due, after they have let two
+  line messages pass. First messages leave in the order in which they are
+  ready. Later messages of line packets go next, and their turn queues with
+  the first messages once they have let two first messages pass. The short
+  and long lanes take the output when no line message can go. Their turn goes
+  to the short lane, unless the long lane has let two short-lane messages pass.
 
 A record released while its channel has no record waiting in the drain starts
 reading at once in a lead lane that holds nothing when no earlier record waits
@@ -452,9 +452,10 @@ messages:
      - first read waits for
    * - first record of a channel with nothing waiting in the drain, when the
        four lead lanes and the empty short and long lanes are taken
-     - the records that wait for a lead lane ahead of it, each until a lead
-       lane has passed its packet to the output, at most one for each other
-       channel
+     - k + 1 lead-lane packets passed to the output, where k records wait
+       for a lead lane ahead of it, counting the packets in the four lead
+       lanes when it is queued. Each of those packets can wait at the output
+       for its own channel's earlier records.
    * - short, waiting in the drain
      - the record being read in the short lane and one short record of each
        other channel ahead of it in the round robin
