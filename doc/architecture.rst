@@ -1169,10 +1169,13 @@ channels start at once. When the long message that holds the output comes from
 one of them, as in case f of ``release_overlap``, five more start at once and
 the next one waits. A lead lane for every channel would remove the queue at
 the cost of 28 more lanes. Each lead lane beyond the first adds a walk engine
-with a two-cell queue (about 2,000 flops, since a queued cell holds 758 bits),
-a written-flag lookup and a link bank lookup in the reorder, and a splitter
-(about 1,800 flops) and an age request at deliver. The ``lead`` bit adds one
-flop per beat register on the paths from the lanes to deliver's requests.
+with a two-cell queue (a queued cell holds 758 bits), a written-flag lookup
+and a link bank lookup in the reorder, and a splitter and an age request at
+deliver. The ``lead`` bit adds one flop per beat register on the paths from
+the lanes to deliver's requests. The three added lanes cost 42,738 cells and
+5,778 registers in the reorder and 22,715 cells and 5,657 registers in deliver
+(``make synth-bfh_reorder`` and ``make synth-bfh_deliver``, against the same
+runs on the design with one lead lane).
 
 Only markers need room. ``bfh_seq_arb`` takes no new event while fewer than 104
 marker entries are free (``MarkerReserve``). The follow-up steps of the events
