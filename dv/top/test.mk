@@ -34,8 +34,6 @@ TOP_DIR = $(BUILD)/top
 # README's known issues. It still runs and prints its result, but does not fail
 # the target.
 TOP_KNOWN_FAIL :=
-TOP_KNOWN_FAIL += release_overlap
-TOP_KNOWN_FAIL += release_overlap_clear
 
 # Further fixed seeds of some tests, named TEST.SEED
 TOP_RERUNS := throughput.3 random.1 random.2 random.3 random.7

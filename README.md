@@ -121,7 +121,7 @@ encrypted build only:
   verification, and the gap table holds the loss declarations of a channel with
   parked verdicts
 - reorder buffer of 2048 cells with per-channel chains, exhaustion handling at
-  `LOW_WATER`, and a per-channel drain with a short, a long and a lead lane, so one
+  `LOW_WATER`, and a per-channel drain with a short, a long and four lead lanes, so one
   channel's backlog delays only that channel
 - three release streams per line beside a store engine, dispositions taken in
   any order, and message splitting with per-channel tickets across the line
@@ -175,8 +175,11 @@ resets whose new sessions start on lines A and B in one cycle (a), two
 channels releasing 21 loss markers each (b), fills of two channels in one
 cycle and their second fills 30 cycles later behind the pending drains (c), a
 restart whose new session runs on both lines in the same cycles with another
-channel's packets right behind (d), and fills of two channels in one cycle
-that take the short and long lanes ahead of a heartbeat fill (e).
+channel's packets right behind (d), fills of two channels in one cycle
+that take the short and long lanes ahead of a heartbeat fill (e), and late
+copies that fill the lowest gaps of five channels within 20 cycles, ahead of a
+heartbeat fill whose released packet finds the four lead lanes and the short
+lane taken (f).
 
 | case | latency, encrypted | peer fill over the in-order latency, encrypted | latency, clear | peer fill, clear |
 |---|---|---|---|---|
@@ -184,15 +187,13 @@ that take the short and long lanes ahead of a heartbeat fill (e).
 | b | 20 to 22 over 16 | at most 1 over 9 | 8 to 11 over 16 | at most 1 over 9 |
 | c | 20 to 22 over 25 | at most 0 over 3 | 8 to 11 over 26 | at most 0 over 3 |
 | d | 20 to 23 over 30 | at most 4 over 6 | 8 to 12 over 32 | at most 4 over 6 |
-| e | 22 over 25 | at most 3 over 3 | 11 over 26 | at most 8 over 3 |
+| e | 22 over 25 | at most 5 over 3 | 11 over 26 | at most 2 over 3 |
+| f | 22 over 27 | at most 3 over 3 | 11 over 27 | at most 4 over 3 |
 
 The targets `make top-release_overlap` and `make top-release_overlap_clear`
-measured them. The zero-message fill of case e released its packet 33 cycles
-after its last input beat (25 on the clear build).
-A sixth case (f), a heartbeat fill whose released packet finds the drain's
-lead, short and long lanes taken, misses the peer-fill limit: 21 cycles net
-(22 on the clear build) against 8, so both tests stay known failures (section
-Known issues).
+measured them. The zero-message fills of cases e and f released their packets
+35 and 94 cycles after their last input beats (17 and 83 on the clear build),
+most of it behind the message in progress at the output.
 
 Further top-level figures:
 
@@ -219,13 +220,15 @@ Unit figures:
 | wait of another channel's verdict while a release with due gap events runs | at most 1 cycle | `make unit-seq_arb` |
 | offer to acceptance of other channels' verdicts while two releases decided in one cycle overlap and a flush discards parked verdicts | at most 3 cycles over the four seeds | `make unit-seq_arb` |
 | wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 14 for two interleaved chains | `make unit-reorder` |
-| release to first beat of the third of three runs of idle channels released within three cycles | 2 cycles | `make unit-reorder` |
+| release to first beat shown of the sixth of six runs of idle channels released in a row while deliver takes nothing, which starts in the empty long lane with its first packet marked | 2 cycles | `make unit-reorder` |
+| first beat of a seventh such run, queued, after the last beat of the lead lane that deliver empties first | 3 cycles | `make unit-reorder` |
 | rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
 | exhaustion request after the store op that takes the unreserved cells one below `LOW_WATER` | 2 cycles, none while they stand at the mark | `make unit-reorder` |
 | declaration of a gap whose channel is held across its deadline | in the cycle the hold falls, 0 cycles after it; with a full table under the hold the eviction is issued and the 63 other gaps are declared in the cycle of the fall | `make unit-gap_mgr` |
 | first request after a `PEER_WAIT` write around a gap's opening | after the new wait for a write in the cycle before the opening, after the old wait for a write in or after it | `make unit-gap_mgr` |
 | disposition to first beat of a delivery pooled behind three held streams, on a front slot, and of a second one behind it | 1 cycle each | `make unit-verdict_buf` |
 | first message of a front slot behind a long packet of two-beat messages, less the beats of the message in progress | 1 cycle, as on a release stream | `make unit-deliver` |
+| first message of a marked packet of the short or long lane behind a long line packet of two-beat messages, less the beats of the message in progress | 1 cycle, as on a release stream | `make unit-deliver` |
 
 ## Synthesis
 
@@ -249,24 +252,28 @@ Figures are in ps.
 | `bfh_verdict_buf` | 53,407 | 10,951 | 10 | +998.7 (2001.3) | +964.2 |
 | `bfh_seq_arb` | 87,477 | 18,326 | 4 | +1112.6 (1887.4) | +1064.0 |
 | `bfh_gap_mgr` | 105,712 | 16,167 | 0 | +1301.1 (1698.9) | +994.8 |
-| `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
-| `bfh_deliver` | 153,889 | 31,879 | 0 | +1264.6 (1735.4) | +1153.5 |
+| `bfh_reorder` | 144,690 | 28,351 | 61 | +1730.4 (1269.6) | +1504.2 |
+| `bfh_deliver` | 174,467 | 37,537 | 0 | +1297.0 (1703.0) | +1120.9 |
 | `bfh_retx_if` | 17,460 | 3,901 | 0 | +1450.9 (1549.1) | +1455.4 |
 | `bfh_csr` | 71,652 | 20,992 | 0 | +1615.0 (1385.0) | +1455.2 |
 
-The rows of `bfh_verdict_buf` and `bfh_deliver` come from `make synth-NAME` on
-the committed design, with the front stream, which adds 4,011 and 14,635
-registers to them. The row of `bfh_seq_arb` comes from `make synth-NAME` on the
-committed design, with the park, whose parked verdicts sit in four
-register-file macros. The rows of `bfh_rx_parse`, `bfh_reorder`, `bfh_gap_mgr`,
+The rows of `bfh_reorder` and `bfh_deliver` come from `make synth-NAME` on the
+committed design, with the four lead lanes. On the design before them the same
+runs gave 101,952 cells and 22,573 registers for `bfh_reorder` and 151,752 cells
+and 31,880 registers for `bfh_deliver`, so the three added lanes cost 42,738
+cells and 5,778 registers in the reorder and 22,715 cells and 5,657 registers in
+deliver. The row of `bfh_verdict_buf` comes from `make synth-NAME` on the design
+before the lead lanes, with the front stream, which added 4,011 and 14,635
+registers to the verdict buffer and deliver. The row of `bfh_seq_arb` comes from
+`make synth-NAME` on the committed design, with the park, whose parked verdicts
+sit in four register-file macros. The rows of `bfh_rx_parse`, `bfh_gap_mgr`,
 `bfh_retx_if` and the full top come from `make synth-NAME` on the design before
-the front stream, `bfh_gap_mgr` with the declaration hold, and the full top
-with the park, before the queue of release starters and the declaration hold
-of the gap manager. The other
-the lead lane and the parser's credit wait, whose RTL of those units is the
-committed one, except for one line of `bfh_seq_decide` that now passes a
-store's cell count to the reorder. Each run meets 333 MHz with at least 25 ps
-in both figures.
+the front stream, `bfh_gap_mgr` with the declaration hold, and the full top with
+the park, before the queue of release starters and the declaration hold of the
+gap manager. The other the lead lane and the parser's credit wait, whose RTL of
+those units is the committed one, except for one line of `bfh_seq_decide` that
+now passes a store's cell count to the reorder. Each run meets 333 MHz with at
+least 25 ps in both figures.
 
 The full top meets 333 MHz in both figures, with no failing endpoint (`make
 synth-bfh_top_enc`, 1,300 s on a loaded machine). Its estimated period is set
@@ -342,8 +349,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 58 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`release_overlap`) | `make test` |
-| top-level tests, clear build | its own test, 52 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run; one known failure (`release_overlap_clear`) | `make test` |
+| top-level tests, encrypted build | 58 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model | `make test` |
+| top-level tests, clear build | its own test, 52 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run | `make test` |
 | long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the committed RTL, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,335 and 22,377 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
@@ -628,9 +635,8 @@ trial with denser polls of the reorder counters are traced only in part.
 
 - The sequencing core parks the verdicts of a channel whose held data is being
   released and runs one release at a time (`doc/architecture.rst`, Parked
-  verdicts). Cases (a) to (e) of `release_overlap` and `release_overlap_clear`
-  pass with it, with their figures under Measured results. Both tests stay
-  known failures for their case (f), which waits in the drain (below). What remains of the review of the park
+  verdicts). Every case of `release_overlap` and `release_overlap_clear`
+  passes with it, with the figures under Measured results. What remains of the review of the park
   (`doc/design_review.rst`, K2, K3 and K5):
   - The verdict buffers' park bits are tied low in the core, because seq_arb
     lowers a slot's bit in the cycle of its disposition and the verdict
@@ -689,16 +695,20 @@ trial with denser polls of the reorder counters are traced only in part.
   with its three release streams held. No committed test measures it. The
   specification's Targets do not name this case, and whether it needs more
   slots or a condition in the Targets is open.
-- The peer-fill target can be missed by a zero-message fill whose released
-  record finds the lead lane and the empty short and long lanes taken. It then
-  waits for the first packets of the records of other channels that entered the
-  lead lane before it, and those wait at the output for their own channels'
-  earlier records. A record that starts in the short or long lane waits at the
-  output for those lanes' turn, which falls due after two line messages. Case
-  (f) of `release_overlap` measures the first of these: a heartbeat fill whose
-  packet queues for the lead lane behind two first packets of six messages each
-  is released 21 cycles late net of the messages that the limit does not count
-  (22 on the clear build), against 8.
+- The peer-fill target can be missed by a record of an idle channel that is
+  released while the four lead lanes hold first packets of other channels that
+  have not yet passed to deliver and the short and long lanes are busy. It
+  waits in the lead lanes' queue until deliver has taken the whole packet of one
+  of them, and those packets wait at the output for the message in progress
+  and for their own channels' earlier records before all their messages leave.
+  Five fills of idle channels while one long line message holds the output
+  are enough when each first packet has several messages. The review of the
+  lead lanes (`doc/design_review.rst`, Q24) derives 55 cycles net against 8
+  for first packets of six 4-beat messages, and gives the fix that would
+  remove it (lead lanes that carry only a first message). The reorder's unit
+  test shows the queue (a seventh run released while every lane is held starts
+  3 cycles after deliver empties a lead lane), and no top-level test builds
+  the case.
 - On the clear build of long seed 18, in a run on the design before the release
   streams, line B's `tready` stayed low 9 cycles after
   a truncated frame, against the bound of 4 for its missing blocks. Seed 18
@@ -804,7 +814,8 @@ trial with denser polls of the reorder counters are traced only in part.
   route). Both passed before the release streams and the lead lane added
   register file macros. The other runs, except `bfh_deliver` and
   `bfh_gap_mgr`, have not been repeated on the committed design, and the gate-level runs used the netlist of the design
-  before the release streams.
+  before the release streams. Neither the reorder nor deliver has been laid out
+  with the four lead lanes.
 - The layouts read the platform's own macro abstracts, with each macro moved by
   at most 24 nm off the M5 tracks that would run through its pins, a 20 um halo
   and, for the reduced reorder, 25 % utilization. Only the router's DRC ran,
