@@ -351,12 +351,12 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 |---|---|---|
 | top-level tests, encrypted build | 58 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model | `make test` |
 | top-level tests, clear build | its own test, 52 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run | `make test` |
-| long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the committed RTL, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
-| long mode on seed 1, both builds | 22,335 and 22,377 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
+| long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the RTL before the four lead lanes, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
+| long mode on seed 1, both builds | 22,266 and 22,315 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
-| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4477 of 4494 lines) | `make coverage` |
-| branch coverage of rtl/ under Verilator, both builds | 98.9 % (1416 of 1432 branches) | `make coverage` |
-| cover points of the test plan | all hit | `make coverage` |
+| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build, on the design before the four lead lanes | 99.6 % (4477 of 4494 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator, both builds, on the design before the four lead lanes | 98.9 % (1416 of 1432 branches) | `make coverage` |
+| cover points of the test plan, on the design before the four lead lanes | all hit | `make coverage` |
 | protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all, not run again since the release streams and the lead lane | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
@@ -502,10 +502,11 @@ fault. They fail on `AUTH_FAIL` one low, on a design without the clear build's
 later fix of that count, and seed 4 also on wins above deliveries (Known
 issues).
 
-All 40 runs were made again on the committed RTL, with the fixes of the parser,
-the gap manager, the park and the exhaustion request, in two groups of
-`make random-long` (the 15 failing runs with the other build of their seeds,
-then the other 23) at four to eight simulations at a time. All 40 pass.
+All 40 runs were made again on the RTL before the four lead lanes, with the
+fixes of the parser, the gap manager, the park and the exhaustion request, in
+two groups of `make random-long` (the 15 failing runs with the other build of
+their seeds, then the other 23) at four to eight simulations at a time. All 40
+pass.
 
 | seed | build | packets delivered | run time (s) | result |
 |---|---|---|---|---|
@@ -729,8 +730,9 @@ trial with denser polls of the reorder counters are traced only in part.
   the start of this release (section Long random runs), each with a traced
   cause. The key store's read schedule on line B, the retry range, the clear
   build's MAC-error count and the early declarations of seeds 8 and 14 by
-  exhaustion have been fixed since, and all 40 runs pass on the committed RTL.
-  Seed 1 of each build runs in `make test`.
+  exhaustion have been fixed since, and all 40 runs pass on the RTL before the
+  four lead lanes. Seed 1 of each build runs in `make test` and passes with
+  them.
 - The model's allowance for a full reorder buffer in the long mode rests on a
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
