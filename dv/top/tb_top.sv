@@ -277,6 +277,35 @@ module tb_top;
     end
   end
 
+  // RECEIVE HOLD IN A WINDOW
+  // Cycles from rx_hold_from to rx_hold_to after GO in which a line offers a
+  // beat that is not taken, with the longest run of them on line A.
+  int rx_hold[2];
+  int rx_hold_fifo[2];
+  int rx_hold_run, rx_hold_run_max;
+  initial begin
+    rx_hold = '{0, 0};
+    rx_hold_fifo = '{0, 0};
+    rx_hold_run = 0;
+    rx_hold_run_max = 0;
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n && go && model.k("rx_hold_to") != 0 &&
+        cycle - go_cycle >= model.k("rx_hold_from") && cycle - go_cycle < model.k("rx_hold_to")) begin
+      if (rx_a_tvalid && !rx_a_tready) begin
+        rx_hold[0]++;
+        rx_hold_run++;
+        if (rx_hold_run > rx_hold_run_max) rx_hold_run_max = rx_hold_run;
+      end else begin
+        rx_hold_run = 0;
+      end
+      if (rx_b_tvalid && !rx_b_tready) rx_hold[1]++;
+      if (mac_a.fifo_bytes > rx_hold_fifo[0]) rx_hold_fifo[0] = mac_a.fifo_bytes;
+      if (mac_b.fifo_bytes > rx_hold_fifo[1]) rx_hold_fifo[1] = mac_b.fifo_bytes;
+    end
+  end
+
   // REQUEST SPACING, from the first beat offered and from the first beat taken
   longint unsigned req_offer_last, req_take_last, req_offer_min, req_take_min;
   int req_frames;
@@ -940,6 +969,17 @@ module tb_top;
                test_name, mac_a.stall_cycles, mac_b.stall_cycles, mac_r.stall_cycles);
       if (mac_a.stall_cycles + mac_b.stall_cycles != 0)
         model.error("a line's tready went low while the output was ready");
+    end
+    if (model.k("rx_hold_to") != 0) begin
+      $display("MEASURE %s rx_hold A %0d cycles, longest run %0d, B %0d cycles with tvalid high and tready low, MAC FIFO high-water A %0d B %0d bytes, cycles %0d to %0d",
+               test_name, rx_hold[0], rx_hold_run_max, rx_hold[1], rx_hold_fifo[0],
+               rx_hold_fifo[1], model.k("rx_hold_from"), model.k("rx_hold_to"));
+      if (rx_hold[0] < model.k("rx_hold_min_a"))
+        model.error($sformatf("line A held for %0d cycles, expected at least %0d", rx_hold[0],
+                              model.k("rx_hold_min_a")));
+      if (rx_hold[1] > model.k("rx_hold_max_b"))
+        model.error($sformatf("line B held for %0d cycles, expected at most %0d", rx_hold[1],
+                              model.k("rx_hold_max_b")));
     end
     if (model.k("backlog_ch", -1) >= 0)
       $display("MEASURE %s backlog_peak %0d cells of channel %0d at cycle %0d, reorder buffer 2048 (packets whose first good copy had arrived and that had not left the output, one cell per 64 bytes of text)",
