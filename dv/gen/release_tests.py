@@ -71,6 +71,7 @@ def t_latency_streams(sc):
 # RELEASES OF HELD DATA THAT OVERLAP
 FAST = 42      # Gb/s on the wire, just below a line path's 128 bits a cycle
 SMALL_TEXT = 22
+PARK_BURST = 200    # packets of the new session back to back on line A
 
 
 def one_cell(sc, chan, text=40):
@@ -439,6 +440,61 @@ def t_failover(sc):
     sc.knob('end_cycle', int(t))
 
 
+# A FULL PARK ON ONE LINE
+def t_failover_park(sc):
+    chans, keys = make_channels(sc, [21, 22])
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
+              'HOLDOFF': 3000}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, SILENT)
+    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
+    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    x, z = chans[21], chans[22]
+    t = 100.0
+    for _ in range(2):
+        both_lines(sc, one_cell(sc, x), t, lag=20)
+        both_lines(sc, one_cell(sc, z), t + 10, lag=20)
+        t += 60
+
+    # Channel 21 holds 60 gaps and restarts on line A alone. The reset packet
+    # is followed back to back by heartbeats of the new session, the smallest
+    # frame of the build, which are held behind the old session's records
+    # and decided one at a time. They come faster than the park gives them
+    # up, so line A's verdict buffer fills with parked packets and its input
+    # is held by credits. Line B carries channel 22's in-order packets, which
+    # must be decided at once and meet the latency target, and line B must
+    # not be held.
+    t = held_run(sc, (x,), t, 121, range(1, 120, 2))
+    restart = t + 300
+    x.restart(x.seq + 2000000)
+    at = restart
+    for j in range(PARK_BURST):
+        pkt = x.packet(feed.random_msgs(sc.rng, 3) if j == 0 else [])
+        sc.emit('a', pkt, int(at))
+        at += line_cycles(sc.overhead() + sum(2 + len(m) for m in pkt.msgs), FAST)
+    for j in range(75):
+        sc.emit('b', z.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3)),
+                int(restart - 300 + 40 * j))
+    t = restart + 3000
+    sc.knob('rx_hold_from', int(restart))
+    sc.knob('rx_hold_to', int(at) + 300)
+    sc.knob('rx_hold_min_a', 1)
+    sc.knob('rx_hold_max_b', 0)
+    sc.knob('measure', 1)
+    sc.knob('measure_ch', 22)
+    sc.knob('latency_target', 1)
+    sc.knob('latency_all_packets', 1)
+    sc.chan_counter(21, 'LOST', 'eq', 60)
+    sc.chan_counter(22, 'GAP_OPEN', 'eq', 0)
+    sc.line_counter('a', 'RESET', 'eq', 1)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 # FRAMES ON THE REPLY PORT THAT ARE NOT REPLIES
 def stray(sc, payload, t, dst_ip, dport, lerr='NOT_REPLY', ch=99, seq=0, vlan=None,
           mutate=None):
@@ -589,6 +645,7 @@ TESTS = {
     'latency_streams': t_latency_streams,
     'release_overlap': t_release_overlap,
     'failover': t_failover,
+    'failover_park': t_failover_park,
     'reply_stray': t_reply_stray,
     'udp_runt': t_udp_runt,
 }
