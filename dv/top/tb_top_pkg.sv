@@ -136,6 +136,7 @@ package tb_top_pkg;
     longint unsigned ready;
     int frame_bytes;
     int beats;
+    longint unsigned behind;       // a fill's own previous record left then, if after its arrival
   endclass
 
   // A LOSS MARKER OR AN OPEN GAP, judged against the loss bound
@@ -1740,7 +1741,13 @@ package tb_top_pkg;
             bit fill = (i + 1 < recs[c].size()) && recs[c][i+1].ready < r.ready &&
                        recs[c][i+1].kind == KindData && i > 0 &&
                        recs[c][i-1].left <= r.ready;
-            if (any && fill) begin
+            // With the knob fill_behind_ch, fills of that channel that come
+            // while its own earlier records still leave are measured too, from
+            // the later of their verdict and the last beat of those records.
+            bit behind = (i + 1 < recs[c].size()) && recs[c][i+1].ready < r.ready &&
+                         recs[c][i+1].kind == KindData && i > 0 &&
+                         recs[c][i-1].left > r.ready && k("fill_behind_ch", -1) == c;
+            if (any && (fill || behind)) begin
               release_time = '0;
               for (int j = i; j < recs[c].size(); j++) begin
                 if (recs[c][j].visible) begin
@@ -1759,6 +1766,7 @@ package tb_top_pkg;
                   f.seq = r.seq;
                   f.ch = c;
                   f.line = r.line;
+                  f.behind = behind ? recs[c][i-1].left : 0;
                   fills.push_back(f);
                 end
                 if (fill_n + zfill_n == 0 || v > (fill_max > zfill_max ? fill_max : zfill_max))
@@ -1843,8 +1851,11 @@ package tb_top_pkg;
         beats = (fills[i].frame_bytes + 15) / 16;
         verdict = lat_by_beats.exists(beats) ? lat_by_beats[beats] : lat_min;
         v = longint'(fills[i].out_time - fills[i].ready) - verdict;
+        if (fills[i].behind > fills[i].ready + verdict)
+          v = longint'(fills[i].out_time - fills[i].behind);
         if (i == 0 || v > fill_excess) fill_excess = v;
         from = fills[i].ready + verdict - 1;
+        if (fills[i].behind > from) from = fills[i].behind;
         if (from > fills[i].out_time - 1) from = fills[i].out_time - 1;
         ahead = ahead_of(fills[i], from, busy);
         begin
