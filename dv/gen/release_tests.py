@@ -340,6 +340,75 @@ def t_release_overlap(sc):
     sc.knob('end_cycle', int(end))
 
 
+# A RELEASE START BEHIND ANOTHER CHANNEL'S RELEASE
+def t_release_start(sc):
+    chans, keys = make_channels(sc, [10, 3])
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
+              'HOLDOFF': 3000}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, SILENT)
+    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
+    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    sc.knob('measure_ch', 3)
+    sc.knob('fill_behind_ch', 3)
+    x, y = chans[10], chans[3]
+    step = fast_cycles(SMALL_TEXT) + 0.5
+
+    def small(chan):
+        return chan.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3))
+
+    def in_order(t, count):
+        for _ in range(count):
+            both_lines(sc, small(y), t, lag=10)
+            t += 30
+        return t
+
+    t = in_order(100.0, 20)
+    both_lines(sc, one_cell(sc, x), t, lag=20)
+    t += 100
+
+    # Channel 3 holds 30 packets above a first gap and 5 above a second, and
+    # channel 10 holds 62 gaps, so the table is full.
+    first_gap = small(y)
+    for _ in range(30):
+        both_lines(sc, small(y), t, lag=10)
+        t += step
+    second_gap = small(y)
+    for _ in range(5):
+        both_lines(sc, small(y), t, lag=10)
+        t += step
+    t = held_run(sc, (x,), t + 100, 125, range(1, 124, 2))
+
+    # A late copy on line B fills channel 3's first gap, and the 31 packets
+    # of its run start to leave. Channel 10 then restarts, and its reset
+    # releases the 62 gaps, about 250 cycles. The late copy that fills
+    # channel 3's second gap is verified right after the reset, while the
+    # first run still leaves, so its verdict starts a release behind the
+    # pending drain. Its run must follow the first one at once and not wait
+    # for channel 10's release.
+    restart = t + 400
+    sc.emit('b', first_gap, int(restart - 100))
+    x.restart(x.seq + 1000000)
+    both_lines(sc, one_cell(sc, x), restart, lag=20)
+    sc.emit('b', second_gap, int(restart + 12))
+    for j in range(1, 6):
+        both_lines(sc, one_cell(sc, x), restart + 300 + 40 * j, lag=20)
+    t = in_order(restart + 600, 20)
+
+    sc.chan_counter(10, 'LOST', 'eq', 62)
+    sc.chan_counter(3, 'LOST', 'eq', 0)
+    sc.chan_counter(3, 'FILL_PEER', 'eq', 2)
+    sc.line_counter('a', 'RESET', 'eq', 1)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 # PUBLISHER FAILOVER UNDER HOST BACKPRESSURE
 def t_failover(sc):
     ids = list(range(20))
@@ -644,6 +713,7 @@ TESTS = {
     'latency_queue': t_latency_queue,
     'latency_streams': t_latency_streams,
     'release_overlap': t_release_overlap,
+    'release_start': t_release_start,
     'failover': t_failover,
     'failover_park': t_failover_park,
     'reply_stray': t_reply_stray,
