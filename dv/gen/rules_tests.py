@@ -838,6 +838,69 @@ def t_loss_order(sc):
     sc.knob('end_cycle', int(t))
 
 
+# DEADLINE DECLARATIONS HELD BEHIND A RELEASE OF THEIR CHANNEL
+HOLD_BOUND = 1482       # longest hold of a declaration with one starter
+REPORT_ALONE = 440      # report of a declaration with nothing issued ahead of it
+
+
+def t_loss_hold(sc):
+    chans, keys = make_channels(sc, [6, 7])
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, SILENT)
+    y = chans[6]
+    t = 100.0
+    for _ in range(3):
+        both_lines(sc, y.packet(feed.random_msgs(sc.rng, 20)), t, lag=10)
+        t += 40
+
+    def gap(wait_of, t):
+        missing = y.packet(feed.random_msgs(sc.rng, 20))
+        pkt = y.packet(feed.random_msgs(sc.rng, 20))
+        fr = sc.emit('a', pkt, int(t) + 40)
+        sc.emit('b', pkt, int(t) + 50)
+        sc.write(int(t), 'PEER_WAIT', wait_of(last_beat(fr)))
+        return last_beat(fr), missing
+
+    # Channel 6 opens a lowest gap with a PEER_WAIT of 4000, then 40 gaps
+    # above it with a PEER_WAIT of 2, which are declared lost in place, and
+    # then two gaps whose deadlines fall 60 and 80 cycles after the lowest
+    # one's. The lowest gap's declaration releases it and the 40 lost gaps
+    # above, about 160 cycles, and channel 6's packets that come meanwhile
+    # wait for that release, so the two declarations are held until they are
+    # decided. The first must then be declared and reported within the hold
+    # bound and the report bound of a declaration alone. The second is filled
+    # by a copy on line B verified before its deadline, which waits with the
+    # others, so it must be a fill and not a loss.
+    opened, _ = gap(lambda opened: 4000, t)
+    lowest_due = opened + 4000
+    t += 100
+    for _ in range(40):
+        gap(lambda opened: 2, t)
+        t += 60
+    t += 100
+    opened, _ = gap(lambda opened: lowest_due + 60 - opened, t)
+    wait = lowest_due + 60 - opened
+    _, missing = gap(lambda opened: lowest_due + 80 - opened, t + 100)
+    sc.write(int(t) + 200, 'PEER_WAIT', 60000)
+    sc.emit('b', missing, int(lowest_due) + 20)
+    sc.at(int(lowest_due) + 40, 'LOSSPOLL', 6, opened, wait + HOLD_BOUND + REPORT_ALONE)
+    t = lowest_due - 40
+    while t < lowest_due + 600:
+        both_lines(sc, y.packet(feed.random_msgs(sc.rng, 20)), t, lag=10)
+        t += 20
+    background(sc, chans[7], 100, t + 500)
+    sc.knob('loss_bound_low', 2)
+    sc.chan_counter(6, 'LOST', 'eq', 42)
+    sc.chan_counter(6, 'GAP_OPEN', 'eq', 43)
+    sc.chan_counter(6, 'FILL_PEER', 'eq', 1)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t) + 500)
+
+
 # RETRY RANGES READ WHEN THE FRAME IS BUILT
 def t_retry_range(sc):
     # The first case comes from long seed 4: a retry held back by the request
@@ -1036,6 +1099,7 @@ TESTS = {
     'low_water_drain': t_low_water_drain,
     'retry_range': t_retry_range,
     'loss_order': t_loss_order,
+    'loss_hold': t_loss_hold,
     'pad_sweep': t_pad_sweep,
     'flush_full': t_flush_full,
     'reset_full': t_reset_full,
