@@ -71,7 +71,7 @@ def t_latency_streams(sc):
 # RELEASES OF HELD DATA THAT OVERLAP
 FAST = 42      # Gb/s on the wire, just below a line path's 128 bits a cycle
 SMALL_TEXT = 22
-PARK_BURST = 200    # packets of the new session back to back on line A
+PARK_BURST = 90     # heartbeats of the new sessions back to back on line A
 
 
 def one_cell(sc, chan, text=40):
@@ -511,7 +511,8 @@ def t_failover(sc):
 
 # A FULL PARK ON ONE LINE
 def t_failover_park(sc):
-    chans, keys = make_channels(sc, [21, 22])
+    ids = list(range(30))
+    chans, keys = make_channels(sc, ids + [31])
     timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
               'HOLDOFF': 3000}
     sc.configure(list(chans), keys, timers)
@@ -520,29 +521,42 @@ def t_failover_park(sc):
         sc.server_mode(ch, SILENT)
     sc.knob('mac_rate_a', feed.rate_eighths(FAST))
     sc.knob('mac_rate_b', feed.rate_eighths(FAST))
-    x, z = chans[21], chans[22]
+    z = chans[31]
     t = 100.0
-    for _ in range(2):
-        both_lines(sc, one_cell(sc, x), t, lag=20)
-        both_lines(sc, one_cell(sc, z), t + 10, lag=20)
-        t += 60
 
-    # Channel 21 holds 60 gaps and restarts on line A alone. The reset packet
-    # is followed back to back by heartbeats of the new session, the smallest
-    # frame of the build, which are held behind the old session's records
-    # and decided one at a time. They come faster than the park gives them
-    # up, so line A's verdict buffer fills with parked packets and its input
-    # is held by credits. Line B carries channel 22's in-order packets, which
-    # must be decided at once and meet the latency target, and line B must
-    # not be held.
-    t = held_run(sc, (x,), t, 121, range(1, 120, 2))
+    # Each of 30 channels holds two gaps with a packet above each, 60 of the
+    # 64 table entries.
+    for ch in ids:
+        c = chans[ch]
+        both_lines(sc, one_cell(sc, c), t, lag=10)
+        for _ in range(2):
+            c.packet([])
+            both_lines(sc, one_cell(sc, c), t + 10, lag=10)
+        t += 3 * fast_cycles(40) + 1
+
+    # All 30 publishers restart within about 100 cycles, channels 0 to 14 on
+    # line A and 15 to 29 on line B. The first reset runs, and the others
+    # find the release slot taken, so they park and queue, each for the
+    # releases queued before it, about 550 cycles in all. Behind them line A
+    # carries heartbeats of the six channels queued last back to back, and
+    # each lands behind its channel's parked reset. Line A's park fills and
+    # its input is held by credits. Line B carries channel 31's in-order
+    # packets, which must be decided at once and meet the latency target, and
+    # line B must not be held.
     restart = t + 300
-    x.restart(x.seq + 2000000)
-    at = restart
+    at = {'a': restart, 'b': restart}
+    for ch in ids:
+        c = chans[ch]
+        line = 'a' if ch < 15 else 'b'
+        c.restart(c.seq + 1000000 + 7919 * ch)
+        pkt = c.packet(feed.random_msgs(sc.rng, 3))
+        sc.emit(line, pkt, int(at[line]))
+        at[line] += line_cycles(sc.overhead() + 3, FAST)
+    last = [12, 27, 13, 28, 14, 29]
+    at = at['a']
     for j in range(PARK_BURST):
-        pkt = x.packet(feed.random_msgs(sc.rng, 3) if j == 0 else [])
-        sc.emit('a', pkt, int(at))
-        at += line_cycles(sc.overhead() + sum(2 + len(m) for m in pkt.msgs), FAST)
+        sc.emit('a', chans[last[j % len(last)]].packet([]), int(at))
+        at += line_cycles(sc.overhead(), FAST)
     for j in range(75):
         sc.emit('b', z.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3)),
                 int(restart - 300 + 40 * j))
@@ -552,12 +566,14 @@ def t_failover_park(sc):
     sc.knob('rx_hold_min_a', 1)
     sc.knob('rx_hold_max_b', 0)
     sc.knob('measure', 1)
-    sc.knob('measure_ch', 22)
+    sc.knob('measure_ch', 31)
     sc.knob('latency_target', 1)
     sc.knob('latency_all_packets', 1)
-    sc.chan_counter(21, 'LOST', 'eq', 60)
-    sc.chan_counter(22, 'GAP_OPEN', 'eq', 0)
-    sc.line_counter('a', 'RESET', 'eq', 1)
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'eq', 2)
+    sc.chan_counter(31, 'GAP_OPEN', 'eq', 0)
+    sc.line_counter('a', 'RESET', 'eq', 15)
+    sc.line_counter('b', 'RESET', 'eq', 15)
     sc.global_counter('REORDER_FULL', 'eq', 0)
     sc.global_counter('GAP_FULL', 'eq', 0)
     sc.global_counter('REQ_SENT', 'eq', 0)
