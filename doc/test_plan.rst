@@ -330,6 +330,18 @@ Specification
      - ``loss_order``
      - ``c_cnt_lost``
    * - gaps
+     - declarations held while the channel's copies wait for its own release:
+       a channel's lowest gap is declared lost and releases 40 gaps declared
+       lost in place above it (about 160 cycles) while its packets keep
+       coming on both lines. A gap whose deadline falls 60 cycles into the
+       release is reported within its ``PEER_WAIT`` plus the longest hold of
+       Gaps (1,482 cycles) and the report of a declaration alone (440), the
+       host polling ``LOST`` from before it. A gap whose fill is verified 40
+       cycles before its deadline, and waits with the other copies, is filled
+       (``FILL_PEER`` 1, ``LOST`` 42)
+     - ``loss_hold``
+     - ``c_cnt_lost``
+   * - gaps
      - the peer line is stale and the gap does not wait
      - ``silent_line``, ``lost_uncovered``
      - ``c_irq_status_stale``
@@ -673,6 +685,17 @@ Specification
      - ``release_overlap`` (known failure)
      -
    * - targets
+     - a peer fill behind its channel's leaving records while another
+       channel's release runs: channel 10 holds 62 gaps and channel 3 two
+       (table full). A late copy fills channel 3's first gap 100 cycles before
+       channel 10's reset, releasing 31 packets, and a late copy of its second
+       gap is verified right after the reset while that run still leaves. The
+       second fill is measured from the later of its verdict and the last
+       beat of the channel's earlier records, within 8 cycles net, and
+       channel 3's in-order packets within 24 cycles
+     - ``release_start``
+     -
+   * - targets
      - 40 us server delay (13,333 cycles) on a burst of 11 sequences lost on
        both lines of a channel that takes 15 of every 16 back-to-back 128-byte
        slots of both lines: nothing dropped, no MAC FIFO overflow, the other
@@ -702,6 +725,19 @@ Specification
        release, so line A's verdict buffer does not fill and its port is not
        held back
      - ``failover``
+     - ``c_msg_reset_marker``, ``c_msg_loss_marker``
+   * - session reset
+     - a full park on one line: 30 channels each hold two gaps (60 entries)
+       and restart within about 100 cycles, 15 on each line, so the resets
+       queue for the release slot. Line A then carries 90 heartbeats of the
+       six channels queued last back to back, which park behind their
+       resets, while line B carries another channel's in-order packets every
+       40 cycles. Line A must be held (a beat offered and not taken) while its
+       park is full and line B never, the other channel's latency stays within
+       24 cycles, ``RESET`` counts 15 on each line and ``LOST`` two per
+       channel. Known failure on the encrypted build, where line A is not
+       held and the other channel reaches 27 cycles (README, Known issues)
+     - ``failover_park``
      - ``c_msg_reset_marker``, ``c_msg_loss_marker``
    * - session reset
      - session reset on a channel holding 400 one-cell packets above a gap
@@ -1267,8 +1303,9 @@ both builds at the top level:
      - ``silent_line_clear``, ``lost_uncovered_clear``
    * - zero-message heartbeat closing a gap
      - ``heartbeat_clear``, ``heartbeat_gap_clear``, ``heartbeat_flood_clear``
-   * - peer wait, fills and gap splits
-     - ``loss_peer_clear``, ``drain_fill_clear``, ``meet_timer_clear``
+   * - peer wait, fills and gap splits, declarations held behind a release
+     - ``loss_peer_clear``, ``drain_fill_clear``, ``meet_timer_clear``,
+       ``loss_hold_clear``
    * - requests with retries, backoff, pacing, partial replies, reply timeout
      - ``retx_clear``, ``retx_split_clear``, ``retx_timeout_clear``,
        ``req_pacing_clear``, ``gap_table_clear``
@@ -1276,8 +1313,8 @@ both builds at the top level:
      - ``retx_clear``, ``retx_split_clear``, ``loss_bound_clear``
    * - receive checks of the reply port and the UDP length
      - ``reply_stray_clear``, ``udp_runt_clear``
-   * - publisher failover under host backpressure
-     - ``failover_clear``
+   * - publisher failover under host backpressure, a full park on one line
+     - ``failover_clear``, ``failover_park_clear``
    * - reorder storage and exhaustion, flush
      - ``reorder_low_water_clear``, ``reorder_full_clear``, ``flush_clear``,
        ``flush_full_clear``, ``drain_backlog_clear``
@@ -1294,7 +1331,8 @@ both builds at the top level:
      - ``throughput_clear``, ``throughput_short_clear``, ``timing_clear``,
        ``throughput_round_trip_clear``, ``drain_queue_clear``,
        ``latency_message_clear``, ``latency_queue_clear``,
-       ``latency_streams_clear``, ``release_overlap_clear``
+       ``latency_streams_clear``, ``release_overlap_clear``,
+       ``release_start_clear``
    * - everything at once on fixed seeds
      - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
 

@@ -133,8 +133,8 @@ encrypted build only:
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
 
-The clear build runs every top-level scenario that needs no key or tag (52 of the
-58) and the random test on the same seeds as the encrypted build.
+The clear build runs every top-level scenario that needs no key or tag (55 of the
+61) and the random test on the same seeds as the encrypted build.
 
 ## Measured results
 
@@ -203,6 +203,9 @@ Further top-level figures:
 | latency of another channel with the reorder buffer full | 13 to 21 cycles over 238 packets | `make top-reorder_full` |
 | loss declaration for retry limits 0, 1, 3 and 5 | 440, 830, 1280 and 1990 cycles after the last input beat above the gap, against 400, 800, 1250 and 1960 cycles of programmed bound | `make top-loss_bound` |
 | request pacing under request-port backpressure, `REQ_PACING` 150 | at least 152 cycles between first beats taken | `make top-req_pacing` |
+| declaration of a gap whose deadline falls while its channel's copies wait for the channel's own release of 41 lost gaps | reported at most 220 cycles after its programmed deadline (210 on the clear build), against 1,482 cycles of hold and 440 of report; a gap whose fill is verified before its deadline and waits with them is filled, not lost | `make top-loss_hold`, `make top-loss_hold_clear` |
+| peer fill behind its channel's leaving run of 31 packets while another channel's reset releases 62 gap entries | first beat 40 cycles after the fill's last input beat (30 on the clear build), 2 cycles (3) net, counted from the later of its verdict and the run's last beat | `make top-release_start`, `make top-release_start_clear` |
+| line A held while its park fills behind 29 queued session resets, clear build | 61 cycles with a beat offered and not taken, longest run 21, MAC FIFO high-water 448 bytes, line B not held, the other channel's latency 10 to 15 cycles net | `make top-failover_park_clear` |
 | latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (92 on the clear build), and 13 to 14 net of the messages the limit does not count (9 to 10), over all 156 in-order packets with the test that counts them all | `make top-latency_message`, `make top-latency_message_clear` |
 
 Unit figures:
@@ -342,8 +345,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 58 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`release_overlap`) | `make test` |
-| top-level tests, clear build | its own test, 52 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run; one known failure (`release_overlap_clear`) | `make test` |
+| top-level tests, encrypted build | 61 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; two known failures (`release_overlap`, `failover_park`) | `make test` |
+| top-level tests, clear build | its own test, 55 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run; one known failure (`release_overlap_clear`) | `make test` |
 | long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the committed RTL, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,335 and 22,377 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
@@ -641,20 +644,34 @@ trial with denser polls of the reorder counters are traced only in part.
     with records pending) waits while another channel's release runs, up to
     about 250 cycles for a restart over 62 gap entries. A peer fill of a
     channel whose previous records are still leaving can then miss the
-    peer-fill target. No test shows it, and it is not fixed (K3).
+    peer-fill target. It is not fixed (K3). `release_start` puts such a fill
+    right after a reset over 62 entries and passes: the fill's run follows the
+    channel's own run 5 to 6 cycles after its last beat, so the wait did not
+    show at the ports in the shapes tried (runs of 12 to 60 packets, the fill
+    12 to 60 cycles after the reset).
   - The gap table holds the deadline declarations of channels with parked
     verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (1,482
     cycles, and 970 more for each further parked verdict that starts a
     release) is derived from the sequencing core's design and checked by no
-    test or proof. No top-level test measures a hold.
+    test or proof. `loss_hold` measures one hold behind a release of 41 lost
+    gaps, about 200 cycles, far below that figure.
   - A loss marker whose release waits for releases of other channels is
     queued within 1,004 cycles of its declaration instead of 440, as the
     specification now states. The figure is derived only, and the reference
     model's allowance has not been changed to it yet.
-- The failover case with a full park does not fill a park from the ports:
-  within the longest release a line brings too few packets to fill its 64 slots
-  while the output keeps up. The park's full state is reached only in the
-  seq_arb unit test.
+- `failover_park` fails on the encrypted build, on two counts. Another
+  channel's in-order packets on line B reach 27 cycles net of the latency
+  target's allowance (21 to 27 over 74 packets, 20 to 22 outside the reset
+  queue) while 29 session resets queue for the release slot and line A
+  brings heartbeats of the queued channels. The output is idle for part of
+  that wait, so the packet waits before deliver. Source order lets a port
+  verdict wait up to three cycles, two more for an overdue park turn, two for
+  a ripe low-priority source and two for a deferred start, which together
+  exceed the target. Also, line A is never held there. The smallest encrypted
+  frame takes 6.2 cycles at the test's 42 Gb/s, and the queue of about 550
+  cycles does not keep 64 of them parked, so the full park is reached only on
+  the clear build (`failover_park_clear` passes, with line A held 61 cycles,
+  21 in a row). The latency miss is not fixed.
 - `bfh_seq_arb` has 658 lines of logic, above the 600 at which a module is
   split.
 - An exhaustion request is taken without a decision when the sequencing core's
@@ -671,7 +688,15 @@ trial with denser polls of the reorder counters are traced only in part.
 - `loss_order` passes also on the design that took loss reports lowest entry
   first. No shape of storms tried at the ports starved a higher entry there;
   the proof `gap-report` shows the starvation of the former order and proves
-  the present one.
+  the present one. On that design with the present testbench, the victim's
+  report came 30 cycles after its deadline with the committed storm, 280
+  cycles after it with four storm channels opening a gap every 3.3 cycles on
+  alternate lines above 40 freed entries, and 30 cycles after it with the
+  victim in the last free entry above 63 freed ones. Loss markers then left at
+  about one per 7 cycles while both lines were held back, so reports were
+  taken as fast as gaps could be declared and freed. The starvation needs
+  declarations that come faster than the table's report register is taken,
+  which the ports do not reach.
 - `deliver` has a full splitter behind each of its eight front slots, which
   nearly doubles its size (153,889 cells against 79,631). A first message
   always starts at byte 2 of the text, so a smaller splitter would do.
