@@ -563,7 +563,9 @@ def t_failover_park(sc):
     t = restart + 3000
     sc.knob('rx_hold_from', int(restart))
     sc.knob('rx_hold_to', int(at) + 300)
-    sc.knob('rx_hold_min_a', 1)
+    # The parser alone holds a line for a cycle or two between frames, so
+    # only a longer run shows that it waits for the verdict buffer's credits.
+    sc.knob('rx_hold_run_a', 10)
     sc.knob('rx_hold_max_b', 0)
     sc.knob('measure', 1)
     sc.knob('measure_ch', 31)

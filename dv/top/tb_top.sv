@@ -974,9 +974,9 @@ module tb_top;
       $display("MEASURE %s rx_hold A %0d cycles, longest run %0d, B %0d cycles with tvalid high and tready low, MAC FIFO high-water A %0d B %0d bytes, cycles %0d to %0d",
                test_name, rx_hold[0], rx_hold_run_max, rx_hold[1], rx_hold_fifo[0],
                rx_hold_fifo[1], model.k("rx_hold_from"), model.k("rx_hold_to"));
-      if (rx_hold[0] < model.k("rx_hold_min_a"))
-        model.error($sformatf("line A held for %0d cycles, expected at least %0d", rx_hold[0],
-                              model.k("rx_hold_min_a")));
+      if (rx_hold_run_max < model.k("rx_hold_run_a"))
+        model.error($sformatf("line A held for at most %0d cycles in a row, expected %0d",
+                              rx_hold_run_max, model.k("rx_hold_run_a")));
       if (rx_hold[1] > model.k("rx_hold_max_b"))
         model.error($sformatf("line B held for %0d cycles, expected at most %0d", rx_hold[1],
                               model.k("rx_hold_max_b")));
