@@ -732,10 +732,11 @@ Specification
        queue for the release slot. Line A then carries 90 heartbeats of the
        six channels queued last back to back, which park behind their
        resets, while line B carries another channel's in-order packets every
-       40 cycles. Line A must be held (a beat offered and not taken) while its
-       park is full and line B never, the other channel's latency stays within
-       24 cycles, ``RESET`` counts 15 on each line and ``LOST`` two per
-       channel. Known failure on the encrypted build, where line A is not
+       40 cycles. Line A must be held (a beat offered and not taken) for at
+       least ten cycles in a row while its park is full, longer than the
+       parser's own gaps between frames, and line B never. The other
+       channel's latency stays within 24 cycles, ``RESET`` counts 15 on each
+       line and ``LOST`` two per channel. Known failure on the encrypted build, where line A is not
        held and the other channel reaches 27 cycles (README, Known issues)
      - ``failover_park``
      - ``c_msg_reset_marker``, ``c_msg_loss_marker``
