@@ -694,9 +694,13 @@ trial with denser polls of the reorder counters are traced only in part.
   alternate lines above 40 freed entries, and 30 cycles after it with the
   victim in the last free entry above 63 freed ones. Loss markers then left at
   about one per 7 cycles while both lines were held back, so reports were
-  taken as fast as gaps could be declared and freed. The starvation needs
-  declarations that come faster than the table's report register is taken,
-  which the ports do not reach.
+  taken as fast as gaps could be declared and freed. On the committed design
+  with only the gap table's report pick changed back to the lowest entry, two
+  storm channels that restart every 21 packets on one line each, each
+  opening 20 gaps of one sequence with a `PEER_WAIT` of 2, gave the victim's
+  report 40 cycles after its deadline, as on the committed design. The
+  starvation needs declarations that come faster than the table's report
+  register is taken, which the ports do not reach.
 - `deliver` has a full splitter behind each of its eight front slots, which
   nearly doubles its size (153,889 cells against 79,631). A first message
   always starts at byte 2 of the text, so a smaller splitter would do.
