@@ -1338,7 +1338,8 @@ both builds at the top level:
      - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
 
 ``release_overlap_clear`` fails as ``release_overlap`` does and is listed as a
-known failure.
+known failure. ``failover_park_clear`` passes, and ``failover_park`` is a known
+failure of the encrypted build only.
 
 Not covered
 -----------
