@@ -71,6 +71,7 @@ def t_latency_streams(sc):
 # RELEASES OF HELD DATA THAT OVERLAP
 FAST = 42      # Gb/s on the wire, just below a line path's 128 bits a cycle
 SMALL_TEXT = 22
+PARK_BURST = 90     # heartbeats of the new sessions back to back on line A
 
 
 def one_cell(sc, chan, text=40):
@@ -339,6 +340,75 @@ def t_release_overlap(sc):
     sc.knob('end_cycle', int(end))
 
 
+# A RELEASE START BEHIND ANOTHER CHANNEL'S RELEASE
+def t_release_start(sc):
+    chans, keys = make_channels(sc, [10, 3])
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
+              'HOLDOFF': 3000}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, SILENT)
+    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
+    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    sc.knob('measure', 1)
+    sc.knob('latency_target', 1)
+    sc.knob('measure_ch', 3)
+    sc.knob('fill_behind_ch', 3)
+    x, y = chans[10], chans[3]
+    step = fast_cycles(SMALL_TEXT) + 0.5
+
+    def small(chan):
+        return chan.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3))
+
+    def in_order(t, count):
+        for _ in range(count):
+            both_lines(sc, small(y), t, lag=10)
+            t += 30
+        return t
+
+    t = in_order(100.0, 20)
+    both_lines(sc, one_cell(sc, x), t, lag=20)
+    t += 100
+
+    # Channel 3 holds 30 packets above a first gap and 5 above a second, and
+    # channel 10 holds 62 gaps, so the table is full.
+    first_gap = small(y)
+    for _ in range(30):
+        both_lines(sc, small(y), t, lag=10)
+        t += step
+    second_gap = small(y)
+    for _ in range(5):
+        both_lines(sc, small(y), t, lag=10)
+        t += step
+    t = held_run(sc, (x,), t + 100, 125, range(1, 124, 2))
+
+    # A late copy on line B fills channel 3's first gap, and the 31 packets
+    # of its run start to leave. Channel 10 then restarts, and its reset
+    # releases the 62 gaps, about 250 cycles. The late copy that fills
+    # channel 3's second gap is verified right after the reset, while the
+    # first run still leaves, so its verdict starts a release behind the
+    # pending drain. Its run must follow the first one at once and not wait
+    # for channel 10's release.
+    restart = t + 400
+    sc.emit('b', first_gap, int(restart - 100))
+    x.restart(x.seq + 1000000)
+    both_lines(sc, one_cell(sc, x), restart, lag=20)
+    sc.emit('b', second_gap, int(restart + 12))
+    for j in range(1, 6):
+        both_lines(sc, one_cell(sc, x), restart + 300 + 40 * j, lag=20)
+    t = in_order(restart + 600, 20)
+
+    sc.chan_counter(10, 'LOST', 'eq', 62)
+    sc.chan_counter(3, 'LOST', 'eq', 0)
+    sc.chan_counter(3, 'FILL_PEER', 'eq', 2)
+    sc.line_counter('a', 'RESET', 'eq', 1)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 # PUBLISHER FAILOVER UNDER HOST BACKPRESSURE
 def t_failover(sc):
     ids = list(range(20))
@@ -436,6 +506,79 @@ def t_failover(sc):
     sc.global_counter('GAP_FULL', 'eq', 0)
     sc.global_counter('REQ_SENT', 'eq', 0)
     sc.knob('max_cycles', int(t) + 30000)
+    sc.knob('end_cycle', int(t))
+
+
+# A FULL PARK ON ONE LINE
+def t_failover_park(sc):
+    ids = list(range(30))
+    chans, keys = make_channels(sc, ids + [31])
+    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
+              'HOLDOFF': 3000}
+    sc.configure(list(chans), keys, timers)
+    sc.go()
+    for ch in chans:
+        sc.server_mode(ch, SILENT)
+    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
+    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    z = chans[31]
+    t = 100.0
+
+    # Each of 30 channels holds two gaps with a packet above each, 60 of the
+    # 64 table entries.
+    for ch in ids:
+        c = chans[ch]
+        both_lines(sc, one_cell(sc, c), t, lag=10)
+        for _ in range(2):
+            c.packet([])
+            both_lines(sc, one_cell(sc, c), t + 10, lag=10)
+        t += 3 * fast_cycles(40) + 1
+
+    # All 30 publishers restart within about 100 cycles, channels 0 to 14 on
+    # line A and 15 to 29 on line B. The first reset runs, and the others
+    # find the release slot taken, so they park and queue, each for the
+    # releases queued before it, about 550 cycles in all. Behind them line A
+    # carries heartbeats of the six channels queued last back to back, and
+    # each lands behind its channel's parked reset. Line A's park fills and
+    # its input is held by credits. Line B carries channel 31's in-order
+    # packets, which must be decided at once and meet the latency target, and
+    # line B must not be held.
+    restart = t + 300
+    at = {'a': restart, 'b': restart}
+    for ch in ids:
+        c = chans[ch]
+        line = 'a' if ch < 15 else 'b'
+        c.restart(c.seq + 1000000 + 7919 * ch)
+        pkt = c.packet(feed.random_msgs(sc.rng, 3))
+        sc.emit(line, pkt, int(at[line]))
+        at[line] += line_cycles(sc.overhead() + 3, FAST)
+    last = [12, 27, 13, 28, 14, 29]
+    at = at['a']
+    for j in range(PARK_BURST):
+        sc.emit('a', chans[last[j % len(last)]].packet([]), int(at))
+        at += line_cycles(sc.overhead(), FAST)
+    for j in range(75):
+        sc.emit('b', z.packet(feed.random_msgs(sc.rng, SMALL_TEXT, 32, 3)),
+                int(restart - 300 + 40 * j))
+    t = restart + 3000
+    sc.knob('rx_hold_from', int(restart))
+    sc.knob('rx_hold_to', int(at) + 300)
+    # The parser alone holds a line for a cycle or two between frames, so
+    # only a longer run shows that it waits for the verdict buffer's credits.
+    sc.knob('rx_hold_run_a', 10)
+    sc.knob('rx_hold_max_b', 0)
+    sc.knob('measure', 1)
+    sc.knob('measure_ch', 31)
+    sc.knob('latency_target', 1)
+    sc.knob('latency_all_packets', 1)
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'eq', 2)
+    sc.chan_counter(31, 'GAP_OPEN', 'eq', 0)
+    sc.line_counter('a', 'RESET', 'eq', 15)
+    sc.line_counter('b', 'RESET', 'eq', 15)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('GAP_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
     sc.knob('end_cycle', int(t))
 
 
@@ -588,7 +731,9 @@ TESTS = {
     'latency_queue': t_latency_queue,
     'latency_streams': t_latency_streams,
     'release_overlap': t_release_overlap,
+    'release_start': t_release_start,
     'failover': t_failover,
+    'failover_park': t_failover_park,
     'reply_stray': t_reply_stray,
     'udp_runt': t_udp_runt,
 }
