@@ -46,43 +46,69 @@ Loss bound
 ----------
 
 The model takes the bound ``P + I * (2^L - 1)`` of section Gaps from the
-programmed ``PEER_WAIT``, ``RETRY_INTERVAL`` and ``RETRY_LIMIT``. The gap that holds
-a sequence opens no later than the verdict of the first good line A or B copy of
-a higher sequence of the same session, and we allow 64 cycles from that copy's
-last input beat to its verdict. The gap's declaration is therefore due at that
-beat plus 64 cycles plus the bound. Copies accepted before a flush or a block
-reset are not counted. Early ends (table or reorder buffer full, session reset)
-only make a gap due sooner, so the same due time holds for them. When the peer
-line is stale the specification's bound is shorter, and the model still uses the
-full bound.
+programmed ``PEER_WAIT``, ``RETRY_INTERVAL`` and ``RETRY_LIMIT``. The gap that
+holds a sequence opens no later than the verdict of the first good line A or B
+copy of a higher sequence of the same session, and we allow 64 cycles from that
+copy's last input beat to its classification. The gap's declaration is therefore
+due at that beat plus 64 cycles plus the bound. The specification makes the
+verdict within 24 cycles of the last input beat (Keys) but does not bound the wait
+for the classification, so the 64 cycles are the model's own figure. Copies
+accepted before a flush or a block reset are not counted. Early ends (table or
+reorder buffer full, session reset) only make a gap due sooner, so the same due
+time holds for them. When the peer line is stale the specification's bound is
+shorter, and the model still uses the full bound.
 
 Section Gaps reports a declaration within 440 cycles, and within ``(n + 1) * 440``
 cycles when ``n`` reports or evictions were issued ahead of it. The model counts
 as ahead every other declaration of the same life of the block that was due no
 later than this one (plus the 64-cycle verdict margin), or that a session reset
-declared early, and that lies within the reporting span reached so far. It
-assumes fewer than 153 markers wait to leave the block, which holds in every test.
+declared early, and that lies within the reporting span reached so far. It assumes
+fewer than 153 markers wait to leave the block, which holds in every test.
 
-The report queues the marker behind the channel's earlier records, and the
-marker then shares the message port with every other channel. From the later of
-its report's due time and the last beat of the channel's previous record, the
-model counts the cycles in which ``msg_tready_i`` was high and the port offered
-nothing. The marker fails the check when more than 64 such free cycles pass
-before its beat. Cycles in which the port was stalled or carried a beat of any
-channel are the output's own wait and are not counted. The specification gives no
-cycle figure for this last step (section Release order across channels bounds it
-by the records ahead), so the 64 free cycles are the model's own allowance.
+The report queues the marker behind the channel's earlier records. When the held
+data of another channel is being released at the declaration, or waits to be,
+section Gaps lets the marker be queued up to 564 cycles after its report (1,004
+cycles after the declaration with nothing issued ahead of it). The ports do not
+show releases, so the model allows the 564 cycles when a record of another
+channel left as part of a release between the declaration's due time less 824
+cycles and the marker's beat. Such a record is a marker, or a packet whose copy
+arrived before that of an earlier record of its channel. The 824 cycles are the
+564 and the longest release, 260 cycles (architecture, Depth of the park),
+because a release that ran when the declaration could have been made may have
+started that much earlier.
+
+Section Gaps also holds a declaration while verified copies of the gap's channel
+wait for a release of that channel, for up to 1,482 cycles and 970 more for each
+further copy that starts a release. The model allows the hold when a record of
+the gap's own channel left as part of a release, ahead of the marker, after the
+declaration's due time less 1,742 cycles (the hold and the longest release).
+A copy that fills the channel's lowest gap can start a further release, so the
+model counts as starters the sequences from 1000 below the declared range to its
+top that had a copy that could pass since then. A new session's first copy, which
+can start a release too, is not counted. A copy that fills the gap within such a
+hold is not taken as a late fill.
+
+Once queued, the marker shares the message port with every other channel. From the
+later of the time it was due to be queued and the last beat of the channel's
+previous record, the model counts the cycles in which ``msg_tready_i`` was high
+and the port offered nothing. The marker fails the check when more than 64 such
+free cycles pass before its beat. Cycles in which the port was stalled or carried
+a beat of any channel are the output's own wait and are not counted. The
+specification gives no cycle figure for this last step (section Release order
+across channels bounds it by the records ahead), so the 64 free cycles are the
+model's own allowance.
 
 The model reports a failure when:
 
-* a loss marker leaves more than 64 free cycles after its report was due
+* a loss marker leaves more than 64 free cycles after it was due to be queued
 * a packet is delivered from a copy whose last beat came after its gap's
   declaration was due (the gap should have been lost by then)
 * a gap is still open at a block reset or at the end of the test more than 64
-  free cycles after its report was due
+  free cycles after its marker was due to be queued
 
-Each test prints the bound, the number of markers checked, how close the latest
-one came to its report's due time and the most free cycles seen past it.
+Each test prints the bound, the number of markers checked and how many of them
+were allowed the 564 cycles, how close the latest one came to the time it was
+due to be queued and the most free cycles seen past it.
 
 Latency and peer fill
 ---------------------

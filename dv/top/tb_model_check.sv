@@ -133,7 +133,8 @@ module tb_model_check;
     end
     if (fault == 9) send_marker(md, KindLoss, 3, 104, 106, 2000);
     else if (fault == 10) send_marker(md, KindLoss, 3, 106, 106, 2000);
-    else if (fault == 16) send_marker(md, KindLoss, 3, 105, 106, 3000);
+    else if (fault == 16) send_marker(md, KindLoss, 3, 105, 106, 3200);
+    else if (fault == 20) send_marker(md, KindLoss, 3, 105, 106, 2600);
     else if (fault == 17) begin
       send_packet(md, 3, 105, LineB, 2100, 2200);
       send_marker(md, KindLoss, 3, 106, 106, 2210);
@@ -204,6 +205,9 @@ module tb_model_check;
     run(17, "gap filled after its bound");
     run(18, "gap open past its bound at a block reset");
     run(19, "reset marker on a channel no heartbeat synchronised");
+    // Channel 5's reset marker at 2700 is a release of another channel, which
+    // lets fault 16's marker wait 564 cycles more, but it comes after this one.
+    run(20, "loss marker late with no release of another channel");
     if (failures == 0) $display("PASS model_check");
     $finish;
   end

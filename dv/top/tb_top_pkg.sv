@@ -23,6 +23,10 @@ package tb_top_pkg;
   localparam int FifoBytes = 2048;
   localparam int VerdictMargin = 64;   // cycles allowed for a copy's verdict
   localparam int LossReport = 440;     // cycles to report a loss declaration
+  localparam int MarkerQueue = 564;    // cycles more to queue its marker behind other releases
+  localparam int ReleaseSpan = 260;    // cycles of the longest release
+  localparam int HoldFirst = 1482;     // cycles a declaration is held for its channel's release
+  localparam int HoldFurther = 970;    // and for each further copy that starts a release
   localparam int MarkerSlack = 64;     // free output cycles before a due loss marker leaves
   localparam int LatencyLimit = 24;
   localparam int PeerFillLimit = 8;
@@ -195,6 +199,12 @@ package tb_top_pkg;
     longint late_wait_max;
     longint late_margin_min;       // cycles from a loss marker to the end of its bound
     int late_markers;
+    int late_queued;               // markers allowed the wait for other channels' releases
+    int late_held;                 // declarations allowed the hold for their own channel
+    int late_held_fills;           // fills allowed in such a hold
+    longint unsigned release_out[32][$];   // first beats of released records, per channel
+    longint unsigned release_ready[32];    // the latest copy time of its records so far
+    int release_seen[32];
     int late_fills;
 
     // counts since the last block reset
@@ -316,6 +326,9 @@ package tb_top_pkg;
       late_wait_max = 0;
       late_margin_min = 0;
       late_markers = 0;
+      late_queued = 0;
+      late_held = 0;
+      late_held_fills = 0;
       late_fills = 0;
       keys = new();
       clear_state();
@@ -342,6 +355,9 @@ package tb_top_pkg;
         recs[c].delete();
         openers[c].delete();
         out_last[c] = 0;
+        release_out[c].delete();
+        release_ready[c] = 0;
+        release_seen[c] = 0;
       end
       for (int l = 0; l < 3; l++) begin
         reset_markers_by_line[l] = 0;
@@ -781,10 +797,24 @@ package tb_top_pkg;
         default: error($sformatf("ch %0d: record kind %0d", ch, kind));
       endcase
       out_last[ch] = now;
+      note_releases(ch);
       out_start.push_back(msg_time);
       out_end.push_back(now);
       out_ch.push_back(ch);
       out_rec.push_back(recs[ch].size() - 1);
+    endfunction
+
+    // A record leaves as part of a release when it is a marker, or a packet
+    // whose copy came before that of an earlier record of its channel. Only
+    // records with a beat are listed, so each channel's list is in output order.
+    function void note_releases(int ch);
+      for (int i = release_seen[ch]; i < recs[ch].size(); i++) begin
+        tb_record r = recs[ch][i];
+        if (r.visible && (r.kind != KindData || (i > 0 && r.ready < release_ready[ch])))
+          release_out[ch].push_back(r.out_time);
+        if (i == 0 || r.ready > release_ready[ch]) release_ready[ch] = r.ready;
+      end
+      release_seen[ch] = recs[ch].size();
     endfunction
 
     // Heartbeats produce no beat, so a run of them is skipped here once each
@@ -1366,11 +1396,69 @@ package tb_top_pkg;
       return n;
     endfunction
 
+    // Whether a channel left a record of a release from `from` to `upto`
+    function bit released_in(int ch, longint unsigned from, longint unsigned upto);
+      int lo = 0;
+      int hi = release_out[ch].size();
+      while (lo < hi) begin
+        int mid = (lo + hi) / 2;
+        if (release_out[ch][mid] < from) lo = mid + 1;
+        else hi = mid;
+      end
+      return lo < release_out[ch].size() && release_out[ch][lo] <= upto;
+    endfunction
+
+    function longint unsigned back_from(longint unsigned t, longint span);
+      return (t > span) ? t - span : 0;
+    endfunction
+
+    // A release of another channel that ran or waited when the declaration
+    // could have been made left a record between that time, less the longest
+    // release, and the marker's own beat.
+    function bit other_release(tb_loss_check c);
+      longint unsigned from = back_from(c.declared, MarkerQueue + ReleaseSpan);
+      for (int ch = 0; ch < 32; ch++)
+        if (ch != c.ch && released_in(ch, from, c.seen)) return 1;
+      return 0;
+    endfunction
+
+    // A declaration is held while copies of its channel wait for that
+    // channel's release, whose records leave ahead of the marker. Of these
+    // copies, those that fill the channel's lowest gap can start a release of
+    // their own, and each one after the first adds HoldFurther. The lowest gap
+    // lies at or below the declared one, so every sequence from 1000 below it
+    // that had a copy from `from` to `upto` is counted once.
+    function longint hold_for(int ch, longint unsigned lo, longint unsigned hi,
+                              longint unsigned from, longint unsigned upto);
+      int starters = 0;
+      for (longint unsigned s = lo - 1000; s != hi + 1 && sdiff(s, lo) < 1000; s++) begin
+        tb_info inf = find(ch, s);
+        if (inf == null) continue;
+        foreach (inf.copies[i])
+          if ((inf.copies[i].cls == ClsGood || inf.copies[i].cls == ClsMaybe) &&
+              inf.copies[i].live && inf.copies[i].t_last >= from &&
+              inf.copies[i].t_last <= upto) begin
+            starters++;
+            break;
+          end
+      end
+      return HoldFirst + longint'(HoldFurther) * (starters > 1 ? starters - 1 : 0);
+    endfunction
+
+    function longint hold_of(tb_loss_check c);
+      longint unsigned from = back_from(c.declared, HoldFirst + ReleaseSpan);
+      if (!released_in(c.ch, from, c.after - 1)) return 0;
+      return hold_for(c.ch, c.lo, c.hi, from, c.seen);
+    endfunction
+
     function void judge_losses(string when);
       foreach (loss_checks[i]) begin
         tb_loss_check c = loss_checks[i];
         int ahead = reports_ahead(c);
-        longint unsigned due = c.declared + longint'(LossReport) * (ahead + 1);
+        bit queued = other_release(c);
+        longint hold = hold_of(c);
+        longint unsigned due = c.declared + hold + longint'(LossReport) * (ahead + 1) +
+                               (queued ? MarkerQueue : 0);
         longint unsigned start = (c.after > due) ? c.after : due;
         longint wait_free = free_between(start, c.seen);
         string what = c.open ? $sformatf("seq %0d: gap still open %s", c.lo, when) :
@@ -1379,22 +1467,33 @@ package tb_top_pkg;
           if (late_markers == 0 || longint'(due - c.seen) < late_margin_min)
             late_margin_min = longint'(due - c.seen);
           late_markers++;
+          if (queued) late_queued++;
+          if (hold != 0) late_held++;
           if (wait_free > late_wait_max) late_wait_max = wait_free;
         end
         if (wait_free > MarkerSlack)
-          error($sformatf("ch %0d: %s at %0d, %0d free output cycles after its report was due at %0d (declaration due %0d, %0d reports ahead, gap opened by seq %0d on line %0d at %0d)",
-                          c.ch, what, c.seen, wait_free, due, c.declared, ahead, c.opener.seq,
-                          c.opener.line, c.opener.t_last));
+          error($sformatf("ch %0d: %s at %0d, %0d free output cycles after its report was due at %0d (declaration due %0d, held %0d cycles, %0d reports ahead, %s, gap opened by seq %0d on line %0d at %0d)",
+                          c.ch, what, c.seen, wait_free, due, c.declared, hold, ahead,
+                          queued ? "behind releases of other channels" :
+                          "no release of another channel", c.opener.seq, c.opener.line,
+                          c.opener.t_last));
       end
       loss_checks.delete();
     endfunction
 
+    // A fill may come while the gap's declaration is held for its channel's
+    // release, whose records left ahead of it.
     function void late_fill_check(int ch, longint unsigned seq, int sess, tb_frame win);
       tb_frame opener;
       longint unsigned due = loss_due(ch, seq, sess, opener);
+      longint unsigned from;
       if (due == '1) return;
       late_fills++;
-      if (win.t_last > due)
+      from = back_from(due, HoldFirst + ReleaseSpan);
+      if (win.t_last > due && released_in(ch, from, now) &&
+          win.t_last <= due + hold_for(ch, seq, seq, from, win.t_last))
+        late_held_fills++;
+      else if (win.t_last > due)
         error($sformatf("ch %0d seq %0d: filled by line %0d copy at %0d, after its gap was due to be declared lost at %0d (gap opened by seq %0d on line %0d at %0d)",
                         ch, seq, win.line, win.t_last, due, opener.seq, opener.line,
                         opener.t_last));
@@ -1616,8 +1715,9 @@ package tb_top_pkg;
       foreach (info[key]) if (info[key].nodeliver) held_back++;
       $display("NOTE delivered %0d packets, %0d loss markers, %0d reset markers, %0d requests, %0d flushed sequences kept out",
                delivered, markers, resets, requests, held_back);
-      $display("NOTE loss bound %0d: %0d loss markers checked, the latest %0d cycles before its bound ended, at most %0d free output cycles past it (slack %0d), %0d packets delivered behind a later copy checked",
-               loss_bound(), late_markers, late_margin_min, late_wait_max, MarkerSlack, late_fills);
+      $display("NOTE loss bound %0d: %0d loss markers checked, %0d of them allowed %0d cycles behind releases of other channels and %0d the hold for their own channel's release, the latest %0d cycles before its bound ended, at most %0d free output cycles past it (slack %0d), %0d packets delivered behind a later copy checked, %0d of them in such a hold",
+               loss_bound(), late_markers, late_queued, MarkerQueue, late_held, late_margin_min,
+               late_wait_max, MarkerSlack, late_fills, late_held_fills);
       keys.report();
       if (k("pressure") != 0)
         $display("NOTE pressure: reorder bound peak %0d cells, %0d spans at LOW_WATER, %0d spans near full, %0d spans with evictions, %0d lost sequences in them left out of the early loss check, %0d copies taken as either, %0d of them good after the REORDER_FULL polls",
