@@ -196,7 +196,11 @@ only where the receiver always accepts.
    * - ``chan_cnt_evt_t``, ``line_err_evt_t``
      - units to csr
      - valid
-     - Counter events, never dropped.
+     - Counter events, never dropped. seq_arb registers a decision's events
+       a cycle after its decision stage, and csr writes the counter a cycle
+       later, with a forward for back-to-back events of one channel. No
+       queue sits between, so a counter shows its event within three cycles
+       of the decision.
    * - ``msg_user_t``
      - deliver to output
      - AXI4-Stream ``tuser``

@@ -1085,6 +1085,12 @@ read of the high word of the same counter returns. A high-word read that does no
 follow a low-word read of the same counter returns the current upper bits. All counters wrap and are cleared only by reset. In
 the clear build the key registers are unmapped.
 
+The per-channel counters, ``GAP_FULL`` and ``REORDER_FULL`` count an event
+within three cycles of the decision that causes it: the classification of a
+packet, the report of a declaration, an eviction, or the drop of a packet that
+cannot get its cells. A read whose address is taken after that returns the new
+value.
+
 .. list-table:: Counter indices
    :header-rows: 1
 

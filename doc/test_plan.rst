@@ -1078,21 +1078,24 @@ well above the buffer's use during a stall, and the checks are looser then.
 Each run also prints how many polls saw ``REORDER_FULL`` grow while the bound
 stood below a full buffer less one packet (2025 cells).
 
-The 160-cell slack, the 200 cycles that a span lasts past its last sighting,
-the 100 cycles of counter lag and the poll period are the model's own figures.
-The specification gives none for them: it does not say when the cells of a
-flushed channel are free again, how soon a counter shows its event, nor how
-long a copy may wait for its decision after its verdict. Polls every 100 cycles
-were tried on seeds 1 and 2. Clear seed 2 then reported ten winner inversions
-(a copy up to 1501 cycles earlier lost to the other line's copy) and four
-sequences lost although a good copy had come, all outside the spans in which
-``REORDER_FULL`` grew. In the two traced, ``REORDER_FULL`` grew about 550 and
-1400 cycles after the last beat of the copy that lost, with the reorder bound
-near 3000 cells. Either that copy was decided that late, which the 64 cycles
-of verdict margin do not allow for and which the specification bounds only by
-the releases in progress (Targets), or it was dropped without being counted.
-The polls stay at 2000 cycles until the specification bounds the wait of a
-decision.
+A counter counts its event within three cycles of the decision that causes it
+(Registers), so a growth of ``GAP_FULL`` or ``REORDER_FULL`` is placed in the
+span from the previous poll's start less three cycles to the poll's end, and a
+copy's drop in the span from its last input beat to 64 plus three cycles after
+it. The 160-cell slack, the 200 cycles that a span lasts past its last
+sighting and the poll period are the model's own figures. The specification
+gives none for them: it does not say when the cells of a flushed channel are
+free again, nor how long a copy may wait for its decision after its verdict.
+Polls every 100 cycles were tried on seeds 1 and 2. Clear seed 2 then reported
+ten winner inversions (a copy up to 1501 cycles earlier lost to the other line's
+copy) and four sequences lost although a good copy had come, all outside the
+spans in which ``REORDER_FULL`` grew. In the two traced, ``REORDER_FULL`` grew
+about 550 and 1400 cycles after the last beat of the copy that lost, with the
+reorder bound near 3000 cells. Either that copy was decided that late, which
+the 64 cycles of verdict margin do not allow for and which the specification
+bounds only by the releases in progress (Targets), or it was dropped without
+being counted. The polls stay at 2000 cycles until the specification bounds the
+wait of a decision.
 
 ``make random-long SEEDS="..."`` runs each seed on both builds, one simulation a
 seed and build, and prints a table of the packets delivered, the run time and

@@ -34,7 +34,7 @@ package tb_top_pkg;
   localparam int PressSlack = 160;     // cells the port-side count may lag the reorder buffer
   localparam int PressHold = 200;      // cycles a pressure span lasts past its last sighting
   localparam int MaxPacketCells = 23;
-  localparam int CounterLag = 100;     // cycles a counter may lag the event it counts
+  localparam int CounterLag = 3;       // cycles a counter may lag the decision it counts
   localparam int MaxPrint = 40;
 
   // MODEL EVENTS, counted for the cover points
