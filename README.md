@@ -649,8 +649,9 @@ trial with denser polls of the reorder counters are traced only in part.
     test or proof. No top-level test measures a hold.
   - A loss marker whose release waits for releases of other channels is
     queued within 1,004 cycles of its declaration instead of 440, as the
-    specification now states. The figure is derived only, and the reference
-    model's allowance has not been changed to it yet.
+    specification now states. The figure is derived only. The reference
+    model allows it, and the hold above, only where the ports show a release
+    that could have caused the wait (test plan, Loss bound).
 - The failover case with a full park does not fill a park from the ports:
   within the longest release a line brings too few packets to fill its 64 slots
   while the output keeps up. The park's full state is reached only in the
@@ -725,16 +726,19 @@ trial with denser polls of the reorder counters are traced only in part.
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
   and losses in the spans it allows are checked more loosely (test plan, Long
-  mode). Its slack of 160 cells, the 200 cycles a span lasts, the 100 cycles of
-  counter lag and the poll period are the model's own figures, because the
-  specification says neither when a flushed channel's cells are free again nor
-  how soon a counter or a decision follows its event. With polls every 100
-  cycles, clear seed 2 reported ten winner inversions and four losses of
-  sequences with good copies outside every span in which `REORDER_FULL` grew.
-  In the two traced, `REORDER_FULL` grew 550 and 1400 cycles after the losing
-  copy's last beat, so either its decision came later than the model's 64
-  cycles of verdict margin, which the specification does not bound while
-  releases overlap, or it was dropped without being counted.
+  mode). Its slack of 160 cells, the 200 cycles a span lasts and the poll period
+  are the model's own figures, because the specification says neither when a
+  flushed channel's cells are free again nor how soon a copy is decided. The lag
+  of a counter behind its decision is the specification's three cycles
+  (Registers). A flushed channel's cells are not free once its records released
+  before the flush have left, because its discard run then frees one packet per
+  turn of the long lane (Drain in the architecture), which the ports do not
+  show. With polls every 100 cycles, clear seed 2 reported ten winner inversions
+  and four losses of sequences with good copies outside every span in which
+  `REORDER_FULL` grew. In the two traced, `REORDER_FULL` grew 550 and 1400
+  cycles after the losing copy's last beat, so either its decision came later
+  than the model's 64 cycles of verdict margin, which the specification does not
+  bound while releases overlap, or it was dropped without being counted.
 - A low-priority event of the sequencing core waits at most A + 4E + 18
   cycles by the derivation with one release at a time, and the assertions in
   every simulation and the proofs check the looser A + 6E + 30 (430 at the
@@ -772,14 +776,21 @@ trial with denser polls of the reorder counters are traced only in part.
   the reorder and the verdict buffer, but by no model.
 - The pipeline model runs only at cut sizes (three sequences, two cells), where it
   cannot reach review case S1. The seq_arb unit test and `drain_fill` cover S1.
-- The reference model's late loss check assumes that a copy is classified within
-  64 cycles of its last input beat and that fewer than 153 markers wait. It allows
-  a due marker 64 free output cycles, a figure of its own, because the
-  specification gives none for the marker's beat. The 40 long runs needed at
-  most 10. A flat figure cannot be derived from the specification's drain rules,
-  which count records ahead rather than cycles: with `LOW_WATER` 16 on the
-  stimulus of encrypted seed 8, a marker left after 29 free cycles at the end of
-  a wait of 13,600 cycles behind a busy output.
+- The reference model's late loss check takes the figures of section Gaps: 440
+  cycles for each report, 564 more to queue a marker behind releases of other
+  channels, and the hold of a declaration for its own channel's release (1,482
+  cycles and 970 for each further starter). It allows the last two only where
+  the ports show a release that could have caused them. It assumes that fewer
+  than 153 markers wait. It also assumes that a copy is classified within 64
+  cycles of its last input beat and allows a queued marker 64 free output
+  cycles, two figures of its own, because the specification gives neither. The
+  architecture bounds the wait of the verdict at the head of a port
+  (`VerdictWait`) but not of the verdicts queued ahead of it, and the drain
+  rules count records ahead rather than cycles, while a record ahead can wait
+  for a cell that its verdict buffer has not yet written. The long runs needed
+  at most 10 free cycles. With `LOW_WATER` 16 on the stimulus of encrypted seed
+  8, a marker left after 29 free cycles at the end of a wait of 13,600 cycles
+  behind a busy output.
 - The same-cycle meetings of a flush and a verdict, of lines A and B at the
   verdict, and of a grace expiry with a key read, a commit or a retire are not
   forced at the top level. `meet_flush` and `meet_timer` sweep the timing across
