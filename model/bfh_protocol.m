@@ -37,6 +37,8 @@ type
     lo: seq_t;
     hi: seq_t;
     retries: retry_t;
+    split: boolean;        -- split since its request was issued
+    unasked: boolean;      -- a request of it or its parent went without a frame
   end;
 
   gap_evt_kind_t: enum { EVT_LOST, EVT_EVICT };
@@ -53,8 +55,10 @@ type
 
   req_slot_t: record
     busy: boolean;
+    framed: boolean;       -- its frame was built
     index: entry_t;
     gen: gen_t;
+    hi: seq_t;             -- end of the request's range, until its frame
   end;
 
   server_req_t: record
@@ -109,6 +113,7 @@ var
 
   -- CHECKER
   out_next: array [chan_t] of count_t;
+  asked: array [seq_t] of boolean;  -- a frame has asked for it, channel 0 only
 
 -- HELPERS
 
@@ -203,37 +208,95 @@ begin
   assert lo = out_next[c] "delivery out of order, repeated or skipped";
   assert lo <= hi "empty loss range";
   out_next[c] := hi + 1;
-end;
-
--- RETX_IF CANCEL
-procedure cancel(g: entry_t);
-begin
-  for k: slot_t do
-    if slot[k].busy & slot[k].index = g & slot[k].gen = gap[g].gen then
-      slot[k].busy := false;
-      undefine slot[k].index;
-      undefine slot[k].gen;
+  if c = 0 then
+    for s: seq_t do
+      if lo <= s & s <= hi then
+        asked[s] := false;
+      end;
     end;
   end;
 end;
 
+-- RETX_IF
+procedure free_request(k: slot_t);
+begin
+  undefine slot[k];
+  slot[k].busy := false;
+end;
+
+procedure cancel(g: entry_t);
+begin
+  for k: slot_t do
+    if slot[k].busy & slot[k].index = g & slot[k].gen = gap[g].gen then
+      free_request(k);
+    end;
+  end;
+end;
+
+-- The request takes the entry's range when it is issued. Its frame is built
+-- later and reads the range again (rule "frame built").
 procedure send_request(g: entry_t);
 var k: -1..SLOTS-1;
-var placed: boolean;
 begin
   k := free_slot();
   if k != -1 then
     slot[k].busy := true;
+    slot[k].framed := false;
     slot[k].index := g;
     slot[k].gen := gap[g].gen;
-    placed := false;
-    for i: 0..SERVER_DEPTH-1 do
-      if !placed & !server[i].valid then
-        server[i].valid := true;
-        server[i].channel := gap[g].channel;
-        server[i].lo := gap[g].lo;
-        server[i].hi := gap[g].hi;
-        placed := true;
+    slot[k].hi := gap[g].hi;
+    gap[g].split := false;
+  else
+    gap[g].unasked := gap[g].channel = 0;
+  end;
+end;
+
+function free_server(): -1..SERVER_DEPTH-1;
+begin
+  for i: 0..SERVER_DEPTH-1 do
+    if !server[i].valid then
+      return i;
+    end;
+  end;
+  return -1;
+end;
+
+-- A request whose frame is not built yet and will cover the entry: its own,
+-- or the request of the lower part of a split that keeps the request's end
+function unframed(g: entry_t): boolean;
+var h: entry_t;
+begin
+  for k: slot_t do
+    if slot[k].busy & !slot[k].framed then
+      h := slot[k].index;
+      if gap[h].gen = slot[k].gen & gap[h].state = GAP_REQUESTED & gap[h].channel = gap[g].channel then
+        if h = g then
+          return true;
+        elsif gap[h].split & gap[h].lo <= gap[g].lo & gap[g].hi <= slot[k].hi then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- A request of the entry that goes without a frame excuses every entry that
+-- its frame would have covered.
+procedure drop_unframed(g: entry_t);
+var end_seq: seq_t;
+begin
+  for k: slot_t do
+    if slot[k].busy & !slot[k].framed & slot[k].index = g & slot[k].gen = gap[g].gen then
+      end_seq := gap[g].hi;
+      if gap[g].split then
+        end_seq := slot[k].hi;
+      end;
+      for e: entry_t do
+        if gap[e].state != GAP_FREE & gap[e].channel = gap[g].channel
+           & gap[g].lo <= gap[e].lo & gap[e].hi <= end_seq then
+          gap[e].unasked := gap[e].channel = 0;
+        end;
       end;
     end;
   end;
@@ -255,6 +318,8 @@ begin
   undefine gap[g].lo;
   undefine gap[g].hi;
   undefine gap[g].retries;
+  undefine gap[g].split;
+  undefine gap[g].unasked;
 end;
 
 procedure allocate(g: entry_t; c: chan_t; lo: seq_t; hi: seq_t; state: gap_state_t; retries: retry_t);
@@ -266,6 +331,8 @@ begin
   gap[g].lo := lo;
   gap[g].hi := hi;
   gap[g].retries := retries;
+  gap[g].split := false;
+  gap[g].unasked := false;
 end;
 
 -- RELEASE
@@ -339,6 +406,9 @@ begin
       assert !held[c][s] "fill of a held sequence";
       was_lowest := gap[g].lo = next[c];
       held[c][s] := true;
+      if c = 0 then
+        asked[s] := false;
+      end;
       if gap[g].lo = gap[g].hi then
         release_entry(g);
       elsif s = gap[g].lo then
@@ -349,6 +419,8 @@ begin
         n := free_entry();
         assert n != -1 "split without a free entry";
         allocate(n, c, s + 1, gap[g].hi, gap[g].state, gap[g].retries);
+        gap[n].unasked := gap[g].unasked;
+        gap[g].split := true;
         gap[g].hi := s - 1;
       end;
       if was_lowest & s = next[c] then
@@ -431,6 +503,9 @@ begin
       sent[l][c] := 0;
     end;
   end;
+  for s: seq_t do
+    asked[s] := false;
+  end;
   for c: chan_t do
     next[c] := 0;
     highest[c] := -1;
@@ -448,6 +523,8 @@ begin
     undefine gap[g].lo;
     undefine gap[g].hi;
     undefine gap[g].retries;
+    undefine gap[g].split;
+    undefine gap[g].unasked;
   end;
   undefine event;
   event.valid := false;
@@ -535,6 +612,7 @@ ruleset g: entry_t do
     gap[g].state = GAP_REQUESTED & gap[g].retries < RETRIES
   ==>
   begin
+    drop_unframed(g);
     cancel(g);
     gap[g].retries := gap[g].retries + 1;
     send_request(g);
@@ -544,6 +622,18 @@ ruleset g: entry_t do
     gap[g].state = GAP_REQUESTED & gap[g].retries = RETRIES & !event.valid
   ==>
   begin
+    if unframed(g) then
+      gap[g].unasked := gap[g].channel = 0;
+    end;
+    drop_unframed(g);
+    for s: seq_t do
+      if gap[g].lo <= s & s <= gap[g].hi then
+        if gap[g].channel = 0 then
+          assert asked[s] | gap[g].unasked "gap declared lost with a sequence that no frame asked for";
+          asked[s] := false;
+        end;
+      end;
+    end;
     cancel(g);
     gap[g].state := GAP_LOST;
     event.valid := true;
@@ -596,6 +686,7 @@ begin
       assert gap[g].state = GAP_LOST "LOST event for an entry that is not LOST";
       assert gap[g].lo = event.lo & gap[g].hi = event.hi "LOST event for another range";
     else
+      drop_unframed(g);
       cancel(g);
       gap[g].state := GAP_LOST;
     end;
@@ -609,14 +700,55 @@ end;
 
 -- RETX_IF
 
+-- The frame reads the entry again. It starts at the entry's lowest open
+-- sequence and ends at its highest, or at the request's end when the entry
+-- was split since the request was issued. An entry that is closed, reused or
+-- lost gives a miss, and the slot frees without a frame.
 ruleset k: slot_t do
+  rule "frame built"
+    slot[k].busy & !slot[k].framed & free_server() != -1
+  ==>
+  var g: entry_t;
+  var c: chan_t;
+  var lo: seq_t;
+  var hi: seq_t;
+  var i: 0..SERVER_DEPTH-1;
+  begin
+    g := slot[k].index;
+    if gap[g].state = GAP_REQUESTED & gap[g].gen = slot[k].gen then
+      c := gap[g].channel;
+      lo := gap[g].lo;
+      if gap[g].split then
+        hi := slot[k].hi;
+      else
+        hi := gap[g].hi;
+      end;
+      assert lo <= hi & hi <= slot[k].hi "frame outside its request";
+      assert next[c] <= lo & !held[c][lo] "frame starts below the gap's lowest open sequence";
+      i := free_server();
+      server[i].valid := true;
+      server[i].channel := c;
+      server[i].lo := lo;
+      server[i].hi := hi;
+      undefine slot[k].hi;
+      slot[k].framed := true;
+      if c = 0 then
+        for s: seq_t do
+          if lo <= s & s <= hi & !held[c][s] then
+            asked[s] := true;
+          end;
+        end;
+      end;
+    else
+      free_request(k);
+    end;
+  end;
+
   rule "reply timeout"
-    slot[k].busy
+    slot[k].busy & slot[k].framed
   ==>
   begin
-    slot[k].busy := false;
-    undefine slot[k].index;
-    undefine slot[k].gen;
+    free_request(k);
   end;
 endruleset;
 
@@ -772,3 +904,6 @@ cover "late reply arriving in the grace window" HOST_COMMANDS = 0 | reply_count 
 cover "late reply arriving after its epoch expired" HOST_COMMANDS = 0 | reply_count > 0
     & reply[0].channel = KEY_CHANNEL & !reply[0].bad & key_match(reply[0].epoch) = -1
     & key[newest].state = KEY_VALID & key[newest].epoch != reply[0].epoch;
+cover "frame due above its split entry" SEQS < 4 | exists k: slot_t do slot[k].busy & !slot[k].framed
+    & gap[slot[k].index].state = GAP_REQUESTED & gap[slot[k].index].gen = slot[k].gen
+    & slot[k].hi > gap[slot[k].index].hi & gap[slot[k].index].split end;
