@@ -1,14 +1,14 @@
 BUILD ?= ../build/model
 RUMUR ?= rumur
 CC ?= cc
-THREADS ?= 4
+THREADS ?= 2
 TIMEOUT ?= 900
 
 OUT := $(abspath $(BUILD))
 RUMUR_FLAGS := --threads $(THREADS) --pack-state off --set-capacity 268435456
 MODEL_CFLAGS := -O2 -mcx16
 
-MODELS := protocol protocol_keys pipeline pipeline_reset
+MODELS := protocol protocol_keys pipeline pipeline_reset pipeline_park
 
 # The pipeline's clock always ticks, so its deadlock check looks for a state
 # whose every step is idle.
@@ -16,22 +16,37 @@ DEADLOCK_protocol := stuck
 DEADLOCK_protocol_keys := stuck
 DEADLOCK_pipeline := stuttering
 DEADLOCK_pipeline_reset := stuttering
+DEADLOCK_pipeline_park := stuttering
 
-# Key rotation is checked on a shorter sequence space than the gap protocol,
-# because the two together run far past five minutes.
+# The gap protocol makes one request per gap, because a retry on top of the
+# frame's range read runs past five minutes. Key rotation is checked on a
+# shorter sequence space, with the retry, because the two together run far
+# past five minutes.
+PROTO_SIZE := -e 's/^  RETRIES: 1; /  RETRIES: 0; /'
 KEYS_SIZE := -e 's/^  SEQS: 4; /  SEQS: 2; /' \
              -e 's/^  KEY_CHANNEL: 1; /  KEY_CHANNEL: 0; /' \
              -e 's/^  ROTATE_AT: 4; /  ROTATE_AT: 1; /' \
              -e 's/^  HOST_COMMANDS: 0; /  HOST_COMMANDS: 3; /'
 
 # The pipeline model at its full size runs far past five minutes, so it is
-# checked at two cut sizes: three sequences on channel 0 and two cells, once
-# with the host flush and no session reset, once with the reset and no flush.
-PIPE_SIZE := -e 's/^  SEQS: 4; /  SEQS: 3; /' -e 's/^  CELLS: 3; /  CELLS: 2; /'
-PLAIN_SIZE := $(PIPE_SIZE) -e 's/^  RESTARTS: 1; /  RESTARTS: 0; /' \
-              -e 's/^  MARKERS: 4; /  MARKERS: 1; /' \
-              -e 's/^  MARKER_RESERVE: 3; /  MARKER_RESERVE: 1; /' -e '/-- reset$$/d'
-RESET_SIZE := $(PIPE_SIZE) -e 's/^  FLUSHES: 1; /  FLUSHES: 0; /' -e '/-- plain$$/d'
+# checked at three cut sizes: two release streams with neither flush nor
+# session reset, the session reset on channel 0 at two sequences, and a third
+# cell with the flush on channel 0 for the park's collisions. Each run keeps
+# the covers that name it.
+keep_covers = -e '/-- runs:/{/ $(1)\( \|$$\)/!d;}'
+
+PLAIN_SIZE := -e 's/^  SEQS: 4; /  SEQS: 3; /' -e 's/^  CELLS: 3; /  CELLS: 2; /' \
+              -e 's/^  RESTARTS: 1; /  RESTARTS: 0; /' \
+              -e 's/^  FLUSHES: 1; /  FLUSHES: 0; /' \
+              -e 's/^  STREAMS: 3; /  STREAMS: 2; /' $(call keep_covers,plain)
+RESET_SIZE := -e 's/^  SEQS: 4; /  SEQS: 2; /' -e 's/^  CELLS: 3; /  CELLS: 2; /' \
+              -e 's/^  FLUSHES: 1; /  FLUSHES: 0; /' \
+              -e 's/^  STREAMS: 3; /  STREAMS: 1; /' \
+              -e 's/^  MARKERS: 4; /  MARKERS: 2; /' \
+              -e 's/^  MARKER_RESERVE: 3; /  MARKER_RESERVE: 2; /' $(call keep_covers,reset)
+PARK_SIZE := -e 's/^  SEQS: 4; /  SEQS: 3; /' -e 's/^  RESTARTS: 1; /  RESTARTS: 0; /' \
+             -e 's/^  FLUSH_CHANNEL: 1; /  FLUSH_CHANNEL: 0; /' \
+             -e 's/^  STREAMS: 3; /  STREAMS: 1; /' $(call keep_covers,park)
 
 .PHONY: all clean $(MODELS:%=run-%)
 .SECONDARY:
@@ -42,7 +57,9 @@ $(OUT):
 	mkdir -p $@
 
 $(OUT)/protocol.m: bfh_protocol.m | $(OUT)
-	cp $< $@
+	sed $(PROTO_SIZE) $< > $@.tmp
+	test $$(grep -c -E '^  RETRIES: 0; ' $@.tmp) -eq 1
+	mv $@.tmp $@
 
 $(OUT)/protocol_keys.m: bfh_protocol.m | $(OUT)
 	sed $(KEYS_SIZE) $< > $@.tmp
@@ -51,12 +68,17 @@ $(OUT)/protocol_keys.m: bfh_protocol.m | $(OUT)
 
 $(OUT)/pipeline.m: bfh_pipeline.m | $(OUT)
 	sed $(PLAIN_SIZE) $< > $@.tmp
-	test $$(grep -c -E '^  (SEQS: 3|CELLS: 2|RESTARTS: 0|MARKERS: 1|MARKER_RESERVE: 1); ' $@.tmp) -eq 5
+	test $$(grep -c -E '^  (SEQS: 3|CELLS: 2|RESTARTS: 0|FLUSHES: 0|STREAMS: 2); ' $@.tmp) -eq 5
 	mv $@.tmp $@
 
 $(OUT)/pipeline_reset.m: bfh_pipeline.m | $(OUT)
 	sed $(RESET_SIZE) $< > $@.tmp
-	test $$(grep -c -E '^  (SEQS: 3|CELLS: 2|FLUSHES: 0); ' $@.tmp) -eq 3
+	test $$(grep -c -E '^  (SEQS: 2|CELLS: 2|FLUSHES: 0|STREAMS: 1|MARKERS: 2|MARKER_RESERVE: 2); ' $@.tmp) -eq 6
+	mv $@.tmp $@
+
+$(OUT)/pipeline_park.m: bfh_pipeline.m | $(OUT)
+	sed $(PARK_SIZE) $< > $@.tmp
+	test $$(grep -c -E '^  (SEQS: 3|RESTARTS: 0|FLUSH_CHANNEL: 0|STREAMS: 1); ' $@.tmp) -eq 4
 	mv $@.tmp $@
 
 $(OUT)/%.c: $(OUT)/%.m
