@@ -1337,11 +1337,11 @@ lane's packet does not wait for the long lane. The drain's turn falls due
 after two line messages and then waits at most for the message in progress
 and eight first messages, the lead lane's head waits only for those, and the
 long lane gets the drain's turn after two short-lane messages. The pipeline
-model checks this argument at its size, with the short lane, the long-lane
-slots and the session-reset store path, but with no lead lane and with one
-release stream per verdict buffer that releases in line order. The lead lane,
-the streams, the store engine and out-of-order dispositions rest on the
-argument above and on the unit tests of the reorder and the verdict buffer.
+model checks this argument at its sizes, with the three lanes, the release
+streams and their pool, the store engine, dispositions in any order, the park
+and the session-reset store path, but with no front stream and no lead queue.
+Those two rest on the argument above and on the unit tests of the reorder and
+the verdict buffer.
 
 This rule is the reason why the session-reset packet and a resynchronising
 packet after a flush are stored rather than delivered directly. A direct
@@ -1560,43 +1560,82 @@ Protocol models
 ---------------
 
 We checked the sequencing protocol with two Murphi models before its RTL was
-written. They sit in ``model/`` and run with ``make model``, which generates the
-verifier with rumur, compiles it with ``-O2 -mcx16`` and fails on any error,
-uncovered scenario or cut-short run. CI does not run them.
+written, and the pipeline model has since taken on the park, the release
+streams and the lead lane. The models sit in ``model/`` and run with ``make
+model``, which generates each verifier with rumur, compiles it with ``-O2
+-mcx16`` and fails on any error, uncovered scenario or cut-short run. CI does
+not run them.
 
 ``bfh_protocol.m`` models the messages between the units. Two lines carry two
 channels with loss, authentication failure, duplication and any skew, and line
 B is silent on channel 1. seq_arb, gap_mgr, retx_if, the server and the key
-slots of one channel act one message at a time, in any interleaving. The
-server answers any subset of a request in any order, repeats, stays silent or
-answers after the range was declared lost.
-``bfh_pipeline.m`` models seq_arb, gap_mgr, the reorder and deliver cycle by
-cycle, with the verdict buffers, the cell chains, written flags, the drain's
-per-channel item lists, its short lane and long-lane slots, the marker room
-flag, the per-channel tickets and one session reset.
+slots of one channel act one message at a time, in any interleaving. A request
+takes its entry's range when it is issued, and its frame is built in a later
+step, which reads the entry again by index and generation. The frame starts at
+the entry's lowest open sequence and ends at its highest, or at the end of the
+request when the entry was split since the request was issued. A read that
+misses frees the slot without a frame. The server answers any subset of a frame
+in any order, repeats, stays silent or answers after the range was declared
+lost.
+
+``bfh_pipeline.m`` models seq_arb, gap_mgr, the verdict buffers, the reorder
+and deliver cycle by cycle. It has:
+
+- per line, the packet slots of the verdict buffer, freed in line order, the
+  port that shows the oldest verdict not yet taken, the store engine in
+  decision order, the release streams with deliver's splitters, and the pool,
+- the order of the two lines' verdicts by verification, and the park with its
+  per-channel lists across both lines, the flags for a gap entry and for the
+  release slot, and the count of heads that a flush discards,
+- the follow-up steps of a release two cycles apart, with the channel busy in
+  the cycle between, one release at a time, the queue of starters, deferred
+  losses, and the hold of a channel's deadlines while it has parked verdicts,
+- the cell chains with written flags, the drain's per-channel item lists, its
+  short lane, long-lane slots, lead lane and lead queue with the hand-off to
+  the long lane, the marker room flag, the per-channel tickets, one session
+  reset and one host flush.
+
+The source order of the core is modelled as the architecture states it (Source
+order), except that a low-priority source may be ripe in any cycle and the
+park's candidate is the lowest channel that can be decided.
 
 Both models check that every channel's output is in order with no repeat and
 no skipped sequence (a flush is the only allowed skip), that every gap entry and
 cell has one owner, and that the system cannot stop short of delivering or
 declaring lost every sequence that was seen. The protocol model checks this as
-a liveness property and a stuck-state check. The pipeline model has a clock
-that always ticks, so it checks that every state where only idle steps remain
-is the finished state. That is sufficient there because every other step
-consumes an input, a decision, a write, an event or an output.
+a liveness property and a stuck-state check. It also checks that a frame starts
+at or above ``next`` on a sequence that is not held and lies inside its request,
+and that a gap declared lost at its retry limit holds no sequence that no frame
+asked for, unless one of its requests found no free slot, or was replaced or
+evicted before its frame was built.
+
+The pipeline model has a clock that always ticks, so it checks that every state
+where only idle steps remain is the finished state. That is sufficient there
+because every other step consumes an input, a decision, a write, an event or an
+output. It also checks:
+
+- that no two streams of a line hold deliveries of one channel, and that every
+  store names an unwritten cell of its channel,
+- that every parked packet is on its channel's list and every list entry names
+  a parked packet of that channel,
+- that the verdicts of a channel are decided in verification order, except
+  those of a counter class (a ghost list per channel in verification order,
+  independent of the park's lists),
+- that no verdict of a counter class parks, and that a port's verdict that may
+  be granted (a counter class, or first in verification order with its channel
+  free) is granted within 16 such cycles (``VerdictWait``), not counting
+  cycles taken by a ripe low-priority source, so no line waits for another
+  channel's release,
+- that only one release runs and that a loss step finds its lost gap at
+  ``next``.
 
 Runs
 ~~~~
 
-The protocol figures below are from one run of ``make model`` (four threads)
-on an 8-core machine shared with other jobs, at a load average between 55 and
-105. The protocol run took 762 s there, over the five-minute aim, with exactly
-the state count of an earlier run that took 131 s at a load average near 3.
-The key run stayed under five minutes. The two pipeline runs were made
-separately, one after the other, with ``make -C model run-pipeline`` and
-``run-pipeline_reset`` at a load average near 90. Their times are the
-verifiers' own. With the compile of the generated C, which took up to three
-and a half minutes at that load, the pipeline target took 7 minutes 40 seconds
-of wall time and pipeline_reset 4 minutes 26 seconds.
+The figures below are from one run of ``make model`` with two threads per run,
+on an 8-core machine shared with other jobs at a load average between 22 and
+35. Times are the verifiers' own. With the compiles of the generated C, the
+target took 12 minutes of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1609,47 +1648,71 @@ of wall time and pipeline_reset 4 minutes 26 seconds.
      - Result
    * - protocol
      - channel 0 with sequences 0 to 3 on both lines, channel 1 with 0 to 1
-       on line A only, 2 gap entries, 2 generations, 1 request slot, 1 retry,
-       1 server request, 1 reply in flight, no key rotation
-     - 1,621,366
-     - 762 s
+       on line A only, 2 gap entries, 2 generations, 1 request slot, one
+       request per gap and no retry, 1 server request, 1 reply in flight, no
+       key rotation
+     - 812,696
+     - 99 s
      - no error
    * - protocol_keys
-     - as protocol, with channel 0 at sequences 0 to 1 and rotating from epoch
-       0 to epoch 1 at sequence 1, up to three host key commands, the grace
-       window with its armed bit, and late replies under either epoch
-     - 666,342
-     - 112 s
+     - as protocol, with one retry, channel 0 at sequences 0 to 1 and rotating
+       from epoch 0 to epoch 1 at sequence 1, up to three host key commands,
+       the grace window with its armed bit, and late replies under either
+       epoch
+     - 1,030,564
+     - 98 s
      - no error
    * - pipeline
      - channel 0 with sequences 0 to 2 on both lines, channel 1 with 0 to 1
        on line A only and a heartbeat at 1, 2 gap entries, 2 generations, 2
-       cells, 2 decided packets per verdict buffer, a marker pool of 1 entry
-       with a reserve of 1, one host flush of channel 1, no session reset
-     - 244,335
-     - 220 s
+       cells, 2 packet slots and 2 release streams per line, a marker pool of
+       4 entries with a reserve of 3, no host flush and no session reset
+     - 365,427
+     - 68 s
      - no error
    * - pipeline_reset
-     - as pipeline, with a marker pool of 4 entries and a reserve of 3, one
-       session reset of channel 0 on either line at any point, and no flush
-     - 689,073
-     - 243 s
+     - as pipeline, with channel 0 at sequences 0 to 1, one release stream per
+       line, a marker pool of 2 entries with a reserve of 2, and one session
+       reset of channel 0 on either line at any point
+     - 538,991
+     - 95 s
+     - no error
+   * - pipeline_park
+     - as pipeline, with 3 cells, one release stream per line and one host
+       flush of channel 0
+     - 1,175,407
+     - 253 s
      - no error
 
-Every scenario that the models must reach was reached: table-full eviction,
-a split, a LOST event whose entry was freed or reused before it was taken,
-a late reply under the previous epoch arriving within the grace window and one
-arriving after its epoch expired, a held heartbeat completed by its writer
-(S3), a drain waiting on an unwritten cell in either lane, two channels
-draining at once, a short lane head waiting for a direct delivery of its
-channel, an item waiting for its channel's record in the other lane, a
-discard run waiting on a decided store, the marker room flag clear, a
-session-reset packet held behind its channel's drain while both verdict
-buffers are empty, and both lines presenting in one cycle. A d = 0 fill at
-the chain head during a drain (second review case S1) needs gaps at 0 and 2
-with 1 and 3 held, which the cut sizes cannot reach. The earlier full size
-with one drain queue reached it, and the seq_arb unit test and the top-level
-``drain_fill`` test cover it.
+Every scenario that a run must reach was reached. In the protocol runs these
+are table-full eviction, a split, a LOST event whose entry was freed or reused
+before it was taken, a frame due for a split entry that keeps its request's
+end, and a late reply under the previous epoch arriving within the grace window
+and one arriving after its epoch expired. In the pipeline runs they are:
+
+- a held heartbeat completed by its writer (S3), a drain waiting on an
+  unwritten cell in the short lane and in the lead lane, and a discard run
+  waiting on a decided store,
+- two channels draining at once, a lane head waiting for a direct delivery of
+  its channel, an item waiting for its channel's record in another lane, and
+  the lead lane handing a run to the long lane,
+- a LOST marker released, and the marker room flag clear,
+- a verdict parked behind its channel's release, two verdicts of one channel
+  parked, a parked head waiting for the release slot, a deferred loss
+  release, a counter-class verdict at a port while its channel releases, and
+  a flush that discards a parked verdict,
+- both lines verified with no verdict taken, and dispositions out of line
+  order,
+- a delivery waiting in the pool, a delivery behind a busy splitter, two
+  streams of a line holding two channels, and a delivery on another stream
+  behind its channel's splitter,
+- a session reset behind held packets, and a session-reset packet held behind
+  its channel's drain while both verdict buffers are empty.
+
+A d = 0 fill at the chain head during a drain (second review case S1) needs
+gaps at 0 and 2 with 1 and 3 held, which the cut sizes cannot reach. An earlier
+full size with one drain queue reached it, and the seq_arb unit test and the
+top-level ``drain_fill`` test cover it.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1661,7 +1724,10 @@ The protocol model leaves out:
 - synchronisation on the first packet (channels start synchronised at 0),
 - reorder exhaustion and cell counts (held packets are unbounded there),
 - timer values and pacing (every timer may fire at any time, which covers any
-  setting),
+  setting), so a retry may replace a request whose frame is not yet built,
+- the pending flag of a request that waits in the table, because a peer wait
+  ends only when a slot is free, and the reply matching of a slot (a slot frees
+  at any time after its frame),
 - the key loader's timing and a key read that precedes its verdict (the key is
   looked up when the copy arrives, and the snapshot rule makes the two equal),
 - key rotation together with the longer channel, which is why key rotation runs
@@ -1669,34 +1735,46 @@ The protocol model leaves out:
 - the grace timer's value and the cycle of its start (the window may expire at
   any step after it started, which covers any ``GRACE`` including 0), and the
   generation check of a packet that read its slot before a retire and a new
-  commit (a copy reads its key and gets its verdict in one step).
+  commit (a copy reads its key and gets its verdict in one step),
+- the park and the source order of the core, which the pipeline model has.
 
 The pipeline model leaves out:
 
-- retransmission and retries (a gap waits, then may become LOST at any cycle),
+- retransmission and retries (a gap waits, then may become due at any cycle),
 - packets of more than one cell, beats, messages and the RAM slot schedule
-  (a write lands after any number of cycles, and the drain reads a whole
-  packet when it is written and its ticket is next),
-- table-full eviction and reorder exhaustion (a store without a free cell or
-  entry is dropped like a lost copy),
+  (a write lands after any number of cycles, a stream passes a whole packet to
+  its splitter, and a lane reads a whole packet when it is written and its
+  ticket is next),
+- the front stream of the verdict buffers, preloading and ``parked_i``, and
+  the registered class of a port's verdict (a verdict may be granted in its
+  first cycle at the port),
+- table-full eviction and reorder exhaustion. A store without a free cell is
+  dropped like a lost copy. A verdict that needs a free gap entry parks with
+  the flag set, but at the cut sizes each channel holds at most one gap, so the
+  table never fills,
 - authentication failures (a failed copy is a lost copy, as in the protocol
   model),
 - modular ticket compare (tickets are kept relative to the channel's next, and
   the model asserts that no channel ever has more than eight outstanding),
 - synchronisation and key epochs, as in the protocol model, and the session
   reset beyond one restart of channel 0 with one packet of the new session
-  (later copies of the old session are dropped, as in the hold-off),
-- the drain's cell queues and deliver's splitters (an item is finished when its
-  last cell is out, where the RTL counts it until ``drain_done``), and more
-  than one item start a cycle,
-- the round robin of the lanes (any startable item may start, and the long
-  lane may serve any active channel), which covers every service order,
-- the full size of the file's constants (sequences 0 to 3, 3 cells), which
-  runs far past five minutes,
-- the park, the one-release rule and deferred losses of the sequencing core.
-  The model decides each verdict when it arrives and lets releases
-  interleave. The seq_arb unit test, the proofs of the core and of the select
-  and the top-level tests cover the park.
+  (later copies of the old session are hold-off drops),
+- the drain's cell queues, deliver's windows and ``drain_part`` (an item is
+  finished when its last cell is out, where the RTL counts it until
+  ``drain_done``), and more than one item start a cycle,
+- the round robins of the lanes and of deliver (any startable item may start,
+  deliver tries any source that holds a record, a line's streams go lowest
+  first and the long lane serves the lowest channel whose packet can go), the
+  ages of the low-priority sources and the park's overdue turn,
+- the lead queue, which needs a third channel: with two channels a channel
+  whose item finds the lead lane taken always finds the short or long lane
+  free,
+- the pool and a busy splitter with a delivery of another channel behind it
+  at two streams, which need a third packet slot. The run with two streams
+  reaches the assignment to a channel's stream and to the lowest free stream,
+  and the runs with one stream reach the pool and the busy splitter,
+- the full size of the file's constants (sequences 0 to 3, 3 cells, 3
+  streams), which runs far past five minutes.
 
 Decisions
 ~~~~~~~~~
@@ -1704,13 +1782,15 @@ Decisions
 Writing the models forced these decisions, and the RTL and the specification
 follow them:
 
-- gap_mgr sets an entry LOST itself when the retry limit is reached and then
-  posts the event. A copy that hits a LOST entry, before or after the event is
-  taken, is dropped. LOST is final.
-- A LOST event for an entry that is not the channel's lowest changes nothing.
-  When a release makes a LOST entry the lowest, gap_mgr posts its event again,
-  and seq_arb emits the marker and releases what follows. A release therefore
-  passes one LOST entry per event.
+- gap_mgr posts a LOST event at the retry limit. In the protocol model it sets
+  the entry LOST itself, so a copy that hits the entry afterwards is dropped.
+  In the pipeline model the decision of the event declares the entry lost, as
+  in the core, so a fill decided before it wins and the event is dropped.
+  LOST is final in both.
+- A release continues through lost gaps. Its step that detaches the run up to
+  the next gap is followed by that gap's loss step when the gap is lost, so a
+  LOST entry never waits for a second event. A peer fill whose next gap is
+  lost starts that loss step, or defers it while the release slot is taken.
 - An expiry in the cycle in which seq_arb closes the entry is ignored.
 - A split gives the upper part the state and retry count of the original and no
   request slot. The slot stays with the lower part, whose index and generation
@@ -1720,21 +1800,26 @@ follow them:
 - A retry that finds no free slot still counts toward the retry limit, so every
   entry reaches LOST in bounded time.
 - A copy that needs a new entry while the table is full waits at the head of
-  its line. gap_mgr then posts EVICT for the lowest entry of the channel holding
-  the most entries, and a tie may go either way. The evicted entry can be the
-  one that the waiting copy would split, in which case the copy turns stale.
+  its line in the protocol model. gap_mgr then posts EVICT for the lowest entry
+  of the channel holding the most entries, and a tie may go either way. The
+  evicted entry can be the one that the waiting copy would split, in which
+  case the copy turns stale.
 - A store that cannot get a cell is dropped like a lost copy.
 - A d = 0 copy while the channel has a drain pending is inserted at the chain
-  head and detached at once, with the run that the closed gap uncovers. The
-  channel's lowest gap never has an insertion point, and a release that makes a
-  gap the lowest clears its insertion point.
-- Every event waits while the marker room flag is clear, and line B waits
-  behind a waiting line A event. Runs need no room.
-- A drain item starts only when its channel has no unfinished item in the
-  other lane. The model takes an item as finished when its last cell is out,
-  and the RTL counts it until ``drain_done``.
-- The session-reset packet is stored and released after the reset marker. With
-  it delivered directly (the constant ``DIRECT_RESET``), the model finds a
+  head and detached as a run in the release's next step, with the run that the
+  closed gap uncovers. The channel's lowest gap has no insertion point outside
+  a release.
+- Every event other than a follow-up step or a deferred start waits while the
+  marker room flag is clear. Runs need no room.
+- A drain item starts only when no lane holds an unfinished record of its
+  channel. The model takes an item as finished when its last cell is out, and
+  the RTL counts it until ``drain_done``. A released item of a channel with
+  nothing in the drain goes to the long lane only when no long item is active,
+  which is how the model reads "holds no cell".
+- The session-reset packet is stored and released after the reset marker. Its
+  cell is taken at the decision and linked into the chain at the reset
+  marker's step, which gives the chain the same order as appending it at once.
+  With the packet delivered directly, an earlier version of the model found a
   deadlock after 11,668 states: the direct packet waits for its channel's
   drain items, which sit behind another channel's run in the short lane, and
   that run waits for a cell whose store is queued behind the reset packet in
@@ -1744,6 +1829,13 @@ follow them:
 - A flush skips the output from the channel's next expected sequence to its
   highest accepted, with no marker. The specification must state this as the
   visible result of a flush.
+- A flush, a gap event or a port verdict of a channel is not granted in the
+  cycle between two of its release steps, because the channel is busy then. A
+  counter-class verdict is granted whatever its channel is doing.
+- A stream passes a delivery to its splitter once the splitter is empty, and
+  the delivery is then finished on the stream. A delivery of the same channel
+  that comes later takes a free stream or the pool, and the tickets keep the
+  two in order.
 - The slot committed last is the newer one. The first packet that verifies on
   it after its commit, on any line including R, starts the grace timer of the
   other slot, and a packet on the older slot starts nothing. Later packets on
@@ -1761,9 +1853,11 @@ Counterexamples and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The final models pass. The counterexamples below came from separate runs, each
-with one rule of the design removed, which are not part of ``make model``. Each
-becomes a test. The key store tests of the last two rows exist and pass in
-``make unit-key_store``, and the status of the others is not recorded here.
+with one rule of the design removed, which are not part of ``make model``. The
+last three rows come from the current models, the others from earlier ones.
+Each becomes a test. The key store tests of the two rows on key slots exist
+and pass in ``make unit-key_store``. We did not check here whether the tests
+named in the other rows hold the stimulus.
 
 .. list-table::
    :header-rows: 1
@@ -1816,13 +1910,38 @@ becomes a test. The key store tests of the last two rows exist and pass in
        no newer slot, and its expiry would have left the channel with no key.
      - Slot 0 stays valid with no timer, and epoch 0 copies keep verifying.
      - key_store unit test (retire of the newer slot during the window)
+   * - Port order by verification cycle (pipeline)
+     - Line A verifies 0 and 2 of a channel, then line B verifies 1. Line A's
+       0 is delivered, and the next port turn goes to line B.
+     - Line A's 2 is decided first (stored above a gap at 1), then line B's 1
+       fills the gap. The run without the rule decided line B's 1 ahead of
+       line A's 2 after 138 states.
+     - seq_arb unit test, decisions checked against the verification cycles
+       (K10)
+   * - A channel is busy between its release steps (pipeline_park)
+     - Line A delivers 0 and stores 2 of channel 0 above a gap at 1. The gap
+       is declared lost, its marker is released, and the host flushes channel
+       0 in the cycle before the step that detaches 2.
+     - The flush waits for the step. LOSS 1, then 2, and the flush finds an
+       empty chain. The run without the rule flushed the chain under the
+       running release, whose next step then found no cell to detach, after
+       5,275 states.
+     - seq_arb unit test, a flush raised in every cycle of a loss release
+   * - The frame keeps the request's end after a split (protocol)
+     - Line A loses 0 to 2 and holds 3. Line B's 0 fails, the peer wait ends
+       and the request for 0 to 2 is issued. Line B's 1 then splits the gap
+       into 0 and 2 before the frame is built.
+     - The frame asks for 0 to 2, so 2 is asked for before its part reaches
+       its limit. The run without the rule asked for 0 only and declared 2
+       lost unasked, after 35,975 states.
+     - retx_if unit test, trim phase with the frame of a split gap (L3)
 
 One more case came from the first draft of the pipeline model, whose gap timer
 read an entry that seq_arb had closed in the same cycle. The matching test puts
 a peer-wait expiry in the cycle in which the peer copy closes the entry, and
 expects no request frame, no LOST event and a normal delivery.
 
-With the generation compare removed from the protocol model's event
+With the generation compare removed from the earlier protocol model's event
 handling, the run reached exactly the same 1,621,366 states before its time
 limit cut the liveness phase short, so that run is neither a pass nor a
 counterexample. At this size the channel and state checks already discard every

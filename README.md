@@ -350,7 +350,7 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4477 of 4494 lines) | `make coverage` |
 | branch coverage of rtl/ under Verilator, both builds | 98.9 % (1416 of 1432 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
-| protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all, not run again since the release streams and the lead lane | `make model` |
+| protocol models | protocol and key runs with the request frame's range read, 1.84 million states, no error; pipeline runs with the park, the release streams and the lead lane at three cut sizes, 2.08 million states, no error; 12 minutes in all at a load average between 22 and 35 | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
 | formal, gap manager's table: neighbour links, chain order and first flags per channel, entry counts, free offers | proved, unbounded (k-induction, 9 to 17 s) | `make formal` |
@@ -615,7 +615,8 @@ last changes where said, we ran:
 - `make synth-NAME` of the changed units and `make synth-bfh_top_enc` with the
   park (section Synthesis), and `make pnr-bfh_gap_mgr`
 
-`make model`, `make gates` and the other layouts have not run on this state.
+`make gates` and the other layouts have not run on this state. `make model`
+ran on it with the models of this state (section Verification).
 
 The missed targets and the proofs not decided are listed below.
 
@@ -763,15 +764,16 @@ trial with denser polls of the reorder counters are traced only in part.
   data was read from that packet's plaintext. The plaintext banks are cut to
   free data, and `parked_i` is tied low as in the core. The checks run in
   simulation only in the verdict_buf unit test, not in the top-level tests.
-- The protocol models have no park of the sequencing core. They decide each
-  verdict when it arrives and let releases interleave.
-- The pipeline model has no lead lane and releases each verdict buffer's
-  packets in line order on one stream. The lead lane's hand-off to the long
-  lane, the three release streams, the store engine and dispositions in any
-  order are checked by assertions in every simulation and by the unit tests of
-  the reorder and the verdict buffer, but by no model.
-- The pipeline model runs only at cut sizes (three sequences, two cells), where it
-  cannot reach review case S1. The seq_arb unit test and `drain_fill` cover S1.
+- The pipeline model has no front stream, and with two channels and two packet
+  slots per line it never reaches the lead lane's queue and reaches the pool
+  only with one release stream. These are checked by assertions in every
+  simulation and by the unit tests of the verdict buffer and the reorder, but
+  by no model.
+- The pipeline model runs only at cut sizes (three sequences with two or three
+  cells, two sequences for the session reset), where it cannot reach review
+  case S1. The seq_arb unit test and `drain_fill` cover S1.
+- The protocol model makes one request per gap, and its retries are checked only
+  in the key run, on two sequences where no gap splits.
 - The reference model's late loss check assumes that a copy is classified within
   64 cycles of its last input beat and that fewer than 153 markers wait. It allows
   a due marker 64 free output cycles, a figure of its own, because the
