@@ -357,9 +357,9 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the RTL before the four lead lanes, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,266 and 22,315 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
-| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build, on the design before the four lead lanes | 99.6 % (4477 of 4494 lines) | `make coverage` |
-| branch coverage of rtl/ under Verilator, both builds, on the design before the four lead lanes | 98.9 % (1416 of 1432 branches) | `make coverage` |
-| cover points of the test plan, on the design before the four lead lanes | all hit | `make coverage` |
+| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4720 of 4737 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator, both builds | 99.1 % (1534 of 1548 branches) | `make coverage` |
+| cover points of the test plan | all hit | `make coverage` |
 | protocol models | protocol and key runs with the request frame's range read, 1.84 million states, no error; pipeline runs with the park, the release streams and one lead lane at three cut sizes, 2.08 million states, no error; 12 minutes in all at a load average between 22 and 35 | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
