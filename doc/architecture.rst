@@ -773,17 +773,30 @@ consecutive cycles never share an entry, a handle or a cell.
 One release at a time
 ^^^^^^^^^^^^^^^^^^^^^
 
-Only one release runs at a time. Its follow-up steps are always granted
-first, so the release keeps its channel busy from its first step to its last,
-and the cycles between its steps go to the other sources. Follow-up steps
-therefore take at most every other decision slot, and two releases never
-interleave. A decision that would start a release while the slot is not
-free for its channel does not start it:
+Only one release of more than one step runs at a time. Its follow-up steps
+are always granted first, so the release keeps its channel busy from its
+first step to its last, and the cycles between its steps go to the other
+sources. Follow-up steps therefore take at most every other decision slot,
+and two such releases never interleave. We call the follow-up register and
+the queue below the release slot.
 
-* A verdict (a store behind a pending drain, a fill behind a pending drain, a
-  first packet after a flush with records pending, a session reset) stays in
-  its park entry, with its channel's release flag set, and is decided again
-  once no release runs.
+A release of one step can run beside it. Such a release starts with a store
+at the chain head behind the channel's pending drain: an in-order packet, a
+first packet after a flush with records pending, or a fill of the lowest
+gap. Its one step is a run of the stored packet, or for a fill that closes
+the gap, a detach up to the next gap. A second follow-up register, the short
+register, holds that step when the release slot is not free for the
+channel. A decision that would start a release while the slot is not free
+for its channel therefore goes one of three ways:
+
+* A one-step release takes the short register when it is empty. The verdict
+  is decided, stored and counted at once, and its step follows from the
+  short register (below).
+* A session reset, and a one-step release that finds the short register
+  taken, stays in its park entry, with its channel's release flag set, and is
+  decided again once no release runs. A one-step release that waits this
+  way is also picked again once the short register is empty, and takes
+  whichever of the two is free at its decision.
 * A loss release is deferred. That covers a gap event or an exhaustion
   request for the channel's lowest gap, and a peer fill whose next gap is
   already lost. The decision declares the gap lost in the table as it would
@@ -798,27 +811,45 @@ free for a channel when no release runs and the queue is empty, or when the
 channel's parked head is at the front of the queue. It is then free for that
 channel alone, so a starter waits for the releases of at most the channels
 queued before it, and a verdict of another channel that would start a
-release parks and joins the queue. The park picks the head that the slot is
-kept for ahead of its round robin, so the slot idles only while that head is
-picked and granted. An entry leaves the queue when its
-deferred loss starts, or when it reaches the front with neither flag set,
-because a decision or a flush has cleared it. A deferred start at the front
-is granted when no release runs or may start in the decision stage and its
-channel is not busy.
-Its decision is the loss step of a release: the lowest gap's marker, the
-entry freed, and the follow-up steps above it. The gap was counted when it
-was declared, so the start counts nothing. The channel counts as releasing
-while its flag is set, so its state-changing verdicts park, but a gap event,
-a flush or an exhaustion request of that channel can still be granted, since
-none of them uses the lowest gap's release. A flush clears the flag and frees
-the gap, and the deferred marker is then not delivered.
+release parks and joins the queue, or takes the short register. The park
+picks the head that the slot is kept for ahead of its round robin, so the
+slot idles only while that head is picked and granted. It picks that head
+only while no follow-up step waits and the decision stage holds no step that
+may leave one, so the head's decision finds the slot free. The pick may
+still overlap the last step of a release when that step is a run. An entry
+leaves the queue when its deferred loss starts, or when it reaches the front
+with neither flag set, because a decision or a flush has cleared it. A
+deferred start at the front is granted when no release runs or may start in
+the decision stage and its channel is not busy and has no short step
+waiting. Its decision is the loss step of a release: the lowest gap's marker,
+the entry freed, and the follow-up steps above it. The gap was counted when
+it was declared, so the start counts nothing. The channel counts as
+releasing while its flag is set, so its state-changing verdicts park, but a
+gap event, a flush or an exhaustion request of that channel can still be
+granted, since none of them uses the lowest gap's release. A flush clears the
+flag and frees the gap, and the deferred marker is then not delivered.
 
-A verdict that must start a release therefore waits for a release of another
-channel that is already running. Such a verdict is a store behind its
-channel's pending drain, a session reset or a first packet after a flush, so
-its channel's earlier records are still leaving, but a release of another
-channel can take longer than they do. We have not removed this wait. It is
-listed in the README's known issues.
+The short register holds one step of one channel. Its step is offered on the
+park's source, ahead of the park's candidate, with two exceptions: a head
+that the release slot is kept for goes first, and a candidate that has
+waited goes first when the source's previous grant was a short step. Like
+the park's candidate, the step needs the room flag, and it waits while its
+channel is busy, so it sees the decision before it. Its channel counts as
+releasing while the step waits, so the channel's state-changing verdicts park
+and its heads are not picked, and the release slot counts as taken for that
+channel: a gap event or an exhaustion request of its lowest gap defers the
+loss release, and its deferred start waits for the step. A detach step that
+reaches a lost gap goes on with the loss step in the follow-up register when
+the slot is free for its channel, and defers it otherwise. A flush of the
+channel discards the waiting step with the held data, and the stored packet
+stays counted.
+
+A one-step release therefore waits only for the park's source, and a verdict
+that must start a release waits for a release of another channel only when
+it is a session reset, or when the short register holds a step of another
+channel at its decision. A session reset's channel has its earlier records
+still leaving, but a release of another channel can take longer than they
+do. We have not removed that wait. It is listed in the README's known issues.
 
 Source order
 ^^^^^^^^^^^^
@@ -828,34 +859,43 @@ The sources are granted in this order:
 1. the follow-up step of the running release,
 2. eligible ripe low-priority sources, as described below,
 3. a deferred-loss start, which begins a release,
-4. the park's candidate, when its turn is overdue,
+4. the park's source, when its turn is overdue,
 5. the two ports, in turn, the port granted last going to the back,
-6. the park's candidate,
+6. the park's source: a short step or the park's candidate, as above,
 7. the low-priority sources that are not ripe: gap events, host flushes and
    exhaustion requests, in that order.
 
 The park's turn is overdue once the ports have been granted four times while
-its candidate could have been granted. Whether a verdict source requests at
+its source could have been granted. Whether a verdict source requests at
 all is decided before the select, from registers and the port inputs: its
 channel's state, release and list, and the order of the two lines' verdicts
 by verification cycle. The turns are registers, so the select stays off the
-64-bit compares.
+64-bit compares. The choice between a short step and the candidate is made
+from registers as well, and the select sees one request of the park's
+source.
 
 A verdict at a port whose channel is free waits for the follow-up or start
 step that is due, for the other port's verdict if that was verified first,
 and for the next step, so it is granted at most three cycles late. It is
 then decided three cycles late, and its first beat leaves at cycle 24 of the
-Budgets. A ripe low-priority source and an overdue turn of the park each add
-up to two cycles, and so does a deferred start right behind a release that
-ended with a run step. Any verdict source that can be granted waits at most
-16 cycles,
-counting cycles in which it can be granted (``VerdictWait``). In any run of
-such cycles the follow-up and start steps take at most one more than half,
-because a start is granted only when no release runs, the ports take at most
-four grants before the park's overdue turn, and each of the three low-priority
-sources takes at most one, because it needs A more cycles to ripen again.
-That is k <= k/2 + 1 + 4 + 3, so k <= 16. The select asserts it in every
-simulation (``verdict_wait``).
+Budgets. A ripe low-priority source and an overdue turn of the park's source
+each add up to two cycles, and so does a deferred start right behind a
+release that ended with a run step. A short step never goes ahead of a port
+otherwise, because it takes the park's turns. Each verdict source that can be
+granted waits at most 16 cycles, counting cycles in which it can be granted
+(``VerdictWait``). In any run of such cycles the follow-up and start steps
+take at most one more than half, because a start is granted only when no
+release runs, the ports take at most four grants before the park's overdue
+turn, and each of the three low-priority sources takes at most one, because
+it needs A more cycles to ripen again. That is k <= k/2 + 1 + 4 + 3, so k <=
+16. The select asserts it in every simulation (``verdict_wait``).
+
+The park's source carries two kinds of request, so the 16 cycles hold for
+each of its grants. A head that the release slot is kept for is granted
+within 16 of them. Another parked verdict waits for at most one short step
+first, 32 cycles. A short step waits for at most a kept head and a waiting
+candidate, 48 cycles, counting cycles with room in which its channel is not
+busy. seq_arb asserts the short step's wait in every simulation.
 
 Low-priority sources
 ^^^^^^^^^^^^^^^^^^^^
@@ -890,7 +930,11 @@ on it, runs to its end. Together these free at most the E entries of the
 table at two steps each, and the longer one adds the reset marker and the new
 packet's run. No verdict of the channel is granted meanwhile, because the
 channel is busy or the ripe request is eligible. A deferred loss of its own
-channel does not hold it. A ripe source that is eligible is passed only by a
+channel does not hold it. A short step ranks below the ripe request, so only
+one of its own channel that is already in the decision stage when the
+request ripens delays it, by the two busy cycles after it. The request is
+granted before that channel's next head, so no second short step of its
+channel comes first. A ripe source that is eligible is passed only by a
 ripe source that ripened before it. That source ripens again at least A
 cycles after its grant, behind the waiting one, so each of the two others
 passes it at most once.
@@ -909,11 +953,13 @@ passes it at most once.
    * - Busy cycles after the decisions of the two other ripe sources on its
        channel
      - 4
+   * - Busy cycles after a short step of its own channel
+     - 2
    * - Grants of the two other ripe sources and its own, each behind a
        follow-up step
      - 6
    * - Derived bound
-     - A + 4E + 18, which is 290 at the shipped size (E = 64)
+     - A + 4E + 20, which is 292 at the shipped size (E = 64)
    * - Bound checked by the assertion and the proof, unchanged from the
        design without the park
      - A + 6E + 30, which is 430 at the shipped size and 52 at one gap
@@ -953,15 +999,18 @@ number at most 2E + 2, two cycles each. A deferred start adds at most two
 cycles. A parked head adds up to 14, because the slot idles for about ten
 cycles while the head is picked two cycles ahead, passed by at most three
 ripe low-priority grants and four port verdicts, and decided, and its release
-may take two steps more than the entries it frees. There is one starter per
-channel (C). From the request's ripening, the wait to its grant (A + 4E +
-18), its decision and these releases add up to A + 8E + 14C + 24 cycles,
-which is 1,000 at the shipped size (C = 32). With the two cycles in which the
-gap table raises the event and the two of the output registers, the marker
-is queued within 1,004 cycles of the declaration, and within the 440 cycles
-of the report when no other channel's release runs or waits. Without parked
-heads in the queue the figure is A + 8E + 2C + 28, which is 620 cycles. An
-assertion checks the marker's part (below), and no proof does.
+may take two steps more than the entries it frees. Short steps do not pass
+it, and they hold no slot. There is one starter per channel (C). From the
+request's ripening, the wait to its grant (A + 4E + 20), its decision and
+these releases add up to A + 8E + 14C + 26 cycles, which is 1,002 at the
+shipped size (C = 32). With the two cycles in which the gap table raises the
+event and the two of the output registers, the marker is queued within 1,006
+cycles of the declaration. It is queued within the 440 cycles of the report
+when no other channel's release runs or waits and no short step of its own
+channel waits, and a waiting short step of its own channel adds up to 50
+cycles (its 48 and its decision). Without parked heads in the queue the
+figure is A + 8E + 2C + 30, which is 622 cycles. An assertion checks the
+marker's part (below), and no proof does.
 
 A declaration of a gap whose channel has parked verdicts waits in the gap
 table until they are decided (Parked verdicts). That wait adds to both
@@ -972,24 +1021,27 @@ with the room flag set:
   starters queued before it, at most 4E + 4 + 14C cycles as for a deferred
   marker above,
 * the channel's own release, at most 4E + 6 cycles,
-* the list's drain, at most four cycles for each of the channel's parked
-  verdicts while no other release runs, and there are at most 128, the
-  packet slots of both lines.
+* the list's drain, at most five cycles for each of the channel's parked
+  verdicts while no other release runs, four for its pick and decision and
+  one for a short step of another channel that may take the park's turn
+  first, and there are at most 128, the packet slots of both lines.
 
-That is 8E + 14C + 522 cycles, 1,482 at the shipped size. Releases of other
+That is 8E + 14C + 650 cycles, 1,610 at the shipped size. Releases of other
 channels that start while the list drains do not hold up the decisions of its
 verdicts that start no release. A further parked verdict of the channel that
-must start a release of its own joins the queue of starters again, and it
-adds at most the releases queued before it and its own, 8E + 14C + 10 cycles
-(970 at the shipped size). There are at most 128 such verdicts, so the hold
-is bounded. Both figures are checked as assertions at the end of
+must start a release of its own either takes the short register, which adds
+at most the step's 48 cycles and its decision, or joins the queue of
+starters again, as a session reset always does. It then adds at most the
+releases queued before it and its own, 8E + 14C + 10 cycles (970 at the
+shipped size). There are at most 128 such verdicts, so the hold is bounded.
+Both figures are checked as assertions at the end of
 ``bfh_seq_arb`` in every simulation. The hold check counts, per channel, the
 cycles with room while its list is not empty and the releases its heads
 start meanwhile. The marker check counts from the first cycle in which the
-gap event is offered, so its bound is the 1,004 cycles less the gap table's
+gap event is offered, so its bound is the 1,006 cycles less the gap table's
 two. The seq_arb unit test queues the resets of thirty channels behind one
 release and measures both figures (queue phase), far below the bounds,
-because nothing delays its short releases.
+because its releases are short and nothing delays them.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
 their channel until granted and a small model of the rest of the core. In the
@@ -1520,23 +1572,31 @@ fifth led packet for a slot (Verdict buffer) is outside this budget.
        cycle for a same-cycle line A event, and its first beat reaches
        deliver two cycles after the list op. Its own channel's earlier
        records and the message in progress at the output add their time.
-       Three waits remain that the target does not allow: the first packets
+       A fill behind its channel's pending drain is stored, and its release
+       step follows from the follow-up register two cycles after its
+       decision, or from the short register on the park's next turn when
+       another channel's release holds the slot (One release at a time).
+       Four waits remain that the target does not allow: the first packets
        of other channels' items that entered the lead lane before it, with
        what those wait for at deliver, the first messages of other sources
-       that became ready before it, and, for a record that starts in the
+       that became ready before it, for a record that starts in the
        short or long lane, the two line messages before those lanes' turn
-       falls due (Deliver and ordering).
+       falls due (Deliver and ordering), and for a fill whose step waits in
+       the short register, the ports' grants ahead of the park's turn, up to
+       48 cycles, or the slot itself when the short register is taken.
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room
        flag set (Event arbitration). A loss declaration is then reported
        within 440 cycles when no other event of the gap table is ahead of it,
        and within 56,760 cycles with the 128 that can be. Its loss marker
-       can come 564 cycles later when it waits for releases of other
+       can come 566 cycles later when it waits for releases of other
        channels. A ripe low-priority source costs a verdict up to two
        cycles. A verdict of a free channel at a port is granted at most
-       three cycles late otherwise, and any verdict that can be granted
-       waits at most 16 cycles (``VerdictWait``).
+       three cycles late otherwise. A verdict at a port and a parked head
+       that the release slot is kept for wait at most 16 cycles in which
+       they can be granted (``VerdictWait``), another parked verdict 32,
+       and a short step 48.
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed

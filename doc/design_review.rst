@@ -693,11 +693,14 @@ Protocol models.
        cycles for a restart over 62 gap entries, against 8 cycles plus its
        own channel's records.
      - high
-     - Not fixed. The architecture (One release at a time) states the wait
-       and the README lists it as a known issue. A fix lets one-step
-       releases run beside the running release, with a second follow-up
-       register and both bounds derived again.
-     - none; known issue
+     - The fix is designed and not built yet. A one-step release (a store
+       behind the pending drain, with one run or detach step) whose slot is
+       taken puts its step in a second follow-up register, whose step takes
+       the park's turns at the select. The architecture (One release at a
+       time, Source order, Low-priority sources) gives the rules and the
+       bounds derived again. Only a session reset, or a one-step release
+       that finds the second register taken, still waits for the slot.
+     - none yet; known issue until built
    * - K4
      - A park of 32 entries per line could fill. A full park held its port's
        verdict of a free channel, and the port order rule then held the

@@ -507,7 +507,7 @@ declaration is reported within 129 * 440 = 56,760 cycles, however often other
 gaps are declared lost or evicted meanwhile, and within 440 cycles when no report
 or eviction is issued ahead of it. When the held data of another channel is being
 released at the declaration, or waits to be, the loss marker of a lowest gap is
-queued up to 564 cycles after its report, within 1,004 cycles when nothing is
+queued up to 566 cycles after its report, within 1,006 cycles when nothing is
 issued ahead of it,
 while the count and the status keep their figures.
 These figures count only cycles in which fewer than 153 loss and reset markers
@@ -518,7 +518,7 @@ A declaration is held while verified copies of the gap's channel wait in the
 sequencing core for a release of that channel, because one of them may fill the
 gap. The gap keeps its deadline and retry count, and it is declared in the first
 cycle after the hold ends. The report figures above then count from that cycle.
-A hold lasts at most 1,482 cycles (8E + 14C + 522, with E = 64 table entries
+A hold lasts at most 1,610 cycles (8E + 14C + 650, with E = 64 table entries
 and C = 32 channels), counted like those figures, when one of the channel's
 waiting copies starts a release. Each further copy that starts a release adds
 at most 970 cycles (8E + 14C + 10), and there are at most 128 waiting copies.
@@ -798,7 +798,9 @@ Where requests meet
      - they are classified in the order in which they reached the sequencing core.
        Packets classified after the reset meet the new session and its hold-off
    * - a write to ``CHAN_FLUSH`` while packets of that channel wait for a release
-     - the waiting packets are discarded with the held data (Flush)
+     - the waiting packets are discarded with the held data (Flush). A packet
+       that was accepted and stored behind the channel's pending records, and
+       whose release has not started, is discarded as well and stays counted
    * - a write to ``CHAN_FLUSH`` after a loss declaration of the channel's lowest gap
        whose marker is not yet queued (Gaps)
      - the loss stays counted in ``LOST`` and ``LOST_STATUS``, and the flush discards
