@@ -1658,8 +1658,10 @@ module tb_seq_arb;
       n[c] = pub_next[c];
       r[c] = n[c] + 64'(20 + 4 * Window);
     end
-    // Every store gets its handle.
+    // Every store gets its handle, and the drain is slow, so that channel
+    // 31's records are still leaving when its new packets are decided.
     alloc_steady = 1;
+    reorder_slow = 1;
     push(0, make_verdict(LINE_A, HoldChannel, n[HoldChannel], 40, 1, 0), 0);
     for (int c = 0; c < QueueChannels; c++) begin
       line_e line;
@@ -1687,6 +1689,7 @@ module tb_seq_arb;
         queue_starts_max = dut.hold_starts_q[HoldChannel];
     end
     alloc_steady = 0;
+    reorder_slow = 0;
     wait_idle(400);
     for (int c = 0; c < QueueChannels; c++) pub_next[c] = r[c] + 1;
     pub_next[MarkerChannel] = n[MarkerChannel] + 3;
