@@ -796,7 +796,9 @@ for its channel therefore goes one of three ways:
   taken, stays in its park entry, with its channel's release flag set, and is
   decided again once no release runs. A one-step release that waits this
   way is also picked again once the short register is empty, and takes
-  whichever of the two is free at its decision.
+  whichever of the two is free at its decision. While such a head waits, a
+  verdict at a port does not take the short register, so the head is not
+  passed again.
 * A loss release is deferred. That covers a gap event or an exhaustion
   request for the channel's lowest gap, and a peer fill whose next gap is
   already lost. The decision declares the gap lost in the table as it would
@@ -829,25 +831,50 @@ gap event, a flush or an exhaustion request of that channel can still be
 granted, since none of them uses the lowest gap's release. A flush clears the
 flag and frees the gap, and the deferred marker is then not delivered.
 
-The short register holds one step of one channel. Its step is offered on the
-park's source, ahead of the park's candidate, with two exceptions: a head
-that the release slot is kept for goes first, and a candidate that has
-waited goes first when the source's previous grant was a short step. Like
-the park's candidate, the step needs the room flag, and it waits while its
-channel is busy, so it sees the decision before it. Its channel counts as
+The short register holds one step of one channel, with what the step needs
+from its starter's decision: for a run the stored packet's handle and cells,
+and for a detach the entry of the next gap, whose insertion point and
+segment give the run. The entry closed by the fill is not used. The next gap
+stays the channel's while the step waits, because nothing of the channel that
+could close or free it is decided meanwhile (below), and the step reads that
+entry at its own decision, so a loss declared meanwhile is seen.
+
+The step is offered in the cycle after its starter's decision, and it is
+granted there when no port verdict takes that cycle:
+
+* While the release slot is free for its channel, the step is offered as a
+  follow-up step, ahead of everything but a follow-up step of the register.
+  That happens when the slot was kept for another channel at the starter's
+  decision and no release runs, and when the channel's own deferred start
+  reaches the front of the queue, which then waits for the step.
+* Otherwise a release runs, and the step is offered on the park's source. A
+  head that the release slot is kept for goes first there, and a candidate
+  that has waited goes first when the source's previous grant was a short
+  step. The cycle after the starter's decision is never one of the running
+  release's, because the starter was granted in a cycle that the release
+  left free.
+
+In the cycle after its starter's decision the step does not wait for its
+channel's busy flag, as a follow-up step does not, because that flag only
+reflects its own starter. In later cycles it waits while its channel is busy,
+so it sees any decision of its channel before it. It needs no room flag,
+because it belongs to a release already decided. Its channel counts as
 releasing while the step waits, so the channel's state-changing verdicts park
 and its heads are not picked, and the release slot counts as taken for that
 channel: a gap event or an exhaustion request of its lowest gap defers the
-loss release, and its deferred start waits for the step. A detach step that
-reaches a lost gap goes on with the loss step in the follow-up register when
-the slot is free for its channel, and defers it otherwise. A flush of the
-channel discards the waiting step with the held data, and the stored packet
-stays counted.
+loss release, and a gap event of its next gap declares that gap lost in
+place, which the step then continues from. A detach step that reaches a lost
+gap goes on with the loss step in the follow-up register when the slot is
+free for its channel, and defers it otherwise. A flush of the channel that is
+taken while the step waits discards the step with the held data, and the
+stored packet stays counted. The specification leaves the order of such a
+flush and the packet's release free.
 
-A one-step release therefore waits only for the park's source, and a verdict
-that must start a release waits for a release of another channel only when
-it is a session reset, or when the short register holds a step of another
-channel at its decision. A session reset's channel has its earlier records
+A one-step release therefore waits only for the port verdicts ahead of it on
+the park's source, or for nothing when the ports leave the cycle, and a
+verdict that must start a release waits for a release of another channel
+only when it is a session reset, or when the short register holds a step of
+another channel at its decision. A session reset's channel has its earlier records
 still leaving, but a release of another channel can take longer than they
 do. We have not removed that wait. It is listed in the README's known issues.
 
@@ -861,7 +888,8 @@ The sources are granted in this order:
 3. a deferred-loss start, which begins a release,
 4. the park's source, when its turn is overdue,
 5. the two ports, in turn, the port granted last going to the back,
-6. the park's source: a short step or the park's candidate, as above,
+6. the park's source: a short step while a release runs, or the park's
+   candidate, as above,
 7. the low-priority sources that are not ripe: gap events, host flushes and
    exhaustion requests, in that order.
 
@@ -890,12 +918,14 @@ turn, and each of the three low-priority sources takes at most one, because
 it needs A more cycles to ripen again. That is k <= k/2 + 1 + 4 + 3, so k <=
 16. The select asserts it in every simulation (``verdict_wait``).
 
-The park's source carries two kinds of request, so the 16 cycles hold for
-each of its grants. A head that the release slot is kept for is granted
-within 16 of them. Another parked verdict waits for at most one short step
-first, 32 cycles. A short step waits for at most a kept head and a waiting
-candidate, 48 cycles, counting cycles with room in which its channel is not
-busy. seq_arb asserts the short step's wait in every simulation.
+A short step offered as a follow-up step is the step that is due for a port
+verdict, since no release runs then. The park's source carries two kinds of
+request, so the 16 cycles hold for each of its grants. A head that the
+release slot is kept for is granted within 16 of them. Another parked
+verdict waits for at most one short step first, 32 cycles. A short step
+waits for at most a kept head and a waiting candidate, 48 cycles, counting
+cycles in which its channel is not busy. seq_arb asserts the short step's
+wait in every simulation.
 
 Low-priority sources
 ^^^^^^^^^^^^^^^^^^^^
@@ -996,7 +1026,8 @@ it. The channels of those starters are releasing or have parked verdicts
 while they wait, so none of them opens a gap, and together they hold at most
 the E entries of the table when the gap is declared. Their steps therefore
 number at most 2E + 2, two cycles each. A deferred start adds at most two
-cycles. A parked head adds up to 14, because the slot idles for about ten
+cycles, and four when its channel's short step is still waiting, which then
+goes first as a follow-up step. A parked head adds up to 14, because the slot idles for about ten
 cycles while the head is picked two cycles ahead, passed by at most three
 ripe low-priority grants and four port verdicts, and decided, and its release
 may take two steps more than the entries it frees. Short steps do not pass
@@ -1005,10 +1036,8 @@ request's ripening, the wait to its grant (A + 4E + 20), its decision and
 these releases add up to A + 8E + 14C + 26 cycles, which is 1,002 at the
 shipped size (C = 32). With the two cycles in which the gap table raises the
 event and the two of the output registers, the marker is queued within 1,006
-cycles of the declaration. It is queued within the 440 cycles of the report
-when no other channel's release runs or waits and no short step of its own
-channel waits, and a waiting short step of its own channel adds up to 50
-cycles (its 48 and its decision). Without parked heads in the queue the
+cycles of the declaration, and within the 440 cycles of the report when no
+other channel's release runs or waits. Without parked heads in the queue the
 figure is A + 8E + 2C + 30, which is 622 cycles. An assertion checks the
 marker's part (below), and no proof does.
 
@@ -1021,12 +1050,14 @@ with the room flag set:
   starters queued before it, at most 4E + 4 + 14C cycles as for a deferred
   marker above,
 * the channel's own release, at most 4E + 6 cycles,
-* the list's drain, at most five cycles for each of the channel's parked
-  verdicts while no other release runs, four for its pick and decision and
-  one for a short step of another channel that may take the park's turn
-  first, and there are at most 128, the packet slots of both lines.
+* the list's drain while no other release runs: for each of the channel's
+  parked verdicts four cycles for its pick and decision, and up to 32
+  cycles for the park's source, which the ports pass four times before its
+  turn is overdue and a short step of another channel may take first, so
+  36 cycles for each of at most 128, the packet slots of both lines. With
+  idle ports a verdict takes about four.
 
-That is 8E + 14C + 650 cycles, 1,610 at the shipped size. Releases of other
+That is 8E + 14C + 4,618 cycles, 5,578 at the shipped size. Releases of other
 channels that start while the list drains do not hold up the decisions of its
 verdicts that start no release. A further parked verdict of the channel that
 must start a release of its own either takes the short register, which adds
@@ -1573,17 +1604,19 @@ fifth led packet for a slot (Verdict buffer) is outside this budget.
        deliver two cycles after the list op. Its own channel's earlier
        records and the message in progress at the output add their time.
        A fill behind its channel's pending drain is stored, and its release
-       step follows from the follow-up register two cycles after its
-       decision, or from the short register on the park's next turn when
-       another channel's release holds the slot (One release at a time).
-       Four waits remain that the target does not allow: the first packets
-       of other channels' items that entered the lead lane before it, with
-       what those wait for at deliver, the first messages of other sources
-       that became ready before it, for a record that starts in the
-       short or long lane, the two line messages before those lanes' turn
-       falls due (Deliver and ordering), and for a fill whose step waits in
-       the short register, the ports' grants ahead of the park's turn, up to
-       48 cycles, or the slot itself when the short register is taken.
+       step is offered in the cycle after its decision, from the follow-up
+       register or, when another channel's release holds the slot, from the
+       short register (One release at a time). Four waits remain that the
+       target does not allow: the first packets of other channels' items
+       that entered the lead lane before it, with what those wait for at
+       deliver, the first messages of other sources that became ready
+       before it, for a record that starts in the short or long lane, the
+       two line messages before those lanes' turn falls due (Deliver and
+       ordering), and for a fill whose step is in the short register while
+       a release runs, the port verdicts granted ahead of the step (up to
+       48 cycles), or the slot when the short register holds another
+       channel's step. A fill granted in a cycle behind a step of the
+       running release also starts that much later.
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room

@@ -15,8 +15,9 @@ lane added Q20 to Q23. A review of the round-robin order of loss reports and of
 the range read when a request's frame is built added L1 to L9, a review of
 the front stream, which sends the first message of a pooled delivery, added
 M1 to M5, and a review of the sequencing core's park, with the order of line
-A's and line B's verdicts by their verification cycle, added K1 to K11. K3 is
-not fixed, and its row says so.
+A's and line B's verdicts by their verification cycle, added K1 to K11, and
+a review of one-step releases beside the running release (K3) added K12 to
+K16.
 The architecture carries every fix listed here, except where a row says
 otherwise.
 
@@ -793,6 +794,58 @@ Protocol models.
        is not synchronised, which needs no lookup. A reply that needs one is
        state-changing and parks while its channel releases.
      - classify assertions; seq_arb unit test (late replies during releases)
+   * - K12
+     - The short step took the park's turns and waited while its channel was
+       busy after its own fill, so a fill behind its pending drain was
+       released two cycles late with idle ports, and a third channel's
+       fill that found the short register taken could be passed by port
+       verdicts until it waited for the slot again.
+     - high
+     - The step is offered in the cycle after its starter's decision, free
+       of that decision's busy flag as a follow-up step is, which is never a
+       cycle of the running release. It goes as a follow-up step when the
+       slot is free for its channel, and on the park's source otherwise,
+       where only port verdicts can take the cycle. A port verdict does not
+       take the short register while a parked head waits for it.
+     - seq_arb unit test, short phase (a fill and an in-order packet behind
+       their pending drains while another channel restarts, each released
+       in the cycle after its decision, and a third channel's fill);
+       short-step wait assertion in every simulation
+   * - K13
+     - The plan did not say what the short register holds. A closed gap's
+       entry can be given to another channel before a waiting step reads
+       it, and its segment count would then be wrong.
+     - high
+     - The register holds the run's handle and cells, or the entry of the
+       next gap, which stays the channel's while the step waits. The closed
+       entry is not used, and the step reads the next gap's state at its own
+       decision.
+     - seq_arb unit test (model check of every run's packets and cells,
+       short phase with fills that close a gap)
+   * - K14
+     - A queued deferred start waited for its own channel's short step, up to
+       about 50 cycles that the marker and hold figures did not count.
+     - medium
+     - The step of a channel whose deferred start is at the front of the
+       queue goes as a follow-up step, since the slot is then free for its
+       channel, so the start waits at most two cycles more.
+     - marker and hold assertions in every simulation
+   * - K15
+     - The outcome of a flush that meets a stored packet whose short step
+       waits depends on the select's cycles, which the ports do not show.
+     - medium
+     - The specification's Where requests meet leaves the order free: the
+       packet is delivered before the flush, or discarded and counted.
+     - specification text; seq_arb unit test model follows the design's
+       order
+   * - K16
+     - The hold's drain term of four or five cycles per parked verdict left
+       out the port verdicts that are granted ahead of the park's candidate.
+     - low
+     - Each parked verdict is bounded by its pick and decision and the park
+       source's turns, 36 cycles, which gives a hold of 5,578 cycles at the
+       shipped size. The hold assertion checks it.
+     - hold assertion in every simulation; seq_arb unit test, queue phase
    * - M1
      - A single front stream per line sent the first messages of pooled
        deliveries one after the other. A 1390-byte first message that waited

@@ -518,7 +518,7 @@ A declaration is held while verified copies of the gap's channel wait in the
 sequencing core for a release of that channel, because one of them may fill the
 gap. The gap keeps its deadline and retry count, and it is declared in the first
 cycle after the hold ends. The report figures above then count from that cycle.
-A hold lasts at most 1,610 cycles (8E + 14C + 650, with E = 64 table entries
+A hold lasts at most 5,578 cycles (8E + 14C + 4,618, with E = 64 table entries
 and C = 32 channels), counted like those figures, when one of the channel's
 waiting copies starts a release. Each further copy that starts a release adds
 at most 970 cycles (8E + 14C + 10), and there are at most 128 waiting copies.
@@ -798,9 +798,11 @@ Where requests meet
      - they are classified in the order in which they reached the sequencing core.
        Packets classified after the reset meet the new session and its hold-off
    * - a write to ``CHAN_FLUSH`` while packets of that channel wait for a release
-     - the waiting packets are discarded with the held data (Flush). A packet
-       that was accepted and stored behind the channel's pending records, and
-       whose release has not started, is discarded as well and stays counted
+     - the waiting packets are discarded with the held data (Flush)
+   * - a write to ``CHAN_FLUSH`` while a packet of that channel that was accepted
+       and stored behind the channel's earlier records waits for its release
+     - the order is free: the packet is released and delivered before the flush,
+       or the flush discards it with the held data and it stays counted
    * - a write to ``CHAN_FLUSH`` after a loss declaration of the channel's lowest gap
        whose marker is not yet queued (Gaps)
      - the loss stays counted in ``LOST`` and ``LOST_STATUS``, and the flush discards
