@@ -28,7 +28,7 @@ cover: smtbmc yices
 # task stays bounded at depth 10. The wait bound of the source select is proved on the
 # select alone (bfh_select.sby), at one gap entry, because abc pdr on the
 # whole core was at frame 37 after an hour.
-read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_fifo.sv bfh_ram_1r1w.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_park.sv bfh_seq_release.sv bfh_seq_state.sv bfh_seq_exhaust.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
+read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_fifo.sv bfh_ram_1r1w.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_park.sv bfh_seq_release.sv bfh_seq_wait.sv bfh_seq_state.sv bfh_seq_exhaust.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
 prep -flatten -top bfh_seq_fv
 cutpoint w:u_core.u_seq.u_read.hold_live w:u_core.u_seq.hold_clear w:u_core.u_seq.u_stale.expire
 cutpoint w:u_core.u_gap.due_q
@@ -55,6 +55,7 @@ bfh_small_pkg.sv
 ../rtl/units/bfh_seq_decide.sv
 ../rtl/units/bfh_seq_park.sv
 ../rtl/units/bfh_seq_release.sv
+../rtl/units/bfh_seq_wait.sv
 ../rtl/units/bfh_seq_state.sv
 ../rtl/units/bfh_seq_exhaust.sv
 ../rtl/units/bfh_seq_arb.sv

@@ -31,6 +31,7 @@ rtl/units/bfh_seq_read.sv
 rtl/units/bfh_seq_decide.sv
 rtl/units/bfh_seq_park.sv
 rtl/units/bfh_seq_release.sv
+rtl/units/bfh_seq_wait.sv
 rtl/units/bfh_seq_state.sv
 rtl/units/bfh_seq_exhaust.sv
 rtl/units/bfh_seq_arb.sv

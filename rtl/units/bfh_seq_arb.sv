@@ -134,6 +134,7 @@ module bfh_seq_arb #(
     logic                   reset;      // part of a session reset
     logic [SeqBits-1:0]     seq;        // session reset: the new packet
     logic [CellCntBits-1:0] cells;      // RUN: cells of the packet
+    logic                   beside;     // one step, beside the slot's release
   } follow_t;
 
   typedef struct packed {
@@ -163,7 +164,6 @@ module bfh_seq_arb #(
   stage_t s1_q;
   logic s2_gap_q;  // gap operation of the last decision in flight
   logic [ChanBits-1:0] s2_channel_q;
-  follow_t follow_q;
   logic [DeadlineW-1:0] now;
   logic [DeadlineW-1:0] now_q;  // time of the previous cycle
   logic [DeadlineW-1:0] hold_end_q;  // hold-off deadline of a reset decided now
@@ -190,113 +190,98 @@ module bfh_seq_arb #(
   src_e                grant;
   logic                granted;
 
-  // RELEASES
-  logic [Channels-1:0] releasing;
-  logic                slot_busy;  // not free for the decision's channel
-  logic [Channels-1:0] channel_busy;
-  logic [Channels-1:0] slot_waiting;  // parked head waits for the slot
-  logic                slot_claim;
-  logic                claim_valid;  // the slot is kept for a parked head
-  logic                s1_changes;  // the decision may change its channel's state
-  logic                s1_may_follow;  // and may leave a follow-up step
-  logic                start_valid;  // a deferred loss release may start
-  logic [ChanBits-1:0] start_channel;
-
-  bfh_seq_release #(
-      .Cfg(Cfg)
-  ) u_release (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .s1_valid_i      (s1_q.valid),
-      .s1_kind_i       (s1_q.kind),
-      .s1_channel_i    (s1_q.channel),
-      .s1_cls_i        (s1_q.cls),
-      .s1_follow_i     (s1_q.follow.kind),
-      .s1_discard_i    (s1_q.discard),
-      .defer_i         (defer_now),
-      .claim_i         (slot_claim),
-      .waiting_i       (slot_waiting),
-      .follow_valid_i  (follow_q.valid),
-      .follow_channel_i(follow_q.channel),
-      .start_i         (granted && grant == SRC_DEFER),
-      .releasing_o     (releasing),
-      .slot_busy_o     (slot_busy),
-      .channel_busy_o  (channel_busy),
-      .s1_changes_o    (s1_changes),
-      .s1_may_follow_o (s1_may_follow),
-      .claim_valid_o   (claim_valid),
-      .start_valid_o   (start_valid),
-      .start_channel_o (start_channel)
-  );
-
-  // PARK
+  // PARK AND RELEASE SLOT
   typedef struct packed {
     logic                valid;
     logic [ChanBits-1:0] channel;
   } request_t;
 
-  logic                     park_now;
-  logic                     park_gap_now;
-  class_e                   port_cls     [2];
-  class_e                   port_cls_q   [2];
-  logic     [          1:0] port_ready;
-  logic     [          1:0] port_req;
-  logic     [          1:0] port_free;
-  logic     [EntryBits-1:0] port_entry   [2];
-  logic                     cand_req;
-  logic                     cand_free;
-  verdict_t                 cand;
-  logic     [EntryBits-1:0] cand_entry;
+  logic                slot_busy;  // not free for the decision's channel
+  logic                s1_changes;  // the decision may change its channel's state
+  logic                s1_may_follow;  // and may leave a follow-up step
+  logic                start_valid;  // a deferred loss release may start
+  logic [ChanBits-1:0] start_channel;
+  follow_t             follow_d;
+  logic                follow_valid;  // a step goes as a follow-up
+  logic [ChanBits-1:0] follow_channel;
+  logic                short_park;  // a short step goes on the park's source
+  logic [ChanBits-1:0] short_channel;
+  logic                short_first;
+  logic                short_free;
+  follow_t             read_step;
+  src_e                read_grant;
+  logic                park_now;
+  logic                park_gap_now;
+  logic                keep_short;
+  class_e              port_cls       [2];
+  class_e              port_cls_q     [2];
+  logic [         1:0] port_ready;
+  logic [         1:0] port_req;
+  logic [         1:0] port_free;
+  logic [EntryBits-1:0] port_entry    [2];
+  logic                cand_req;
+  logic                cand_free;
+  verdict_t            cand;
+  logic [EntryBits-1:0] cand_entry;
 
   // Early reports, ignored unless the build uses them
-  logic                     early_a;
-  logic                     early_b;
+  logic                early_a;
+  logic                early_b;
 
   assign early_a = EarlyReport && verdict_a_early_i;
   assign early_b = EarlyReport && verdict_b_early_i;
 
-  bfh_seq_park #(
+  bfh_seq_wait #(
       .Cfg      (Cfg),
-      .verdict_t(verdict_t)
-  ) u_park (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .port_valid_i   ({verdict_b_valid_i, verdict_a_valid_i}),
-      .port_i         ('{verdict_a_i, verdict_b_i}),
-      .port_early_i   ({early_b, early_a}),
-      .verified_i     (verified_i),
-      .port_cls_i     (port_cls),
-      .port_ready_o   (port_ready),
-      .port_req_o     (port_req),
-      .port_free_o    (port_free),
-      .port_cls_q_o   (port_cls_q),
-      .port_entry_o   (port_entry),
-      .cand_req_o     (cand_req),
-      .cand_free_o    (cand_free),
-      .cand_o         (cand),
-      .cand_entry_o   (cand_entry),
-      .grant_i        (grant),
-      .granted_i      (granted),
-      .releasing_i    (releasing),
-      .channel_busy_i (channel_busy),
-      .claim_valid_i  (claim_valid),
-      .claim_channel_i(start_channel),
-      .gap_free_i     (gap_free_valid_i),
-      .s1_verdict_i   (s1_q.valid && s1_q.kind == EV_VERDICT),
-      .s1_channel_i   (s1_q.channel),
-      .s1_entry_i     (s1_q.entry),
-      .s1_head_i      (s1_q.head),
-      .s1_port_i      (s1_q.port),
-      .keep_i         (park_now),
-      .keep_gap_i     (park_gap_now),
-      .flush_i        (s1_q.valid && s1_q.kind == EV_FLUSH),
-      .flush_channel_i(s1_q.channel),
-      .write_i        ({hold_clear, state_we}),
-      .write_channel_i('{s1_q.channel, hold_sweep_q}),
-      .parked_o       (parked_o),
-      .waiting_o      (slot_waiting),
-      .listed_o       (gap_hold_o),
-      .evict_req_o    (gap_evict_req_o)
+      .verdict_t(verdict_t),
+      .stage_t  (stage_t),
+      .follow_t (follow_t)
+  ) u_wait (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .port_valid_i    ({verdict_b_valid_i, verdict_a_valid_i}),
+      .port_i          ('{verdict_a_i, verdict_b_i}),
+      .port_early_i    ({early_b, early_a}),
+      .verified_i      (verified_i),
+      .port_cls_i      (port_cls),
+      .port_ready_o    (port_ready),
+      .port_req_o      (port_req),
+      .port_free_o     (port_free),
+      .port_cls_q_o    (port_cls_q),
+      .port_entry_o    (port_entry),
+      .cand_req_o      (cand_req),
+      .cand_free_o     (cand_free),
+      .cand_o          (cand),
+      .cand_entry_o    (cand_entry),
+      .grant_i         (grant),
+      .granted_i       (granted),
+      .follow_valid_o  (follow_valid),
+      .follow_channel_o(follow_channel),
+      .short_park_o    (short_park),
+      .short_channel_o (short_channel),
+      .short_first_o   (short_first),
+      .start_valid_o   (start_valid),
+      .start_channel_o (start_channel),
+      .read_step_o     (read_step),
+      .read_grant_o    (read_grant),
+      .stage_i         (s1_q),
+      .s2_gap_i        (s2_gap_q),
+      .s2_channel_i    (s2_channel_q),
+      .keep_i          (park_now),
+      .keep_gap_i      (park_gap_now),
+      .keep_short_i    (keep_short),
+      .defer_i         (defer_now),
+      .step_i          (follow_d),
+      .gap_free_i      (gap_free_valid_i),
+      .write_i         ({hold_clear, state_we}),
+      .write_channel_i ('{s1_q.channel, hold_sweep_q}),
+      .slot_busy_o     (slot_busy),
+      .short_free_o    (short_free),
+      .s1_changes_o    (s1_changes),
+      .s1_may_follow_o (s1_may_follow),
+      .parked_o        (parked_o),
+      .listed_o        (gap_hold_o),
+      .evict_req_o     (gap_evict_req_o)
   );
 
   // SELECT
@@ -311,22 +296,26 @@ module bfh_seq_arb #(
   logic     [    Sources-1:0] room;
 
   always_comb begin
-    req[SRC_FOLLOW] = '{valid: follow_q.valid, channel: follow_q.channel};
+    req[SRC_FOLLOW] = '{valid: follow_valid, channel: follow_channel};
     req[SRC_DEFER] = '{valid: start_valid, channel: start_channel};
-    req[SRC_PARK] = '{valid: cand_req, channel: cand.channel};
+    req[SRC_PARK] = short_park ? '{valid: 1'b1, channel: short_channel} :
+        '{valid: cand_req, channel: cand.channel};
     req[SRC_A] = '{valid: port_req[0], channel: verdict_a_i.channel};
     req[SRC_B] = '{valid: port_req[1], channel: verdict_b_i.channel};
     req[SRC_GAP] = '{valid: gap_evt_valid_i, channel: gap_evt_i.channel};
     req[SRC_FLUSH] = '{valid: flush_valid_i, channel: flush_channel_i};
     req[SRC_EXHAUST] = '{valid: exhaust_req, channel: exhaust_channel};
     free = '0;
-    free[SRC_PARK] = cand_free;
+    free[SRC_PARK] = short_park ? short_first : cand_free;
     free[SRC_A] = port_free[0];
     free[SRC_B] = port_free[1];
   end
 
   // A full drain queue admits only the steps of releases already decided
-  assign room = {{(Sources - 2) {drain_room_i}}, 2'b11};
+  always_comb begin
+    room = {{(Sources - 2) {drain_room_i}}, 2'b11};
+    room[SRC_PARK] = drain_room_i || short_park;
+  end
 
   bfh_seq_select #(
       .Cfg      (Cfg),
@@ -399,9 +388,9 @@ module bfh_seq_arb #(
       .gap_evt_i            (gap_evt_i),
       .flush_channel_i      (flush_channel_i),
       .exhaust_channel_i    (exhaust_channel),
-      .follow_i             (follow_q),
+      .follow_i             (read_step),
       .defer_channel_i      (start_channel),
-      .grant_i              (grant),
+      .grant_i              (read_grant),
       .granted_i            (granted),
       .stage_o              (s1_d),
       .gap_lookup_o         (gap_lookup_o),
@@ -414,6 +403,7 @@ module bfh_seq_arb #(
   logic                           failed_early;
   logic                           park_now_raw;
   logic                           park_gap_raw;
+  logic                           park_short_raw;
   logic                           defer_raw;
   logic                           state_we_raw;
   logic                           disp_valid_d_raw;
@@ -441,7 +431,6 @@ module bfh_seq_arb #(
   logic        [  LineErrors-1:0] lerr_d;
   logic                           lost_d;
   logic                           full_d;
-  follow_t                        follow_d;
   logic                           store;
   logic                           drain_inc;
   logic                           seg_we;
@@ -484,8 +473,10 @@ module bfh_seq_arb #(
       .seg_hit_i       (seg_q[gap_hit_i.index]),
       .seg_next_i      (seg_q[gap_hit_next_index_i]),
       .slot_busy_i     (slot_busy),
+      .short_free_i    (short_free),
       .park_o          (park_now_raw),
       .park_gap_o      (park_gap_raw),
+      .park_short_o    (park_short_raw),
       .defer_o         (defer_raw),
       .state_o         (state_d),
       .state_we_o      (state_we_raw),
@@ -514,12 +505,11 @@ module bfh_seq_arb #(
   // the outputs, which keeps the late bit off the decision logic's inputs.
   assign late_pass = s1_q.line_b ? verdict_b_late_pass_i : verdict_a_late_pass_i;
   assign failed_early = s1_q.early && !late_pass;
-  assign slot_claim = s1_q.valid && s1_q.kind == EV_VERDICT && (s1_q.head || s1_q.port) &&
-      park_now && !park_gap_now;
 
   always_comb begin
     park_now      = park_now_raw && !failed_early;
     park_gap_now  = park_gap_raw && !failed_early;
+    keep_short    = park_short_raw && !failed_early;
     defer_now     = defer_raw && !failed_early;
     state_we      = state_we_raw && !failed_early;
     disp_valid_d  = disp_valid_d_raw || failed_early;
@@ -556,12 +546,10 @@ module bfh_seq_arb #(
       s1_q         <= '0;
       s2_gap_q     <= 1'b0;
       s2_channel_q <= '0;
-      follow_q     <= '0;
     end else begin
       s1_q         <= s1_d;
       s2_gap_q     <= s1_q.valid && gap_valid_d;
       s2_channel_q <= s1_q.channel;
-      follow_q     <= follow_d;
     end
   end
 
@@ -696,13 +684,24 @@ module bfh_seq_arb #(
   ))
   else $error("bfh_seq_arb: disposition B without verdict");
 
-  // One release at a time
+  // One release of several steps at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(follow_d.valid && s1_q.valid && follow_q.valid))
+                   !(follow_d.valid && !follow_d.beside && s1_q.valid && u_wait.u_release.follow_q.valid))
   else $error("bfh_seq_arb: two releases at once");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   granted && grant == SRC_DEFER |-> !follow_q.valid && !s1_may_follow)
+                   granted && grant == SRC_DEFER |-> !u_wait.u_release.follow_q.valid && !s1_may_follow)
   else $error("bfh_seq_arb: deferred loss started beside a release");
+
+  // A short step granted on the park's source, which the select's proof
+  // model takes as a verdict (read by the bound checks only)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic park_step_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) park_step_q <= 1'b0;
+    else park_step_q <= granted && grant == SRC_PARK && short_park;
+  end
 
   logic [SeqBits-1:0] next_step;
   assign next_step = state_d.next - s1_q.state.next;
@@ -739,13 +738,13 @@ module bfh_seq_arb #(
   // HOLD AND DEFERRED MARKER FIGURES
   // Both count cycles with the room flag set. A channel with parked verdicts
   // holds its declarations for the releases queued around its own and its
-  // own (8E + 14C + 10), four cycles for each parked verdict of both lines,
+  // own (8E + 14C + 10), 36 cycles for each parked verdict of both lines,
   // and the same releases again for each further parked verdict that starts
   // one. A loss release deferred at a gap event has its marker out within
-  // A + 8E + 14C + 26 cycles of the event's offer (A = 16).
+  // A + 8E + 14C + 28 cycles of the event's offer (A = 16).
   localparam int unsigned QueueWait = 8 * Cfg.GapEntries + 14 * Channels + 10;
-  localparam int unsigned HoldBound = QueueWait + 8 * Cfg.HoldPackets;
-  localparam int unsigned MarkerBound = 16 + 8 * Cfg.GapEntries + 14 * Channels + 26;
+  localparam int unsigned HoldBound = QueueWait + 72 * Cfg.HoldPackets;
+  localparam int unsigned MarkerBound = 16 + 8 * Cfg.GapEntries + 14 * Channels + 28;
 
   int unsigned hold_q        [Channels];
   int unsigned hold_starts_q [Channels];  // releases started by its parked verdicts

@@ -37,8 +37,10 @@ module bfh_seq_decide #(
     input  logic     [       $clog2(Cfg.Cells):0] seg_hit_i,
     input  logic     [       $clog2(Cfg.Cells):0] seg_next_i,
     input  logic                                  slot_busy_i,  // a release runs or a loss waits
+    input  logic                                  short_free_i, // the short register takes a step
     output logic                                  park_o,
     output logic                                  park_gap_o,   // parked for a gap entry
+    output logic                                  park_short_o, // parked, a one-step release
     output logic                                  defer_o,      // the channel's loss release waits
     output state_t                                state_o,
     output logic                                  state_we_o,
@@ -117,10 +119,13 @@ module bfh_seq_decide #(
 
   // A verdict that needs a new gap entry while none is free waits in the
   // park, so gap events keep flowing and can free one. So does a verdict
-  // that would start a release while another one runs or a loss waits.
+  // that would start a release while another one runs or a loss waits,
+  // unless its release has one step and the short register can take it.
   logic decide_verdict;
   logic drop_only;
   logic starts_release;
+  logic one_step;
+  logic beside;
 
   assign decide_verdict = stage_i.valid && stage_i.kind == EV_VERDICT;
   assign drop_only = stage_i.discard || counter_only(stage_i.cls);
@@ -130,7 +135,11 @@ module bfh_seq_decide #(
   assign park_gap_o = decide_verdict && !drop_only && store_ok && !free_valid_i &&
       (((stage_i.cls == CLS_INSIDE) && hit_open && !at_lo && !at_hi) ||
       ((stage_i.cls == CLS_AHEAD) && stage_i.opens));
-  assign park_o = park_gap_o || (decide_verdict && !drop_only && starts_release && slot_busy_i);
+  assign one_step = starts_release && stage_i.cls != CLS_RESET;
+  assign beside = decide_verdict && !drop_only && one_step && slot_busy_i && short_free_i;
+  assign park_o = park_gap_o ||
+      (decide_verdict && !drop_only && starts_release && slot_busy_i && !beside);
+  assign park_short_o = park_o && !park_gap_o && one_step;
 
   always_comb begin
     state_o          = stage_i.state;
@@ -549,7 +558,9 @@ module bfh_seq_decide #(
                 state_o.above = '0;
               end
               if (stage_i.follow.gap_valid && (stage_i.follow.reset || hit_i.state == GAP_LOST)) begin
-                follow_o.valid     = 1'b1;
+                // A short step reaching a lost gap defers its loss while the slot is taken.
+                defer_o            = stage_i.follow.beside && slot_busy_i;
+                follow_o.valid     = !defer_o;
                 follow_o.kind      = FOLLOW_LOSS;
                 follow_o.gap_valid = 1'b1;
                 follow_o.gap       = stage_i.follow.gap;
@@ -613,6 +624,7 @@ module bfh_seq_decide #(
         list_o.cells = stage_i.cells;
       end
     end
+    follow_o.beside = beside && follow_o.valid;
   end
 
   // ASSERTIONS
@@ -646,11 +658,15 @@ module bfh_seq_decide #(
                    store_o |-> alloc_valid_i && resv_i >= stage_i.cells)
   else $error("bfh_seq_decide: store without cells");
 
-  // One release at a time
+  // One release of several steps at a time, and one-step releases beside it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   follow_o.valid && stage_i.kind != EV_FOLLOW && stage_i.kind != EV_DEFER |->
-                   !slot_busy_i)
+                   follow_o.valid && !follow_o.beside && stage_i.kind != EV_FOLLOW &&
+                   stage_i.kind != EV_DEFER |-> !slot_busy_i)
   else $error("bfh_seq_decide: release started while another runs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   follow_o.beside |-> follow_o.valid && slot_busy_i && short_free_i &&
+                   follow_o.kind inside {FOLLOW_RUN, FOLLOW_DETACH} && !follow_o.reset)
+  else $error("bfh_seq_decide: short step that is not a one-step release");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    stage_i.valid && stage_i.kind == EV_DEFER |-> hit_i.hit && hit_i.state == GAP_LOST)
   else $error("bfh_seq_decide: deferred loss start without its lost gap");

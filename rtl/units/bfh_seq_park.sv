@@ -19,6 +19,7 @@ module bfh_seq_park #(
     output logic [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] port_entry_o[2],
     output logic cand_req_o,
     output logic cand_free_o,  // discarded by a flush
+    output logic cand_claim_o,  // picked for the release slot
     output verdict_t cand_o,
     output logic [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] cand_entry_o,
     input bfh_seq_pkg::src_e grant_i,
@@ -28,6 +29,7 @@ module bfh_seq_park #(
     input logic [Cfg.Channels-1:0] channel_busy_i,  // release slot not free for it
     input logic claim_valid_i,  // the slot is kept for this channel's head
     input logic [$clog2(Cfg.Channels)-1:0] claim_channel_i,
+    input logic short_free_i,  // the short register can take a step
     input logic gap_free_i,
     // decision stage
     input logic s1_verdict_i,  // a verdict is decided
@@ -37,6 +39,7 @@ module bfh_seq_park #(
     input logic s1_port_i,  // it came from its port
     input logic keep_i,  // it waits again
     input logic keep_gap_i,  // for a gap entry
+    input logic keep_short_i,  // for the slot, with a one-step release
     input logic flush_i,
     input logic [$clog2(Cfg.Channels)-1:0] flush_channel_i,
     // channel state written at the end of this cycle
@@ -45,6 +48,7 @@ module bfh_seq_park #(
     // slots whose verdicts are parked, and channels that have parked verdicts
     output logic [2*Cfg.HoldPackets-1:0] parked_o,
     output logic [Cfg.Channels-1:0] waiting_o,  // head waits for the release slot
+    output logic short_wait_o,  // a head with a one-step release waits
     output logic [Cfg.Channels-1:0] listed_o,
     output logic evict_req_o
 );
@@ -72,6 +76,7 @@ module bfh_seq_park #(
   logic [CountBits-1:0] discard_q[Channels];
   logic [Channels-1:0] wait_gap_q;
   logic [Channels-1:0] wait_slot_q;
+  logic [Channels-1:0] wait_short_q;  // and could take the short register
   logic gap_free_q;
   logic [1:0][EntryBits-1:0] port_entry;
 
@@ -242,11 +247,14 @@ module bfh_seq_park #(
   logic [ChanBits-1:0] pick_channel_q;
   logic                cand_valid_q;
   logic [ChanBits-1:0] cand_channel_q;
+  logic                pick_claim_q;
+  logic                cand_claim_q;
 
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
       pickable[c] = count_q[c] != '0 && (discard_q[c] != '0 || (!releasing_i[c] &&
-          !(wait_gap_q[c] && !gap_free_q) && !(wait_slot_q[c] && channel_busy_i[c])));
+          !(wait_gap_q[c] && !gap_free_q) &&
+          !(wait_slot_q[c] && channel_busy_i[c] && !(wait_short_q[c] && short_free_i))));
     end
   end
 
@@ -271,15 +279,19 @@ module bfh_seq_park #(
     if (!rst_ni) begin
       pick_valid_q   <= 1'b0;
       pick_channel_q <= '0;
+      pick_claim_q   <= 1'b0;
       cand_valid_q   <= 1'b0;
       cand_channel_q <= '0;
+      cand_claim_q   <= 1'b0;
       cand_entry_o   <= '0;
       gap_free_q     <= 1'b0;
     end else begin
       pick_valid_q   <= pick_valid || pick_claim;
       pick_channel_q <= pick_claim ? claim_channel_i : pick_channel;
+      pick_claim_q   <= pick_claim;
       cand_valid_q   <= pick_valid_q;
       cand_channel_q <= pick_channel_q;
+      cand_claim_q   <= pick_claim_q;
       cand_entry_o   <= head_q[pick_channel_q];
       gap_free_q     <= gap_free_i;
     end
@@ -327,6 +339,7 @@ module bfh_seq_park #(
   end
 
   assign cand_free_o = discard_q[cand_channel_q] != '0;
+  assign cand_claim_o = cand_claim_q;
   assign cand_req_o = cand_valid_q && pickable[cand_channel_q] &&
       head_q[cand_channel_q] == cand_entry_o &&
       !(s1_verdict_i && s1_head_i && s1_channel_i == cand_channel_q);
@@ -348,6 +361,7 @@ module bfh_seq_park #(
       listed_entry_q <= '0;
       wait_gap_q     <= '0;
       wait_slot_q    <= '0;
+      wait_short_q   <= '0;
       for (int c = 0; c < Channels; c++) begin
         head_q[c]    <= '0;
         tail_q[c]    <= '0;
@@ -393,15 +407,17 @@ module bfh_seq_park #(
         count_q[s1_channel_i]      <= CountBits'(1);
       end
       if (s1_verdict_i && (s1_head_i || s1_port_i)) begin
-        wait_gap_q[s1_channel_i]  <= keep_i && keep_gap_i;
-        wait_slot_q[s1_channel_i] <= keep_i && !keep_gap_i;
+        wait_gap_q[s1_channel_i]   <= keep_i && keep_gap_i;
+        wait_slot_q[s1_channel_i]  <= keep_i && !keep_gap_i;
+        wait_short_q[s1_channel_i] <= keep_i && keep_short_i;
       end
 
       // a flush discards what its channel has parked
       if (flush_i) begin
         discard_q[flush_channel_i]   <= count_q[flush_channel_i];
-        wait_gap_q[flush_channel_i]  <= 1'b0;
-        wait_slot_q[flush_channel_i] <= 1'b0;
+        wait_gap_q[flush_channel_i]   <= 1'b0;
+        wait_slot_q[flush_channel_i]  <= 1'b0;
+        wait_short_q[flush_channel_i] <= 1'b0;
       end
     end
   end
@@ -430,6 +446,7 @@ module bfh_seq_park #(
   end
 
   assign waiting_o = wait_slot_q;
+  assign short_wait_o = |wait_short_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -469,6 +486,8 @@ module bfh_seq_park #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    cand_req_o |-> listed_entry_q[cand_entry_o])
   else $error("bfh_seq_park: candidate off its list");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wait_short_q & ~wait_slot_q) == '0)
+  else $error("bfh_seq_park: head waits for the short register but not for the slot");
 `endif
 
 endmodule

@@ -460,6 +460,60 @@ module tb_seq_arb;
   // lowest gap then stays lost in place until the deferred start.
   bit m_defer = 0;
 
+  // The decision being modelled leaves its one step in the short register.
+  // The step's records are then expected at the step's own decision, which
+  // sees any loss declared meanwhile, and a flush before it discards them.
+  bit m_beside = 0;
+  bit short_advance[Channels];  // advance the channel at its short step
+  Item short_item[Channels];  // or expect this record there
+  int cov_beside = 0, cov_beside_park = 0, cov_beside_defer = 0, cov_beside_flush = 0;
+
+  function automatic void advance_or_hold(int ch);
+    if (m_beside) short_advance[ch] = 1;
+    else model_advance(ch);
+  endfunction
+
+  // Cycles from a one-step release's decision to its step's, and from its
+  // verdict's offer to the step, for those decided beside another channel's
+  // release in the short phase
+  longint short_from[Channels];
+  longint short_offer[Channels];
+  bit short_window = 0;
+  int short_x = -1;
+  int short_step_max = -1;
+  int short_offer_max = -1;
+  int short_count = 0;
+  int short_idle_count = 0;  // steps with no port grant since their decision
+  int short_ports[Channels];  // port grants since the decision
+
+  // A short step waits only for port verdicts: with none granted since its
+  // release's decision it is decided two cycles after it.
+  always @(posedge clk) begin
+    if (rst_n && dut.granted && dut.grant inside {bfh_seq_pkg::SRC_A, bfh_seq_pkg::SRC_B}) begin
+      for (int c = 0; c < Channels; c++) short_ports[c]++;
+    end
+  end
+
+  function automatic void model_short_step(int ch);
+    if (short_window && ch != short_x) begin
+      if (short_ports[ch] == 0) begin
+        short_idle_count++;
+        if (cycle - short_from[ch] != 2)
+          fail($sformatf("ch %0d short step decided %0d cycles after its release with idle ports",
+                         ch, cycle - short_from[ch]));
+      end
+      if (int'(cycle - short_from[ch]) > short_step_max) short_step_max = int'(cycle - short_from[ch]);
+      if (int'(cycle - short_offer[ch]) > short_offer_max)
+        short_offer_max = int'(cycle - short_offer[ch]);
+      short_count++;
+    end
+    if (short_item[ch] != null) expect_rec(ch, short_item[ch]);
+    else if (short_advance[ch]) model_advance(ch);
+    else fail($sformatf("ch %0d short step without a one-step release", ch));
+    short_item[ch] = null;
+    short_advance[ch] = 0;
+  endfunction
+
   // Releases what lies below the channel's lowest gap, and each lost gap
   // reached, unless the release of a lost gap is deferred.
   function automatic void model_advance(int ch);
@@ -563,7 +617,8 @@ module tb_seq_arb;
           run = new_item(1, 0, 0);
           run.run.push_back(s);
           disp = $sformatf("STORE %0d", handle);
-          expect_rec(ch, run);
+          if (m_beside) short_item[ch] = run;
+          else expect_rec(ch, run);
           m_resv -= k;
         end
         m_synced[ch] = 1;
@@ -597,7 +652,8 @@ module tb_seq_arb;
             m_gaps[ch][0].lo = s + 1;
           end
           m_next[ch] = s + 1;
-          model_advance(ch);
+          if (m_drain[ch] == 0) model_advance(ch);
+          else advance_or_hold(ch);
         end
       end else if (r_line) begin
         cov_late++;
@@ -611,7 +667,7 @@ module tb_seq_arb;
         model_store(ch, s, handle, k);
         m_high[ch] = s;
         m_next[ch] = s + 1;
-        model_advance(ch);
+        advance_or_hold(ch);
         cov_drain_fill++;
       end else begin
         cov_full_drop++;
@@ -1075,10 +1131,17 @@ module tb_seq_arb;
                   cov_discard++;
                   disp = "DROP";
                 end else begin
+                  m_beside = dut.follow_d.valid && dut.follow_d.beside;
+                  if (m_beside) begin
+                    cov_beside++;
+                    short_from[v.channel]  = cycle;
+                    short_offer[v.channel] = offer;
+                    short_ports[v.channel] = 0;
+                  end
                   disp = model_verdict(
                       b, v, (m_resv >= cells_of(v.text_bytes)) && alloc_valid, alloc_handle,
                       free_valid, free_index, time_prev, now_time[31:0],
-                      bfh_seq_pkg::counter_only(dut.s1_q.cls) && dut.releasing[v.channel]);
+                      bfh_seq_pkg::counter_only(dut.s1_q.cls) && dut.u_wait.releasing[v.channel]);
                 end
                 // A decision that changes the channel goes after every verdict
                 // of its channel verified before it, line A first in a tie.
@@ -1116,6 +1179,10 @@ module tb_seq_arb;
               model_gap_event(dut.s1_q.evt);
             end
             2: begin
+              if (short_item[dut.s1_q.channel] != null || short_advance[dut.s1_q.channel])
+                cov_beside_flush++;
+              short_item[dut.s1_q.channel] = null;
+              short_advance[dut.s1_q.channel] = 0;
               model_flush(dut.s1_q.channel);
               resync_at[dut.s1_q.channel].push_back(m_ticket[dut.s1_q.channel]);
             end
@@ -1132,6 +1199,13 @@ module tb_seq_arb;
                   model_lose_lowest(ch);
                   model_advance(ch);
                 end
+              end
+            end
+            4: begin
+              if (dut.s1_q.follow.beside) begin
+                if (dut.park_step_q) cov_beside_park++;
+                if (m_defer) cov_beside_defer++;
+                model_short_step(dut.s1_q.channel);
               end
             end
             5: begin
@@ -1613,7 +1687,7 @@ module tb_seq_arb;
     // once y has parked a verdict, because the release may be short.
     fork
       begin
-        for (int i = 0; i < 200 && !(dut.releasing[y] && dut.u_park.count_q[y] != 0); i++)
+        for (int i = 0; i < 200 && !(dut.u_wait.releasing[y] && dut.u_wait.u_park.count_q[y] != 0); i++)
           @(negedge clk);
         flush(y);
       end
@@ -1633,6 +1707,59 @@ module tb_seq_arb;
     pub_next[x] = rx + 25;
     pub_next[y] = ry + 25;
     pub_next[d] = m + 25;
+    silent_pct = 10;
+  endtask
+
+  // One-step releases beside a running release: channel x restarts over 20
+  // gaps, and while its release runs, channels y and z each store an
+  // in-order packet and a fill that closes a gap behind their pending
+  // drains. Every such release takes the short register, and its step is
+  // decided within two cycles of its verdict's decision, since the ports
+  // leave the cycles free.
+  task automatic short_beside(int x, int y, int z);
+    logic [63:0] nx, ny, nz;
+    int keep_slow;
+    silent_pct = 100;
+    keep_slow = drain_slow_pct;
+    drain_slow_pct = 97;
+    alloc_steady = 1;
+    nx = pub_next[x];
+    ny = pub_next[y];
+    nz = pub_next[z];
+    push(0, make_verdict(LINE_A, x, nx, 40, 1, 0), 0);
+    for (int i = 1; i <= 20; i++) push(0, make_verdict(LINE_A, x, nx + 64'(2 * i), 40, 1, 0), 0);
+    // a run of y and of z is left in the drain by a fill of their gap
+    push(1, make_verdict(LINE_B, y, ny, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, y, ny + 2, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, y, ny + 3, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, z, nz, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, z, nz + 2, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, z, nz + 3, 40, 1, 0), 0);
+    wait (qa.size() == 0 && qb.size() == 0);
+    wait_idle(4);
+    push(1, make_verdict(LINE_B, y, ny + 1, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, z, nz + 1, 40, 1, 0), 0);
+    wait_idle(6);
+    // the restart of x, then the one-step releases while its release runs
+    push(0, make_verdict(LINE_A, x, nx + 64'(44 + 4 * Window), 40, 1, 0), 0);
+    for (int i = 0; i < 40 && !dut.u_wait.releasing[x]; i++) @(negedge clk);
+    short_x = x;
+    short_window = 1;
+    push(1, make_verdict(LINE_B, y, ny + 4, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, z, nz + 4, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, y, ny + 6, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, z, nz + 6, 40, 1, 0), 0);
+    push(0, make_verdict(LINE_A, y, ny + 5, 40, 1, 0), 6);
+    push(0, make_verdict(LINE_A, z, nz + 5, 40, 1, 0), 0);
+    wait (qa.size() == 0 && qb.size() == 0);
+    wait_idle(60);
+    short_window = 0;
+    alloc_steady = 0;
+    drain_slow_pct = keep_slow;
+    wait_idle(300);
+    pub_next[x] = nx + 64'(45 + 4 * Window);
+    pub_next[y] = ny + 7;
+    pub_next[z] = nz + 7;
     silent_pct = 10;
   endtask
 
@@ -1780,6 +1907,8 @@ module tb_seq_arb;
     wait_idle(600);
     long_queue();
     wait_idle(600);
+    short_beside(8, 9, 11);
+    wait_idle(600);
     finish();
   end
 
@@ -1840,12 +1969,14 @@ module tb_seq_arb;
              cov_moved, cov_wait_release, cov_deferred, cov_discard);
     $display("COVER stale_against_release %0d held_declaration %0d parked_disposition %0d",
              cov_stale_midway, cov_held, cov_parked_disp);
+    $display("COVER beside %0d beside_on_park %0d beside_deferred %0d beside_flushed %0d",
+             cov_beside, cov_beside_park, cov_beside_defer, cov_beside_flush);
     if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
         cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
         cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
         cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2 ||
         cov_moved == 0 || cov_wait_release == 0 || cov_overlap == 0 || cov_discard == 0 ||
-        cov_deferred == 0 || cov_parked_disp == 0)
+        cov_deferred == 0 || cov_parked_disp == 0 || cov_beside == 0 || cov_beside_park == 0)
       fail("a required case was not reached");
     $display("MEASURE seq_arb other_channel_wait_during_overlap_cycles max %0d", overlap_wait_max);
     if (overlap_wait_max < 0 || overlap_wait_max > VerdictWaitTb)
@@ -1866,6 +1997,11 @@ module tb_seq_arb;
     $display("MEASURE seq_arb deferred_marker_cycles max %0d bound %0d", dut.marker_max_q,
              dut.MarkerBound);
     if (!queue_marker_seen) fail("the long queue deferred no loss marker");
+    $display("MEASURE seq_arb short_step_after_decision_cycles max %0d count %0d",
+             short_step_max, short_count);
+    $display("MEASURE seq_arb one_step_release_offer_to_step_cycles max %0d", short_offer_max);
+    if (short_count < 4) fail($sformatf("only %0d one-step releases beside a release", short_count));
+    if (short_idle_count == 0) fail("no short step beside a release with idle ports");
     if (queue_starts_max < 2) fail("the long queue's held channel started fewer than two releases");
     if (errors == 0)
       $display(
