@@ -728,8 +728,8 @@ Depth of the park
 The longest release is a publisher restart over a full gap table. The reset
 releases the E entries at two steps each, then the reset marker and the new
 packet's run, which is 2E + 2 steps of two cycles, 260 cycles at E = 64.
-Only one release runs at a time and its steps are always granted first
-(Event arbitration), so nothing stretches it. A line brings at most one line
+Only one release of several steps runs at a time and its steps are always
+granted first (Event arbitration), so nothing stretches it. A line brings at most one line
 verdict per minimum frame, a heartbeat of the clear build, 84 bytes with
 preamble and gap, one every 8.96 cycles at 25 Gb/s. Line B also brings
 replies between its frames. The park holds whatever the verdict buffer holds,
@@ -844,9 +844,9 @@ granted there when no port verdict takes that cycle:
 
 * While the release slot is free for its channel, the step is offered as a
   follow-up step, ahead of everything but a follow-up step of the register.
-  That happens when the slot was kept for another channel at the starter's
-  decision and no release runs, and when the channel's own deferred start
-  reaches the front of the queue, which then waits for the step.
+  That happens once the release that held the slot has ended with no other
+  starter queued, and when the channel's own deferred start reaches the
+  front of the queue, which then waits for the step.
 * Otherwise a release runs, and the step is offered on the park's source. A
   head that the release slot is kept for goes first there, and a candidate
   that has waited goes first when the source's previous grant was a short

@@ -694,14 +694,17 @@ Protocol models.
        cycles for a restart over 62 gap entries, against 8 cycles plus its
        own channel's records.
      - high
-     - The fix is designed and not built yet. A one-step release (a store
-       behind the pending drain, with one run or detach step) whose slot is
-       taken puts its step in a second follow-up register, whose step takes
-       the park's turns at the select. The architecture (One release at a
+     - A one-step release (a store behind the pending drain, with one run or
+       detach step) whose slot is taken puts its step in a second follow-up
+       register, the short register, and the step is offered in the cycle
+       after its decision (K12 to K16). The architecture (One release at a
        time, Source order, Low-priority sources) gives the rules and the
        bounds derived again. Only a session reset, or a one-step release
-       that finds the second register taken, still waits for the slot.
-     - none yet; known issue until built
+       that finds the short register taken, still waits for the slot.
+     - seq_arb unit test, short phase (a restart over 20 gaps with the
+       one-step releases of two other channels beside it, the short step's
+       delay measured and checked with idle ports); short-step wait
+       assertion in every simulation
    * - K4
      - A park of 32 entries per line could fill. A full park held its port's
        verdict of a free channel, and the port order rule then held the

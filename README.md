@@ -116,8 +116,8 @@ encrypted build only:
   released behind the old session's data, so its line never waits
 - a park per line with an entry for every packet slot, where the verdicts of a
   channel whose held data is being released wait without holding their line,
-  drops that change only counters are decided at once, one release runs at a
-  time, the two lines' verdicts of a channel are taken in the order of their
+  drops that change only counters are decided at once, one release of several
+  steps runs at a time with one-step releases beside it, the two lines' verdicts of a channel are taken in the order of their
   verification, and the gap table holds the loss declarations of a channel with
   parked verdicts
 - reorder buffer of 2048 cells with per-channel chains, exhaustion handling at
@@ -365,7 +365,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | formal, the same verdict buffer checks, unbounded | undecided, abc pdr without a result (Known issues) | `make formal-known` |
 | assertions of the verdict buffer's failed-packet checks (`bfh_vbuf_props`), on both builds | checked in the verdict_buf unit test, seeds 1 to 3 | `make unit-verdict_buf` |
 | assertions, every verdict source of the select granted within 16 cycles in which it can be granted (`VerdictWait`), and the select's pipeline rules (`bfh_select_props`) | checked in the seq_arb unit test and in every top-level test | `make test` |
-| assertions, a channel's declarations held at most 8E + 14C + 10 + 8P cycles with room (1,482), and 8E + 14C + 10 (970) more for each further release that its parked verdicts start, and a loss marker deferred at a gap event out within A + 8E + 14C + 26 cycles of the event's offer (1,002) | checked in the seq_arb unit test and in every top-level test; largest seen in the unit test 891 cycles of hold and 282 of marker wait, seeds 1 to 4 | `make unit-seq_arb`, `make test` |
+| assertions, a channel's declarations held at most 8E + 14C + 10 + 72P cycles with room (5,578), and 8E + 14C + 10 (970) more for each further release that its parked verdicts start, and a loss marker deferred at a gap event out within A + 8E + 14C + 28 cycles of the event's offer (1,004) | checked in the seq_arb unit test and in every top-level test; largest seen in the unit test 440 cycles of hold and 332 of marker wait, seeds 1 to 4 | `make unit-seq_arb`, `make test` |
+| assertion, a short step granted within 48 cycles in which its channel is not busy; unit test, a short step decided two cycles after its one-step release's decision when no port verdict is granted between | checked in the seq_arb unit test (short phase, 4 one-step releases beside a restart each seed, longest 4 cycles with a port verdict between) and in every top-level test | `make unit-seq_arb`, `make test` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
 | gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 230 s, on the netlist of the design before the release streams | `make synth-bfh_top_enc`, `make gates-top` |
@@ -628,30 +629,37 @@ which could give a packet the wrong key response, are fixed. The failures of a
 trial with denser polls of the reorder counters are traced only in part.
 
 - The sequencing core parks the verdicts of a channel whose held data is being
-  released and runs one release at a time (`doc/architecture.rst`, Parked
-  verdicts). Cases (a) to (e) of `release_overlap` and `release_overlap_clear`
+  released and runs one release of several steps at a time, with one-step
+  releases beside it (`doc/architecture.rst`, Parked verdicts, One release at
+  a time). Cases (a) to (e) of `release_overlap` and `release_overlap_clear`
   pass with it, with their figures under Measured results. Both tests stay
   known failures for their case (f), which waits in the drain (below). What remains of the review of the park
   (`doc/design_review.rst`, K3 and K5):
-  - A verdict that must start a release (a store behind its channel's pending
-    drain, a fill behind it, a session reset or the first packet after a flush
-    with records pending) waits while another channel's release runs, up to
-    about 250 cycles for a restart over 62 gap entries. A peer fill of a
-    channel whose previous records are still leaving can then miss the
-    peer-fill target. No test shows it, and it is not fixed (K3).
+  - A store behind its channel's pending drain (an in-order packet, a fill or
+    the first packet after a flush) no longer waits for another channel's
+    release: its one step runs from the short register beside it (K3, K12 to
+    K16). The step is decided two cycles after its verdict's decision when no
+    port verdict takes the cycle between, and it waits for port verdicts
+    otherwise, up to 48 cycles in which it can be granted. A fill whose step
+    waits that way, or whose grant falls behind a step of the running
+    release, can miss the peer-fill target. A session reset, and a one-step
+    release that finds the short register holding another channel's step,
+    still wait for the running release, up to about 250 cycles for a restart
+    over 62 gap entries. No top-level test forces these meetings, and the
+    seq_arb unit test's short phase measures the steps' delays.
   - The gap table holds the deadline declarations of channels with parked
-    verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (1,482
+    verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (5,578
     cycles, and 970 more for each further parked verdict that starts a
-    release) and the queueing of a deferred loss marker within 1,004 cycles
+    release) and the queueing of a deferred loss marker within 1,006 cycles
     of its declaration are derived from the sequencing core's design. Both
     are checked by assertions of seq_arb in every simulation, and no proof
     covers them. The longest case reached is the queue phase of the seq_arb
-    unit test, whose holds stay at or below 891 cycles and whose deferred
-    markers leave within 282 cycles of their events on seeds 1 to 4, well
+    unit test, whose holds stay at or below 440 cycles and whose deferred
+    markers leave within 332 cycles of their events on seeds 1 to 4, well
     short of the bounds, because its queued releases are short and no port
     verdict or ripe source delays them. No top-level test is built to
     measure a hold. The reference model's allowance for the marker has not
-    been changed to the 1,004 cycles yet.
+    been changed to the 1,006 cycles yet.
 - The failover case with a full park does not fill a park from the ports:
   within the longest release a line brings too few packets to fill its 64 slots
   while the output keeps up. The park's full state is reached only in the
@@ -734,14 +742,14 @@ trial with denser polls of the reorder counters are traced only in part.
   copy's last beat, so either its decision came later than the model's 64
   cycles of verdict margin, which the specification does not bound while
   releases overlap, or it was dropped without being counted.
-- A low-priority event of the sequencing core waits at most A + 4E + 18
-  cycles by the derivation with one release at a time, and the assertions in
+- A low-priority event of the sequencing core waits at most A + 4E + 20
+  cycles by the derivation, and the assertions in
   every simulation and the proofs check the looser A + 6E + 30 (430 at the
   shipped size, 52 at one gap entry). The bound is proved on the source select
   only with one gap entry (`make formal`). At the formal size of four entries
   it was not decided on the design before the park, and it has not been run
   again. The select's proof model lets two releases interleave, which the core
-  never does. With the park the proof of the gap event's wait (`wait_gap`) takes
+  does only with a one-step release beside the running one. With the park the proof of the gap event's wait (`wait_gap`) takes
   16 minutes in the clean-clone run (34 on a loaded machine), and `.ci/run` took
   48 minutes, past the half hour that CI aims at.
 - The proofs of at most once, order and the gap table of the sequencing core are
