@@ -196,37 +196,37 @@ module bfh_seq_arb #(
     logic [ChanBits-1:0] channel;
   } request_t;
 
-  logic                slot_busy;  // not free for the decision's channel
-  logic                s1_changes;  // the decision may change its channel's state
-  logic                s1_may_follow;  // and may leave a follow-up step
-  logic                start_valid;  // a deferred loss release may start
-  logic [ChanBits-1:0] start_channel;
-  follow_t             follow_d;
-  logic                follow_valid;  // a step goes as a follow-up
-  logic [ChanBits-1:0] follow_channel;
-  logic                short_park;  // a short step goes on the park's source
-  logic [ChanBits-1:0] short_channel;
-  logic                short_first;
-  logic                short_free;
-  follow_t             read_step;
-  src_e                read_grant;
-  logic                park_now;
-  logic                park_gap_now;
-  logic                keep_short;
-  class_e              port_cls       [2];
-  class_e              port_cls_q     [2];
-  logic [         1:0] port_ready;
-  logic [         1:0] port_req;
-  logic [         1:0] port_free;
-  logic [EntryBits-1:0] port_entry    [2];
-  logic                cand_req;
-  logic                cand_free;
-  verdict_t            cand;
-  logic [EntryBits-1:0] cand_entry;
+  logic                     slot_busy;  // not free for the decision's channel
+  logic                     s1_changes;  // the decision may change its channel's state
+  logic                     s1_may_follow;  // and may leave a follow-up step
+  logic                     start_valid;  // a deferred loss release may start
+  logic     [ ChanBits-1:0] start_channel;
+  follow_t                  follow_d;
+  logic                     follow_valid;  // a step goes as a follow-up
+  logic     [ ChanBits-1:0] follow_channel;
+  logic                     short_park;  // a short step goes on the park's source
+  logic     [ ChanBits-1:0] short_channel;
+  logic                     short_first;
+  logic                     short_free;
+  follow_t                  read_step;
+  src_e                     read_grant;
+  logic                     park_now;
+  logic                     park_gap_now;
+  logic                     keep_short;
+  class_e                   port_cls                                                   [2];
+  class_e                   port_cls_q                                                 [2];
+  logic     [          1:0] port_ready;
+  logic     [          1:0] port_req;
+  logic     [          1:0] port_free;
+  logic     [EntryBits-1:0] port_entry                                                 [2];
+  logic                     cand_req;
+  logic                     cand_free;
+  verdict_t                 cand;
+  logic     [EntryBits-1:0] cand_entry;
 
   // Early reports, ignored unless the build uses them
-  logic                early_a;
-  logic                early_b;
+  logic                     early_a;
+  logic                     early_b;
 
   assign early_a = EarlyReport && verdict_a_early_i;
   assign early_b = EarlyReport && verdict_b_early_i;
@@ -289,17 +289,17 @@ module bfh_seq_arb #(
   // the channel's state may change in the pipeline, unless the request needs
   // no free channel. Sources other than the follow-ups and the deferred loss
   // starts need room in the drain queue.
-  logic                       exhaust_req;
-  logic     [   ChanBits-1:0] exhaust_channel;
-  request_t                   req                                                    [Sources];
-  logic     [    Sources-1:0] free;
-  logic     [    Sources-1:0] room;
+  logic                    exhaust_req;
+  logic     [ChanBits-1:0] exhaust_channel;
+  request_t                req             [Sources];
+  logic     [ Sources-1:0] free;
+  logic     [ Sources-1:0] room;
 
   always_comb begin
     req[SRC_FOLLOW] = '{valid: follow_valid, channel: follow_channel};
-    req[SRC_DEFER] = '{valid: start_valid, channel: start_channel};
-    req[SRC_PARK] = short_park ? '{valid: 1'b1, channel: short_channel} :
-        '{valid: cand_req, channel: cand.channel};
+    req[SRC_DEFER]  = '{valid: start_valid, channel: start_channel};
+    if (short_park) req[SRC_PARK] = '{valid: 1'b1, channel: short_channel};
+    else req[SRC_PARK] = '{valid: cand_req, channel: cand.channel};
     req[SRC_A] = '{valid: port_req[0], channel: verdict_a_i.channel};
     req[SRC_B] = '{valid: port_req[1], channel: verdict_b_i.channel};
     req[SRC_GAP] = '{valid: gap_evt_valid_i, channel: gap_evt_i.channel};
@@ -746,16 +746,16 @@ module bfh_seq_arb #(
   localparam int unsigned HoldBound = QueueWait + 72 * Cfg.HoldPackets;
   localparam int unsigned MarkerBound = 16 + 8 * Cfg.GapEntries + 14 * Channels + 28;
 
-  int unsigned hold_q        [Channels];
-  int unsigned hold_starts_q [Channels];  // releases started by its parked verdicts
+  int unsigned hold_q[Channels];
+  int unsigned hold_starts_q[Channels];  // releases started by its parked verdicts
   int unsigned hold_max_q;
   int unsigned evt_age_q;  // gap event at the port
   int unsigned evt_age_s1_q;  // gap event in the decision stage
-  int unsigned marker_age_q  [Channels];
-  logic        [Channels-1:0] marker_due_q;
+  int unsigned marker_age_q[Channels];
+  logic [Channels-1:0] marker_due_q;
   int unsigned marker_max_q;
-  logic                       head_starts;
-  logic                       marker_out;
+  logic head_starts;
+  logic marker_out;
 
   assign head_starts = s1_q.valid && s1_q.kind == EV_VERDICT && s1_q.head &&
       (follow_d.valid || defer_now);
@@ -782,7 +782,8 @@ module bfh_seq_arb #(
         end else begin
           hold_q[c] <= hold_q[c] + 32'(drain_room_i);
           if (head_starts && s1_q.channel == ChanBits'(c)) hold_starts_q[c] <= hold_starts_q[c] + 1;
-          if (hold_q[c] + 32'(drain_room_i) > hold_max_q) hold_max_q <= hold_q[c] + 32'(drain_room_i);
+          if (hold_q[c] + 32'(drain_room_i) > hold_max_q)
+            hold_max_q <= hold_q[c] + 32'(drain_room_i);
         end
         if (marker_due_q[c]) begin
           marker_age_q[c] <= marker_age_q[c] + 32'(drain_room_i);
@@ -824,8 +825,10 @@ module bfh_seq_arb #(
       );
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      marker_due_q[c] |-> marker_age_q[c] <= MarkerBound)
-    else $error("bfh_seq_arb: deferred loss marker of channel %0d waits past %0d cycles", c,
-                MarkerBound);
+    else
+      $error(
+          "bfh_seq_arb: deferred loss marker of channel %0d waits past %0d cycles", c, MarkerBound
+      );
   end
 `endif
 

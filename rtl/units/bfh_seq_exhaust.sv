@@ -3,28 +3,28 @@ module bfh_seq_exhaust #(
     parameter bfh_pkg::bfh_cfg_t Cfg     = bfh_pkg::BfhCfgEnc,
     parameter type               state_t = logic
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
-    input  logic                                                      valid_i,
-    input  logic                                                      room_i,
-    output logic                                                      ready_o,
-    input  logic                                                      taken_i,    // granted by the select
-    input  state_t                                                    state_i     [Cfg.Channels],
-    output logic                                                      req_o,
-    output logic [                    $clog2(Cfg.Channels)-1:0]       channel_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              valid_i,
+    input  logic                              room_i,
+    output logic                              ready_o,
+    input  logic                              taken_i,                  // granted by the select
+    input  state_t                            state_i  [Cfg.Channels],
+    output logic                              req_o,
+    output logic   [$clog2(Cfg.Channels)-1:0] channel_o
 );
 
   localparam int unsigned Channels = Cfg.Channels;
   localparam int unsigned ChanBits = $clog2(Channels);
   localparam int unsigned CellCntBits = $clog2(Cfg.Cells) + 1;
 
-  logic                   found;
-  logic                   empty;
-  logic [   ChanBits-1:0] fullest;
-  logic [CellCntBits-1:0] fullest_cells;
-  logic                   held_q;  // presented and not yet taken
-  logic [   ChanBits-1:0] held_channel_q;
-  logic [Channels-1:0][CellCntBits-1:0] held;
+  logic                                    found;
+  logic                                    empty;
+  logic [   ChanBits-1:0]                  fullest;
+  logic [CellCntBits-1:0]                  fullest_cells;
+  logic                                    held_q;  // presented and not yet taken
+  logic [   ChanBits-1:0]                  held_channel_q;
+  logic [   Channels-1:0][CellCntBits-1:0] held;
 
   always_comb begin
     for (int c = 0; c < Channels; c++) begin

@@ -414,9 +414,9 @@ module bfh_seq_park #(
 
       // a flush discards what its channel has parked
       if (flush_i) begin
-        discard_q[flush_channel_i]   <= count_q[flush_channel_i];
-        wait_gap_q[flush_channel_i]   <= 1'b0;
-        wait_slot_q[flush_channel_i]  <= 1'b0;
+        discard_q[flush_channel_i] <= count_q[flush_channel_i];
+        wait_gap_q[flush_channel_i] <= 1'b0;
+        wait_slot_q[flush_channel_i] <= 1'b0;
         wait_short_q[flush_channel_i] <= 1'b0;
       end
     end

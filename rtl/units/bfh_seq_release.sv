@@ -56,13 +56,13 @@ module bfh_seq_release #(
   // register. A channel is releasing while its follow-up step waits or is
   // decided, while its one-step release waits in the short register, and
   // while its loss release is deferred.
-  follow_t             follow_q;
-  follow_t             short_q;
-  logic                short_first_q;
-  logic [Channels-1:0] deferred_q;
-  logic                s1_step;  // the decision stage holds a release step
-  logic                running;  // a step of the follow-up register may follow
-  logic                start_i;  // a deferred loss start is granted
+  follow_t                follow_q;
+  follow_t                short_q;
+  logic                   short_first_q;
+  logic    [Channels-1:0] deferred_q;
+  logic                   s1_step;  // the decision stage holds a release step
+  logic                   running;  // a step of the follow-up register may follow
+  logic                   start_i;  // a deferred loss start is granted
 
   assign s1_step = s1_valid_i && (s1_kind_i == EV_FOLLOW || s1_kind_i == EV_DEFER);
   assign s1_changes_o = s1_valid_i && !(s1_kind_i == EV_VERDICT && (s1_discard_i || counter_only(
@@ -112,8 +112,7 @@ module bfh_seq_release #(
   // pick until its decision can find the slot free.
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
-      channel_busy_o[c] = running ||
-          (head_valid && !(head == ChanBits'(c) && !deferred_q[head]));
+      channel_busy_o[c] = running || (head_valid && !(head == ChanBits'(c) && !deferred_q[head]));
     end
   end
   assign slot_busy_o = follow_q.valid || (head_valid && !(head == s1_channel_i &&

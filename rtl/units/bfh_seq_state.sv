@@ -3,29 +3,29 @@ module bfh_seq_state #(
     parameter bfh_pkg::bfh_cfg_t Cfg     = bfh_pkg::BfhCfgEnc,
     parameter type               state_t = logic
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic   [         bfh_pkg::DeadlineW-1:0] now_i,               // time of the cycle before
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [bfh_pkg::DeadlineW-1:0] now_i,  // time of the cycle before
     // decision stage
-    input  logic                                    state_we_i,
-    input  logic   [      $clog2(Cfg.Channels)-1:0] channel_i,
-    input  state_t                                  state_i,
-    input  logic                                    drain_inc_i,
-    input  logic                                    seg_we_i,
-    input  logic   [    $clog2(Cfg.GapEntries)-1:0] seg_index_i,
-    input  logic   [         $clog2(Cfg.Cells):0]   seg_value_i,
-    input  logic                                    store_i,
-    input  logic   [         $clog2(Cfg.Cells):0]   store_cells_i,
+    input logic state_we_i,
+    input logic [$clog2(Cfg.Channels)-1:0] channel_i,
+    input state_t state_i,
+    input logic drain_inc_i,
+    input logic seg_we_i,
+    input logic [$clog2(Cfg.GapEntries)-1:0] seg_index_i,
+    input logic [$clog2(Cfg.Cells):0] seg_value_i,
+    input logic store_i,
+    input logic [$clog2(Cfg.Cells):0] store_cells_i,
     // reorder
-    input  logic                                    drain_done_valid_i,
-    input  logic   [      $clog2(Cfg.Channels)-1:0] drain_done_channel_i,
-    input  logic   [                         1:0]   cells_freed_i,
-    output state_t                                  state_o             [Cfg.Channels],
-    output logic                                    hold_clear_o,        // swept channel's hold-off ends
-    output logic   [      $clog2(Cfg.Channels)-1:0] hold_channel_o,
-    output logic   [              Cfg.Channels-1:0] drain_idle_o,        // no drain record pending
-    output logic   [         $clog2(Cfg.Cells):0]   seg_o               [Cfg.GapEntries],
-    output logic   [         $clog2(Cfg.Cells):0]   resv_o               // cells not yet promised
+    input logic drain_done_valid_i,
+    input logic [$clog2(Cfg.Channels)-1:0] drain_done_channel_i,
+    input logic [1:0] cells_freed_i,
+    output state_t state_o[Cfg.Channels],
+    output logic hold_clear_o,  // swept channel's hold-off ends
+    output logic [$clog2(Cfg.Channels)-1:0] hold_channel_o,
+    output logic [Cfg.Channels-1:0] drain_idle_o,  // no drain record pending
+    output logic [$clog2(Cfg.Cells):0] seg_o[Cfg.GapEntries],
+    output logic [$clog2(Cfg.Cells):0] resv_o  // cells not yet promised
 );
 
   import bfh_pkg::*;
@@ -36,9 +36,9 @@ module bfh_seq_state #(
   localparam int unsigned CellCntBits = $clog2(Cfg.Cells) + 1;
   localparam int unsigned DrainBits = TicketW + 1;
 
-  state_t                 chan_q      [Channels];
-  logic   [DrainBits-1:0] drain_q     [Channels];
-  logic   [DrainBits-1:0] drain_d     [Channels];
+  state_t                 chan_q       [Channels];
+  logic   [DrainBits-1:0] drain_q      [Channels];
+  logic   [DrainBits-1:0] drain_d      [Channels];
   logic   [ Channels-1:0] drain_idle_q;
   logic   [ Channels-1:0] drain_idle_d;
   logic   [ ChanBits-1:0] hold_sweep_q;

@@ -6,57 +6,57 @@ module bfh_seq_wait #(
     parameter type               stage_t   = logic,
     parameter type               follow_t  = logic
 ) (
-    input  logic                                                         clk_i,
-    input  logic                                                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // ports, with the read stage's class of each port's verdict
-    input  logic                [                                   1:0] port_valid_i,
-    input  verdict_t                                                     port_i          [2],
-    input  logic                [                                   1:0] port_early_i,
-    input  logic                [                                   1:0] verified_i,
-    input  bfh_seq_pkg::class_e                                          port_cls_i      [2],
-    output logic                [                                   1:0] port_ready_o,
-    output logic                [                                   1:0] port_req_o,
-    output logic                [                                   1:0] port_free_o,
-    output bfh_seq_pkg::class_e                                          port_cls_q_o    [2],
-    output logic                [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] port_entry_o [2],
-    output logic                                                         cand_req_o,
-    output logic                                                         cand_free_o,
-    output verdict_t                                                     cand_o,
-    output logic                [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] cand_entry_o,
+    input logic [1:0] port_valid_i,
+    input verdict_t port_i[2],
+    input logic [1:0] port_early_i,
+    input logic [1:0] verified_i,
+    input bfh_seq_pkg::class_e port_cls_i[2],
+    output logic [1:0] port_ready_o,
+    output logic [1:0] port_req_o,
+    output logic [1:0] port_free_o,
+    output bfh_seq_pkg::class_e port_cls_q_o[2],
+    output logic [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] port_entry_o[2],
+    output logic cand_req_o,
+    output logic cand_free_o,
+    output verdict_t cand_o,
+    output logic [bfh_seq_pkg::park_entry_bits(Cfg.HoldPackets)-1:0] cand_entry_o,
     // select and read stage
-    input  bfh_seq_pkg::src_e                                            grant_i,
-    input  logic                                                         granted_i,
-    output logic                                                         follow_valid_o,
-    output logic                [              $clog2(Cfg.Channels)-1:0] follow_channel_o,
-    output logic                                                         short_park_o,
-    output logic                [              $clog2(Cfg.Channels)-1:0] short_channel_o,
-    output logic                                                         short_first_o,
-    output logic                                                         start_valid_o,
-    output logic                [              $clog2(Cfg.Channels)-1:0] start_channel_o,
-    output follow_t                                                      read_step_o,
-    output bfh_seq_pkg::src_e                                            read_grant_o,
+    input bfh_seq_pkg::src_e grant_i,
+    input logic granted_i,
+    output logic follow_valid_o,
+    output logic [$clog2(Cfg.Channels)-1:0] follow_channel_o,
+    output logic short_park_o,
+    output logic [$clog2(Cfg.Channels)-1:0] short_channel_o,
+    output logic short_first_o,
+    output logic start_valid_o,
+    output logic [$clog2(Cfg.Channels)-1:0] start_channel_o,
+    output follow_t read_step_o,
+    output bfh_seq_pkg::src_e read_grant_o,
     // decision stage and the stage after it
     /* verilator lint_off UNUSEDSIGNAL */
-    input  stage_t                                                       stage_i,
+    input stage_t stage_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                         s2_gap_i,
-    input  logic                [              $clog2(Cfg.Channels)-1:0] s2_channel_i,
-    input  logic                                                         keep_i,
-    input  logic                                                         keep_gap_i,
-    input  logic                                                         keep_short_i,
-    input  logic                                                         defer_i,
-    input  follow_t                                                      step_i,
-    input  logic                                                         gap_free_i,
-    input  logic                [                                   1:0] write_i,
-    input  logic                [              $clog2(Cfg.Channels)-1:0] write_channel_i [2],
-    output logic                                                         slot_busy_o,
-    output logic                                                         short_free_o,   // for the decision's verdict
-    output logic                                                         s1_changes_o,
-    output logic                                                         s1_may_follow_o,
+    input logic s2_gap_i,
+    input logic [$clog2(Cfg.Channels)-1:0] s2_channel_i,
+    input logic keep_i,
+    input logic keep_gap_i,
+    input logic keep_short_i,
+    input logic defer_i,
+    input follow_t step_i,
+    input logic gap_free_i,
+    input logic [1:0] write_i,
+    input logic [$clog2(Cfg.Channels)-1:0] write_channel_i[2],
+    output logic slot_busy_o,
+    output logic short_free_o,  // for the decision's verdict
+    output logic s1_changes_o,
+    output logic s1_may_follow_o,
     // reports
-    output logic                [                 2*Cfg.HoldPackets-1:0] parked_o,
-    output logic                [                      Cfg.Channels-1:0] listed_o,
-    output logic                                                         evict_req_o
+    output logic [2*Cfg.HoldPackets-1:0] parked_o,
+    output logic [Cfg.Channels-1:0] listed_o,
+    output logic evict_req_o
 );
 
   import bfh_seq_pkg::*;
@@ -74,8 +74,8 @@ module bfh_seq_wait #(
   logic                s1_verdict;
 
   // A verdict at a port takes no short register that a parked head waits for.
-  assign s1_verdict = stage_i.valid && stage_i.kind == EV_VERDICT;
-  assign slot_claim = s1_verdict && (stage_i.head || stage_i.port) && keep_i && !keep_gap_i;
+  assign s1_verdict   = stage_i.valid && stage_i.kind == EV_VERDICT;
+  assign slot_claim   = s1_verdict && (stage_i.head || stage_i.port) && keep_i && !keep_gap_i;
   assign short_free_o = short_free && !(stage_i.port && short_wait);
 
   // RELEASE SLOT
