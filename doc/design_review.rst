@@ -824,7 +824,8 @@ Protocol models.
        entry is not used, and the step reads the next gap's state at its own
        decision.
      - seq_arb unit test (model check of every run's packets and cells,
-       short phase with fills that close a gap)
+       short phase with fills that close a gap, and a fill whose detach
+       reaches a lost gap beside a restart and defers its loss)
    * - K14
      - A queued deferred start waited for its own channel's short step, up to
        about 50 cycles that the marker and hold figures did not count.

@@ -1763,6 +1763,54 @@ module tb_seq_arb;
     silent_pct = 10;
   endtask
 
+  // A short step that reaches a lost gap: channel w's lowest gap is declared
+  // lost and released, which leaves records in the slow drain, its next gap
+  // waits 3000 cycles for its peer, and the gap above that is declared lost
+  // in place. While channel x restarts over 20 gaps, w's fill closes the
+  // waiting gap, its detach takes the short register and defers the loss of
+  // the gap above, which x's release holds.
+  int defer_seen = 0;
+
+  task automatic short_defer(int w, int x);
+    logic [63:0] nw, nx;
+    int keep_slow;
+    silent_pct = 100;
+    keep_slow = drain_slow_pct;
+    drain_slow_pct = 97;
+    alloc_steady = 1;
+    nw = pub_next[w];
+    nx = pub_next[x];
+    push(0, make_verdict(LINE_A, w, nw, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, w, nw, 40, 1, 0), 0);
+    push(0, make_verdict(LINE_A, w, nw + 2, 40, 1, 0), 2);
+    wait (qa.size() == 0 && qb.size() == 0);
+    wait_idle(6);
+    regs.peer_wait = 3000;
+    wait_idle(2);
+    push(0, make_verdict(LINE_A, w, nw + 4, 40, 1, 0), 0);
+    wait (qa.size() == 0);
+    wait_idle(8);
+    regs.peer_wait = PeerWait;
+    wait_idle(2);
+    push(0, make_verdict(LINE_A, w, nw + 6, 40, 1, 0), 0);
+    wait_idle(90);
+    push(0, make_verdict(LINE_A, x, nx, 40, 1, 0), 0);
+    for (int i = 1; i <= 20; i++) push(0, make_verdict(LINE_A, x, nx + 64'(2 * i), 40, 1, 0), 0);
+    // The gaps at w's next and two above it are lost by now, the one between waits.
+    for (int i = 0; i < 400 && !(m_gaps[w].size() == 2 && m_gaps[w][1].lost); i++) @(negedge clk);
+    push(0, make_verdict(LINE_A, x, nx + 64'(44 + 4 * Window), 40, 1, 0), 0);
+    for (int i = 0; i < 40 && !dut.u_wait.releasing[x]; i++) @(negedge clk);
+    push(1, make_verdict(LINE_B, w, nw + 3, 40, 1, 0), 0);
+    wait (qb.size() == 0);
+    wait_idle(200);
+    alloc_steady = 0;
+    drain_slow_pct = keep_slow;
+    wait_idle(300);
+    pub_next[w] = nw + 7;
+    pub_next[x] = nx + 64'(45 + 4 * Window);
+    silent_pct = 10;
+  endtask
+
   // Longest queue of releases: thirty channels hold two gaps each with a
   // packet above each gap and restart in a burst, so all but the first park
   // and queue for the release slot. The lowest gap of channel 30 is declared
@@ -1909,6 +1957,8 @@ module tb_seq_arb;
     wait_idle(600);
     short_beside(8, 9, 11);
     wait_idle(600);
+    short_defer(15, 7);
+    wait_idle(600);
     finish();
   end
 
@@ -1976,7 +2026,8 @@ module tb_seq_arb;
         cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
         cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2 ||
         cov_moved == 0 || cov_wait_release == 0 || cov_overlap == 0 || cov_discard == 0 ||
-        cov_deferred == 0 || cov_parked_disp == 0 || cov_beside == 0 || cov_beside_park == 0)
+        cov_deferred == 0 || cov_parked_disp == 0 || cov_beside == 0 || cov_beside_park == 0 ||
+        cov_beside_defer == 0)
       fail("a required case was not reached");
     $display("MEASURE seq_arb other_channel_wait_during_overlap_cycles max %0d", overlap_wait_max);
     if (overlap_wait_max < 0 || overlap_wait_max > VerdictWaitTb)
