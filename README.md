@@ -642,11 +642,14 @@ trial with denser polls of the reorder counters are traced only in part.
     port verdict takes the cycle between, and it waits for port verdicts
     otherwise, up to 48 cycles in which it can be granted. A fill whose step
     waits that way, or whose grant falls behind a step of the running
-    release, can miss the peer-fill target. A session reset, and a one-step
-    release that finds the short register holding another channel's step,
-    still wait for the running release, up to about 250 cycles for a restart
-    over 62 gap entries. No top-level test forces these meetings, and the
-    seq_arb unit test's short phase measures the steps' delays.
+    release, can miss the peer-fill target. A one-step release that finds
+    the short register holding another channel's step waits for the register
+    or the slot, whichever frees first, and a session reset still waits for
+    the running release, up to about 250 cycles for a restart over 62 gap
+    entries. A flush taken while a channel's short step waits discards the
+    stored packet, which the specification allows. No top-level test forces
+    these meetings, the seq_arb unit test's short phase measures the steps'
+    delays, and no test forces the flush.
   - The gap table holds the deadline declarations of channels with parked
     verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (5,578
     cycles, and 970 more for each further parked verdict that starts a
