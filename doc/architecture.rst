@@ -1082,9 +1082,16 @@ counter class, which leaves neither and holds no channel. A release has at
 most two steps more than the gap entries it frees after a verdict and one
 more after any other event, a decision that leaves a follow-up step adds no
 entry, only other verdicts add one, and the table holds E entries. The model
-lets two releases interleave, which the core never does, so it covers more
-than the core. The seq_arb unit test and every top-level test check these
-rules on the core (``bfh_select_props``). The proof shows that an eligible
+lets two releases interleave, which the core does only with a one-step
+release beside the running one. The model has no short register, though. A
+short step granted on the follow-up source without a decision of the cycle
+before, or granted in its first cycle on the park's source as a request that
+needs no free channel and then leaving a follow-up step, lies outside it.
+The derivation above covers those cases, and the assertions check the
+bounds in every simulation, but the proofs do not. The seq_arb unit test and
+every top-level test check the model's rules on the core
+(``bfh_select_props``), with a short step on the park's source taken as a
+verdict. The proof shows that an eligible
 ripe source is passed by at most two grants of other ripe sources
 (``turn_passes``). It proves the bound with one gap entry (E = 1, 52
 cycles): abc pdr proves it for each low-priority source on its own, the flush

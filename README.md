@@ -752,7 +752,11 @@ trial with denser polls of the reorder counters are traced only in part.
   only with one gap entry (`make formal`). At the formal size of four entries
   it was not decided on the design before the park, and it has not been run
   again. The select's proof model lets two releases interleave, which the core
-  does only with a one-step release beside the running one. With the park the proof of the gap event's wait (`wait_gap`) takes
+  does only with a one-step release beside the running one, and it has no
+  short register, so the proofs do not cover a short step granted as a
+  follow-up step without a decision the cycle before, or granted in its
+  first cycle as a request that needs no free channel (architecture, Event
+  arbitration). The derivation and the assertions cover them. With the park the proof of the gap event's wait (`wait_gap`) takes
   16 minutes in the clean-clone run (34 on a loaded machine), and `.ci/run` took
   48 minutes, past the half hour that CI aims at.
 - The proofs of at most once, order and the gap table of the sequencing core are
