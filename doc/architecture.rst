@@ -732,8 +732,8 @@ Depth of the park
 The longest release is a publisher restart over a full gap table. The reset
 releases the E entries at two steps each, then the reset marker and the new
 packet's run, which is 2E + 2 steps of two cycles, 260 cycles at E = 64.
-Only one release runs at a time and its steps are always granted first
-(Event arbitration), so nothing stretches it. A line brings at most one line
+Only one release of several steps runs at a time and its steps are always
+granted first (Event arbitration), so nothing stretches it. A line brings at most one line
 verdict per minimum frame, a heartbeat of the clear build, 84 bytes with
 preamble and gap, one every 8.96 cycles at 25 Gb/s. Line B also brings
 replies between its frames. The park holds whatever the verdict buffer holds,
@@ -777,17 +777,32 @@ consecutive cycles never share an entry, a handle or a cell.
 One release at a time
 ^^^^^^^^^^^^^^^^^^^^^
 
-Only one release runs at a time. Its follow-up steps are always granted
-first, so the release keeps its channel busy from its first step to its last,
-and the cycles between its steps go to the other sources. Follow-up steps
-therefore take at most every other decision slot, and two releases never
-interleave. A decision that would start a release while the slot is not
-free for its channel does not start it:
+Only one release of more than one step runs at a time. Its follow-up steps
+are always granted first, so the release keeps its channel busy from its
+first step to its last, and the cycles between its steps go to the other
+sources. Follow-up steps therefore take at most every other decision slot,
+and two such releases never interleave. We call the follow-up register and
+the queue below the release slot.
 
-* A verdict (a store behind a pending drain, a fill behind a pending drain, a
-  first packet after a flush with records pending, a session reset) stays in
-  its park entry, with its channel's release flag set, and is decided again
-  once no release runs.
+A release of one step can run beside it. Such a release starts with a store
+at the chain head behind the channel's pending drain: an in-order packet, a
+first packet after a flush with records pending, or a fill of the lowest
+gap. Its one step is a run of the stored packet, or for a fill that closes
+the gap, a detach up to the next gap. A second follow-up register, the short
+register, holds that step when the release slot is not free for the
+channel. A decision that would start a release while the slot is not free
+for its channel therefore goes one of three ways:
+
+* A one-step release takes the short register when it is empty. The verdict
+  is decided, stored and counted at once, and its step follows from the
+  short register (below).
+* A session reset, and a one-step release that finds the short register
+  taken, stays in its park entry, with its channel's release flag set, and is
+  decided again once no release runs. A one-step release that waits this
+  way is also picked again once the short register is empty, and takes
+  whichever of the two is free at its decision. While such a head waits, a
+  verdict at a port does not take the short register, so the head is not
+  passed again.
 * A loss release is deferred. That covers a gap event or an exhaustion
   request for the channel's lowest gap, and a peer fill whose next gap is
   already lost. The decision declares the gap lost in the table as it would
@@ -802,27 +817,70 @@ free for a channel when no release runs and the queue is empty, or when the
 channel's parked head is at the front of the queue. It is then free for that
 channel alone, so a starter waits for the releases of at most the channels
 queued before it, and a verdict of another channel that would start a
-release parks and joins the queue. The park picks the head that the slot is
-kept for ahead of its round robin, so the slot idles only while that head is
-picked and granted. An entry leaves the queue when its
-deferred loss starts, or when it reaches the front with neither flag set,
-because a decision or a flush has cleared it. A deferred start at the front
-is granted when no release runs or may start in the decision stage and its
-channel is not busy.
-Its decision is the loss step of a release: the lowest gap's marker, the
-entry freed, and the follow-up steps above it. The gap was counted when it
-was declared, so the start counts nothing. The channel counts as releasing
-while its flag is set, so its state-changing verdicts park, but a gap event,
-a flush or an exhaustion request of that channel can still be granted, since
-none of them uses the lowest gap's release. A flush clears the flag and frees
-the gap, and the deferred marker is then not delivered.
+release parks and joins the queue, or takes the short register. The park
+picks the head that the slot is kept for ahead of its round robin, so the
+slot idles only while that head is picked and granted. It picks that head
+only while no follow-up step waits and the decision stage holds no step that
+may leave one, so the head's decision finds the slot free. The pick may
+still overlap the last step of a release when that step is a run. An entry
+leaves the queue when its deferred loss starts, or when it reaches the front
+with neither flag set, because a decision or a flush has cleared it. A
+deferred start at the front is granted when no release runs or may start in
+the decision stage and its channel is not busy and has no short step
+waiting. Its decision is the loss step of a release: the lowest gap's marker,
+the entry freed, and the follow-up steps above it. The gap was counted when
+it was declared, so the start counts nothing. The channel counts as
+releasing while its flag is set, so its state-changing verdicts park, but a
+gap event, a flush or an exhaustion request of that channel can still be
+granted, since none of them uses the lowest gap's release. A flush clears the
+flag and frees the gap, and the deferred marker is then not delivered.
 
-A verdict that must start a release therefore waits for a release of another
-channel that is already running. Such a verdict is a store behind its
-channel's pending drain, a session reset or a first packet after a flush, so
-its channel's earlier records are still leaving, but a release of another
-channel can take longer than they do. We have not removed this wait. It is
-listed in the README's known issues.
+The short register holds one step of one channel, with what the step needs
+from its starter's decision: for a run the stored packet's handle and cells,
+and for a detach the entry of the next gap, whose insertion point and
+segment give the run. The entry closed by the fill is not used. The next gap
+stays the channel's while the step waits, because nothing of the channel that
+could close or free it is decided meanwhile (below), and the step reads that
+entry at its own decision, so a loss declared meanwhile is seen.
+
+The step is offered in the cycle after its starter's decision, and it is
+granted there when no port verdict takes that cycle:
+
+* While the release slot is free for its channel, the step is offered as a
+  follow-up step, ahead of everything but a follow-up step of the register.
+  That happens once the release that held the slot has ended with no other
+  starter queued, and when the channel's own deferred start reaches the
+  front of the queue, which then waits for the step.
+* Otherwise a release runs, and the step is offered on the park's source. A
+  head that the release slot is kept for goes first there, and a candidate
+  that has waited goes first when the source's previous grant was a short
+  step. The cycle after the starter's decision is never one of the running
+  release's, because the starter was granted in a cycle that the release
+  left free.
+
+In the cycle after its starter's decision the step does not wait for its
+channel's busy flag, as a follow-up step does not, because that flag only
+reflects its own starter. In later cycles it waits while its channel is busy,
+so it sees any decision of its channel before it. It needs no room flag,
+because it belongs to a release already decided. Its channel counts as
+releasing while the step waits, so the channel's state-changing verdicts park
+and its heads are not picked, and the release slot counts as taken for that
+channel: a gap event or an exhaustion request of its lowest gap defers the
+loss release, and a gap event of its next gap declares that gap lost in
+place, which the step then continues from. A detach step that reaches a lost
+gap goes on with the loss step in the follow-up register when the slot is
+free for its channel, and defers it otherwise. A flush of the channel that is
+taken while the step waits discards the step with the held data, and the
+stored packet stays counted. The specification leaves the order of such a
+flush and the packet's release free.
+
+A one-step release therefore waits only for the port verdicts ahead of it on
+the park's source, or for nothing when the ports leave the cycle, and a
+verdict that must start a release waits for a release of another channel
+only when it is a session reset, or when the short register holds a step of
+another channel at its decision. A session reset's channel has its earlier records
+still leaving, but a release of another channel can take longer than they
+do. We have not removed that wait. It is listed in the README's known issues.
 
 Source order
 ^^^^^^^^^^^^
@@ -832,34 +890,46 @@ The sources are granted in this order:
 1. the follow-up step of the running release,
 2. eligible ripe low-priority sources, as described below,
 3. a deferred-loss start, which begins a release,
-4. the park's candidate, when its turn is overdue,
+4. the park's source, when its turn is overdue,
 5. the two ports, in turn, the port granted last going to the back,
-6. the park's candidate,
+6. the park's source: a short step while a release runs, or the park's
+   candidate, as above,
 7. the low-priority sources that are not ripe: gap events, host flushes and
    exhaustion requests, in that order.
 
 The park's turn is overdue once the ports have been granted four times while
-its candidate could have been granted. Whether a verdict source requests at
+its source could have been granted. Whether a verdict source requests at
 all is decided before the select, from registers and the port inputs: its
 channel's state, release and list, and the order of the two lines' verdicts
 by verification cycle. The turns are registers, so the select stays off the
-64-bit compares.
+64-bit compares. The choice between a short step and the candidate is made
+from registers as well, and the select sees one request of the park's
+source.
 
 A verdict at a port whose channel is free waits for the follow-up or start
 step that is due, for the other port's verdict if that was verified first,
 and for the next step, so it is granted at most three cycles late. It is
 then decided three cycles late, and its first beat leaves at cycle 24 of the
-Budgets. A ripe low-priority source and an overdue turn of the park each add
-up to two cycles, and so does a deferred start right behind a release that
-ended with a run step. Any verdict source that can be granted waits at most
-16 cycles,
-counting cycles in which it can be granted (``VerdictWait``). In any run of
-such cycles the follow-up and start steps take at most one more than half,
-because a start is granted only when no release runs, the ports take at most
-four grants before the park's overdue turn, and each of the three low-priority
-sources takes at most one, because it needs A more cycles to ripen again.
-That is k <= k/2 + 1 + 4 + 3, so k <= 16. The select asserts it in every
-simulation (``verdict_wait``).
+Budgets. A ripe low-priority source and an overdue turn of the park's source
+each add up to two cycles, and so does a deferred start right behind a
+release that ended with a run step. A short step never goes ahead of a port
+otherwise, because it takes the park's turns. Each verdict source that can be
+granted waits at most 16 cycles, counting cycles in which it can be granted
+(``VerdictWait``). In any run of such cycles the follow-up and start steps
+take at most one more than half, because a start is granted only when no
+release runs, the ports take at most four grants before the park's overdue
+turn, and each of the three low-priority sources takes at most one, because
+it needs A more cycles to ripen again. That is k <= k/2 + 1 + 4 + 3, so k <=
+16. The select asserts it in every simulation (``verdict_wait``).
+
+A short step offered as a follow-up step is the step that is due for a port
+verdict, since no release runs then. The park's source carries two kinds of
+request, so the 16 cycles hold for each of its grants. A head that the
+release slot is kept for is granted within 16 of them. Another parked
+verdict waits for at most one short step first, 32 cycles. A short step
+waits for at most a kept head and a waiting candidate, 48 cycles, counting
+cycles in which its channel is not busy. seq_arb asserts the short step's
+wait in every simulation.
 
 Low-priority sources
 ^^^^^^^^^^^^^^^^^^^^
@@ -894,7 +964,11 @@ on it, runs to its end. Together these free at most the E entries of the
 table at two steps each, and the longer one adds the reset marker and the new
 packet's run. No verdict of the channel is granted meanwhile, because the
 channel is busy or the ripe request is eligible. A deferred loss of its own
-channel does not hold it. A ripe source that is eligible is passed only by a
+channel does not hold it. A short step ranks below the ripe request, so only
+one of its own channel that is already in the decision stage when the
+request ripens delays it, by the two busy cycles after it. The request is
+granted before that channel's next head, so no second short step of its
+channel comes first. A ripe source that is eligible is passed only by a
 ripe source that ripened before it. That source ripens again at least A
 cycles after its grant, behind the waiting one, so each of the two others
 passes it at most once.
@@ -913,11 +987,13 @@ passes it at most once.
    * - Busy cycles after the decisions of the two other ripe sources on its
        channel
      - 4
+   * - Busy cycles after a short step of its own channel
+     - 2
    * - Grants of the two other ripe sources and its own, each behind a
        follow-up step
      - 6
    * - Derived bound
-     - A + 4E + 18, which is 290 at the shipped size (E = 64)
+     - A + 4E + 20, which is 292 at the shipped size (E = 64)
    * - Bound checked by the assertion and the proof, unchanged from the
        design without the park
      - A + 6E + 30, which is 430 at the shipped size and 52 at one gap
@@ -954,18 +1030,20 @@ it. The channels of those starters are releasing or have parked verdicts
 while they wait, so none of them opens a gap, and together they hold at most
 the E entries of the table when the gap is declared. Their steps therefore
 number at most 2E + 2, two cycles each. A deferred start adds at most two
-cycles. A parked head adds up to 14, because the slot idles for about ten
+cycles, and four when its channel's short step is still waiting, which then
+goes first as a follow-up step. A parked head adds up to 14, because the slot idles for about ten
 cycles while the head is picked two cycles ahead, passed by at most three
 ripe low-priority grants and four port verdicts, and decided, and its release
-may take two steps more than the entries it frees. There is one starter per
-channel (C). From the request's ripening, the wait to its grant (A + 4E +
-18), its decision and these releases add up to A + 8E + 14C + 24 cycles,
-which is 1,000 at the shipped size (C = 32). With the two cycles in which the
-gap table raises the event and the two of the output registers, the marker
-is queued within 1,004 cycles of the declaration, and within the 440 cycles
-of the report when no other channel's release runs or waits. Without parked
-heads in the queue the figure is A + 8E + 2C + 28, which is 620 cycles. An
-assertion checks the marker's part (below), and no proof does.
+may take two steps more than the entries it frees. Short steps do not pass
+it, and they hold no slot. There is one starter per channel (C). From the
+request's ripening, the wait to its grant (A + 4E + 20), its decision and
+these releases add up to A + 8E + 14C + 26 cycles, which is 1,002 at the
+shipped size (C = 32). With the two cycles in which the gap table raises the
+event and the two of the output registers, the marker is queued within 1,006
+cycles of the declaration, and within the 440 cycles of the report when no
+other channel's release runs or waits. Without parked heads in the queue the
+figure is A + 8E + 2C + 30, which is 622 cycles. An assertion checks the
+marker's part (below), and no proof does.
 
 A declaration of a gap whose channel has parked verdicts waits in the gap
 table until they are decided (Parked verdicts). That wait adds to both
@@ -976,24 +1054,29 @@ with the room flag set:
   starters queued before it, at most 4E + 4 + 14C cycles as for a deferred
   marker above,
 * the channel's own release, at most 4E + 6 cycles,
-* the list's drain, at most four cycles for each of the channel's parked
-  verdicts while no other release runs, and there are at most 128, the
-  packet slots of both lines.
+* the list's drain while no other release runs: for each of the channel's
+  parked verdicts four cycles for its pick and decision, and up to 32
+  cycles for the park's source, which the ports pass four times before its
+  turn is overdue and a short step of another channel may take first, so
+  36 cycles for each of at most 128, the packet slots of both lines. With
+  idle ports a verdict takes about four.
 
-That is 8E + 14C + 522 cycles, 1,482 at the shipped size. Releases of other
+That is 8E + 14C + 4,618 cycles, 5,578 at the shipped size. Releases of other
 channels that start while the list drains do not hold up the decisions of its
 verdicts that start no release. A further parked verdict of the channel that
-must start a release of its own joins the queue of starters again, and it
-adds at most the releases queued before it and its own, 8E + 14C + 10 cycles
-(970 at the shipped size). There are at most 128 such verdicts, so the hold
-is bounded. Both figures are checked as assertions at the end of
+must start a release of its own either takes the short register, which adds
+at most the step's 48 cycles and its decision, or joins the queue of
+starters again, as a session reset always does. It then adds at most the
+releases queued before it and its own, 8E + 14C + 10 cycles (970 at the
+shipped size). There are at most 128 such verdicts, so the hold is bounded.
+Both figures are checked as assertions at the end of
 ``bfh_seq_arb`` in every simulation. The hold check counts, per channel, the
 cycles with room while its list is not empty and the releases its heads
 start meanwhile. The marker check counts from the first cycle in which the
-gap event is offered, so its bound is the 1,004 cycles less the gap table's
+gap event is offered, so its bound is the 1,006 cycles less the gap table's
 two. The seq_arb unit test queues the resets of thirty channels behind one
 release and measures both figures (queue phase), far below the bounds,
-because nothing delays its short releases.
+because its releases are short and nothing delays them.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
 their channel until granted and a small model of the rest of the core. In the
@@ -1003,9 +1086,16 @@ counter class, which leaves neither and holds no channel. A release has at
 most two steps more than the gap entries it frees after a verdict and one
 more after any other event, a decision that leaves a follow-up step adds no
 entry, only other verdicts add one, and the table holds E entries. The model
-lets two releases interleave, which the core never does, so it covers more
-than the core. The seq_arb unit test and every top-level test check these
-rules on the core (``bfh_select_props``). The proof shows that an eligible
+lets two releases interleave, which the core does only with a one-step
+release beside the running one. The model has no short register, though. A
+short step granted on the follow-up source without a decision of the cycle
+before, or granted in its first cycle on the park's source as a request that
+needs no free channel and then leaving a follow-up step, lies outside it.
+The derivation above covers those cases, and the assertions check the
+bounds in every simulation, but the proofs do not. The seq_arb unit test and
+every top-level test check the model's rules on the core
+(``bfh_select_props``), with a short step on the park's source taken as a
+verdict. The proof shows that an eligible
 ripe source is passed by at most two grants of other ripe sources
 (``turn_passes``). It proves the bound with one gap entry (E = 1, 52
 cycles): abc pdr proves it for each low-priority source on its own, the flush
@@ -1561,22 +1651,32 @@ fifth led packet for a slot (Verdict buffer) is outside this budget.
        with the first messages, in a lead lane or marked with ``lead`` in the
        short or long lane. Its own channel's earlier records, the message in
        progress at the output and the first messages of other sources ready
-       before it add their time, as the target allows. One wait remains that
-       the target does not allow: a record that finds all six lanes taken
+       before it add their time, as the target allows. In the drain one wait
+       remains that the target does not allow: a record that finds all six lanes taken
        waits in the lead lanes' queue until a lead lane has passed its packet
        to deliver, and that packet's later messages and its own channel's
-       earlier records are part of the wait (design review, Q24).
+       earlier records are part of the wait (design review, Q24). In the sequencing core a fill
+       behind its channel's pending drain is stored, and its release step is
+       offered in the cycle after its decision, from the follow-up register
+       or, when another channel's release holds the slot, from the short
+       register (One release at a time). Such a fill can wait, against the
+       target, for the port verdicts granted ahead of its step (up to 48 cycles), or for the
+       slot when the short register holds another channel's step, and a fill
+       granted in a cycle behind a step of the running release starts that
+       much later.
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room
        flag set (Event arbitration). A loss declaration is then reported
        within 440 cycles when no other event of the gap table is ahead of it,
        and within 56,760 cycles with the 128 that can be. Its loss marker
-       can come 564 cycles later when it waits for releases of other
+       can come 566 cycles later when it waits for releases of other
        channels. A ripe low-priority source costs a verdict up to two
        cycles. A verdict of a free channel at a port is granted at most
-       three cycles late otherwise, and any verdict that can be granted
-       waits at most 16 cycles (``VerdictWait``).
+       three cycles late otherwise. A verdict at a port and a parked head
+       that the release slot is kept for wait at most 16 cycles in which
+       they can be granted (``VerdictWait``), another parked verdict 32,
+       and a short step 48.
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed

@@ -16,9 +16,10 @@ of the range read when a request's frame is built added L1 to L9, a review of
 the front stream, which sends the first message of a pooled delivery, added M1
 to M5, and a review of the sequencing core's park, with the order of line A's
 and line B's verdicts by their verification cycle, added K1 to K11. A review
-of the drain's four lead lanes added Q24 to Q27. K3 and Q24 are not fixed, and
-the rows say so. The architecture carries every fix listed here, except where
-a row says otherwise.
+of the drain's four lead lanes added Q24 to Q27, and a review of one-step
+releases beside the running release (K3) added K12 to K16. Q24 is not fixed,
+and its row says so. The architecture carries every fix listed here, except
+where a row says otherwise.
 
 The last column names the tests and runs that cover each finding. The protocol models
 in ``model/`` have run, and their results are in the architecture, section
@@ -744,11 +745,17 @@ Protocol models.
        cycles for a restart over 62 gap entries, against 8 cycles plus its
        own channel's records.
      - high
-     - Not fixed. The architecture (One release at a time) states the wait
-       and the README lists it as a known issue. A fix lets one-step
-       releases run beside the running release, with a second follow-up
-       register and both bounds derived again.
-     - none; known issue
+     - A one-step release (a store behind the pending drain, with one run or
+       detach step) whose slot is taken puts its step in a second follow-up
+       register, the short register, and the step is offered in the cycle
+       after its decision (K12 to K16). The architecture (One release at a
+       time, Source order, Low-priority sources) gives the rules and the
+       bounds derived again. Only a session reset, or a one-step release
+       that finds the short register taken, still waits for the slot.
+     - seq_arb unit test, short phase (a restart over 20 gaps with the
+       one-step releases of two other channels beside it, the short step's
+       delay measured and checked with idle ports); short-step wait
+       assertion in every simulation
    * - K4
      - A park of 32 entries per line could fill. A full park held its port's
        verdict of a free channel, and the port order rule then held the
@@ -841,6 +848,59 @@ Protocol models.
        is not synchronised, which needs no lookup. A reply that needs one is
        state-changing and parks while its channel releases.
      - classify assertions; seq_arb unit test (late replies during releases)
+   * - K12
+     - The short step took the park's turns and waited while its channel was
+       busy after its own fill, so a fill behind its pending drain was
+       released two cycles late with idle ports, and a third channel's
+       fill that found the short register taken could be passed by port
+       verdicts until it waited for the slot again.
+     - high
+     - The step is offered in the cycle after its starter's decision, free
+       of that decision's busy flag as a follow-up step is, which is never a
+       cycle of the running release. It goes as a follow-up step when the
+       slot is free for its channel, and on the park's source otherwise,
+       where only port verdicts can take the cycle. A port verdict does not
+       take the short register while a parked head waits for it.
+     - seq_arb unit test, short phase (a fill and an in-order packet behind
+       their pending drains while another channel restarts, each released
+       in the cycle after its decision, and a third channel's fill);
+       short-step wait assertion in every simulation
+   * - K13
+     - The plan did not say what the short register holds. A closed gap's
+       entry can be given to another channel before a waiting step reads
+       it, and its segment count would then be wrong.
+     - high
+     - The register holds the run's handle and cells, or the entry of the
+       next gap, which stays the channel's while the step waits. The closed
+       entry is not used, and the step reads the next gap's state at its own
+       decision.
+     - seq_arb unit test (model check of every run's packets and cells,
+       short phase with fills that close a gap, and a fill whose detach
+       reaches a lost gap beside a restart and defers its loss)
+   * - K14
+     - A queued deferred start waited for its own channel's short step, up to
+       about 50 cycles that the marker and hold figures did not count.
+     - medium
+     - The step of a channel whose deferred start is at the front of the
+       queue goes as a follow-up step, since the slot is then free for its
+       channel, so the start waits at most two cycles more.
+     - marker and hold assertions in every simulation
+   * - K15
+     - The outcome of a flush that meets a stored packet whose short step
+       waits depends on the select's cycles, which the ports do not show.
+     - medium
+     - The specification's Where requests meet leaves the order free: the
+       packet is delivered before the flush, or discarded and counted.
+     - specification text; seq_arb unit test model follows the design's
+       order
+   * - K16
+     - The hold's drain term of four or five cycles per parked verdict left
+       out the port verdicts that are granted ahead of the park's candidate.
+     - low
+     - Each parked verdict is bounded by its pick and decision and the park
+       source's turns, 36 cycles, which gives a hold of 5,578 cycles at the
+       shipped size. The hold assertion checks it.
+     - hold assertion in every simulation; seq_arb unit test, queue phase
    * - M1
      - A single front stream per line sent the first messages of pooled
        deliveries one after the other. A 1390-byte first message that waited
