@@ -660,15 +660,18 @@ module tb_deliver;
   endfunction
 
   // A long packet of two-beat messages leaves from one line stream, and a
-  // one-message packet of another channel arrives on the line's other stream
-  // while it leaves. Returns the cycles from the short packet's first beat at
-  // its source to its first output beat, less the beats that the message in
-  // progress still sent after that beat.
+  // one-message packet of another channel arrives on another source while it
+  // leaves. Returns the cycles from the short packet's first beat at its
+  // source to its first output beat, less the beats that the long packet
+  // still sent after that beat without a gap. For a packet of a drain lane
+  // only the message in progress is taken off, so a wait for the turn of the
+  // drain lanes shows.
   task automatic measure_behind_long(int unsigned source, int unsigned other, output int result,
                                      input bit marked = 1'b0);
     src_beat_t h;
     longint start;
     int unsigned in_progress;
+    bit          in_message;
     build_long_text(40, 32);
     h = new_header(5, LINE_A);
     h.hdr.msg_count = 40;
@@ -688,11 +691,15 @@ module tb_deliver;
     start = -1;
     result = -1;
     in_progress = 0;
+    in_message = 1'b1;
     while (result < 0) begin
       step();
       if (start < 0 && src_valid[other]) start = cycle;
-      if (start >= 0 && tvalid && tuser.channel == 5 && in_progress == cycle - start - 1)
+      if (start >= 0 && in_message && tvalid && tuser.channel == 5 &&
+          in_progress == cycle - start - 1) begin
         in_progress++;
+        if (tlast && other >= Short) in_message = 1'b0;
+      end
       if (start >= 0 && tvalid && tuser.channel == 6) result = int'(cycle - start) - in_progress;
     end
     run_out();
@@ -791,11 +798,11 @@ module tb_deliver;
     // of those lanes, which falls due only after two line messages.
     measure_behind_long(0, Short, behind[6], 1'b1);
     measure_behind_long(3, Long, behind[7], 1'b1);
-    $display("MEASURE deliver behind_long cycles %0d %0d %0d %0d, front stream %0d %0d, marked short lane %0d, marked long lane %0d (short packet behind a long one, less the beats of the message in progress)",
+    $display("MEASURE deliver behind_long cycles %0d %0d %0d %0d, front stream %0d %0d (short packet behind a long one, less the beats of the long packet without a gap), marked short lane %0d, marked long lane %0d (less the message in progress alone)",
              behind[0], behind[1], behind[2], behind[3], behind[4], behind[5], behind[6],
              behind[7]);
     foreach (behind[i]) begin
-      if (behind[i] > latency[0]) begin
+      if (behind[i] > latency[(i == 6) ? Short : (i == 7) ? Long : 0]) begin
         $error("deliver: a first message waited %0d cycles beyond the message in progress", behind[i]);
         errors++;
       end
