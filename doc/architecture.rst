@@ -345,6 +345,10 @@ messages that have not left, and when a slot frees its first message follows
 the message that slot sent before. That wait is not among those that the
 latency target allows. It takes a long message at the output while a line
 brings five or more packets of other channels, with the three streams held.
+The slot that frees first takes the fifth delivery a cycle after deliver's
+report, and its first beat follows after the descriptor read, the first fetch
+and the beat, as phase ``front_fifth`` of the verdict buffer's unit test
+checks.
 
 An idle store engine loads the oldest packet that has no disposition yet, and
 the free streams load the oldest three, one each, a stream keeping its packet

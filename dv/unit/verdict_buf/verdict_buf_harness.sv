@@ -169,6 +169,8 @@ module verdict_buf_harness #(
   bit no_drop;  // every packet passes and leaves
   int first_mode;  // first message: 0 random, 1 well formed, 2 the whole text
   bit last_front;  // the directed phase's last packet started on the front stream
+  int front_hold;  // directed phase: slots of other packets held this long after the last's disposition
+  longint front_freed;  // first report of a slot's message once that hold has ended
   longint start_cycle;
   int lat_min, lat_max, lat_count;
   longint out_beats, out_first, out_last_cycle;
@@ -783,11 +785,23 @@ module verdict_buf_harness #(
     wait_last = -1;
     last_out = 0;
     last_front = 0;
+    front_freed = -1;
     while (!(send_idx == phase_pkts && done_pkts == phase_pkts &&
              beat_credits == int'(Cfg.HoldBeats) && pkt_credits == int'(Cfg.HoldPackets))) begin
       foreach (ready_pct[k]) ready_pct[k] = last_out ? 100 : slow_pct;
       store_pct = last_out ? 100 : slow_pct;
       drive_inputs();
+      // Deliver holds the first messages of the other packets' slots, as
+      // behind a long message at the output, until the hold has ended.
+      if (front_hold > 0 && !last_out) begin
+        bit holding;
+        holding = pkts[last].disp_cycle < 0 || cycle + 1 < pkts[last].disp_cycle + front_hold;
+        for (int k = 0; k < Fronts; k++) begin
+          if (holding && !(front_valid[k] && seq_index[front[k].hdr.seq] == last))
+            front_ready[k] = 1'b0;
+        end
+        if (!holding && front_done != '0 && front_freed < 0) front_freed = cycle + 1;
+      end
       for (int k = 0; k < Streams; k++) begin
         if ((reading[k].active && reading[k].index == last) ||
             (src_valid[k] && seq_index[src[k].hdr.seq] == last))
@@ -914,6 +928,7 @@ module verdict_buf_harness #(
     front_pct = 100;
     go_pct = 100;
     first_mode = 0;
+    front_hold = 0;
     park_pct = 0;
     parked_pkts = 0;
     parked = '0;
@@ -985,6 +1000,29 @@ module verdict_buf_harness #(
     if (wait_cycles < 0 || wait_cycles > 2 || !last_front)
       fail($sformatf("next packet of a channel sent whole on the front stream waited %0d cycles, front %0d",
                      wait_cycles, last_front));
+    // Four led deliveries hold the four slots while deliver holds their
+    // first messages, so a fifth waits in the pool for a slot. It starts on
+    // the slot that deliver frees first, once the hold has ended. The
+    // latency target allows the hold and one message of each other slot, but
+    // not the wait for the slot, which follows the message that the slot
+    // sent before. The check is the slot's reload as the architecture states
+    // it: the take a cycle after the report, then the descriptor read, the
+    // first fetch and the beat. The packets are one message each, so that
+    // the fifth leaves whole on its slot while the streams stay held.
+    first_mode = 2;
+    front_hold = 40;
+    run_directed("front_fifth", '{600, 600, 600, 40, 40, 40, 40, 40}, '{5, 6, 8, 7, 9, 10, 11, 12},
+                 '{DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER, DISP_DELIVER,
+                   DISP_DELIVER, DISP_DELIVER, DISP_DELIVER}, 0, '{0, 1, 2}, wait_cycles);
+    front_hold = 0;
+    if (wait_cycles < 0 || !last_front || front_freed < 0)
+      fail($sformatf("fifth led delivery waited %0d cycles, front %0d, slot freed at %0d",
+                     wait_cycles, last_front, front_freed));
+    else if (int'(pkts[pkts.size()-1].disp_cycle + wait_cycles - front_freed) > 4)
+      fail($sformatf("fifth led delivery started %0d cycles after a slot was freed",
+                     int'(pkts[pkts.size()-1].disp_cycle + wait_cycles - front_freed)));
+    $display("MEASURE verdict_buf %s fifth led delivery with four slots held 40 cycles: first beat %0d cycles after its disposition, %0d after the report that freed its slot (the latency target allows none of the wait for a slot)",
+             Name, wait_cycles, int'(pkts[pkts.size()-1].disp_cycle + wait_cycles - front_freed));
     first_mode = 0;
 
     run_phase("random", 3000, 20, 70, 70, 8, 0, 0, 0, 0);

@@ -227,8 +227,9 @@ Unit figures:
 | declaration of a gap whose channel is held across its deadline | in the cycle the hold falls, 0 cycles after it; with a full table under the hold the eviction is issued and the 63 other gaps are declared in the cycle of the fall | `make unit-gap_mgr` |
 | first request after a `PEER_WAIT` write around a gap's opening | after the new wait for a write in the cycle before the opening, after the old wait for a write in or after it | `make unit-gap_mgr` |
 | disposition to first beat of a delivery pooled behind three held streams, on a front slot, and of a second one behind it | 1 cycle each | `make unit-verdict_buf` |
+| first beat of a fifth led delivery while the four front slots' first messages are held 40 cycles after its disposition | 47 to 50 cycles after its disposition, 4 after the report that frees its slot | `make unit-verdict_buf` |
 | first message of a front slot behind a long packet of two-beat messages, less the beats of the message in progress | 1 cycle, as on a release stream | `make unit-deliver` |
-| first message of a marked packet of the short or long lane behind a long line packet of two-beat messages, less the beats of the message in progress | 1 cycle, as on a release stream | `make unit-deliver` |
+| first message of a marked packet of the short or long lane behind a long line packet of two-beat messages, less the beats of the message in progress alone | 3 cycles, the idle latency of the lane (7 in a trial with the mark cleared, which the test rejects) | `make unit-deliver` |
 
 ## Synthesis
 
@@ -693,9 +694,16 @@ trial with denser polls of the reorder counters are traced only in part.
   a slot, and then its first message follows the message that the slot sent
   before, which the latency target does not allow. It takes a long message at
   the output while a line brings five or more short packets of other channels
-  with its three release streams held. No committed test measures it. The
-  specification's Targets do not name this case, and whether it needs more
-  slots or a condition in the Targets is open.
+  with its three release streams held. The verdict buffer's unit test
+  (phase `front_fifth`) holds the four slots' first messages for 40 cycles
+  after the fifth's disposition, and the fifth's first beat follows 47 to 50
+  cycles after its disposition, 4 cycles after the report that freed its
+  slot. The phase checks those 4 cycles of reload, not the target, so it
+  passes. No top-level test builds the case. More slots would only move the
+  count at which a packet waits, at about 2,800 registers a slot and line
+  (its engine and its splitter at deliver), so the design is not changed. The
+  specification's Targets do not name this case, and whether it needs a
+  condition in the Targets is open.
 - The peer-fill target can be missed by a record of an idle channel that is
   released while the four lead lanes hold first packets of other channels that
   have not yet passed to deliver and the short and long lanes are busy. It
