@@ -67,21 +67,21 @@ fewer than 153 markers wait to leave the block, which holds in every test.
 
 The report queues the marker behind the channel's earlier records. When the held
 data of another channel is being released at the declaration, or waits to be,
-section Gaps lets the marker be queued up to 564 cycles after its report (1,004
+section Gaps lets the marker be queued up to 566 cycles after its report (1,006
 cycles after the declaration with nothing issued ahead of it). The ports do not
-show releases, so the model allows the 564 cycles when a record of another
-channel left as part of a release between the declaration's due time less 824
+show releases, so the model allows the 566 cycles when a record of another
+channel left as part of a release between the declaration's due time less 826
 cycles and the marker's beat. Such a record is a marker, or a packet whose copy
-arrived before that of an earlier record of its channel. The 824 cycles are the
-564 and the longest release, 260 cycles (architecture, Depth of the park),
+arrived before that of an earlier record of its channel. The 826 cycles are the
+566 and the longest release, 260 cycles (architecture, Depth of the park),
 because a release that ran when the declaration could have been made may have
 started that much earlier.
 
 Section Gaps also holds a declaration while verified copies of the gap's channel
-wait for a release of that channel, for up to 1,482 cycles and 970 more for each
+wait for a release of that channel, for up to 5,578 cycles and 970 more for each
 further copy that starts a release. The model allows the hold when a record of
 the gap's own channel left as part of a release, ahead of the marker, after the
-declaration's due time less 1,742 cycles (the hold and the longest release).
+declaration's due time less 5,838 cycles (the hold and the longest release).
 A copy that fills the channel's lowest gap can start a further release, so the
 model counts as starters the sequences from 1000 below the declared range to its
 top that had a copy that could pass since then. A new session's first copy, which
@@ -107,7 +107,7 @@ The model reports a failure when:
   free cycles after its marker was due to be queued
 
 Each test prints the bound, the number of markers checked and how many of them
-were allowed the 564 cycles, how close the latest one came to the time it was
+were allowed the 566 cycles, how close the latest one came to the time it was
 due to be queued and the most free cycles seen past it.
 
 Latency and peer fill
@@ -361,7 +361,7 @@ Specification
        lost in place above it (about 160 cycles) while its packets keep
        coming on both lines. A gap whose deadline falls 60 cycles into the
        release is reported within its ``PEER_WAIT`` plus the longest hold of
-       Gaps (1,482 cycles) and the report of a declaration alone (440), the
+       Gaps (5,578 cycles) and the report of a declaration alone (440), the
        host polling ``LOST`` from before it. A gap whose fill is verified 40
        cycles before its deadline, and waits with the other copies, is filled
        (``FILL_PEER`` 1, ``LOST`` 42)

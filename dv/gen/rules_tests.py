@@ -839,7 +839,7 @@ def t_loss_order(sc):
 
 
 # DEADLINE DECLARATIONS HELD BEHIND A RELEASE OF THEIR CHANNEL
-HOLD_BOUND = 1482       # longest hold of a declaration with one starter
+HOLD_BOUND = 5578       # longest hold of a declaration with one starter
 REPORT_ALONE = 440      # report of a declaration with nothing issued ahead of it
 
 

@@ -206,7 +206,7 @@ module tb_model_check;
     run(18, "gap open past its bound at a block reset");
     run(19, "reset marker on a channel no heartbeat synchronised");
     // Channel 5's reset marker at 2700 is a release of another channel, which
-    // lets fault 16's marker wait 564 cycles more, but it comes after this one.
+    // lets fault 16's marker wait 566 cycles more, but it comes after this one.
     run(20, "loss marker late with no release of another channel");
     if (failures == 0) $display("PASS model_check");
     $finish;

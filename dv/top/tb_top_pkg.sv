@@ -23,9 +23,9 @@ package tb_top_pkg;
   localparam int FifoBytes = 2048;
   localparam int VerdictMargin = 64;   // cycles allowed for a copy's verdict
   localparam int LossReport = 440;     // cycles to report a loss declaration
-  localparam int MarkerQueue = 564;    // cycles more to queue its marker behind other releases
+  localparam int MarkerQueue = 566;    // cycles more to queue its marker behind other releases
   localparam int ReleaseSpan = 260;    // cycles of the longest release
-  localparam int HoldFirst = 1482;     // cycles a declaration is held for its channel's release
+  localparam int HoldFirst = 5578;     // cycles a declaration is held for its channel's release
   localparam int HoldFurther = 970;    // and for each further copy that starts a release
   localparam int MarkerSlack = 64;     // free output cycles before a due loss marker leaves
   localparam int LatencyLimit = 24;

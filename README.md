@@ -204,7 +204,7 @@ Further top-level figures:
 | latency of another channel with the reorder buffer full | 13 to 21 cycles over 238 packets | `make top-reorder_full` |
 | loss declaration for retry limits 0, 1, 3 and 5 | 440, 830, 1280 and 1990 cycles after the last input beat above the gap, against 400, 800, 1250 and 1960 cycles of programmed bound | `make top-loss_bound` |
 | request pacing under request-port backpressure, `REQ_PACING` 150 | at least 152 cycles between first beats taken | `make top-req_pacing` |
-| declaration of a gap whose deadline falls while its channel's copies wait for the channel's own release of 41 lost gaps | reported at most 220 cycles after its programmed deadline (210 on the clear build), against 1,482 cycles of hold and 440 of report; a gap whose fill is verified before its deadline and waits with them is filled, not lost | `make top-loss_hold`, `make top-loss_hold_clear` |
+| declaration of a gap whose deadline falls while its channel's copies wait for the channel's own release of 41 lost gaps | reported at most 220 cycles after its programmed deadline (210 on the clear build), against 5,578 cycles of hold and 440 of report; a gap whose fill is verified before its deadline and waits with them is filled, not lost | `make top-loss_hold`, `make top-loss_hold_clear` |
 | peer fill behind its channel's leaving run of 31 packets while another channel's reset releases 62 gap entries | first beat 40 cycles after the fill's last input beat (30 on the clear build), 2 cycles (3) net, counted from the later of its verdict and the run's last beat | `make top-release_start`, `make top-release_start_clear` |
 | line A held while its park fills behind 29 queued session resets, clear build | 61 cycles with a beat offered and not taken, longest run 21, MAC FIFO high-water 448 bytes, line B not held, the other channel's latency 10 to 15 cycles net | `make top-failover_park_clear` |
 | latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (92 on the clear build), and 13 to 14 net of the messages the limit does not count (9 to 10), over all 156 in-order packets with the test that counts them all | `make top-latency_message`, `make top-latency_message_clear` |
@@ -675,9 +675,7 @@ trial with denser polls of the reorder counters are traced only in part.
     short of the bounds, because its queued releases are short and no port
     verdict or ripe source delays them. At the top level `loss_hold`
     measures one hold behind a release of 41 lost gaps, about 200 cycles. The
-    reference model allows the hold of 1,482 cycles and the marker figure of
-    1,004 that Gaps gave before one-step releases, not yet the present ones,
-    and allows both only where the ports show a release
+    reference model allows both figures only where the ports show a release
     that could have caused the wait (test plan, Loss bound).
 - `failover_park` fails on the encrypted build, on two counts. Another
   channel's in-order packets on line B reach 27 cycles net of the latency
@@ -840,8 +838,8 @@ trial with denser polls of the reorder counters are traced only in part.
 - The protocol model makes one request per gap, and its retries are checked only
   in the key run, on two sequences where no gap splits.
 - The reference model's late loss check takes the figures of section Gaps: 440
-  cycles for each report, 564 more to queue a marker behind releases of other
-  channels, and the hold of a declaration for its own channel's release (1,482
+  cycles for each report, 566 more to queue a marker behind releases of other
+  channels, and the hold of a declaration for its own channel's release (5,578
   cycles and 970 for each further starter). It allows the last two only where
   the ports show a release that could have caused them. It assumes that fewer
   than 153 markers wait. It also assumes that a copy is classified within 64
