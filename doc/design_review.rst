@@ -15,8 +15,8 @@ lane added Q20 to Q23. A review of the round-robin order of loss reports and of
 the range read when a request's frame is built added L1 to L9, a review of
 the front stream, which sends the first message of a pooled delivery, added
 M1 to M5, and a review of the sequencing core's park, with the order of line
-A's and line B's verdicts by their verification cycle, added K1 to K11. K2 is
-built but not connected and K3 is not fixed, and the rows say so.
+A's and line B's verdicts by their verification cycle, added K1 to K11. K3 is
+not fixed, and its row says so.
 The architecture carries every fix listed here, except where a row says
 otherwise.
 
@@ -677,12 +677,15 @@ Protocol models.
        of another channel leaves three cycles later than the budget.
      - high
      - seq_arb reports the slots whose verdicts are parked (``parked_o``),
-       and the verdict buffers load none of them ahead. The verdict buffer
-       checks that a bit is low a cycle before its disposition, while
-       seq_arb lowers it in the cycle of the disposition, so the bits are
-       tied low in the core until seq_arb lowers them a cycle earlier.
-     - verdict buffer unit test (park bits driven freely); connected in the
-       core, the top-level tests fail only on that check
+       and the verdict buffers load none of them ahead. A list head's bit
+       falls when the head enters the decision stage, a cycle before its
+       disposition, as the verdict buffer checks. A head that waits again is
+       reported again from the next cycle. The bits are connected in the
+       core.
+     - verdict buffer unit test (park bits driven freely); seq_arb unit test
+       (a bit is set only for a verdict without disposition and is low in
+       the cycle before the disposition); the verdict buffer's check in
+       every top-level test
    * - K3
      - A store behind a pending drain starts a release, and only one release
        runs at a time. A peer fill of a channel whose previous records are
@@ -690,11 +693,14 @@ Protocol models.
        cycles for a restart over 62 gap entries, against 8 cycles plus its
        own channel's records.
      - high
-     - Not fixed. The architecture (One release at a time) states the wait
-       and the README lists it as a known issue. A fix lets one-step
-       releases run beside the running release, with a second follow-up
-       register and both bounds derived again.
-     - none; known issue
+     - The fix is designed and not built yet. A one-step release (a store
+       behind the pending drain, with one run or detach step) whose slot is
+       taken puts its step in a second follow-up register, whose step takes
+       the park's turns at the select. The architecture (One release at a
+       time, Source order, Low-priority sources) gives the rules and the
+       bounds derived again. Only a session reset, or a one-step release
+       that finds the second register taken, still waits for the slot.
+     - none yet; known issue until built
    * - K4
      - A park of 32 entries per line could fill. A full park held its port's
        verdict of a free channel, and the port order rule then held the
@@ -719,8 +725,9 @@ Protocol models.
        the order of their requests with the deferred loss starts, so the
        wait is bounded.
      - seq_arb unit test (loss schedule less the held cycles, with the gap
-       table's hold driven by the park); gap_mgr unit test and loss bound
-       proof (hold driven freely)
+       table's hold driven by the park, and the queue phase); hold-length
+       assertion of seq_arb in every simulation; gap_mgr unit test and loss
+       bound proof (hold driven freely)
    * - K6
      - The derived queueing of a deferred loss marker within 362 cycles, and
        the specification's 440, did not hold. Entries freed while the marker
@@ -734,8 +741,9 @@ Protocol models.
        queued within 620 cycles when another release runs, and within 1,004
        when parked heads also wait for the release slot. The specification
        states that figure beside the 440 cycles of the count.
-     - derivation only; assertions on the queue of deferred starts in every
-       simulation
+     - assertions on the queue of deferred starts and on the deferred
+       marker's wait in every simulation; seq_arb unit test, queue phase
+       (thirty queued resets ahead of a deferred marker)
    * - K7
      - A flush after a deferred declaration cleared the deferred release, so
        the marker of a reported loss was never delivered, which the

@@ -934,6 +934,35 @@ module tb_seq_arb;
   int timer_bound;
   longint evict_seen = 0;
 
+  // PARK BITS
+  // A slot's parked bit is set only while its verdict is accepted and not
+  // disposed of, and it is low in the cycle before the disposition, which
+  // the verdict buffer checks as well.
+  logic [1:0][HoldPackets-1:0] parked_last = '0;
+  bit parked_seen[2][HoldPackets];
+  int cov_parked_disp = 0;
+
+  function automatic void park_bits_check();
+    for (int l = 0; l < 2; l++) begin
+      for (int p = 0; p < HoldPackets; p++) begin
+        if (parked[l][p]) begin
+          if (!disp_in[l].exists(p))
+            fail($sformatf("line %0d slot %0d reported parked without a verdict", l, p));
+          parked_seen[l][p] = 1;
+        end
+      end
+    end
+    if (da_valid && parked_last[0][da.pkt_id])
+      fail($sformatf("line A slot %0d disposed of while parked a cycle before", da.pkt_id));
+    if (db_valid && parked_last[1][db.pkt_id])
+      fail($sformatf("line B slot %0d disposed of while parked a cycle before", db.pkt_id));
+    if (da_valid && parked_seen[0][da.pkt_id]) cov_parked_disp++;
+    if (db_valid && parked_seen[1][db.pkt_id]) cov_parked_disp++;
+    if (da_valid) parked_seen[0][da.pkt_id] = 0;
+    if (db_valid) parked_seen[1][db.pkt_id] = 0;
+    parked_last = parked;
+  endfunction
+
   // MONITOR
   // Every cycle: inputs taken, outputs of the previous decision, then the
   // decision of this cycle, then the frees and drain completions.
@@ -994,6 +1023,7 @@ module tb_seq_arb;
       b_taken = vb_valid && vb_ready;
       flush_taken = flush_valid && flush_ready;
       exh_taken = exh_valid && exh_ready;
+      park_bits_check();
       if (da_valid) take_disp(0, da, direct_a, ticket_a, acc_a, ch_a);
       if (db_valid) take_disp(1, db, direct_b, ticket_b, acc_b, ch_b);
       if (direct_a != null) got_rec(ch_a, ticket_a, direct_a);
@@ -1206,6 +1236,7 @@ module tb_seq_arb;
 
   // DRIVERS
   int free_cursor = 0;
+  bit alloc_steady = 0;  // the allocator always offers a handle
   bit reorder_slow = 0;
   int exhaust_gap = 0;
 
@@ -1280,7 +1311,7 @@ module tb_seq_arb;
     serve_replies();
 
     // allocator offer
-    alloc_valid  = pool.size() != 0 && ($urandom_range(19) != 0);
+    alloc_valid  = pool.size() != 0 && (alloc_steady || $urandom_range(19) != 0);
     alloc_handle = (pool.size() != 0) ? CellW'(pool[0]) : '0;
 
     // drain: one record at a time, two cells a cycle
@@ -1387,6 +1418,8 @@ module tb_seq_arb;
       if (qa.size() < 2) flood_one();
       waited++;
     end
+    if (!(gevt_valid && gevt.channel == ch0))
+      fail($sformatf("ch %0d gap event not raised within %0d cycles", ch0, waited));
     push(0, make_verdict(LINE_A, ch0, base0 + 1, 0, 1, 0), 0);
     repeat (6) flood_one();
     push(0, make_verdict(LINE_A, ch1, base1 + 2, 0, 1, 0), 0);
@@ -1603,6 +1636,67 @@ module tb_seq_arb;
     silent_pct = 10;
   endtask
 
+  // Longest queue of releases: thirty channels hold two gaps each with a
+  // packet above each gap and restart in a burst, so all but the first park
+  // and queue for the release slot. The lowest gap of channel 30 is declared
+  // lost as the queue forms, so its deferred marker waits for the queued
+  // releases. Channel 31 restarts last, with two packets of its new session
+  // behind the reset, which are stored behind its pending drain and start a
+  // release each, so its declarations are held through the queue, its own
+  // releases and its list.
+  localparam int QueueChannels = 30;
+  localparam int MarkerChannel = 30;
+  localparam int HoldChannel = 31;
+  bit queue_marker_seen = 0;
+  int queue_starts_max = 0;
+
+  task automatic long_queue();
+    logic [63:0] n[Channels];
+    logic [63:0] r[Channels];
+    silent_pct = 100;
+    for (int c = 0; c < Channels; c++) begin
+      n[c] = pub_next[c];
+      r[c] = n[c] + 64'(20 + 4 * Window);
+    end
+    // Every store gets its handle, and the drain is slow, so that channel
+    // 31's records are still leaving when its new packets are decided.
+    alloc_steady = 1;
+    reorder_slow = 1;
+    push(0, make_verdict(LINE_A, HoldChannel, n[HoldChannel], 40, 1, 0), 0);
+    for (int c = 0; c < QueueChannels; c++) begin
+      line_e line;
+      line = (c % 2 != 0) ? LINE_B : LINE_A;
+      push(c % 2, make_verdict(line, c, n[c], 40, 1, 0), 0);
+      push(c % 2, make_verdict(line, c, n[c] + 2, 40, 1, 0), 0);
+      push(c % 2, make_verdict(line, c, n[c] + 4, 40, 1, 0), 0);
+    end
+    // Line B is stale for channel 30, so its gap is declared lost once the
+    // resets have queued.
+    push(0, make_verdict(LINE_A, MarkerChannel, n[MarkerChannel], 40, 1, 0), 0);
+    push(0, make_verdict(LINE_A, MarkerChannel, n[MarkerChannel] + 2, 40, 1, 0), 0);
+    wait (qa.size() == 0 && qb.size() == 0);
+    wait_idle(4);
+    for (int c = 0; c < QueueChannels; c++) begin
+      push(c % 2, make_verdict((c % 2 != 0) ? LINE_B : LINE_A, c, r[c], 40, 1, 0), 0);
+    end
+    for (int k = 0; k < 3; k++) begin
+      push(1, make_verdict(LINE_B, HoldChannel, r[HoldChannel] + 64'(k), 40, 1, 0), 0);
+    end
+    for (int i = 0; i < 3000 && !(queue_marker_seen && gap_hold == '0); i++) begin
+      @(negedge clk);
+      if (dut.marker_due_q[MarkerChannel]) queue_marker_seen = 1;
+      if (dut.hold_starts_q[HoldChannel] > queue_starts_max)
+        queue_starts_max = dut.hold_starts_q[HoldChannel];
+    end
+    alloc_steady = 0;
+    reorder_slow = 0;
+    wait_idle(400);
+    for (int c = 0; c < QueueChannels; c++) pub_next[c] = r[c] + 1;
+    pub_next[MarkerChannel] = n[MarkerChannel] + 3;
+    pub_next[HoldChannel] = r[HoldChannel] + 3;
+    silent_pct = 10;
+  endtask
+
   initial begin
     regs = '0;
     regs.chan_enable = '1;
@@ -1684,6 +1778,8 @@ module tb_seq_arb;
     wait_idle(600);
     overlap_resets(12, 13, 14);
     wait_idle(600);
+    long_queue();
+    wait_idle(600);
     finish();
   end
 
@@ -1742,13 +1838,14 @@ module tb_seq_arb;
     $display("COVER meet_lines %0d meet_flush %0d", cov_meet_lines, cov_meet_flush);
     $display("COVER parked_at_port %0d parked_for_release %0d deferred_loss %0d discard %0d",
              cov_moved, cov_wait_release, cov_deferred, cov_discard);
-    $display("COVER stale_against_release %0d held_declaration %0d", cov_stale_midway, cov_held);
+    $display("COVER stale_against_release %0d held_declaration %0d parked_disposition %0d",
+             cov_stale_midway, cov_held, cov_parked_disp);
     if (cov_peer_fill == 0 || cov_retx_fill == 0 || cov_drain_fill == 0 || cov_reset < 2 ||
         cov_holdoff == 0 || cov_split == 0 || cov_lost == 0 || cov_stale_evt == 0 ||
         cov_park == 0 || cov_evict == 0 || cov_window_edge < 2 || cov_late == 0 ||
         cov_flush == 0 || cov_stale == 0 || cov_meet_lines < 2 || cov_meet_flush < 2 ||
         cov_moved == 0 || cov_wait_release == 0 || cov_overlap == 0 || cov_discard == 0 ||
-        cov_deferred == 0)
+        cov_deferred == 0 || cov_parked_disp == 0)
       fail("a required case was not reached");
     $display("MEASURE seq_arb other_channel_wait_during_overlap_cycles max %0d", overlap_wait_max);
     if (overlap_wait_max < 0 || overlap_wait_max > VerdictWaitTb)
@@ -1764,6 +1861,12 @@ module tb_seq_arb;
     $display("MEASURE seq_arb peer_fill_to_release_cycles min %0d max %0d count %0d", fill_min,
              fill_max, fill_count);
     if (fill_count == 0) fail("no peer-fill release measured");
+    $display("MEASURE seq_arb declaration_hold_cycles max %0d bound %0d plus %0d per further start",
+             dut.hold_max_q, dut.HoldBound, dut.QueueWait);
+    $display("MEASURE seq_arb deferred_marker_cycles max %0d bound %0d", dut.marker_max_q,
+             dut.MarkerBound);
+    if (!queue_marker_seen) fail("the long queue deferred no loss marker");
+    if (queue_starts_max < 2) fail("the long queue's held channel started fewer than two releases");
     if (errors == 0)
       $display(
           "PASS tb_seq_arb items %0d seqs %0d lost %0d", delivered_items, delivered_seqs, lost_seqs
