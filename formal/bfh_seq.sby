@@ -2,6 +2,8 @@
 generation
 bounded
 cover
+pipeline
+core
 
 [options]
 generation: mode prove
@@ -9,36 +11,60 @@ bounded: mode bmc
 bounded: depth 10
 cover: mode cover
 cover: depth 14
+pipeline: mode prove
+pipeline: depth 3
+core: mode prove
+core: depth 4
+core: timeout 900
 multiclock off
 
 [engines]
 generation: abc pdr
 bounded: abc bmc3
 cover: smtbmc yices
+pipeline: smtbmc yices
+core: smtbmc yices
 
 [script]
 # The hold-off compare, the line-stale sweep and the gap due flags are cut to
-# free values, so these runs cover any time input. The bounded run reaches
-# depth 10 within the time budget. Depth 11 ran past seven minutes. abc pdr on
-# the bounded task's properties had reached frame 8 after 11 minutes of solver
-# time without a result. k-induction (smtbmc yices) at depth 10 failed its
-# induction step on table_exactly_one from an unreachable state, in which the
-# gap table and the channels' gap counts disagree, and its base case had not
-# finished after 25 minutes. No strengthening invariant was written, so the
-# task stays bounded at depth 10. The wait bound of the source select is proved on the
-# select alone (bfh_select.sby), at one gap entry, because abc pdr on the
-# whole core was at frame 37 after an hour.
+# free values, so these runs cover any time input. The drain queue's room
+# flag is free. The bounded run reaches depth 10 within the time budget.
+# Depth 11 ran past seven minutes. abc pdr on the bounded task's properties
+# had reached frame 8 after 11 minutes of solver time without a result, and
+# again gave no result in 20 minutes with the room flag free. The wait bound
+# of the source select is proved on the select alone (bfh_select.sby), at one
+# gap entry, because abc pdr on the whole core was at frame 37 after an hour.
+# Strengthening invariants (inv_*) are written in bfh_seq_fv.sv. k-induction
+# on the properties alone fails its step from unreachable states, the first
+# of them a gap table whose counts disagree with the channels' gap counts.
+# The pipeline task proves the invariants of the decision stage, the
+# follow-up register, the release queue and the drain counts by k-induction
+# (depth 3, about 25 s). It needs a flush request to hold its channel until
+# it is taken (env_flush_hold), which every task assumes. The core task takes
+# the pipeline invariants as given and tries the rest: the gap table against
+# the channel state, the park's lists, the gap lookups and the follow-up
+# steps. It alone also assumes that a port does not offer a packet slot again
+# before its disposition (env_slot_*). Its base case passes to depth 5, and
+# the induction step gave no result in 15 minutes with yices, so it is
+# listed in FORMAL_KNOWN. The bounded, generation and
+# cover tasks do not check inv_* or tie_*.
 read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_fifo.sv bfh_ram_1r1w.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_park.sv bfh_seq_release.sv bfh_seq_state.sv bfh_seq_exhaust.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
 prep -flatten -top bfh_seq_fv
 cutpoint w:u_core.u_seq.u_read.hold_live w:u_core.u_seq.hold_clear w:u_core.u_seq.u_stale.expire
 cutpoint w:u_core.u_gap.due_q
 generation: chformal -assert -remove t:$check c:u_props.generation_* %d
-bounded: chformal -assert -remove c:u_props.generation_* c:u_props.g_progress* c:*low_wait_bound %u %u
-cover: chformal -assert -remove c:*low_wait_bound
+bounded: chformal -assert -remove c:u_props.generation_* c:u_props.g_progress* c:*low_wait_bound c:*inv_* c:*tie_* %u %u %u %u
+cover: chformal -assert -remove c:*low_wait_bound c:*inv_* c:*tie_* %u %u
+~core: chformal -assume -remove c:*env_slot_*
+pipeline: chformal -assert -remove t:$check c:*inv_s1_* c:*inv_pipe_* c:*inv_hit_request c:*inv_hit_index c:*inv_queue_* c:*inv_drain* %u %u %u %u %u %d
+core: chformal -assert -assert2assume c:*inv_s1_* c:*inv_pipe_* c:*inv_hit_request c:*inv_hit_index c:*inv_queue_* c:*inv_drain* %u %u %u %u %u
+core: chformal -assert -remove t:$check c:*inv_* %d
 # A task that lost its properties to a renamed check must not pass.
 generation: select -assert-min 1 t:$check r:FLAVOR=assert %i
 bounded: select -assert-min 1 t:$check r:FLAVOR=assert %i
 cover: select -assert-min 1 t:$check r:FLAVOR=cover %i
+pipeline: select -assert-count 18 t:$check r:FLAVOR=assert %i
+core: select -assert-min 1 t:$check r:FLAVOR=assert %i
 opt_clean
 
 [files]

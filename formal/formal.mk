@@ -6,7 +6,7 @@
 # checks, it waits for them.
 FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= $(shell nproc)
-FORMAL_SEQ_TASKS := generation bounded cover
+FORMAL_SEQ_TASKS := generation bounded cover pipeline
 FORMAL_GAP_TASKS := table timers deadlines past bound lemma report cover
 FORMAL_SELECT_TASKS := helpers passes small_helpers wait_gap wait_flush_0 wait_flush_1 \
   wait_exhaust_0 wait_exhaust_1 wait
@@ -14,7 +14,8 @@ FORMAL_VBUF_TASKS := bounded cover small_bounded small_cover
 
 # Known failures and undecided proofs, each with its reason. They run apart
 # from the gating target and fail until they prove.
-FORMAL_KNOWN := vbuf-report vbuf-outputs vbuf-small_report vbuf-small_outputs
+FORMAL_KNOWN := seq-core vbuf-report vbuf-outputs vbuf-small_report vbuf-small_outputs
+FORMAL_REASON_seq-core := k-induction gave no result on the core invariants of the sequencing core in 15 minutes
 FORMAL_REASON_vbuf-report := abc pdr gave no result on the verdict buffer's report checks in 15 minutes
 FORMAL_REASON_vbuf-outputs := abc pdr gave no result on the verdict buffer's beat checks in 5 minutes
 FORMAL_REASON_vbuf-small_report := abc pdr gave no result on the report checks at two slots in 10 minutes
