@@ -39,7 +39,7 @@ core: smtbmc yices
 # of them a gap table whose counts disagree with the channels' gap counts.
 # The pipeline task proves the invariants of the decision stage, the
 # follow-up register, the release queue and the drain counts by k-induction
-# (depth 3, about 25 s). It needs a flush request to hold its channel until
+# (depth 3, about 15 s). It needs a flush request to hold its channel until
 # it is taken (env_flush_hold), which every task assumes. The core task takes
 # the pipeline invariants as given and tries the rest: the gap table against
 # the channel state, the park's lists, the gap lookups and the follow-up

@@ -352,8 +352,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | cover points of the test plan | all hit | `make coverage` |
 | protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all, not run again since the release streams and the lead lane | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
-| formal, at most once, in order with consecutive tickets, gap table exactly once, with the drain queue's room flag free | bounded, depth 10 (abc bmc3, 152 s) | `make formal-seq-bounded` |
-| formal, invariants of the sequencing core's decision stage, follow-up register, release queue and drain counts (18 checks) | proved, unbounded (k-induction, depth 3, 24 s) | `make formal-seq-pipeline` |
+| formal, at most once, in order with consecutive tickets, gap table exactly once, with the drain queue's room flag free | bounded, depth 10 (abc bmc3, 163 s with two runs at a time) | `make formal-seq-bounded` |
+| formal, invariants of the sequencing core's decision stage, follow-up register, release queue and drain counts (18 checks) | proved, unbounded (k-induction, depth 3, 15 s) | `make formal-seq-pipeline` |
 | formal, invariants of the gap table against the channel state, the park's lists, the gap lookups and the follow-up steps | base case passes to depth 5, induction undecided after 15 minutes (Known issues) | `make formal-known` |
 | formal, gap manager's table: neighbour links, chain order and first flags per channel, entry counts, free offers | proved, unbounded (k-induction, 9 to 17 s) | `make formal` |
 | formal, gap filled or declared lost within 2L + 3 cycles once P + I (2^L - 1) time units have passed since it opened (L the largest `RETRY_LIMIT` seen), registers free and changing, `PEER_WAIT` and `RETRY_INTERVAL` times 2^`RETRY_LIMIT` below 2^29 units, the channel hold free and the cycles in which it holds the declaration not counted, at most 16 of them per gap | proved, unbounded (k-induction, four tasks of 12 s to 1.7 minutes, and a lemma of 8 s) | `make formal` |
