@@ -48,7 +48,7 @@ core: smtbmc yices
 # the induction step gave no result in 15 minutes with yices, so it is
 # listed in FORMAL_KNOWN. The bounded, generation and
 # cover tasks do not check inv_* or tie_*.
-read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_fifo.sv bfh_ram_1r1w.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_park.sv bfh_seq_release.sv bfh_seq_state.sv bfh_seq_exhaust.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
+read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_fifo.sv bfh_ram_1r1w.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_park.sv bfh_seq_release.sv bfh_seq_wait.sv bfh_seq_state.sv bfh_seq_exhaust.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
 prep -flatten -top bfh_seq_fv
 cutpoint w:u_core.u_seq.u_read.hold_live w:u_core.u_seq.hold_clear w:u_core.u_seq.u_stale.expire
 cutpoint w:u_core.u_gap.due_q
@@ -81,6 +81,7 @@ bfh_small_pkg.sv
 ../rtl/units/bfh_seq_decide.sv
 ../rtl/units/bfh_seq_park.sv
 ../rtl/units/bfh_seq_release.sv
+../rtl/units/bfh_seq_wait.sv
 ../rtl/units/bfh_seq_state.sv
 ../rtl/units/bfh_seq_exhaust.sv
 ../rtl/units/bfh_seq_arb.sv
