@@ -12,7 +12,7 @@ bounded: depth 10
 cover: mode cover
 cover: depth 14
 pipeline: mode prove
-pipeline: depth 3
+pipeline: depth 4
 core: mode prove
 core: depth 4
 core: timeout 900
@@ -38,16 +38,18 @@ core: smtbmc yices
 # on the properties alone fails its step from unreachable states, the first
 # of them a gap table whose counts disagree with the channels' gap counts.
 # The pipeline task proves the invariants of the decision stage, the
-# follow-up register, the release queue and the drain counts by k-induction
-# (depth 3, about 15 s). It needs a flush request to hold its channel until
-# it is taken (env_flush_hold), which every task assumes. The core task takes
-# the pipeline invariants as given and tries the rest: the gap table against
-# the channel state, the park's lists, the gap lookups and the follow-up
-# steps. It alone also assumes that a port does not offer a packet slot again
-# before its disposition (env_slot_*). Its base case passes to depth 5, and
-# the induction step gave no result in 15 minutes with yices, so it is
-# listed in FORMAL_KNOWN. The bounded, generation and
-# cover tasks do not check inv_* or tie_*.
+# follow-up and short registers, the release queue and the drain counts by
+# k-induction (depth 4, about 16 s). At depth 3 its step fails on the
+# release queue's count from a state that depth 4 excludes. It needs a flush
+# request to hold its channel until it is taken (env_flush_hold), which
+# every task assumes. The core task takes the pipeline invariants as given
+# and tries the rest: the gap table against the channel state, the park's
+# lists, the gap lookups and the steps of both registers. It alone also
+# assumes that a port does not offer a packet slot again before its
+# disposition (env_slot_*). Its base case passes at depth 4. Its induction
+# step gave no result in 15 minutes with yices on the core without the
+# short register, so it is listed in FORMAL_KNOWN. The bounded, generation and cover tasks do not check inv_*
+# or tie_*.
 read_slang -DSYNTHESIS -DFORMAL bfh_pkg.sv bfh_small_pkg.sv bfh_seq_pkg.sv bfh_fifo.sv bfh_ram_1r1w.sv bfh_seq_argmax.sv bfh_seq_stale.sv bfh_seq_select.sv bfh_seq_classify.sv bfh_seq_read.sv bfh_seq_decide.sv bfh_seq_park.sv bfh_seq_release.sv bfh_seq_wait.sv bfh_seq_state.sv bfh_seq_exhaust.sv bfh_seq_arb.sv bfh_gap_rr.sv bfh_gap_lookup.sv bfh_gap_req.sv bfh_gap_evt.sv bfh_gap_free.sv bfh_gap_mgr.sv bfh_seq_core_fv.sv bfh_seq_props.sv bfh_seq_fv.sv --top bfh_seq_fv
 prep -flatten -top bfh_seq_fv
 cutpoint w:u_core.u_seq.u_read.hold_live w:u_core.u_seq.hold_clear w:u_core.u_seq.u_stale.expire
@@ -63,7 +65,7 @@ core: chformal -assert -remove t:$check c:*inv_* %d
 generation: select -assert-min 1 t:$check r:FLAVOR=assert %i
 bounded: select -assert-min 1 t:$check r:FLAVOR=assert %i
 cover: select -assert-min 1 t:$check r:FLAVOR=cover %i
-pipeline: select -assert-count 18 t:$check r:FLAVOR=assert %i
+pipeline: select -assert-count 20 t:$check r:FLAVOR=assert %i
 core: select -assert-min 1 t:$check r:FLAVOR=assert %i
 opt_clean
 

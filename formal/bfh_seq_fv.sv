@@ -364,10 +364,10 @@ module bfh_seq_fv
       prev_changes_q        <= u_core.u_seq.s1_changes;
       prev_channel_q        <= u_core.u_seq.s1_q.channel;
       prev_start_q          <= u_core.u_seq.s1_q.valid && u_core.u_seq.s1_q.kind == bfh_seq_pkg::EV_DEFER;
-      prev_deferred_q       <= u_core.u_seq.u_release.deferred_q;
-      prev_follow_valid_q   <= u_core.u_seq.follow_q.valid;
-      prev_follow_kind_q    <= u_core.u_seq.follow_q.kind;
-      prev_follow_channel_q <= u_core.u_seq.follow_q.channel;
+      prev_deferred_q       <= u_core.u_seq.u_wait.u_release.deferred_q;
+      prev_follow_valid_q   <= u_core.u_seq.u_wait.u_release.follow_q.valid;
+      prev_follow_kind_q    <= u_core.u_seq.u_wait.u_release.follow_q.kind;
+      prev_follow_channel_q <= u_core.u_seq.u_wait.u_release.follow_q.channel;
       prev_step_q           <= u_core.u_seq.s1_q.valid &&
           u_core.u_seq.s1_q.kind == bfh_seq_pkg::EV_FOLLOW;
       prev_step_kind_q      <= u_core.u_seq.s1_q.follow.kind;
@@ -577,15 +577,21 @@ module bfh_seq_fv
   logic [ChanW-1:0]     follow_channel;
   logic                 follow_gap_valid;
   logic [GapIdxW-1:0]   follow_gap;
+  logic                 short_valid;
+  logic                 short_first;  // short step left by the last decision
+  logic [ChanW-1:0]     short_channel;
 
   assign s1_valid = u_core.u_seq.s1_q.valid;
   assign s1_kind = u_core.u_seq.s1_q.kind;
   assign s1_channel = u_core.u_seq.s1_q.channel;
-  assign follow_valid = u_core.u_seq.follow_q.valid;
-  assign follow_kind = u_core.u_seq.follow_q.kind;
-  assign follow_channel = u_core.u_seq.follow_q.channel;
-  assign follow_gap_valid = u_core.u_seq.follow_q.gap_valid;
-  assign follow_gap = u_core.u_seq.follow_q.gap;
+  assign follow_valid = u_core.u_seq.u_wait.u_release.follow_q.valid;
+  assign follow_kind = u_core.u_seq.u_wait.u_release.follow_q.kind;
+  assign follow_channel = u_core.u_seq.u_wait.u_release.follow_q.channel;
+  assign follow_gap_valid = u_core.u_seq.u_wait.u_release.follow_q.gap_valid;
+  assign follow_gap = u_core.u_seq.u_wait.u_release.follow_q.gap;
+  assign short_valid = u_core.u_seq.u_wait.u_release.short_q.valid;
+  assign short_first = u_core.u_seq.u_wait.u_release.short_first_q;
+  assign short_channel = u_core.u_seq.u_wait.u_release.short_q.channel;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -617,37 +623,59 @@ module bfh_seq_fv
       assert (!(u_core.u_seq.s1_changes && prev_changes_q) || s1_channel != prev_channel_q);
       inv_pipe_follow :
       assert (!follow_valid || (prev_changes_q && follow_channel == prev_channel_q));
+      inv_pipe_short :
+      assert (!short_first || (short_valid && prev_changes_q && short_channel == prev_channel_q));
+      inv_pipe_short_alone :
+      assert (!short_valid || !(follow_valid && follow_channel == short_channel));
       inv_pipe_op :
       assert (u_core.gop_valid == u_core.u_seq.s2_gap_q &&
           (!u_core.gop_valid || u_core.gop.channel == u_core.u_seq.s2_channel_q));
       inv_pipe_gap :
       assert (!u_core.u_seq.s2_gap_q || (prev_changes_q &&
           u_core.u_seq.s2_channel_q == prev_channel_q));
-      if (follow_valid) begin
-        inv_follow_synced : assert (u_core.u_seq.chan_q[follow_channel].synced);
+    end
+  end
+
+  // Steps of the follow-up and the short register against the channel state
+  logic [1:0]           step_valid;
+  bfh_seq_pkg::follow_e step_kind[2];
+  logic [ChanW-1:0]     step_channel[2];
+  logic [1:0]           step_gap_valid;
+  logic [GapIdxW-1:0]   step_gap[2];
+
+  assign step_valid = {short_valid, follow_valid};
+  assign step_kind = '{follow_kind, u_core.u_seq.u_wait.u_release.short_q.kind};
+  assign step_channel = '{follow_channel, short_channel};
+  assign step_gap_valid = {u_core.u_seq.u_wait.u_release.short_q.gap_valid, follow_gap_valid};
+  assign step_gap = '{follow_gap, u_core.u_seq.u_wait.u_release.short_q.gap};
+
+  for (genvar r = 0; r < 2; r++) begin : g_inv_step
+    always @(posedge clk_i) begin
+      if (rst_ni && step_valid[r]) begin
+        inv_follow_synced : assert (u_core.u_seq.chan_q[step_channel[r]].synced);
         inv_follow_entry :
-        assert (!follow_gap_valid || (used[follow_gap] &&
-            u_core.u_gap.entry_q[follow_gap].channel == follow_channel &&
-            (follow_kind != bfh_seq_pkg::FOLLOW_LOSS ||
-            u_core.u_gap.entry_q[follow_gap].lo == u_core.u_seq.chan_q[follow_channel].next) &&
-            (follow_kind != bfh_seq_pkg::FOLLOW_DETACH ||
-            SeqW'(u_core.u_gap.entry_q[follow_gap].lo - u_core.u_seq.chan_q[follow_channel].next) -
-            1'b1 < SeqW'(u_core.u_seq.chan_q[follow_channel].highest -
-            u_core.u_seq.chan_q[follow_channel].next))));
+        assert (!step_gap_valid[r] || (used[step_gap[r]] &&
+            u_core.u_gap.entry_q[step_gap[r]].channel == step_channel[r] &&
+            (step_kind[r] != bfh_seq_pkg::FOLLOW_LOSS ||
+            u_core.u_gap.entry_q[step_gap[r]].lo == u_core.u_seq.chan_q[step_channel[r]].next) &&
+            (step_kind[r] != bfh_seq_pkg::FOLLOW_DETACH ||
+            SeqW'(u_core.u_gap.entry_q[step_gap[r]].lo - u_core.u_seq.chan_q[step_channel[r]].next) -
+            1'b1 < SeqW'(u_core.u_seq.chan_q[step_channel[r]].highest -
+            u_core.u_seq.chan_q[step_channel[r]].next))));
         inv_follow_loss :
-        assert (follow_kind != bfh_seq_pkg::FOLLOW_LOSS || (follow_gap_valid &&
-            u_core.u_seq.chan_q[follow_channel].gaps != '0 &&
-            follow_gap == u_core.u_seq.chan_q[follow_channel].low));
+        assert (step_kind[r] != bfh_seq_pkg::FOLLOW_LOSS || (step_gap_valid[r] &&
+            u_core.u_seq.chan_q[step_channel[r]].gaps != '0 &&
+            step_gap[r] == u_core.u_seq.chan_q[step_channel[r]].low));
         inv_follow_detach :
-        assert (follow_kind != bfh_seq_pkg::FOLLOW_DETACH || (follow_gap_valid ?
-            (u_core.u_seq.chan_q[follow_channel].gaps != '0 &&
-            follow_gap == u_core.u_seq.chan_q[follow_channel].low) :
-            u_core.u_seq.chan_q[follow_channel].gaps == '0));
+        assert (step_kind[r] != bfh_seq_pkg::FOLLOW_DETACH || (step_gap_valid[r] ?
+            (u_core.u_seq.chan_q[step_channel[r]].gaps != '0 &&
+            step_gap[r] == u_core.u_seq.chan_q[step_channel[r]].low) :
+            u_core.u_seq.chan_q[step_channel[r]].gaps == '0));
         inv_follow_reset :
-        assert (follow_kind != bfh_seq_pkg::FOLLOW_RESET ||
-            (u_core.u_seq.chan_q[follow_channel].gaps == '0 &&
-            u_core.u_seq.chan_q[follow_channel].next ==
-            u_core.u_seq.chan_q[follow_channel].highest + 1'b1));
+        assert (step_kind[r] != bfh_seq_pkg::FOLLOW_RESET ||
+            (u_core.u_seq.chan_q[step_channel[r]].gaps == '0 &&
+            u_core.u_seq.chan_q[step_channel[r]].next ==
+            u_core.u_seq.chan_q[step_channel[r]].highest + 1'b1));
       end
     end
   end
@@ -730,18 +758,18 @@ module bfh_seq_fv
   logic [ChanW-1:0]    queue_head;
   logic [ChanW-1:0]    queue_second;
 
-  assign queued = u_core.u_seq.u_release.queued_q;
-  assign deferred = u_core.u_seq.u_release.deferred_q;
-  assign queue_count = u_core.u_seq.u_release.u_queue.count;
-  assign queue_rd = u_core.u_seq.u_release.u_queue.rd_ptr;
-  assign queue_head = u_core.u_seq.u_release.u_queue.mem[queue_rd];
-  assign queue_second = u_core.u_seq.u_release.u_queue.mem[!queue_rd];
+  assign queued = u_core.u_seq.u_wait.u_release.queued_q;
+  assign deferred = u_core.u_seq.u_wait.u_release.deferred_q;
+  assign queue_count = u_core.u_seq.u_wait.u_release.u_queue.count;
+  assign queue_rd = u_core.u_seq.u_wait.u_release.u_queue.rd_ptr;
+  assign queue_head = u_core.u_seq.u_wait.u_release.u_queue.mem[queue_rd];
+  assign queue_second = u_core.u_seq.u_wait.u_release.u_queue.mem[!queue_rd];
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       inv_queue_count : assert (queue_count == 2'(queued[0]) + 2'(queued[1]));
       inv_queue_ptr :
-      assert (u_core.u_seq.u_release.u_queue.wr_ptr == (queue_rd ^ queue_count[0]));
+      assert (u_core.u_seq.u_wait.u_release.u_queue.wr_ptr == (queue_rd ^ queue_count[0]));
       inv_queue_head : assert (queue_count == '0 || queued[queue_head]);
       inv_queue_two : assert (queue_count != 2'd2 || queue_head != queue_second);
     end
@@ -775,22 +803,22 @@ module bfh_seq_fv
   logic [Channels-1:0][ParkCountW-1:0] owned_count;
   logic [ParkEntries-1:0][EntryW-1:0] rank_q;  // place in its list from the head
 
-  assign listed = u_core.u_seq.u_park.listed_entry_q;
+  assign listed = u_core.u_seq.u_wait.u_park.listed_entry_q;
 
   always_comb begin
     for (int e = 0; e < ParkEntries; e++) begin
       arb_verdict_t stored;
       if (e < Slots) begin
-        stored = arb_verdict_t'(u_core.u_seq.u_park.g_verdicts[0].u_verdicts.g_flops.mem[e]);
+        stored = arb_verdict_t'(u_core.u_seq.u_wait.u_park.g_verdicts[0].u_verdicts.g_flops.mem[e]);
       end else begin
-        stored = arb_verdict_t'(u_core.u_seq.u_park.g_verdicts[1].u_verdicts.g_flops.mem[e-Slots]);
+        stored = arb_verdict_t'(u_core.u_seq.u_wait.u_park.g_verdicts[1].u_verdicts.g_flops.mem[e-Slots]);
       end
       stored_channel[e] = stored.channel;
       stored_slot[e] = stored.pkt_id;
     end
     for (int l = 0; l < 2; l++) begin
-      read_channel[l] = arb_verdict_t'(u_core.u_seq.u_park.line_rbits[l]).channel;
-      read_slot[l] = arb_verdict_t'(u_core.u_seq.u_park.line_rbits[l]).pkt_id;
+      read_channel[l] = arb_verdict_t'(u_core.u_seq.u_wait.u_park.line_rbits[l]).channel;
+      read_slot[l] = arb_verdict_t'(u_core.u_seq.u_wait.u_park.line_rbits[l]).pkt_id;
     end
     owned_count = '0;
     for (int e = 0; e < ParkEntries; e++) begin
@@ -800,37 +828,37 @@ module bfh_seq_fv
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < 2; l++) begin
-      if (u_core.u_seq.u_park.port_move[l]) begin
-        owner_q[u_core.u_seq.u_park.port_entry[l]] <= u_core.u_seq.u_park.port_i[l].channel;
+      if (u_core.u_seq.u_wait.u_park.port_move[l]) begin
+        owner_q[u_core.u_seq.u_wait.u_park.port_entry[l]] <= u_core.u_seq.u_wait.u_park.port_i[l].channel;
       end
     end
-    if (u_core.u_seq.u_park.s1_keep_port) begin
+    if (u_core.u_seq.u_wait.u_park.s1_keep_port) begin
       owner_q[u_core.u_seq.s1_q.entry] <= s1_channel;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (u_core.u_seq.u_park.s1_pop) begin
+    if (u_core.u_seq.u_wait.u_park.s1_pop) begin
       for (int e = 0; e < ParkEntries; e++) begin
         if (listed[e] && owner_q[e] == s1_channel && rank_q[e] != '0) begin
           rank_q[e] <= rank_q[e] - 1'b1;
         end
       end
     end
-    if (u_core.u_seq.u_park.pair) begin
-      rank_q[u_core.u_seq.u_park.port_entry[u_core.u_seq.u_park.older]] <=
-          EntryW'(u_core.u_seq.u_park.count_q[u_core.u_seq.u_park.port_i[0].channel]);
-      rank_q[u_core.u_seq.u_park.port_entry[!u_core.u_seq.u_park.older]] <=
-          EntryW'(u_core.u_seq.u_park.count_q[u_core.u_seq.u_park.port_i[0].channel] + 1'b1);
+    if (u_core.u_seq.u_wait.u_park.pair) begin
+      rank_q[u_core.u_seq.u_wait.u_park.port_entry[u_core.u_seq.u_wait.u_park.older]] <=
+          EntryW'(u_core.u_seq.u_wait.u_park.count_q[u_core.u_seq.u_wait.u_park.port_i[0].channel]);
+      rank_q[u_core.u_seq.u_wait.u_park.port_entry[!u_core.u_seq.u_wait.u_park.older]] <=
+          EntryW'(u_core.u_seq.u_wait.u_park.count_q[u_core.u_seq.u_wait.u_park.port_i[0].channel] + 1'b1);
     end else begin
       for (int l = 0; l < 2; l++) begin
-        if (u_core.u_seq.u_park.port_move[l]) begin
-          rank_q[u_core.u_seq.u_park.port_entry[l]] <=
-              EntryW'(u_core.u_seq.u_park.count_q[u_core.u_seq.u_park.port_i[l].channel]);
+        if (u_core.u_seq.u_wait.u_park.port_move[l]) begin
+          rank_q[u_core.u_seq.u_wait.u_park.port_entry[l]] <=
+              EntryW'(u_core.u_seq.u_wait.u_park.count_q[u_core.u_seq.u_wait.u_park.port_i[l].channel]);
         end
       end
     end
-    if (u_core.u_seq.u_park.s1_keep_port) begin
+    if (u_core.u_seq.u_wait.u_park.s1_keep_port) begin
       rank_q[u_core.u_seq.s1_q.entry] <= '0;
     end
   end
@@ -842,15 +870,15 @@ module bfh_seq_fv
         inv_park_channel :
         assert (stored_channel[e] == owner_q[e] && stored_slot[e] == PktIdW'(e % Slots));
         inv_park_link :
-        assert (u_core.u_seq.u_park.tail_q[owner_q[e]] == EntryW'(e) ||
-            (listed[u_core.u_seq.u_park.link_q[e]] &&
-            owner_q[u_core.u_seq.u_park.link_q[e]] == owner_q[e] &&
-            rank_q[u_core.u_seq.u_park.link_q[e]] == rank_q[e] + 1'b1));
+        assert (u_core.u_seq.u_wait.u_park.tail_q[owner_q[e]] == EntryW'(e) ||
+            (listed[u_core.u_seq.u_wait.u_park.link_q[e]] &&
+            owner_q[u_core.u_seq.u_wait.u_park.link_q[e]] == owner_q[e] &&
+            rank_q[u_core.u_seq.u_wait.u_park.link_q[e]] == rank_q[e] + 1'b1));
         inv_park_rank :
-        assert (ParkCountW'(rank_q[e]) < u_core.u_seq.u_park.count_q[owner_q[e]] &&
-            (u_core.u_seq.u_park.tail_q[owner_q[e]] == EntryW'(e)) ==
-            (ParkCountW'(rank_q[e]) + 1'b1 == u_core.u_seq.u_park.count_q[owner_q[e]]) &&
-            (u_core.u_seq.u_park.head_q[owner_q[e]] == EntryW'(e)) == (rank_q[e] == '0));
+        assert (ParkCountW'(rank_q[e]) < u_core.u_seq.u_wait.u_park.count_q[owner_q[e]] &&
+            (u_core.u_seq.u_wait.u_park.tail_q[owner_q[e]] == EntryW'(e)) ==
+            (ParkCountW'(rank_q[e]) + 1'b1 == u_core.u_seq.u_wait.u_park.count_q[owner_q[e]]) &&
+            (u_core.u_seq.u_wait.u_park.head_q[owner_q[e]] == EntryW'(e)) == (rank_q[e] == '0));
       end
     end
   end
@@ -859,15 +887,15 @@ module bfh_seq_fv
     logic [EntryW-1:0] head;
     logic [EntryW-1:0] tail;
 
-    assign head = u_core.u_seq.u_park.head_q[c];
-    assign tail = u_core.u_seq.u_park.tail_q[c];
+    assign head = u_core.u_seq.u_wait.u_park.head_q[c];
+    assign tail = u_core.u_seq.u_wait.u_park.tail_q[c];
 
     always @(posedge clk_i) begin
       if (rst_ni) begin
-        inv_park_count : assert (u_core.u_seq.u_park.count_q[c] == owned_count[c]);
-        inv_park_discard : assert (u_core.u_seq.u_park.discard_q[c] <= u_core.u_seq.u_park.count_q[c]);
+        inv_park_count : assert (u_core.u_seq.u_wait.u_park.count_q[c] == owned_count[c]);
+        inv_park_discard : assert (u_core.u_seq.u_wait.u_park.discard_q[c] <= u_core.u_seq.u_wait.u_park.count_q[c]);
         inv_park_ends :
-        assert (u_core.u_seq.u_park.count_q[c] == '0 || (listed[head] && owner_q[head] == ChanW'(c) &&
+        assert (u_core.u_seq.u_wait.u_park.count_q[c] == '0 || (listed[head] && owner_q[head] == ChanW'(c) &&
             listed[tail] && owner_q[tail] == ChanW'(c)));
       end
     end
@@ -898,7 +926,7 @@ module bfh_seq_fv
     always @(posedge clk_i) begin
       if (rst_ni) begin
         inv_state_flushed :
-        assert (u_core.u_seq.u_park.discard_q[c] == '0 || (!u_core.u_seq.chan_q[c].synced &&
+        assert (u_core.u_seq.u_wait.u_park.discard_q[c] == '0 || (!u_core.u_seq.chan_q[c].synced &&
             !deferred[c] && !(follow_valid && follow_channel == ChanW'(c)) && !(s1_valid &&
             (s1_kind == bfh_seq_pkg::EV_FOLLOW || s1_kind == bfh_seq_pkg::EV_DEFER) &&
             s1_channel == ChanW'(c))));
