@@ -353,8 +353,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all, not run again since the release streams and the lead lane | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once, with the drain queue's room flag free | bounded, depth 10 (abc bmc3, 163 s with two runs at a time) | `make formal-seq-bounded` |
-| formal, invariants of the sequencing core's decision stage, follow-up register, release queue and drain counts (18 checks) | proved, unbounded (k-induction, depth 3, 15 s) | `make formal-seq-pipeline` |
-| formal, invariants of the gap table against the channel state, the park's lists, the gap lookups and the follow-up steps | base case passes to depth 5, induction undecided after 15 minutes (Known issues) | `make formal-known` |
+| formal, invariants of the sequencing core's decision stage, follow-up and short registers, release queue and drain counts (20 checks) | proved, unbounded (k-induction, depth 4, 16 s) | `make formal-seq-pipeline` |
+| formal, invariants of the gap table against the channel state, the park's lists, the gap lookups and the steps of the follow-up and short registers | base case passes at depth 4, induction undecided after 15 minutes without the short register and not run to its limit since (Known issues) | `make formal-known` |
 | formal, gap manager's table: neighbour links, chain order and first flags per channel, entry counts, free offers | proved, unbounded (k-induction, 9 to 17 s) | `make formal` |
 | formal, gap filled or declared lost within 2L + 3 cycles once P + I (2^L - 1) time units have passed since it opened (L the largest `RETRY_LIMIT` seen), registers free and changing, `PEER_WAIT` and `RETRY_INTERVAL` times 2^`RETRY_LIMIT` below 2^29 units, the channel hold free and the cycles in which it holds the declaration not counted, at most 16 of them per gap | proved, unbounded (k-induction, four tasks of 12 s to 1.7 minutes, and a lemma of 8 s) | `make formal` |
 | formal, LOST event of a declared gap taken within (2E + 1)(W + 1) + 1 cycles with marker room, and an eviction that the table asks for loaded within 2 (W + 1) + 5, W = 70 the core's event wait at the formal size of four entries | proved, unbounded (k-induction, 8 to 10 s) | `make formal` |
@@ -764,12 +764,13 @@ trial with denser polls of the reorder counters are traced only in part.
 - The proofs of at most once, order and the gap table of the sequencing core are
   bounded at depth 10. The drain queue's room flag is free in them. We wrote
   strengthening invariants for an unbounded proof (`formal/bfh_seq_fv.sv`).
-  Those of the decision stage, the follow-up register, the release queue and
-  the drain counts are proved by k-induction (`formal-seq-pipeline`). The rest
-  (the gap table against the channel state, the park's lists, the gap lookups
-  and the follow-up steps) pass their base case to depth 5, but the induction
-  step gave no result in 15 minutes (`seq-core` in `FORMAL_KNOWN`), and the properties themselves have not been proved from
-  them. The pipeline proof assumes that a flush request holds its channel
+  Those of the decision stage, the follow-up and short registers, the release
+  queue and the drain counts are proved by k-induction (`formal-seq-pipeline`).
+  The rest (the gap table against the channel state, the park's lists, the gap
+  lookups and the steps of both registers) pass their base case at depth 4.
+  Their induction step gave no result in 15 minutes on the core without the
+  short register and has not been run to that limit since (`seq-core` in
+  `FORMAL_KNOWN`). The properties themselves have not been proved from them. The pipeline proof assumes that a flush request holds its channel
   until it is taken, which the register block's assertion checks in every
   simulation and no proof shows. The core task also assumes that a port never
   offers a packet slot again before its disposition, which no proof of the
