@@ -10,11 +10,26 @@ export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(LAYOUT_DIR)/../bfh.sdc
 
 # CORNERS
-# Repair works at the slow corner, and both corners are timed at the end.
+# The flow reads the slow corner's libraries. From placement on, a hook gives
+# each corner a mode and a scene of its own (corner_modes.tcl), so that the
+# port delays follow the clock tree at that corner, and repair and the final
+# report time both. CORNERS stays unset because the flow would put both
+# corners in one mode.
 export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export CORNER_MODES = WC BC
+export WC_MODE_CELL_LIBS = $(WC_NLDM_LIB_FILES)
+export BC_MODE_CELL_LIBS = $(BC_NLDM_LIB_FILES)
+export MODE_MACRO_LIBS = $(ADDITIONAL_LIBS)
+CORNER_MODES_TCL = $(LAYOUT_DIR)/corner_modes.tcl
+export PRE_GLOBAL_PLACE_TCL = $(CORNER_MODES_TCL)
+export PRE_RESIZE_TCL = $(CORNER_MODES_TCL)
+export PRE_DETAIL_PLACE_TCL = $(CORNER_MODES_TCL)
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(CORNER_MODES_TCL)
+export PRE_CTS_TCL = $(CORNER_MODES_TCL)
+export PRE_GLOBAL_ROUTE_TCL = $(CORNER_MODES_TCL)
+export PRE_DETAIL_ROUTE_TCL = $(CORNER_MODES_TCL)
+export PRE_FILLCELL_TCL = $(CORNER_MODES_TCL)
+export PRE_FINAL_REPORT_TCL = $(CORNER_MODES_TCL)
 
 # MACROS
 # The RAM macros have one Liberty file, used at both corners, and the layout

@@ -57,7 +57,7 @@ puts $figures_file "unrouted_nets $unrouted"
 foreach clock [all_clocks] {
   puts $figures_file "clock_period_ps [get_full_name $clock] [get_property $clock period]"
 }
-foreach corner $::env(CORNERS) {
+foreach corner $::env(CORNER_MODES) {
   puts $figures_file [format "setup_wns_ps %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $figures_file [format "hold_wns_ps %s %.1f" $corner [worst_slack -min -corner $corner]]
   report_checks -path_delay max -corner $corner -group_path_count 5 -fields {slew cap fanout} \
