@@ -32,7 +32,7 @@ def read_figures(path):
     for line in read(path).splitlines():
         words = line.split()
         try:
-            if words[0] in ("cells", "macros", "unrouted_nets", "wiring_faults"):
+            if words[0] in ("cells", "macros", "hold_buffers", "unrouted_nets", "wiring_faults"):
                 figures[words[0]] = int(words[1])
             elif words[0] == "core_area_um2":
                 figures[words[0]] = float(words[1])
@@ -89,7 +89,7 @@ def unaligned_virtual_clocks(run_dir):
 def check(name, how, run_dir, sdc_file):
     figures = read_figures(run_dir / "reports" / "6_figures.txt")
     figures.update(read_figures(run_dir / "reports" / "6_wiring.txt"))
-    for key in ["cells", "macros", "core_area_um2", "unrouted_nets", "wiring_faults"] + [
+    for key in ["cells", "macros", "hold_buffers", "core_area_um2", "unrouted_nets", "wiring_faults"] + [
         (kind, corner) for kind in ("setup_wns_ps", "hold_wns_ps") for corner in CORNERS
     ]:
         if key not in figures:
@@ -121,7 +121,7 @@ def check(name, how, run_dir, sdc_file):
 
     line = (
         f"{name:<16} {how:<44} cells {synthesized:>6} synthesized {figures['cells']:>6} routed "
-        f"macros {figures['macros']:>2} "
+        f"macros {figures['macros']:>2} hold buffers {figures['hold_buffers']:>5} "
         f"core {figures['core_area_um2']:>8.0f} um2 "
         f"setup WC {figures[('setup_wns_ps', 'WC')]:>7.1f} BC {figures[('setup_wns_ps', 'BC')]:>7.1f} ps "
         f"hold WC {figures[('hold_wns_ps', 'WC')]:>6.1f} BC {figures[('hold_wns_ps', 'BC')]:>6.1f} ps "

@@ -32,6 +32,16 @@ foreach inst [$block getInsts] {
 puts $figures_file "cells $cells"
 puts $figures_file "macros $macros"
 
+# Hold repair names each buffer that it adds hold followed by a number, and
+# later repairs keep the name when they size or move it.
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts $figures_file "hold_buffers $hold_buffers"
+
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 puts $figures_file [format "core_area_um2 %.1f" $core_area]
