@@ -1,10 +1,23 @@
+# The macros bring their signal pins out as a column of M4 rectangles, 0.024
+# um deep, on one edge. Their abstracts leave M4 open from the pins to the M4
+# obstruction 0.1 um inside, and in fakeregfile_128x64 and fakeregfile_64x64
+# the ends of the M4 power stripes lie in that gap, 0.048 um in and 0.024 um
+# above or below some pins.
+#
 # Every macro moves sideways by at most half an M5 pitch, so that no M5 track
-# runs through its column of M4 pins. The router then reaches those pins along
-# their M4 tracks from outside the macro. A via dropped into a pin from an M5
-# track reaches past the pin into the macro, where the power stripes of
-# fakeregfile_128x64 and fakeram7_2048x39 begin 0.048 um from the pin edge.
+# runs through its column of M4 pins. A via dropped into a pin from a track
+# over it reached past the pin into the gap.
+#
+# The router still took some pins through the gap, by a stub that ran from
+# the pin beside a stripe end (spacing) to a via short of the M4 obstruction
+# (end of line). An M4 routing obstruction therefore fills the gap beyond the
+# reach of a via set into the pin, plus one spacing. Vias into the pins and
+# wires along their tracks from outside the macro are left free.
 set block [ord::get_db_block]
-set m5 [[ord::get_db_tech] findLayer M5]
+set tech [ord::get_db_tech]
+set m4 [$tech findLayer M4]
+set m5 [$tech findLayer M5]
+set m4_spacing [$m4 getSpacing]
 set tracks [lsort -integer [[$block findTrackGrid $m5] getGridX]]
 set pitch [expr {[lindex $tracks 1] - [lindex $tracks 0]}]
 
@@ -25,6 +38,40 @@ proc pin_column {inst} {
   return {}
 }
 
+# Widest reach on M4, either side of its centre, of a via from M4 to M5
+proc via_reach {tech m4 m5} {
+  set reach 0
+  foreach via [$tech getVias] {
+    if {[$via getBottomLayer] ne $m4 || [$via getTopLayer] ne $m5} {
+      continue
+    }
+    foreach box [$via getBoxes] {
+      if {[$box getTechLayer] eq $m4} {
+        set reach [expr {max($reach, -[$box xMin], [$box xMax])}]
+      }
+    }
+  }
+  if {$reach == 0} {
+    error "no via from M4 to M5 in the technology"
+  }
+  return $reach
+}
+set reach [via_reach $tech $m4 $m5]
+
+# Depth of the M4 obstruction behind the pin edge, 0 where it covers the pins
+proc obstruction_depth {master} {
+  set depths {}
+  foreach obstruction [$master getObstructions] {
+    if {[[$obstruction getTechLayer] getName] eq "M4"} {
+      lappend depths [$obstruction xMin] [expr {[$master getWidth] - [$obstruction xMax]}]
+    }
+  }
+  if {$depths eq ""} {
+    return 0
+  }
+  return [tcl::mathfunc::min {*}$depths]
+}
+
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
@@ -35,7 +82,8 @@ foreach inst [$block getInsts] {
   }
   lassign $column low high
 
-  # Centre the column between the two tracks nearest to it
+  # OFF THE M5 TRACKS
+  # Centre the column between the two tracks nearest to it.
   set first [lindex $tracks 0]
   set below [expr {$first + (($low + $high) / 2 - $first) / $pitch * $pitch}]
   set shift [expr {$below + $pitch / 2 - ($low + $high) / 2}]
@@ -52,5 +100,32 @@ foreach inst [$block getInsts] {
     $inst setLocation [expr {$x + $shift}] $y
     $inst setPlacementStatus $status
     puts "macro [$inst getName] moves by $shift database units off the M5 tracks"
+  }
+
+  # CLOSE THE GAP BEHIND THE PINS
+  lassign [pin_column $inst] low high
+  set bbox [$inst getBBox]
+  set depth [obstruction_depth [$inst getMaster]]
+  switch [$inst getOrient] {
+    R0 - MX {
+      if {$low != [$bbox xMin]} {
+        error "macro [$inst getName]: its M4 pins are not on its left edge"
+      }
+      set gap_low [expr {($low + $high) / 2 + $reach + $m4_spacing}]
+      set gap_high [expr {[$bbox xMin] + $depth}]
+    }
+    R180 - MY {
+      if {$high != [$bbox xMax]} {
+        error "macro [$inst getName]: its M4 pins are not on its right edge"
+      }
+      set gap_low [expr {[$bbox xMax] - $depth}]
+      set gap_high [expr {($low + $high) / 2 - $reach - $m4_spacing}]
+    }
+    default {
+      error "macro [$inst getName]: orientation [$inst getOrient] turns its M4 pin column"
+    }
+  }
+  if {$gap_high > $gap_low} {
+    odb::dbObstruction_create $block $m4 $gap_low [$bbox yMin] $gap_high [$bbox yMax]
   }
 }
