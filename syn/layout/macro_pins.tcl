@@ -9,10 +9,11 @@
 # over it reached past the pin into the gap.
 #
 # The router still took some pins through the gap, by a stub that ran from
-# the pin beside a stripe end (spacing) to a via short of the M4 obstruction
-# (end of line). An M4 routing obstruction therefore fills the gap beyond the
-# reach of a via set into the pin, plus one spacing. Vias into the pins and
-# wires along their tracks from outside the macro are left free.
+# a pin beside a stripe end to a via short of the M4 obstruction, closer to
+# the stripe than the spacing of wide metal (spacing and end-of-line faults).
+# In front of each pin within that spacing of a stripe, an M4 routing
+# obstruction as tall as the pin fills the gap beyond the reach of a via set
+# into the pin, plus one spacing. Every other pin keeps its vias in the gap.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set m4 [$tech findLayer M4]
@@ -72,6 +73,43 @@ proc obstruction_depth {master} {
   return [tcl::mathfunc::min {*}$depths]
 }
 
+# Spans {low high} in the master of the M4 signal pins that lie closer to an
+# M4 power stripe end inside the gap than the stripe's own spacing
+proc pins_beside_stripes {master m4 depth} {
+  set stripes {}
+  set pins {}
+  foreach mterm [$master getMTerms] {
+    set power [expr {[$mterm getSigType] in {POWER GROUND}}]
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if {[$box getTechLayer] ne $m4} {
+          continue
+        }
+        if {$power} {
+          set inner [expr {min([$box xMin], [$master getWidth] - [$box xMax])}]
+          if {$inner < $depth} {
+            lappend stripes [list [$box yMin] [$box yMax] [$m4 getSpacing [$box getDY] [$box getDX]]]
+          }
+        } else {
+          lappend pins [list [$box yMin] [$box yMax]]
+        }
+      }
+    }
+  }
+  set beside {}
+  foreach pin $pins {
+    lassign $pin low high
+    foreach stripe $stripes {
+      lassign $stripe stripe_low stripe_high spacing
+      if {$low < $stripe_high + $spacing && $high > $stripe_low - $spacing} {
+        lappend beside $pin
+        break
+      }
+    }
+  }
+  return $beside
+}
+
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
@@ -102,10 +140,11 @@ foreach inst [$block getInsts] {
     puts "macro [$inst getName] moves by $shift database units off the M5 tracks"
   }
 
-  # CLOSE THE GAP BEHIND THE PINS
+  # CLOSE THE GAP BESIDE THE STRIPE ENDS
   lassign [pin_column $inst] low high
+  set master [$inst getMaster]
   set bbox [$inst getBBox]
-  set depth [obstruction_depth [$inst getMaster]]
+  set depth [obstruction_depth $master]
   switch [$inst getOrient] {
     R0 - MX {
       if {$low != [$bbox xMin]} {
@@ -125,7 +164,22 @@ foreach inst [$block getInsts] {
       error "macro [$inst getName]: orientation [$inst getOrient] turns its M4 pin column"
     }
   }
-  if {$gap_high > $gap_low} {
-    odb::dbObstruction_create $block $m4 $gap_low [$bbox yMin] $gap_high [$bbox yMax]
+  if {$gap_high <= $gap_low} {
+    continue
   }
+  set flipped [expr {[$inst getOrient] in {MX R180}}]
+  set pieces 0
+  foreach pin [pins_beside_stripes $master $m4 $depth] {
+    lassign $pin pin_low pin_high
+    if {$flipped} {
+      set y_low [expr {[$bbox yMax] - $pin_high}]
+      set y_high [expr {[$bbox yMax] - $pin_low}]
+    } else {
+      set y_low [expr {[$bbox yMin] + $pin_low}]
+      set y_high [expr {[$bbox yMin] + $pin_high}]
+    }
+    odb::dbObstruction_create $block $m4 $gap_low $y_low $gap_high $y_high
+    incr pieces
+  }
+  puts "macro [$inst getName]: $pieces pins beside stripe ends closed off behind"
 }
