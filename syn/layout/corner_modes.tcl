@@ -1,9 +1,9 @@
 # Each corner is timed in a mode of its own, so the virtual clock of the port
 # delays takes the clock tree's arrival at that corner. Under one mode for both
 # corners it took the fast corner's earliest arrival and the slow corner's
-# latest one, so hold repair padded every input at WC and every output at BC.
+# latest one, so hold repair padded the inputs at WC and the outputs at BC.
 # The flow reads the first corner's libraries and the constraints of the step,
-# and this hook runs after that load in every step that times the design.
+# and this hook runs after that load in each step from global placement on.
 set corners $::env(CORNER_MODES)
 if {[llength [get_modes [lindex $corners end]]] == 0} {
   set constraints $::env(OBJECTS_DIR)/corner_modes.sdc
