@@ -237,43 +237,27 @@ period that the layout-aware estimate reaches (given in brackets), which is its
 worst slack at 333 MHz because the port delays are fixed times. The static
 figure is the slack at 333 MHz of the netlist as written, with ideal clocks and
 before repair. Each unit runs alone with the port delays of `syn/bfh.sdc`.
-Figures are in ps.
+Figures are in ps, and every run must meet 333 MHz with at least 25 ps in both.
 
 | run | cells | registers | macros | estimate (period) | static |
 |---|---|---|---|---|---|
-| `bfh_top_enc` | 887,229 | 142,794 | 95 | +1260.5 (1739.5) | +912.5 |
-| `bfh_rx_parse` | 11,031 | 1,386 | 0 | +1677.7 (1322.3) | +1689.2 |
+| `bfh_top_enc` | 1,010,891 | 163,797 | 95 | +1217.6 (1782.4) | +711.6 |
+| `bfh_rx_parse` | 11,017 | 1,389 | 0 | +1677.7 (1322.3) | +1710.5 |
 | `bfh_key_store` | 26,712 | 5,252 | 10 | +1740.7 (1259.3) | +1432.8 |
 | `bfh_aes_ctr` | 127,732 | 8,203 | 0 | +1910.2 (1089.8) | +1808.3 |
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
-| `bfh_verdict_buf` | 53,407 | 10,951 | 10 | +998.7 (2001.3) | +964.2 |
-| `bfh_seq_arb` | 87,477 | 18,326 | 4 | +1112.6 (1887.4) | +1064.0 |
+| `bfh_verdict_buf` | 53,742 | 10,951 | 10 | +1009.5 (1990.5) | +1022.5 |
+| `bfh_seq_arb` | 86,581 | 18,326 | 4 | +1085.7 (1914.3) | +1067.4 |
 | `bfh_gap_mgr` | 105,712 | 16,167 | 0 | +1301.1 (1698.9) | +994.8 |
-| `bfh_reorder` | 104,684 | 22,573 | 61 | +1714.6 (1285.4) | +1526.1 |
-| `bfh_deliver` | 153,889 | 31,879 | 0 | +1264.6 (1735.4) | +1153.5 |
+| `bfh_reorder` | 101,952 | 22,573 | 61 | +1703.4 (1296.6) | +1563.3 |
+| `bfh_deliver` | 151,752 | 31,880 | 0 | +1287.8 (1712.2) | +1222.9 |
 | `bfh_retx_if` | 17,460 | 3,901 | 0 | +1450.9 (1549.1) | +1455.4 |
 | `bfh_csr` | 71,652 | 20,992 | 0 | +1615.0 (1385.0) | +1455.2 |
 
-The rows of `bfh_verdict_buf` and `bfh_deliver` come from `make synth-NAME` on
-the committed design, with the front stream, which adds 4,011 and 14,635
-registers to them. The row of `bfh_seq_arb` comes from `make synth-NAME` on the
-committed design, with the park, whose parked verdicts sit in four
-register-file macros. The rows of `bfh_rx_parse`, `bfh_reorder`, `bfh_gap_mgr`,
-`bfh_retx_if` and the full top come from `make synth-NAME` on the design before
-the front stream, `bfh_gap_mgr` with the declaration hold, and the full top
-with the park, before the queue of release starters and the declaration hold
-of the gap manager. The other
-the lead lane and the parser's credit wait, whose RTL of those units is the
-committed one, except for one line of `bfh_seq_decide` that now passes a
-store's cell count to the reorder. Each run meets 333 MHz with at least 25 ps
-in both figures.
-
-The full top meets 333 MHz in both figures, with no failing endpoint (`make
-synth-bfh_top_enc`, 1,300 s on a loaded machine). Its estimated period is set
-by the path from the park's read pointer of the verification order to the gap
-table's lookup result (44 levels). On the design before the
-release streams its estimated period was set by the path from `rst_ni` to
-`s_axil_arready_o`, which has 600 ps of port delay at each end.
+The rows come from `make synth-NAME` of each run on commit `683d432`, and all
+of them meet that target. The full top took 496 s,
+and its estimated period is set by the path from the park's read pointer of
+the verification order to the gap table's lookup result (44 levels).
 
 Under the former settings, which built for the SDC's clock, the design before
 the release streams gave +0.9 ps (estimate) and -21.6 ps (static, one
@@ -296,47 +280,87 @@ The port delays of `syn/bfh.sdc` refer to a virtual clock of the neighbouring
 units' registers. From the floorplan on, the layout gives that clock the clock
 tree's arrival at the registers as its source latency (the soonest arrival as
 the early value), so a port's hold check is that of a path between registers on
-one tree, and the report check fails a run where it did not. The layouts read
-the platform's own macro abstracts. After macro placement every macro moves by
-at most 24 nm so that no M5 track runs through its column of M4 pins
-(`syn/layout/macro_pins.tcl`), the macros keep a 20 um halo, and the reduced
-reorder is laid out at 25 % utilization so that its macros keep their halos.
+one tree, and the report check fails a run where it did not. From placement on,
+each corner is timed in a mode of its own (`syn/layout/corner_modes.tcl`), so
+that the latency is the tree's arrival at that corner.
+
+The layouts read the platform's own macro abstracts. After macro placement
+every macro moves by at most 24 nm so that no M5 track runs through its column
+of M4 pins. In front of each pin that lies within the wide-metal spacing
+(0.072 um) of an M4 power stripe end, an M4 routing obstruction as tall as the
+pin then fills the gap between the pin and the macro's own M4 obstruction,
+from 0.059 um behind the macro edge (`syn/layout/macro_pins.tcl`). The macros
+keep a 20 um halo, and the reduced reorder is laid out at 25 % utilization.
 
 Units under 40,000 cells are laid out whole, and so are `bfh_ghash`, just above
-the limit, and `bfh_deliver`, which had nine splitters when it was laid out.
-`bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are laid out at the
-reduced sizes of `syn/layout/bfh_layout_pkg.sv`, with the full build's record
-widths, and `bfh_aes_ctr` as one round stage. Slack is in ps.
+the limit, and `bfh_deliver`. `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and
+`bfh_csr` are laid out at the reduced sizes of `syn/layout/bfh_layout_pkg.sv`,
+with the full build's record widths, and `bfh_aes_ctr` as one round stage. The
+reduced `bfh_seq_arb` has the park with its four register-file macros. The hold
+buffers are those that hold repair added and the routed netlist still holds.
+Slack is in ps.
 
-| unit | laid out | cells, synthesized / routed | macros | setup WC / BC | hold WC / BC | DRC | unrouted | equivalence |
-|---|---|---|---|---|---|---|---|---|
-| `bfh_rx_parse` | whole | 10,996 / 15,717 | 0 | +1638.0 / +1688.9 | +35.3 / +31.2 | 0 | 0 | proved |
-| `bfh_key_store` | whole | 26,712 / 33,716 | 10 | +1659.0 / +1933.3 | +56.9 / +4.5 | 0 | 0 | proved |
-| `bfh_verdict_buf` | whole | 31,683 / 36,973 | 10 | +953.1 / +1324.7 | +52.5 / +14.6 | 6 (fails) | 0 | proved |
-| `bfh_retx_if` | whole | 16,355 / 18,396 | 0 | +1388.7 / +1563.0 | +45.1 / +36.6 | 0 | 0 | proved |
-| `bfh_deliver` | whole | 79,631 / 89,108 | 0 | +1637.1 / +1943.8 | +19.3 / +13.6 | 0 | 0 | proved |
-| `bfh_ghash` | whole | 41,453 / 45,389 | 0 | +1755.1 / +1994.9 | +41.4 / +24.6 | 0 | 0 | proved |
-| `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 9,225 / 10,051 | 0 | +1645.9 / +2000.5 | +40.2 / +35.0 | 0 | 0 | proved |
-| `bfh_seq_arb` | reduced: 8 channels | 26,115 / 29,450 | 0 | +1148.0 / +1443.9 | +48.0 / +24.7 | 0 | 0 | proved |
-| `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 26,869 / 30,207 | 0 | +1172.9 / +1453.5 | +54.0 / +28.6 | 0 | 0 | proved |
-| `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 37,707 / 59,541 before the lead lane; with it the run fails | 31 | +1073.9 / +1548.4 before the lead lane | +15.0 / +21.6 before the lead lane | 18 (fails) | 0 | proved before the lead lane |
-| `bfh_csr` | reduced: 8 channels, 16 flow entries | 28,922 / 34,287 | 0 | +1552.3 / +1630.0 | +58.7 / +25.4 | 0 | 0 | proved |
+| unit | laid out | cells, synthesized / routed | macros | hold buffers | setup WC / BC | hold WC / BC | DRC | unrouted | equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| `bfh_rx_parse` | whole | 11,017 / 15,662 | 0 | 0 | +1706.2 / +1752.7 | +69.8 / +30.2 | 0 | 0 | proved |
+| `bfh_key_store` | whole | 26,712 / 32,464 | 10 | 546 | +1643.0 / +2009.4 | +74.2 / +11.4 | 0 | 0 | proved |
+| `bfh_verdict_buf` | whole | 53,742 / 60,946 | 10 | 4 | +978.3 / +1393.5 | +61.6 / +10.4 | 0 | 0 | proved |
+| `bfh_retx_if` | whole | 17,460 / 19,686 | 0 | 0 | +1420.2 / +1619.5 | +83.5 / +38.5 | 0 | 0 | proved |
+| `bfh_deliver` | whole | 151,752 / 166,474 | 0 | 2 | +1181.5 / +1501.4 | +64.2 / +28.1 | 0 | 0 | proved |
+| `bfh_ghash` | whole | 41,453 / 44,924 | 0 | 0 | +1753.9 / +2072.9 | +63.1 / +28.9 | 0 | 0 | proved |
+| `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 9,225 / 10,028 | 0 | 0 | +1645.2 / +2033.3 | +77.1 / +35.8 | 0 | 0 | proved |
+| `bfh_seq_arb` | reduced: 8 channels | 36,402 / 40,659 | 4 | 0 | +1149.6 / +1454.4 | +56.7 / +25.5 | 0 | 0 | proved |
+| `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 26,869 / 30,134 | 0 | 0 | +1317.0 / +1548.1 | +52.8 / +26.5 | 0 | 0 | proved |
+| `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 51,043 / 59,418 | 31 | 498 | +1292.8 / +1785.6 | +57.5 / +21.1 | 0 | 0 | proved |
+| `bfh_csr` | reduced: 8 channels, 16 flow entries | 28,922 / 34,042 | 0 | 0 | +1622.0 / +1704.2 | +73.8 / +33.2 | 0 | 0 | proved |
 
-The rows of `bfh_gap_mgr` and `bfh_reorder` come from `make pnr-bfh_gap_mgr`
-and `make pnr-bfh_reorder` on the committed design, and those of
-`bfh_verdict_buf` and `bfh_deliver` from `make pnr-bfh_verdict_buf` and
-`make pnr-bfh_deliver` on the design before the verdict buffers' front stream,
-which has not been laid out. Two of them fail on router DRC at the pins of the
-`fakeregfile_128x64` macros, next to their power stripes on M4: the verdict
-buffer with 6 violations (4 spacing, 2 end of line) at one macro of its text
-RAM, and the reduced reorder with 18 (9 spacing, 6 end of line, 2 end-of-line
-keep-out, 1 short), mostly at the run RAM of its drain, after which the flow
-stops before its final report. The reorder's other figures in the table, and
-all other rows, come from one `make -j3 pnr` of the design before the release
-streams, the lead lane and the parser's credit wait, which passed all 11 runs
-with their equivalence checks in about 30 minutes on a loaded machine. The RTL
-of those other units is the committed one, except for the parser's credit wait
-in `bfh_rx_parse` and one line of `bfh_seq_decide`.
+The rows come from `make pnr-NAME` of each run on commit `683d432` with the
+settings above, one layout at a time on a loaded machine, in 3,724 s of layout
+without the equivalence checks. `bfh_verdict_buf` and `bfh_reorder` ran last,
+with the obstruction in its present form.
+
+### Router DRC at the register-file pins
+
+On the committed design before these settings, `make pnr-bfh_reorder` ended
+with 9 router DRC violations, all on M4 at three `fakeregfile_128x64` macros
+(the list's `bank1` and `drain_bank0` and the free list). Each macro had one
+faulty pin (`wdata_in[5]` twice, `wmask_in[48]` once) whose edge lies 0.024 um
+below a VDD stripe. The abstract leaves M4 open from the pins, which reach
+0.024 um into the macro, to its M4 obstruction at 0.1 um, and the stripes begin
+in that gap at 0.048 um. At each of these pins the router had run a stub
+0.084 um into the macro beside the stripe end, 0.024 um from it where its width
+asks for 0.072 um (6 spacing violations), and ended it 0.016 um short of the
+obstruction (3 end-of-line violations). The verdict buffer passed on the same
+design.
+
+We first closed the whole gap. From one spacing past the pins (0.048 um) it
+kept the router from the vias that it sets into the pins, whose M4 reaches
+0.035 um into the macro, and two runs of the reduced reorder still had 2,058 and
+3,409 violations when we stopped them in detailed routing. From 0.059 um, past
+those vias, the reduced reorder passed, but the verdict buffer ended with 3
+violations on M5 just outside macro pins (a short at its text RAM, two
+end-of-line keep-out faults at the clock pins of a descriptor RAM), where the
+vias to the pins now all came down the M5 track outside them. The present
+obstruction closes the gap only in front of the pins that lie beside a stripe
+end (131 of the 210 signal pins of `fakeregfile_128x64`, 77 of the 208 of
+`fakeregfile_64x64`), and both runs pass with it.
+
+### Clock tree and hold buffers of the reduced reorder
+
+The reduced reorder's clock tree is 10 to 12 levels deep on its 564 um die. On
+the committed design before these settings it reached the registers between
+515 and 565 ps at WC, with 51 ps of skew, and from 286 ps at BC. With one mode
+for both corners the virtual clock of the port delays took one latency for
+both, from 286 ps (early, the soonest arrival at BC) to 550 ps (late). Inputs
+were then timed at WC against a neighbour clocked 230 to 280 ps before this
+unit's registers, and outputs at BC against one clocked 220 to 260 ps after
+them. Hold repair added 15,176 buffers after the clock tree and 5,601 after
+global routing, 20,777 in all to 51,043 synthesized cells, on paths from the
+ports (`store_a_i`, `list_op_i`) and to `lane_beat_o`. The macros were not the
+cause: their Liberty files give no clock tree latency, and a macro's read data
+arrives 218 ps after its clock. With a mode for each corner the same unit adds
+498 hold buffers, and the verdict buffer 4 where it had
+added 3,284.
 
 ## Verification
 
@@ -367,8 +391,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 | assertions, every verdict source of the select granted within 16 cycles in which it can be granted (`VerdictWait`), and the select's pipeline rules (`bfh_select_props`) | checked in the seq_arb unit test and in every top-level test | `make test` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
-| gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 230 s, on the netlist of the design before the release streams | `make synth-bfh_top_enc`, `make gates-top` |
-| reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 16 s, on the same netlist | `make gates-reset` |
+| gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 170 s, on the netlist of commit `683d432` | `make synth-bfh_top_enc`, `make gates-top` |
+| reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 10 s, on the same netlist | `make gates-reset` |
 
 The random top-level test turns on every line, server, host, key and reset
 impairment at once, with its parameters drawn from the seed. `make test` runs
@@ -792,27 +816,23 @@ trial with denser polls of the reorder counters are traced only in part.
   the request path. Each starts from a register in the neighbouring unit. The unit
   layouts budget them with the SDC's port delays, and only the full-top synthesis
   times them whole.
-- The reduced layout of `bfh_seq_arb` has not been run with the park, whose
-  RAMs add register-file macros to the unit.
 - The layouts of `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and `bfh_csr` are of
   reduced sizes, whose tops clear the unused high bits of channel, gap index and
   cell handle fields. The full top is not laid out, and the equivalence check
   covers the layout runs only.
-- `make pnr` fails on the committed design for `bfh_verdict_buf` (6 router DRC
-  violations) and the reduced `bfh_reorder` (18), all at the pins of
-  `fakeregfile_128x64` macros beside their M4 power stripes (section Place and
-  route). Both passed before the release streams and the lead lane added
-  register file macros. The other runs, except `bfh_deliver` and
-  `bfh_gap_mgr`, have not been repeated on the committed design, and the gate-level runs used the netlist of the design
-  before the release streams.
 - The layouts read the platform's own macro abstracts, with each macro moved by
-  at most 24 nm off the M5 tracks that would run through its pins, a 20 um halo
-  and, for the reduced reorder, 25 % utilization. Only the router's DRC ran,
-  with no KLayout DRC and no LVS. The halo and the utilization were not tried
-  again once the macros were moved.
-- The reduced layout of `bfh_reorder` still grows by more than half in layout,
-  mostly by about 15,600 hold buffers inside the unit, whose clock tree reaches
-  its registers between 273 and 567 ps on a 557 um die.
+  at most 24 nm off the M5 tracks that would run through its pins, M4 routing
+  obstructions behind the register-file pins that lie beside stripe ends, a
+  20 um halo and, for the reduced reorder, 25 % utilization. Only the router's
+  DRC ran, with no KLayout DRC and no LVS. Some macros of the reduced reorder
+  stand 0.27 um apart despite the halo, and the halo and the utilization were
+  not tried again.
+- The reduced reorder's die is 564 um wide at 25 % utilization, and its clock
+  tree needs 10 to 12 levels to cross it (515 to 565 ps at WC). No smaller die
+  was tried.
+- The layouts time each corner in a mode of its own only from the global
+  placement after pin placement on. Floorplan, macro placement, the placement
+  before the pins and pin placement see the slow corner alone.
 - Synthesis frees the period at a fixed price of area, so a figure no longer
   follows how much room the clock leaves, but the static figure still moves by
   up to about 190 ps across equivalent RTL forms.
