@@ -72,8 +72,8 @@ Units
        drain.
    * - ``bfh_deliver``
      - 1
-     - Seventeen sources (three release streams and four front slots of
-       each line, three drain lanes) with their own message splitters,
+     - Twenty sources (three release streams and four front slots of
+       each line, six drain lanes) with their own message splitters,
        ticket check per channel, output tagging.
    * - ``bfh_csr``
      - 1
@@ -196,7 +196,11 @@ only where the receiver always accepts.
    * - ``chan_cnt_evt_t``, ``line_err_evt_t``
      - units to csr
      - valid
-     - Counter events, never dropped.
+     - Counter events, never dropped. seq_arb registers a decision's events
+       a cycle after its decision stage, and csr writes the counter a cycle
+       later, with a forward for back-to-back events of one channel. No
+       queue sits between, so a counter shows its event within three cycles
+       of the decision.
    * - ``msg_user_t``
      - deliver to output
      - AXI4-Stream ``tuser``
@@ -345,6 +349,10 @@ messages that have not left, and when a slot frees its first message follows
 the message that slot sent before. That wait is not among those that the
 latency target allows. It takes a long message at the output while a line
 brings five or more packets of other channels, with the three streams held.
+The slot that frees first takes the fifth delivery a cycle after deliver's
+report, and its first beat follows after the descriptor read, the first fetch
+and the beat, as phase ``front_fifth`` of the verdict buffer's unit test
+checks.
 
 An idle store engine loads the oldest packet that has no disposition yet, and
 the free streams load the oldest three, one each, a stream keeping its packet
@@ -617,6 +625,13 @@ of their gaps lost until those verdicts are decided, so a parked fill is not
 overtaken by the deadline of the gap it fills. The entry keeps its deadline,
 and the declaration follows once the channel's list is empty.
 
+A slot's bit falls when its verdict, as its list's head, enters the decision
+stage, which is a cycle before its disposition leaves. The verdict buffer can
+then start loading the packet while the decision is made, and it checks that
+no disposition arrives for a slot whose bit was set in the cycle before. A
+head whose decision keeps it waiting is reported again from the next cycle,
+so a load of it may start once and is then dropped.
+
 Decisions that change only counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -721,8 +736,8 @@ Depth of the park
 The longest release is a publisher restart over a full gap table. The reset
 releases the E entries at two steps each, then the reset marker and the new
 packet's run, which is 2E + 2 steps of two cycles, 260 cycles at E = 64.
-Only one release runs at a time and its steps are always granted first
-(Event arbitration), so nothing stretches it. A line brings at most one line
+Only one release of several steps runs at a time and its steps are always
+granted first (Event arbitration), so nothing stretches it. A line brings at most one line
 verdict per minimum frame, a heartbeat of the clear build, 84 bytes with
 preamble and gap, one every 8.96 cycles at 25 Gb/s. Line B also brings
 replies between its frames. The park holds whatever the verdict buffer holds,
@@ -766,17 +781,32 @@ consecutive cycles never share an entry, a handle or a cell.
 One release at a time
 ^^^^^^^^^^^^^^^^^^^^^
 
-Only one release runs at a time. Its follow-up steps are always granted
-first, so the release keeps its channel busy from its first step to its last,
-and the cycles between its steps go to the other sources. Follow-up steps
-therefore take at most every other decision slot, and two releases never
-interleave. A decision that would start a release while the slot is not
-free for its channel does not start it:
+Only one release of more than one step runs at a time. Its follow-up steps
+are always granted first, so the release keeps its channel busy from its
+first step to its last, and the cycles between its steps go to the other
+sources. Follow-up steps therefore take at most every other decision slot,
+and two such releases never interleave. We call the follow-up register and
+the queue below the release slot.
 
-* A verdict (a store behind a pending drain, a fill behind a pending drain, a
-  first packet after a flush with records pending, a session reset) stays in
-  its park entry, with its channel's release flag set, and is decided again
-  once no release runs.
+A release of one step can run beside it. Such a release starts with a store
+at the chain head behind the channel's pending drain: an in-order packet, a
+first packet after a flush with records pending, or a fill of the lowest
+gap. Its one step is a run of the stored packet, or for a fill that closes
+the gap, a detach up to the next gap. A second follow-up register, the short
+register, holds that step when the release slot is not free for the
+channel. A decision that would start a release while the slot is not free
+for its channel therefore goes one of three ways:
+
+* A one-step release takes the short register when it is empty. The verdict
+  is decided, stored and counted at once, and its step follows from the
+  short register (below).
+* A session reset, and a one-step release that finds the short register
+  taken, stays in its park entry, with its channel's release flag set, and is
+  decided again once no release runs. A one-step release that waits this
+  way is also picked again once the short register is empty, and takes
+  whichever of the two is free at its decision. While such a head waits, a
+  verdict at a port does not take the short register, so the head is not
+  passed again.
 * A loss release is deferred. That covers a gap event or an exhaustion
   request for the channel's lowest gap, and a peer fill whose next gap is
   already lost. The decision declares the gap lost in the table as it would
@@ -791,27 +821,70 @@ free for a channel when no release runs and the queue is empty, or when the
 channel's parked head is at the front of the queue. It is then free for that
 channel alone, so a starter waits for the releases of at most the channels
 queued before it, and a verdict of another channel that would start a
-release parks and joins the queue. The park picks the head that the slot is
-kept for ahead of its round robin, so the slot idles only while that head is
-picked and granted. An entry leaves the queue when its
-deferred loss starts, or when it reaches the front with neither flag set,
-because a decision or a flush has cleared it. A deferred start at the front
-is granted when no release runs or may start in the decision stage and its
-channel is not busy.
-Its decision is the loss step of a release: the lowest gap's marker, the
-entry freed, and the follow-up steps above it. The gap was counted when it
-was declared, so the start counts nothing. The channel counts as releasing
-while its flag is set, so its state-changing verdicts park, but a gap event,
-a flush or an exhaustion request of that channel can still be granted, since
-none of them uses the lowest gap's release. A flush clears the flag and frees
-the gap, and the deferred marker is then not delivered.
+release parks and joins the queue, or takes the short register. The park
+picks the head that the slot is kept for ahead of its round robin, so the
+slot idles only while that head is picked and granted. It picks that head
+only while no follow-up step waits and the decision stage holds no step that
+may leave one, so the head's decision finds the slot free. The pick may
+still overlap the last step of a release when that step is a run. An entry
+leaves the queue when its deferred loss starts, or when it reaches the front
+with neither flag set, because a decision or a flush has cleared it. A
+deferred start at the front is granted when no release runs or may start in
+the decision stage and its channel is not busy and has no short step
+waiting. Its decision is the loss step of a release: the lowest gap's marker,
+the entry freed, and the follow-up steps above it. The gap was counted when
+it was declared, so the start counts nothing. The channel counts as
+releasing while its flag is set, so its state-changing verdicts park, but a
+gap event, a flush or an exhaustion request of that channel can still be
+granted, since none of them uses the lowest gap's release. A flush clears the
+flag and frees the gap, and the deferred marker is then not delivered.
 
-A verdict that must start a release therefore waits for a release of another
-channel that is already running. Such a verdict is a store behind its
-channel's pending drain, a session reset or a first packet after a flush, so
-its channel's earlier records are still leaving, but a release of another
-channel can take longer than they do. We have not removed this wait. It is
-listed in the README's known issues.
+The short register holds one step of one channel, with what the step needs
+from its starter's decision: for a run the stored packet's handle and cells,
+and for a detach the entry of the next gap, whose insertion point and
+segment give the run. The entry closed by the fill is not used. The next gap
+stays the channel's while the step waits, because nothing of the channel that
+could close or free it is decided meanwhile (below), and the step reads that
+entry at its own decision, so a loss declared meanwhile is seen.
+
+The step is offered in the cycle after its starter's decision, and it is
+granted there when no port verdict takes that cycle:
+
+* While the release slot is free for its channel, the step is offered as a
+  follow-up step, ahead of everything but a follow-up step of the register.
+  That happens once the release that held the slot has ended with no other
+  starter queued, and when the channel's own deferred start reaches the
+  front of the queue, which then waits for the step.
+* Otherwise a release runs, and the step is offered on the park's source. A
+  head that the release slot is kept for goes first there, and a candidate
+  that has waited goes first when the source's previous grant was a short
+  step. The cycle after the starter's decision is never one of the running
+  release's, because the starter was granted in a cycle that the release
+  left free.
+
+In the cycle after its starter's decision the step does not wait for its
+channel's busy flag, as a follow-up step does not, because that flag only
+reflects its own starter. In later cycles it waits while its channel is busy,
+so it sees any decision of its channel before it. It needs no room flag,
+because it belongs to a release already decided. Its channel counts as
+releasing while the step waits, so the channel's state-changing verdicts park
+and its heads are not picked, and the release slot counts as taken for that
+channel: a gap event or an exhaustion request of its lowest gap defers the
+loss release, and a gap event of its next gap declares that gap lost in
+place, which the step then continues from. A detach step that reaches a lost
+gap goes on with the loss step in the follow-up register when the slot is
+free for its channel, and defers it otherwise. A flush of the channel that is
+taken while the step waits discards the step with the held data, and the
+stored packet stays counted. The specification leaves the order of such a
+flush and the packet's release free.
+
+A one-step release therefore waits only for the port verdicts ahead of it on
+the park's source, or for nothing when the ports leave the cycle, and a
+verdict that must start a release waits for a release of another channel
+only when it is a session reset, or when the short register holds a step of
+another channel at its decision. A session reset's channel has its earlier records
+still leaving, but a release of another channel can take longer than they
+do. We have not removed that wait. It is listed in the README's known issues.
 
 Source order
 ^^^^^^^^^^^^
@@ -821,34 +894,46 @@ The sources are granted in this order:
 1. the follow-up step of the running release,
 2. eligible ripe low-priority sources, as described below,
 3. a deferred-loss start, which begins a release,
-4. the park's candidate, when its turn is overdue,
+4. the park's source, when its turn is overdue,
 5. the two ports, in turn, the port granted last going to the back,
-6. the park's candidate,
+6. the park's source: a short step while a release runs, or the park's
+   candidate, as above,
 7. the low-priority sources that are not ripe: gap events, host flushes and
    exhaustion requests, in that order.
 
 The park's turn is overdue once the ports have been granted four times while
-its candidate could have been granted. Whether a verdict source requests at
+its source could have been granted. Whether a verdict source requests at
 all is decided before the select, from registers and the port inputs: its
 channel's state, release and list, and the order of the two lines' verdicts
 by verification cycle. The turns are registers, so the select stays off the
-64-bit compares.
+64-bit compares. The choice between a short step and the candidate is made
+from registers as well, and the select sees one request of the park's
+source.
 
 A verdict at a port whose channel is free waits for the follow-up or start
 step that is due, for the other port's verdict if that was verified first,
 and for the next step, so it is granted at most three cycles late. It is
 then decided three cycles late, and its first beat leaves at cycle 24 of the
-Budgets. A ripe low-priority source and an overdue turn of the park each add
-up to two cycles, and so does a deferred start right behind a release that
-ended with a run step. Any verdict source that can be granted waits at most
-16 cycles,
-counting cycles in which it can be granted (``VerdictWait``). In any run of
-such cycles the follow-up and start steps take at most one more than half,
-because a start is granted only when no release runs, the ports take at most
-four grants before the park's overdue turn, and each of the three low-priority
-sources takes at most one, because it needs A more cycles to ripen again.
-That is k <= k/2 + 1 + 4 + 3, so k <= 16. The select asserts it in every
-simulation (``verdict_wait``).
+Budgets. A ripe low-priority source and an overdue turn of the park's source
+each add up to two cycles, and so does a deferred start right behind a
+release that ended with a run step. A short step never goes ahead of a port
+otherwise, because it takes the park's turns. Each verdict source that can be
+granted waits at most 16 cycles, counting cycles in which it can be granted
+(``VerdictWait``). In any run of such cycles the follow-up and start steps
+take at most one more than half, because a start is granted only when no
+release runs, the ports take at most four grants before the park's overdue
+turn, and each of the three low-priority sources takes at most one, because
+it needs A more cycles to ripen again. That is k <= k/2 + 1 + 4 + 3, so k <=
+16. The select asserts it in every simulation (``verdict_wait``).
+
+A short step offered as a follow-up step is the step that is due for a port
+verdict, since no release runs then. The park's source carries two kinds of
+request, so the 16 cycles hold for each of its grants. A head that the
+release slot is kept for is granted within 16 of them. Another parked
+verdict waits for at most one short step first, 32 cycles. A short step
+waits for at most a kept head and a waiting candidate, 48 cycles, counting
+cycles in which its channel is not busy. seq_arb asserts the short step's
+wait in every simulation.
 
 Low-priority sources
 ^^^^^^^^^^^^^^^^^^^^
@@ -883,7 +968,11 @@ on it, runs to its end. Together these free at most the E entries of the
 table at two steps each, and the longer one adds the reset marker and the new
 packet's run. No verdict of the channel is granted meanwhile, because the
 channel is busy or the ripe request is eligible. A deferred loss of its own
-channel does not hold it. A ripe source that is eligible is passed only by a
+channel does not hold it. A short step ranks below the ripe request, so only
+one of its own channel that is already in the decision stage when the
+request ripens delays it, by the two busy cycles after it. The request is
+granted before that channel's next head, so no second short step of its
+channel comes first. A ripe source that is eligible is passed only by a
 ripe source that ripened before it. That source ripens again at least A
 cycles after its grant, behind the waiting one, so each of the two others
 passes it at most once.
@@ -902,11 +991,13 @@ passes it at most once.
    * - Busy cycles after the decisions of the two other ripe sources on its
        channel
      - 4
+   * - Busy cycles after a short step of its own channel
+     - 2
    * - Grants of the two other ripe sources and its own, each behind a
        follow-up step
      - 6
    * - Derived bound
-     - A + 4E + 18, which is 290 at the shipped size (E = 64)
+     - A + 4E + 20, which is 292 at the shipped size (E = 64)
    * - Bound checked by the assertion and the proof, unchanged from the
        design without the park
      - A + 6E + 30, which is 430 at the shipped size and 52 at one gap
@@ -943,18 +1034,20 @@ it. The channels of those starters are releasing or have parked verdicts
 while they wait, so none of them opens a gap, and together they hold at most
 the E entries of the table when the gap is declared. Their steps therefore
 number at most 2E + 2, two cycles each. A deferred start adds at most two
-cycles. A parked head adds up to 14, because the slot idles for about ten
+cycles, and four when its channel's short step is still waiting, which then
+goes first as a follow-up step. A parked head adds up to 14, because the slot idles for about ten
 cycles while the head is picked two cycles ahead, passed by at most three
 ripe low-priority grants and four port verdicts, and decided, and its release
-may take two steps more than the entries it frees. There is one starter per
-channel (C). From the request's ripening, the wait to its grant (A + 4E +
-18), its decision and these releases add up to A + 8E + 14C + 24 cycles,
-which is 1,000 at the shipped size (C = 32). With the two cycles in which the
-gap table raises the event and the two of the output registers, the marker
-is queued within 1,004 cycles of the declaration, and within the 440 cycles
-of the report when no other channel's release runs or waits. Without parked
-heads in the queue the figure is A + 8E + 2C + 28, which is 620 cycles. No
-assertion or proof checks the marker's part.
+may take two steps more than the entries it frees. Short steps do not pass
+it, and they hold no slot. There is one starter per channel (C). From the
+request's ripening, the wait to its grant (A + 4E + 20), its decision and
+these releases add up to A + 8E + 14C + 26 cycles, which is 1,002 at the
+shipped size (C = 32). With the two cycles in which the gap table raises the
+event and the two of the output registers, the marker is queued within 1,006
+cycles of the declaration, and within the 440 cycles of the report when no
+other channel's release runs or waits. Without parked heads in the queue the
+figure is A + 8E + 2C + 30, which is 622 cycles. An assertion checks the
+marker's part (below), and no proof does.
 
 A declaration of a gap whose channel has parked verdicts waits in the gap
 table until they are decided (Parked verdicts). That wait adds to both
@@ -965,17 +1058,29 @@ with the room flag set:
   starters queued before it, at most 4E + 4 + 14C cycles as for a deferred
   marker above,
 * the channel's own release, at most 4E + 6 cycles,
-* the list's drain, at most four cycles for each of the channel's parked
-  verdicts while no other release runs, and there are at most 128, the
-  packet slots of both lines.
+* the list's drain while no other release runs: for each of the channel's
+  parked verdicts four cycles for its pick and decision, and up to 32
+  cycles for the park's source, which the ports pass four times before its
+  turn is overdue and a short step of another channel may take first, so
+  36 cycles for each of at most 128, the packet slots of both lines. With
+  idle ports a verdict takes about four.
 
-That is 8E + 14C + 522 cycles, 1,482 at the shipped size. Releases of other
+That is 8E + 14C + 4,618 cycles, 5,578 at the shipped size. Releases of other
 channels that start while the list drains do not hold up the decisions of its
 verdicts that start no release. A further parked verdict of the channel that
-must start a release of its own joins the queue of starters again, and it
-adds at most the releases queued before it and its own, 8E + 14C + 10 cycles
-(970 at the shipped size). There are at most 128 such verdicts, so the hold
-is bounded. The figures are derived only.
+must start a release of its own either takes the short register, which adds
+at most the step's 48 cycles and its decision, or joins the queue of
+starters again, as a session reset always does. It then adds at most the
+releases queued before it and its own, 8E + 14C + 10 cycles (970 at the
+shipped size). There are at most 128 such verdicts, so the hold is bounded.
+Both figures are checked as assertions at the end of
+``bfh_seq_arb`` in every simulation. The hold check counts, per channel, the
+cycles with room while its list is not empty and the releases its heads
+start meanwhile. The marker check counts from the first cycle in which the
+gap event is offered, so its bound is the 1,006 cycles less the gap table's
+two. The seq_arb unit test queues the resets of thirty channels behind one
+release and measures both figures (queue phase), far below the bounds,
+because its releases are short and nothing delays them.
 
 The proof runs on ``bfh_seq_select`` alone, with free requests that hold
 their channel until granted and a small model of the rest of the core. In the
@@ -985,9 +1090,16 @@ counter class, which leaves neither and holds no channel. A release has at
 most two steps more than the gap entries it frees after a verdict and one
 more after any other event, a decision that leaves a follow-up step adds no
 entry, only other verdicts add one, and the table holds E entries. The model
-lets two releases interleave, which the core never does, so it covers more
-than the core. The seq_arb unit test and every top-level test check these
-rules on the core (``bfh_select_props``). The proof shows that an eligible
+lets two releases interleave, which the core does only with a one-step
+release beside the running one. The model has no short register, though. A
+short step granted on the follow-up source without a decision of the cycle
+before, or granted in its first cycle on the park's source as a request that
+needs no free channel and then leaving a follow-up step, lies outside it.
+The derivation above covers those cases, and the assertions check the
+bounds in every simulation, but the proofs do not. The seq_arb unit test and
+every top-level test check the model's rules on the core
+(``bfh_select_props``), with a short step on the park's source taken as a
+verdict. The proof shows that an eligible
 ripe source is passed by at most two grants of other ripe sources
 (``turn_passes``). It proves the bound with one gap entry (E = 1, 52
 cycles): abc pdr proves it for each low-priority source on its own, the flush
@@ -1056,7 +1168,7 @@ runs therefore never runs out of items, however many runs it holds.
 An item is short when it is a marker, or a run or discard run of at most four
 cells (``ShortCells``), and long otherwise. ``bfh_seq_arb`` gives the cells of
 every run in its list op, from the cells it keeps per gap entry for the
-segment above the gap, above the highest gap, or of the single packet. Three
+segment above the gap, above the highest gap, or of the single packet. Six
 lanes read the items out, each with its own walk engine, cell queue and
 deliver source:
 
@@ -1067,14 +1179,15 @@ deliver source:
   boundaries. A channel whose item has not yet read its first packet is fresh.
   When fresh channels and others wait, the lane alternates between the two
   groups, round robin within each, one packet per turn.
-- The lead lane takes only items that start straight from the list pipeline
-  (below), in release order, and reads the first packet of a run, or a
-  marker. The rest of the run moves to its channel's slot in the long lane.
+- Four lead lanes (``LeadLanes``) take only items that start straight from
+  the list pipeline (below), one item each, and read the first packet of a
+  run, or a marker. The rest of the run moves to its channel's slot in the
+  long lane.
 
 A channel's records are read in one lane at a time. An item starts only when
 no record of its channel that another lane started is still undelivered,
 which the drain counts per channel from the start of the record until
-``drain_done``. A run that the lead lane starts counts as one record, which
+``drain_done``. A run that a lead lane starts counts as one record, which
 the long lane ends. Discard runs output nothing and are not counted. Every
 lane therefore delivers a channel's records in ticket order. The one
 exception is a lead-lane record of a single packet or marker: once deliver
@@ -1086,12 +1199,14 @@ A released item whose channel has nothing queued and no undelivered record in
 any lane starts straight from the list pipeline, in the first of these that
 fits:
 
-1. the lead lane, when it is idle and holds no earlier item,
+1. the lowest lead lane that is idle and holds no cell, when no item waits
+   in the lead lanes' queue,
 2. the short lane, when the item is short and that lane holds no cell and has
    no pop in flight,
 3. the long lane, when it holds no cell and has no turn in flight, as a turn
    that starts at once,
-4. the lead lane's queue, in release order.
+4. the lead lanes' queue, in release order. The queue's head starts in the
+   lowest lead lane that is idle and holds no cell.
 
 Its first read goes out in the cycle of the release decision, in any slot,
 and a marker leaves a cycle after its start. The queue holds one item per
@@ -1111,17 +1226,18 @@ it. A queued item that finds its lane idle therefore leaves the lists a cycle
 after its request appears, or two cycles while its channel's release chain is
 still pushing, and a backlog keeps a candidate ready for the lane.
 
-When the lead lane has read the first packet of a run that goes on, the rest
+When a lead lane has read the first packet of a run that goes on, the rest
 takes its channel's long-lane slot with the next packet's handle, the run's
 last handle and its ticket, and is not fresh. The slot is free then, because
 no other item of the channel can start while the run's record is undelivered.
-The slot's turns may start once the lead lane has handed that packet's last
-beat to deliver. The long lane then reads ahead but shows the turn's cells to
-deliver only after deliver has reported the end of the lead lane's packet
-(``drain_part``), so two sources never hold messages of one record at once.
-The short lane holds a channel's cells the same way, for the next record
+Only one lane has a read result in a cycle, so at most one rest is handed on a
+cycle. The slot's turns may start once the lead lane has handed that packet's
+last beat to deliver. The long lane then reads ahead but shows the turn's
+cells to deliver only after deliver has reported the end of the lead lane's
+packet (``drain_part``), so two sources never hold messages of one record at
+once. The short lane holds a channel's cells the same way, for the next record
 after a lead-lane record of one packet. Deliver reports the end of every
-packet and marker that it takes from the lead lane, a zero-message packet
+packet and marker that it takes from a lead lane, a zero-message packet
 included, one report a cycle. The next packet then reaches deliver in the
 cycle after that report when its cell is already waiting. A held cell keeps
 the cells behind it in its lane waiting as well, until deliver has passed the
@@ -1131,22 +1247,47 @@ A cell read returns its data, its cell link and, for a packet's first cell,
 its descriptor and packet link to the lane that issued it. The lanes share the
 drain's two slots in four. The first read of an item that starts straight
 from the list pipeline goes first and may take a writer's slot, then the lead
-lane reads, then the short lane, then the long lane. Two slots in four carry
-eight beats in four cycles against the one beat a cycle of the output, so a
-granted lane's two-cell queue stays ahead of its output. A writer that lost
-its slot to a first read is served first in the next drain slot that no
+lanes read, the lowest first, then the short lane, then the long lane. Two
+slots in four carry eight beats in four cycles against the one beat a cycle
+of the output, so a granted lane's two-cell queue stays ahead of its output.
+A lead lane reads one packet and stops while its queue is full, so the lower
+lead lanes take no more reads than their share of the output. A writer that
+lost its slot to a first read is served first in the next drain slot that no
 other first read takes, and each writer stages two cells, so the write is
 only delayed.
 
+A record that starts at once in the short or long lane sets ``lead`` in the
+beats of its first packet, and deliver queues the first message of that packet
+with the first messages (Deliver and ordering). A fresh record therefore never
+waits for the turn of the short and long lanes, which falls due only after two
+line messages. The packet's later messages wait for that turn as before, so a
+marked packet puts no more than its first message ahead of another packet's.
+
 A released item of a channel that has nothing in the drain therefore never
-waits for a record of another channel in the lists. It starts at once unless
-the lead lane and the empty short and long lanes are all taken, and then it
-waits for the first packets of the items that entered the lead lane before it,
-at most one for each other channel. Each of those can in turn wait at deliver
-for its own channel's earlier records, such as the direct fill that released
-it. At the output every lead-lane message counts as a first message, and a
-record that starts in the short or long lane waits for the turn of those lanes
-(Deliver and ordering).
+waits for a record of another channel in the lists, and at the output its first
+message ranks with the first messages. It starts at once unless the four lead
+lanes hold first packets of other channels that have not yet passed to
+deliver, and the short and long lanes are busy as well. It then waits in the
+queue until a lead lane has passed its packet on. Each packet in a lead lane
+waits at deliver for the message in progress, for the first messages ready
+before it and for its own channel's earlier records, such as the direct fill
+that released it, and then sends all of its messages. The peer-fill target
+does not allow that wait (Budgets). Five releases of idle channels while one
+long line message holds the output are enough when each first packet has
+several messages (design review, Q24).
+
+Four lead lanes and the empty short and long lanes let six records of idle
+channels start at once. When the long message that holds the output comes from
+one of them, as in case f of ``release_overlap``, five more start at once and
+the next one waits. A lead lane for every channel would remove the queue at
+the cost of 28 more lanes. Each lead lane beyond the first adds a walk engine
+with a two-cell queue (a queued cell holds 758 bits), a written-flag lookup
+and a link bank lookup in the reorder, and a splitter and an age request at
+deliver. The ``lead`` bit adds one flop per beat register on the paths from
+the lanes to deliver's requests. The three added lanes cost 42,738 cells and
+5,778 registers in the reorder and 22,715 cells and 5,657 registers in deliver
+(``make synth-bfh_reorder`` and ``make synth-bfh_deliver``, against the same
+runs on the design with one lead lane).
 
 Only markers need room. ``bfh_seq_arb`` takes no new event while fewer than 104
 marker entries are free (``MarkerReserve``). The follow-up steps of the events
@@ -1159,27 +1300,28 @@ Deliver and ordering
 
 ``bfh_deliver`` has a source for each release stream of each line (six), one
 for each slot of each line's front stream (eight) and one for each drain lane
-(``DrainLanes``: short, long and lead). Each source splits packets into
-messages, and every message starts on a beat boundary and ends with ``tlast``.
-A splitter holds two beats of its source in a window, and a beat that finds the
-window full waits in an input register, so the ready to the source is a
-register. Its items leave through a two-entry skid buffer, so its own select
-sees a registered ready and not the arbiter's grant. A zero-message packet
-produces no beat.
+(``DrainLanes``: short, long and the four lead lanes). Each source splits
+packets into messages, and every message starts on a beat boundary and ends
+with ``tlast``. A splitter holds two beats of its source in a window, and a
+beat that finds the window full waits in an input register, so the ready to
+the source is a register. Its items leave through a two-entry skid buffer, so
+its own select sees a registered ready and not the arbiter's grant. A
+zero-message packet produces no beat.
 
 A message is never interrupted: the arbiter switches sources only at message
 boundaries. Between messages it grants in this order:
 
 1. First messages. A line source's head is a first message when it is the
    first message of a packet, or the end of a packet without messages. The
-   heads of the front stream slots and of the lead lane are always first
-   messages. The turn of the short and long
+   heads of the front stream slots and of the lead lanes are always first
+   messages, and so is the first message of a packet of the short or long
+   lane that carries ``lead`` (Drain). The turn of the short and long
    lanes joins them once it is due, which is when those lanes have let two
    line messages pass while one of them had a message that could go. First
    messages are granted in the order in which they became ready. Those that
    became ready in the same cycle go by source: line A stream 0 first, then
-   the other line streams, the front stream slots, the lead lane and the
-   due turn.
+   the other line streams, the front stream slots, the lead lanes, the
+   marked first messages of the short and long lanes and the due turn.
 2. Later messages of line packets, round robin over the six release
    streams.
    Once they have let two first messages pass while one of them could go,
@@ -1191,9 +1333,9 @@ A source goes only when its head carries its channel's next ticket, and one
 that cannot go holds nothing back. The turn of the short and long lanes goes
 to the short lane, unless the long lane has let two short-lane messages pass.
 The end of a record that has no beat takes a turn like a message, so
-``drain_done`` carries at most one record per cycle. A packet end of the lead
-lane is reported as ``drain_part`` (Drain), and a packet of that lane without
-messages takes a turn for it as well.
+``drain_done`` carries at most one record per cycle. A packet end of a lead
+lane is reported as ``drain_part`` (Drain), and a packet of those lanes
+without messages takes a turn for it as well.
 
 Deliver checks the ticket of a slot's first beat in the cycle in which it is
 offered, and refuses the beat when the ticket is not its channel's next
@@ -1207,18 +1349,20 @@ first message and sends none of it.
 A first message of a line packet therefore waits for the message in progress
 at the output and then only for what became ready before it: the first
 messages of at most thirteen other packets, one per other release stream and
-front stream slot, one lead lane message and one message of each of the two
-due turns, sixteen in all. The later messages of other packets never hold
-it. A packet that took a free stream meets nothing else, because a stream
-counts as free only once its splitter is empty, and a pooled packet that is
-led has its first message sent by a slot of its own. A later message of a
-line packet waits for the message in progress, for two first messages until
-its turn falls due and then for the first messages ready before that, and
-for at most one later message of each other release stream. The throughput
-mix has messages of at most two beats, so there a first message waits at
-most 2 + 16 x 2 = 34 beats, all of them among the waits that the latency
-target allows. A lead lane message, and a due turn, wait at most for the
-message in progress and the sixteen first messages ready before them.
+front stream slot, one message of each lead lane, one of each of the short and
+long lanes (a marked first message or the due turn) and one message of the due
+turn of later line messages, twenty in all. The later messages of other
+packets never hold it. A packet that took a free stream meets nothing else,
+because a stream counts as free only once its splitter is empty, and a pooled
+packet that is led has its first message sent by a slot of its own. A later
+message of a line packet waits for the message in progress, for two first
+messages until its turn falls due and then for the first messages ready before
+that, and for at most one later message of each other release stream. The
+throughput mix has messages of at most two beats, so there a first message
+waits at most 2 + 20 x 2 = 42 beats, all of them among the waits that the
+latency target allows. A lead lane message, a marked first message and a due
+turn wait at most for the message in progress and the twenty first messages
+ready before them.
 
 Order is kept per channel only. ``bfh_seq_arb`` gives every delivered record (a
 direct packet, a released run or a marker) a ticket from the channel's counter
@@ -1279,14 +1423,14 @@ Flow control
        granted, valid only, one a cycle over all slots.
    * - Drain items to a lane
      - An item waits while its channel has an undelivered record in another
-       lane. The long lane holds one item per channel. The lead lane reads one
-       packet or marker at a time, and its queue holds one item per channel.
-   * - Long lane to deliver, rest of a run that the lead lane started
+       lane. The long lane holds one item per channel. Each lead lane reads one
+       packet or marker at a time, and their queue holds one item per channel.
+   * - Long lane to deliver, rest of a run that a lead lane started
      - The turn's cells wait in the lane until deliver reports the end of the
        lead lane's packet.
    * - Deliver to drain and seq_arb
      - ``drain_done`` at each record end from a drain lane and ``drain_part``
-       at each packet or marker end from the lead lane, valid only, at most
+       at each packet or marker end from a lead lane, valid only, at most
        one of each a cycle.
    * - gap_mgr to retx_if to request MAC
      - valid/ready, paced.
@@ -1328,20 +1472,23 @@ A drain item waits for three things, each of which makes progress:
 - before it starts, a record of its channel in another lane, which that
   lane finishes because a started item waits only for the first two,
 - for the rest of a run in the long lane, the end of the run's first packet
-  in the lead lane, which waits only for the first two.
+  in its lead lane, which waits only for the first two.
 
 An item that has not started holds nothing, so within a lane the head item
 holds the items behind it only while it waits for the first two. A long-lane
 turn that waits for the lead lane holds the long lane's output, and the lead
 lane's packet does not wait for the long lane. The drain's turn falls due
-after two line messages and then waits at most for the message in progress
-and eight first messages, the lead lane's head waits only for those, and the
-long lane gets the drain's turn after two short-lane messages. The pipeline
-model checks this argument at its size, with the short lane, the long-lane
-slots and the session-reset store path, but with no lead lane and with one
-release stream per verdict buffer that releases in line order. The lead lane,
-the streams, the store engine and out-of-order dispositions rest on the
-argument above and on the unit tests of the reorder and the verdict buffer.
+after two line messages and then waits at most for the message in progress and
+the first messages ready before it, a lead lane's head and a marked first
+message of the short or long lane wait only for those, and the long lane gets
+the drain's turn after two short-lane messages. A queued item waits for a lead
+lane, and every lead lane frees once deliver has taken its packet. The
+pipeline model checks this argument at its sizes, with the short and long
+lanes and one lead lane, the release streams and their pool, the store
+engine, dispositions in any order, the park and the session-reset store path,
+but with no front stream, no lead queue and one lead lane rather than four.
+Those rest on the argument above and on the unit tests of the reorder and the
+verdict buffer.
 
 This rule is the reason why the session-reset packet and a resynchronising
 packet after a flush are stored rather than delivered directly. A direct
@@ -1500,29 +1647,40 @@ fifth led packet for a slot (Verdict buffer) is outside this budget.
        fill the limit applies to the first released packet or marker, counted
        from the later of the verdict and the write of that packet's first
        cell, which can still be on its way from a verdict buffer. That record
-       starts in the cycle of the release decision (Drain) unless the lead
-       lane and the empty short and long lanes are all taken. Its first read
-       goes out in that cycle, taking a writer's slot if needed, to leave a
-       cycle for a same-cycle line A event, and its first beat reaches
-       deliver two cycles after the list op. Its own channel's earlier
-       records and the message in progress at the output add their time.
-       Three waits remain that the target does not allow: the first packets
-       of other channels' items that entered the lead lane before it, with
-       what those wait for at deliver, the first messages of other sources
-       that became ready before it, and, for a record that starts in the
-       short or long lane, the two line messages before those lanes' turn
-       falls due (Deliver and ordering).
+       starts in the cycle of the release decision (Drain) unless the four
+       lead lanes and the empty short and long lanes are all taken. Its first
+       read goes out in that cycle, taking a writer's slot if needed, to leave
+       a cycle for a same-cycle line A event, and its first beat reaches
+       deliver two cycles after the list op. There its first message ranks
+       with the first messages, in a lead lane or marked with ``lead`` in the
+       short or long lane. Its own channel's earlier records, the message in
+       progress at the output and the first messages of other sources ready
+       before it add their time, as the target allows. In the drain one wait
+       remains that the target does not allow: a record that finds all six lanes taken
+       waits in the lead lanes' queue until a lead lane has passed its packet
+       to deliver, and that packet's later messages and its own channel's
+       earlier records are part of the wait (design review, Q24). In the sequencing core a fill
+       behind its channel's pending drain is stored, and its release step is
+       offered in the cycle after its decision, from the follow-up register
+       or, when another channel's release holds the slot, from the short
+       register (One release at a time). Such a fill can wait, against the
+       target, for the port verdicts granted ahead of its step (up to 48 cycles), or for the
+       slot when the short register holds another channel's step, and a fill
+       granted in a cycle behind a step of the running release starts that
+       much later.
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room
        flag set (Event arbitration). A loss declaration is then reported
        within 440 cycles when no other event of the gap table is ahead of it,
        and within 56,760 cycles with the 128 that can be. Its loss marker
-       can come 564 cycles later when it waits for releases of other
+       can come 566 cycles later when it waits for releases of other
        channels. A ripe low-priority source costs a verdict up to two
        cycles. A verdict of a free channel at a port is granted at most
-       three cycles late otherwise, and any verdict that can be granted
-       waits at most 16 cycles (``VerdictWait``).
+       three cycles late otherwise. A verdict at a port and a parked head
+       that the release slot is kept for wait at most 16 cycles in which
+       they can be granted (``VerdictWait``), another parked verdict 32,
+       and a short step 48.
    * - Retransmission
      - The request's first beat reaches the request MAC within 32 cycles of
        the wait timer expiring, given a free slot, the pacing interval elapsed
@@ -1560,43 +1718,82 @@ Protocol models
 ---------------
 
 We checked the sequencing protocol with two Murphi models before its RTL was
-written. They sit in ``model/`` and run with ``make model``, which generates the
-verifier with rumur, compiles it with ``-O2 -mcx16`` and fails on any error,
-uncovered scenario or cut-short run. CI does not run them.
+written, and the pipeline model has since taken on the park, the release
+streams and the lead lane. The models sit in ``model/`` and run with ``make
+model``, which generates each verifier with rumur, compiles it with ``-O2
+-mcx16`` and fails on any error, uncovered scenario or cut-short run. CI does
+not run them.
 
 ``bfh_protocol.m`` models the messages between the units. Two lines carry two
 channels with loss, authentication failure, duplication and any skew, and line
 B is silent on channel 1. seq_arb, gap_mgr, retx_if, the server and the key
-slots of one channel act one message at a time, in any interleaving. The
-server answers any subset of a request in any order, repeats, stays silent or
-answers after the range was declared lost.
-``bfh_pipeline.m`` models seq_arb, gap_mgr, the reorder and deliver cycle by
-cycle, with the verdict buffers, the cell chains, written flags, the drain's
-per-channel item lists, its short lane and long-lane slots, the marker room
-flag, the per-channel tickets and one session reset.
+slots of one channel act one message at a time, in any interleaving. A request
+takes its entry's range when it is issued, and its frame is built in a later
+step, which reads the entry again by index and generation. The frame starts at
+the entry's lowest open sequence and ends at its highest, or at the end of the
+request when the entry was split since the request was issued. A read that
+misses frees the slot without a frame. The server answers any subset of a frame
+in any order, repeats, stays silent or answers after the range was declared
+lost.
+
+``bfh_pipeline.m`` models seq_arb, gap_mgr, the verdict buffers, the reorder
+and deliver cycle by cycle. It has:
+
+- per line, the packet slots of the verdict buffer, freed in line order, the
+  port that shows the oldest verdict not yet taken, the store engine in
+  decision order, the release streams with deliver's splitters, and the pool,
+- the order of the two lines' verdicts by verification, and the park with its
+  per-channel lists across both lines, the flags for a gap entry and for the
+  release slot, and the count of heads that a flush discards,
+- the follow-up steps of a release two cycles apart, with the channel busy in
+  the cycle between, one release at a time, the queue of starters, deferred
+  losses, and the hold of a channel's deadlines while it has parked verdicts,
+- the cell chains with written flags, the drain's per-channel item lists, its
+  short lane, long-lane slots, lead lane and lead queue with the hand-off to
+  the long lane, the marker room flag, the per-channel tickets, one session
+  reset and one host flush.
+
+The source order of the core is modelled as the architecture states it (Source
+order), except that a low-priority source may be ripe in any cycle and the
+park's candidate is the lowest channel that can be decided.
 
 Both models check that every channel's output is in order with no repeat and
 no skipped sequence (a flush is the only allowed skip), that every gap entry and
 cell has one owner, and that the system cannot stop short of delivering or
 declaring lost every sequence that was seen. The protocol model checks this as
-a liveness property and a stuck-state check. The pipeline model has a clock
-that always ticks, so it checks that every state where only idle steps remain
-is the finished state. That is sufficient there because every other step
-consumes an input, a decision, a write, an event or an output.
+a liveness property and a stuck-state check. It also checks that a frame starts
+at or above ``next`` on a sequence that is not held and lies inside its request,
+and that a gap declared lost at its retry limit holds no sequence that no frame
+asked for, unless one of its requests found no free slot, or was replaced or
+evicted before its frame was built.
+
+The pipeline model has a clock that always ticks, so it checks that every state
+where only idle steps remain is the finished state. That is sufficient there
+because every other step consumes an input, a decision, a write, an event or an
+output. It also checks:
+
+- that no two streams of a line hold deliveries of one channel, and that every
+  store names an unwritten cell of its channel,
+- that every parked packet is on its channel's list and every list entry names
+  a parked packet of that channel,
+- that the verdicts of a channel are decided in verification order, except
+  those of a counter class (a ghost list per channel in verification order,
+  independent of the park's lists),
+- that no verdict of a counter class parks, and that a port's verdict that may
+  be granted (a counter class, or first in verification order with its channel
+  free) is granted within 16 such cycles (``VerdictWait``), not counting
+  cycles taken by a ripe low-priority source, so no line waits for another
+  channel's release,
+- that only one release runs and that a loss step finds its lost gap at
+  ``next``.
 
 Runs
 ~~~~
 
-The protocol figures below are from one run of ``make model`` (four threads)
-on an 8-core machine shared with other jobs, at a load average between 55 and
-105. The protocol run took 762 s there, over the five-minute aim, with exactly
-the state count of an earlier run that took 131 s at a load average near 3.
-The key run stayed under five minutes. The two pipeline runs were made
-separately, one after the other, with ``make -C model run-pipeline`` and
-``run-pipeline_reset`` at a load average near 90. Their times are the
-verifiers' own. With the compile of the generated C, which took up to three
-and a half minutes at that load, the pipeline target took 7 minutes 40 seconds
-of wall time and pipeline_reset 4 minutes 26 seconds.
+The figures below are from one run of ``make model`` with two threads per run,
+on an 8-core machine shared with other jobs at a load average between 22 and
+35. Times are the verifiers' own. With the compiles of the generated C, the
+target took 12 minutes of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1609,47 +1806,71 @@ of wall time and pipeline_reset 4 minutes 26 seconds.
      - Result
    * - protocol
      - channel 0 with sequences 0 to 3 on both lines, channel 1 with 0 to 1
-       on line A only, 2 gap entries, 2 generations, 1 request slot, 1 retry,
-       1 server request, 1 reply in flight, no key rotation
-     - 1,621,366
-     - 762 s
+       on line A only, 2 gap entries, 2 generations, 1 request slot, one
+       request per gap and no retry, 1 server request, 1 reply in flight, no
+       key rotation
+     - 812,696
+     - 99 s
      - no error
    * - protocol_keys
-     - as protocol, with channel 0 at sequences 0 to 1 and rotating from epoch
-       0 to epoch 1 at sequence 1, up to three host key commands, the grace
-       window with its armed bit, and late replies under either epoch
-     - 666,342
-     - 112 s
+     - as protocol, with one retry, channel 0 at sequences 0 to 1 and rotating
+       from epoch 0 to epoch 1 at sequence 1, up to three host key commands,
+       the grace window with its armed bit, and late replies under either
+       epoch
+     - 1,030,564
+     - 98 s
      - no error
    * - pipeline
      - channel 0 with sequences 0 to 2 on both lines, channel 1 with 0 to 1
        on line A only and a heartbeat at 1, 2 gap entries, 2 generations, 2
-       cells, 2 decided packets per verdict buffer, a marker pool of 1 entry
-       with a reserve of 1, one host flush of channel 1, no session reset
-     - 244,335
-     - 220 s
+       cells, 2 packet slots and 2 release streams per line, a marker pool of
+       4 entries with a reserve of 3, no host flush and no session reset
+     - 365,427
+     - 68 s
      - no error
    * - pipeline_reset
-     - as pipeline, with a marker pool of 4 entries and a reserve of 3, one
-       session reset of channel 0 on either line at any point, and no flush
-     - 689,073
-     - 243 s
+     - as pipeline, with channel 0 at sequences 0 to 1, one release stream per
+       line, a marker pool of 2 entries with a reserve of 2, and one session
+       reset of channel 0 on either line at any point
+     - 538,991
+     - 95 s
+     - no error
+   * - pipeline_park
+     - as pipeline, with 3 cells, one release stream per line and one host
+       flush of channel 0
+     - 1,175,407
+     - 253 s
      - no error
 
-Every scenario that the models must reach was reached: table-full eviction,
-a split, a LOST event whose entry was freed or reused before it was taken,
-a late reply under the previous epoch arriving within the grace window and one
-arriving after its epoch expired, a held heartbeat completed by its writer
-(S3), a drain waiting on an unwritten cell in either lane, two channels
-draining at once, a short lane head waiting for a direct delivery of its
-channel, an item waiting for its channel's record in the other lane, a
-discard run waiting on a decided store, the marker room flag clear, a
-session-reset packet held behind its channel's drain while both verdict
-buffers are empty, and both lines presenting in one cycle. A d = 0 fill at
-the chain head during a drain (second review case S1) needs gaps at 0 and 2
-with 1 and 3 held, which the cut sizes cannot reach. The earlier full size
-with one drain queue reached it, and the seq_arb unit test and the top-level
-``drain_fill`` test cover it.
+Every scenario that a run must reach was reached. In the protocol runs these
+are table-full eviction, a split, a LOST event whose entry was freed or reused
+before it was taken, a frame due for a split entry that keeps its request's
+end, and a late reply under the previous epoch arriving within the grace window
+and one arriving after its epoch expired. In the pipeline runs they are:
+
+- a held heartbeat completed by its writer (S3), a drain waiting on an
+  unwritten cell in the short lane and in the lead lane, and a discard run
+  waiting on a decided store,
+- two channels draining at once, a lane head waiting for a direct delivery of
+  its channel, an item waiting for its channel's record in another lane, and
+  the lead lane handing a run to the long lane,
+- a LOST marker released, and the marker room flag clear,
+- a verdict parked behind its channel's release, two verdicts of one channel
+  parked, a parked head waiting for the release slot, a deferred loss
+  release, a counter-class verdict at a port while its channel releases, and
+  a flush that discards a parked verdict,
+- both lines verified with no verdict taken, and dispositions out of line
+  order,
+- a delivery waiting in the pool, a delivery behind a busy splitter, two
+  streams of a line holding two channels, and a delivery on another stream
+  behind its channel's splitter,
+- a session reset behind held packets, and a session-reset packet held behind
+  its channel's drain while both verdict buffers are empty.
+
+A d = 0 fill at the chain head during a drain (second review case S1) needs
+gaps at 0 and 2 with 1 and 3 held, which the cut sizes cannot reach. An earlier
+full size with one drain queue reached it, and the seq_arb unit test and the
+top-level ``drain_fill`` test cover it.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1661,7 +1882,10 @@ The protocol model leaves out:
 - synchronisation on the first packet (channels start synchronised at 0),
 - reorder exhaustion and cell counts (held packets are unbounded there),
 - timer values and pacing (every timer may fire at any time, which covers any
-  setting),
+  setting), so a retry may replace a request whose frame is not yet built,
+- the pending flag of a request that waits in the table, because a peer wait
+  ends only when a slot is free, and the reply matching of a slot (a slot frees
+  at any time after its frame),
 - the key loader's timing and a key read that precedes its verdict (the key is
   looked up when the copy arrives, and the snapshot rule makes the two equal),
 - key rotation together with the longer channel, which is why key rotation runs
@@ -1669,34 +1893,46 @@ The protocol model leaves out:
 - the grace timer's value and the cycle of its start (the window may expire at
   any step after it started, which covers any ``GRACE`` including 0), and the
   generation check of a packet that read its slot before a retire and a new
-  commit (a copy reads its key and gets its verdict in one step).
+  commit (a copy reads its key and gets its verdict in one step),
+- the park and the source order of the core, which the pipeline model has.
 
 The pipeline model leaves out:
 
-- retransmission and retries (a gap waits, then may become LOST at any cycle),
+- retransmission and retries (a gap waits, then may become due at any cycle),
 - packets of more than one cell, beats, messages and the RAM slot schedule
-  (a write lands after any number of cycles, and the drain reads a whole
-  packet when it is written and its ticket is next),
-- table-full eviction and reorder exhaustion (a store without a free cell or
-  entry is dropped like a lost copy),
+  (a write lands after any number of cycles, a stream passes a whole packet to
+  its splitter, and a lane reads a whole packet when it is written and its
+  ticket is next),
+- the front stream of the verdict buffers, preloading and ``parked_i``, and
+  the registered class of a port's verdict (a verdict may be granted in its
+  first cycle at the port),
+- table-full eviction and reorder exhaustion. A store without a free cell is
+  dropped like a lost copy. A verdict that needs a free gap entry parks with
+  the flag set, but at the cut sizes each channel holds at most one gap, so the
+  table never fills,
 - authentication failures (a failed copy is a lost copy, as in the protocol
   model),
 - modular ticket compare (tickets are kept relative to the channel's next, and
   the model asserts that no channel ever has more than eight outstanding),
 - synchronisation and key epochs, as in the protocol model, and the session
   reset beyond one restart of channel 0 with one packet of the new session
-  (later copies of the old session are dropped, as in the hold-off),
-- the drain's cell queues and deliver's splitters (an item is finished when its
-  last cell is out, where the RTL counts it until ``drain_done``), and more
-  than one item start a cycle,
-- the round robin of the lanes (any startable item may start, and the long
-  lane may serve any active channel), which covers every service order,
-- the full size of the file's constants (sequences 0 to 3, 3 cells), which
-  runs far past five minutes,
-- the park, the one-release rule and deferred losses of the sequencing core.
-  The model decides each verdict when it arrives and lets releases
-  interleave. The seq_arb unit test, the proofs of the core and of the select
-  and the top-level tests cover the park.
+  (later copies of the old session are hold-off drops),
+- the drain's cell queues, deliver's windows and ``drain_part`` (an item is
+  finished when its last cell is out, where the RTL counts it until
+  ``drain_done``), and more than one item start a cycle,
+- the round robins of the lanes and of deliver (any startable item may start,
+  deliver tries any source that holds a record, a line's streams go lowest
+  first and the long lane serves the lowest channel whose packet can go), the
+  ages of the low-priority sources and the park's overdue turn,
+- the lead queue, which needs a third channel: with two channels a channel
+  whose item finds the lead lane taken always finds the short or long lane
+  free,
+- the pool and a busy splitter with a delivery of another channel behind it
+  at two streams, which need a third packet slot. The run with two streams
+  reaches the assignment to a channel's stream and to the lowest free stream,
+  and the runs with one stream reach the pool and the busy splitter,
+- the full size of the file's constants (sequences 0 to 3, 3 cells, 3
+  streams), which runs far past five minutes.
 
 Decisions
 ~~~~~~~~~
@@ -1704,13 +1940,15 @@ Decisions
 Writing the models forced these decisions, and the RTL and the specification
 follow them:
 
-- gap_mgr sets an entry LOST itself when the retry limit is reached and then
-  posts the event. A copy that hits a LOST entry, before or after the event is
-  taken, is dropped. LOST is final.
-- A LOST event for an entry that is not the channel's lowest changes nothing.
-  When a release makes a LOST entry the lowest, gap_mgr posts its event again,
-  and seq_arb emits the marker and releases what follows. A release therefore
-  passes one LOST entry per event.
+- gap_mgr posts a LOST event at the retry limit. In the protocol model it sets
+  the entry LOST itself, so a copy that hits the entry afterwards is dropped.
+  In the pipeline model the decision of the event declares the entry lost, as
+  in the core, so a fill decided before it wins and the event is dropped.
+  LOST is final in both.
+- A release continues through lost gaps. Its step that detaches the run up to
+  the next gap is followed by that gap's loss step when the gap is lost, so a
+  LOST entry never waits for a second event. A peer fill whose next gap is
+  lost starts that loss step, or defers it while the release slot is taken.
 - An expiry in the cycle in which seq_arb closes the entry is ignored.
 - A split gives the upper part the state and retry count of the original and no
   request slot. The slot stays with the lower part, whose index and generation
@@ -1720,21 +1958,26 @@ follow them:
 - A retry that finds no free slot still counts toward the retry limit, so every
   entry reaches LOST in bounded time.
 - A copy that needs a new entry while the table is full waits at the head of
-  its line. gap_mgr then posts EVICT for the lowest entry of the channel holding
-  the most entries, and a tie may go either way. The evicted entry can be the
-  one that the waiting copy would split, in which case the copy turns stale.
+  its line in the protocol model. gap_mgr then posts EVICT for the lowest entry
+  of the channel holding the most entries, and a tie may go either way. The
+  evicted entry can be the one that the waiting copy would split, in which
+  case the copy turns stale.
 - A store that cannot get a cell is dropped like a lost copy.
 - A d = 0 copy while the channel has a drain pending is inserted at the chain
-  head and detached at once, with the run that the closed gap uncovers. The
-  channel's lowest gap never has an insertion point, and a release that makes a
-  gap the lowest clears its insertion point.
-- Every event waits while the marker room flag is clear, and line B waits
-  behind a waiting line A event. Runs need no room.
-- A drain item starts only when its channel has no unfinished item in the
-  other lane. The model takes an item as finished when its last cell is out,
-  and the RTL counts it until ``drain_done``.
-- The session-reset packet is stored and released after the reset marker. With
-  it delivered directly (the constant ``DIRECT_RESET``), the model finds a
+  head and detached as a run in the release's next step, with the run that the
+  closed gap uncovers. The channel's lowest gap has no insertion point outside
+  a release.
+- Every event other than a follow-up step or a deferred start waits while the
+  marker room flag is clear. Runs need no room.
+- A drain item starts only when no lane holds an unfinished record of its
+  channel. The model takes an item as finished when its last cell is out, and
+  the RTL counts it until ``drain_done``. A released item of a channel with
+  nothing in the drain goes to the long lane only when no long item is active,
+  which is how the model reads "holds no cell".
+- The session-reset packet is stored and released after the reset marker. Its
+  cell is taken at the decision and linked into the chain at the reset
+  marker's step, which gives the chain the same order as appending it at once.
+  With the packet delivered directly, an earlier version of the model found a
   deadlock after 11,668 states: the direct packet waits for its channel's
   drain items, which sit behind another channel's run in the short lane, and
   that run waits for a cell whose store is queued behind the reset packet in
@@ -1744,6 +1987,13 @@ follow them:
 - A flush skips the output from the channel's next expected sequence to its
   highest accepted, with no marker. The specification must state this as the
   visible result of a flush.
+- A flush, a gap event or a port verdict of a channel is not granted in the
+  cycle between two of its release steps, because the channel is busy then. A
+  counter-class verdict is granted whatever its channel is doing.
+- A stream passes a delivery to its splitter once the splitter is empty, and
+  the delivery is then finished on the stream. A delivery of the same channel
+  that comes later takes a free stream or the pool, and the tickets keep the
+  two in order.
 - The slot committed last is the newer one. The first packet that verifies on
   it after its commit, on any line including R, starts the grace timer of the
   other slot, and a packet on the older slot starts nothing. Later packets on
@@ -1761,9 +2011,11 @@ Counterexamples and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The final models pass. The counterexamples below came from separate runs, each
-with one rule of the design removed, which are not part of ``make model``. Each
-becomes a test. The key store tests of the last two rows exist and pass in
-``make unit-key_store``, and the status of the others is not recorded here.
+with one rule of the design removed, which are not part of ``make model``. The
+last three rows come from the current models, the others from earlier ones.
+Each becomes a test. The key store tests of the two rows on key slots exist
+and pass in ``make unit-key_store``. We did not check here whether the tests
+named in the other rows hold the stimulus.
 
 .. list-table::
    :header-rows: 1
@@ -1816,13 +2068,38 @@ becomes a test. The key store tests of the last two rows exist and pass in
        no newer slot, and its expiry would have left the channel with no key.
      - Slot 0 stays valid with no timer, and epoch 0 copies keep verifying.
      - key_store unit test (retire of the newer slot during the window)
+   * - Port order by verification cycle (pipeline)
+     - Line A verifies 0 and 2 of a channel, then line B verifies 1. Line A's
+       0 is delivered, and the next port turn goes to line B.
+     - Line A's 2 is decided first (stored above a gap at 1), then line B's 1
+       fills the gap. The run without the rule decided line B's 1 ahead of
+       line A's 2 after 138 states.
+     - seq_arb unit test, decisions checked against the verification cycles
+       (K10)
+   * - A channel is busy between its release steps (pipeline_park)
+     - Line A delivers 0 and stores 2 of channel 0 above a gap at 1. The gap
+       is declared lost, its marker is released, and the host flushes channel
+       0 in the cycle before the step that detaches 2.
+     - The flush waits for the step. LOSS 1, then 2, and the flush finds an
+       empty chain. The run without the rule flushed the chain under the
+       running release, whose next step then found no cell to detach, after
+       5,275 states.
+     - seq_arb unit test, a flush raised in every cycle of a loss release
+   * - The frame keeps the request's end after a split (protocol)
+     - Line A loses 0 to 2 and holds 3. Line B's 0 fails, the peer wait ends
+       and the request for 0 to 2 is issued. Line B's 1 then splits the gap
+       into 0 and 2 before the frame is built.
+     - The frame asks for 0 to 2, so 2 is asked for before its part reaches
+       its limit. The run without the rule asked for 0 only and declared 2
+       lost unasked, after 35,975 states.
+     - retx_if unit test, trim phase with the frame of a split gap (L3)
 
 One more case came from the first draft of the pipeline model, whose gap timer
 read an entry that seq_arb had closed in the same cycle. The matching test puts
 a peer-wait expiry in the cycle in which the peer copy closes the entry, and
 expects no request frame, no LOST event and a normal delivery.
 
-With the generation compare removed from the protocol model's event
+With the generation compare removed from the earlier protocol model's event
 handling, the run reached exactly the same 1,621,366 states before its time
 limit cut the liveness phase short, so that run is neither a pass nor a
 counterexample. At this size the channel and state checks already discard every

@@ -5,20 +5,21 @@ The plan was reviewed before design work started, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the sequencing and line
 path added S1 to S6, a review of the per-channel drain added D1 to D14, a
-review of the sequencing core's event arbitration added A1 to A7, a review
-of the registered gap lookup added G1 and G2, and a review of the drain's
-timing changes added D17 and D18. A proof of the select found A8 and A9, and a
-review of its ripening-order grant added P1 and P2. A review of the line
-release streams, which let a line release several packets at once and take
+review of the sequencing core's event arbitration added A1 to A7, a review of
+the registered gap lookup added G1 and G2, and a review of the drain's timing
+changes added D17 and D18. A proof of the select found A8 and A9, and a review
+of its ripening-order grant added P1 and P2. A review of the line release
+streams, which let a line release several packets at once and take
 dispositions in any order, added V1 to V6, and a review of the drain's lead
-lane added Q20 to Q23. A review of the round-robin order of loss reports and of
-the range read when a request's frame is built added L1 to L9, a review of
-the front stream, which sends the first message of a pooled delivery, added
-M1 to M5, and a review of the sequencing core's park, with the order of line
-A's and line B's verdicts by their verification cycle, added K1 to K11. K2 is
-built but not connected and K3 is not fixed, and the rows say so.
-The architecture carries every fix listed here, except where a row says
-otherwise.
+lane added Q20 to Q23. A review of the round-robin order of loss reports and
+of the range read when a request's frame is built added L1 to L9, a review of
+the front stream, which sends the first message of a pooled delivery, added M1
+to M5, and a review of the sequencing core's park, with the order of line A's
+and line B's verdicts by their verification cycle, added K1 to K11. A review
+of the drain's four lead lanes added Q24 to Q27, and a review of one-step
+releases beside the running release (K3) added K12 to K16. Q24 is not fixed,
+and its row says so. The architecture carries every fix listed here, except
+where a row says otherwise.
 
 The last column names the tests and runs that cover each finding. The protocol models
 in ``model/`` have run, and their results are in the architecture, section
@@ -568,6 +569,57 @@ Protocol models.
      - "Release order across channels" gives the output order with the lead
        lane's messages among the first messages.
      - specification text, no test of its own
+   * - Q24
+     - A lead lane holds a record's whole first packet. While one long line
+       message holds the output, fills of four idle channels start runs
+       whose first packets have six 4-beat messages each in the four lead
+       lanes, and a fifth channel's record waits in the queue. The lanes'
+       messages leave in the order in which they became ready, so the queued
+       record starts only once a lane has passed its sixth message and then
+       waits for the other lanes' heads as well. About 13 messages beyond
+       the allowed one per source, 55 cycles net against 8.
+     - high
+     - Not fixed. The known issues and the architecture (Drain, Budgets)
+       state the wait. A lead lane that carries only the first message of
+       its record's first packet, with the rest read by the long lane behind
+       a ``skip_first`` lead-in, and a queue that gives a lead lane only to
+       a record whose channel's earlier records can go, would remove it.
+     - reorder unit test, lead phase (a seventh run released while every
+       lane is held starts only after deliver empties a lead lane); no
+       top-level test builds the case
+   * - Q25
+     - The specification's row for the first read of a queued record named
+       only the records queued ahead of it. The first record in the queue
+       got no wait at all, although it waits until one of the packets in the
+       lead lanes has passed to the output.
+     - medium
+     - The row counts k + 1 lead-lane packets for a record with k records
+       queued ahead of it, the packets in the lead lanes at its queueing
+       included, each of which can wait for its own channel's earlier
+       records.
+     - specification text; reorder unit test, lead phase
+   * - Q26
+     - Every message of a marked packet of the short or long lane ranked
+       with the first messages. Its second message, ready before an
+       in-order packet's first message, went ahead of it, and the latency
+       target allows no later message of another packet.
+     - medium
+     - Deliver ranks only the first message of a marked packet with the
+       first messages, and the packet's later messages wait for the lanes'
+       turn. That first message is a first message of another packet, which
+       the Targets allow, so they are unchanged.
+     - deliver unit test (marked packets behind a long line packet, no
+       grant passes a first message that could go, later messages of marked
+       packets counted with the drain messages between line messages)
+   * - Q27
+     - The architecture said that six records of idle channels start at once
+       while one long message holds the output. When that message comes
+       from a lead lane, as in case f of ``release_overlap``, only five
+       more start at once.
+     - low
+     - The architecture gives six records in all, five besides the one
+       whose message holds the output.
+     - document only; top-level ``release_overlap`` case f
    * - L1
      - After an eviction, a report was loaded at once and the next eviction
        waited for the register to stay empty for five cycles, which never
@@ -677,12 +729,15 @@ Protocol models.
        of another channel leaves three cycles later than the budget.
      - high
      - seq_arb reports the slots whose verdicts are parked (``parked_o``),
-       and the verdict buffers load none of them ahead. The verdict buffer
-       checks that a bit is low a cycle before its disposition, while
-       seq_arb lowers it in the cycle of the disposition, so the bits are
-       tied low in the core until seq_arb lowers them a cycle earlier.
-     - verdict buffer unit test (park bits driven freely); connected in the
-       core, the top-level tests fail only on that check
+       and the verdict buffers load none of them ahead. A list head's bit
+       falls when the head enters the decision stage, a cycle before its
+       disposition, as the verdict buffer checks. A head that waits again is
+       reported again from the next cycle. The bits are connected in the
+       core.
+     - verdict buffer unit test (park bits driven freely); seq_arb unit test
+       (a bit is set only for a verdict without disposition and is low in
+       the cycle before the disposition); the verdict buffer's check in
+       every top-level test
    * - K3
      - A store behind a pending drain starts a release, and only one release
        runs at a time. A peer fill of a channel whose previous records are
@@ -690,11 +745,17 @@ Protocol models.
        cycles for a restart over 62 gap entries, against 8 cycles plus its
        own channel's records.
      - high
-     - Not fixed. The architecture (One release at a time) states the wait
-       and the README lists it as a known issue. A fix lets one-step
-       releases run beside the running release, with a second follow-up
-       register and both bounds derived again.
-     - none; known issue
+     - A one-step release (a store behind the pending drain, with one run or
+       detach step) whose slot is taken puts its step in a second follow-up
+       register, the short register, and the step is offered in the cycle
+       after its decision (K12 to K16). The architecture (One release at a
+       time, Source order, Low-priority sources) gives the rules and the
+       bounds derived again. Only a session reset, or a one-step release
+       that finds the short register taken, still waits for the slot.
+     - seq_arb unit test, short phase (a restart over 20 gaps with the
+       one-step releases of two other channels beside it, the short step's
+       delay measured and checked with idle ports); short-step wait
+       assertion in every simulation
    * - K4
      - A park of 32 entries per line could fill. A full park held its port's
        verdict of a free channel, and the port order rule then held the
@@ -719,8 +780,9 @@ Protocol models.
        the order of their requests with the deferred loss starts, so the
        wait is bounded.
      - seq_arb unit test (loss schedule less the held cycles, with the gap
-       table's hold driven by the park); gap_mgr unit test and loss bound
-       proof (hold driven freely)
+       table's hold driven by the park, and the queue phase); hold-length
+       assertion of seq_arb in every simulation; gap_mgr unit test and loss
+       bound proof (hold driven freely)
    * - K6
      - The derived queueing of a deferred loss marker within 362 cycles, and
        the specification's 440, did not hold. Entries freed while the marker
@@ -734,8 +796,9 @@ Protocol models.
        queued within 620 cycles when another release runs, and within 1,004
        when parked heads also wait for the release slot. The specification
        states that figure beside the 440 cycles of the count.
-     - derivation only; assertions on the queue of deferred starts in every
-       simulation
+     - assertions on the queue of deferred starts and on the deferred
+       marker's wait in every simulation; seq_arb unit test, queue phase
+       (thirty queued resets ahead of a deferred marker)
    * - K7
      - A flush after a deferred declaration cleared the deferred release, so
        the marker of a reported loss was never delivered, which the
@@ -785,6 +848,59 @@ Protocol models.
        is not synchronised, which needs no lookup. A reply that needs one is
        state-changing and parks while its channel releases.
      - classify assertions; seq_arb unit test (late replies during releases)
+   * - K12
+     - The short step took the park's turns and waited while its channel was
+       busy after its own fill, so a fill behind its pending drain was
+       released two cycles late with idle ports, and a third channel's
+       fill that found the short register taken could be passed by port
+       verdicts until it waited for the slot again.
+     - high
+     - The step is offered in the cycle after its starter's decision, free
+       of that decision's busy flag as a follow-up step is, which is never a
+       cycle of the running release. It goes as a follow-up step when the
+       slot is free for its channel, and on the park's source otherwise,
+       where only port verdicts can take the cycle. A port verdict does not
+       take the short register while a parked head waits for it.
+     - seq_arb unit test, short phase (a fill and an in-order packet behind
+       their pending drains while another channel restarts, each released
+       in the cycle after its decision, and a third channel's fill);
+       short-step wait assertion in every simulation
+   * - K13
+     - The plan did not say what the short register holds. A closed gap's
+       entry can be given to another channel before a waiting step reads
+       it, and its segment count would then be wrong.
+     - high
+     - The register holds the run's handle and cells, or the entry of the
+       next gap, which stays the channel's while the step waits. The closed
+       entry is not used, and the step reads the next gap's state at its own
+       decision.
+     - seq_arb unit test (model check of every run's packets and cells,
+       short phase with fills that close a gap, and a fill whose detach
+       reaches a lost gap beside a restart and defers its loss)
+   * - K14
+     - A queued deferred start waited for its own channel's short step, up to
+       about 50 cycles that the marker and hold figures did not count.
+     - medium
+     - The step of a channel whose deferred start is at the front of the
+       queue goes as a follow-up step, since the slot is then free for its
+       channel, so the start waits at most two cycles more.
+     - marker and hold assertions in every simulation
+   * - K15
+     - The outcome of a flush that meets a stored packet whose short step
+       waits depends on the select's cycles, which the ports do not show.
+     - medium
+     - The specification's Where requests meet leaves the order free: the
+       packet is delivered before the flush, or discarded and counted.
+     - specification text; seq_arb unit test model follows the design's
+       order
+   * - K16
+     - The hold's drain term of four or five cycles per parked verdict left
+       out the port verdicts that are granted ahead of the park's candidate.
+     - low
+     - Each parked verdict is bounded by its pick and decision and the park
+       source's turns, 36 cycles, which gives a hold of 5,578 cycles at the
+       shipped size. The hold assertion checks it.
+     - hold assertion in every simulation; seq_arb unit test, queue phase
    * - M1
      - A single front stream per line sent the first messages of pooled
        deliveries one after the other. A 1390-byte first message that waited

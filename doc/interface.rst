@@ -408,15 +408,16 @@ Released records (runs of held packets, loss markers and reset markers) leave
 through a drain that keeps every channel's records in their own order and
 serves the channels independently. A record is short when it is a marker or a
 run of at most four 64-byte cells, and long otherwise. The drain reads records
-in three lanes, which share the message output at message boundaries.
+in a short lane, a long lane and four lead lanes, which share the message
+output at message boundaries.
 
 * Short records are read round robin over the channels, one whole record per
   turn.
 * Long records are read one packet per turn. A channel whose record has not
   yet had its first packet read is fresh. When fresh channels and others wait,
   the turns alternate between the two groups, round robin within each.
-* The lead lane reads the first packet of a record released while its
-  channel has no record waiting in the drain, in release order, and the
+* A lead lane reads the first packet of a record released while its
+  channel has no record waiting in the drain, one record at a time, and the
   record's later packets continue as a long record.
 * A channel's records leave in order. A record starts only after the
   channel's records in the other lanes have left.
@@ -426,20 +427,21 @@ in three lanes, which share the message output at message boundaries.
   message sent by one of the four slots of the line's front stream, and its
   later messages follow on a release stream. The first message of a line
   packet goes ahead of the later messages of packets already leaving. The lead
-  lane's messages queue with the first messages, and so does the turn of the
-  short and long lanes once it falls due, after they have let two line
-  messages pass. First messages leave in the order in which they are ready.
-  Later messages of line packets go next, and their turn queues with the first
-  messages once they have let two first messages pass. The short and long
-  lanes take the output when no line message can go. Their turn goes to the
-  short lane, unless the long lane has let two short-lane messages pass.
+  lanes' messages queue with the first messages, and so does the first
+  message of a record that started at once in the short or long lane, and the
+  turn of the short and long lanes once it falls due, after they have let two
+  line messages pass. First messages leave in the order in which they are
+  ready. Later messages of line packets go next, and their turn queues with
+  the first messages once they have let two first messages pass. The short
+  and long lanes take the output when no line message can go. Their turn goes
+  to the short lane, unless the long lane has let two short-lane messages pass.
 
 A record released while its channel has no record waiting in the drain starts
-reading at once in the lead lane when that lane is idle, otherwise in the
-short lane when the record is short and that lane holds nothing, otherwise in
-the long lane when that lane holds nothing, and otherwise it waits in the
-lead lane. A record without output (the discard run of a flush) waits as a
-fresh long record instead. A first read waits at most for the following,
+reading at once in a lead lane that holds nothing when no earlier record waits
+for one, otherwise in the short lane when the record is short and that lane
+holds nothing, otherwise in the long lane when that lane holds nothing, and
+otherwise it waits for a lead lane, in release order. A record without output
+(the discard run of a flush) waits as a fresh long record instead. A first read waits at most for the following,
 where a packet is at most 23 cells and a four-cell record at most 84
 messages:
 
@@ -449,9 +451,11 @@ messages:
    * - record
      - first read waits for
    * - first record of a channel with nothing waiting in the drain, when the
-       lead lane and the empty short and long lanes are taken
-     - the first packet of each record that entered the lead lane before it,
-       at most one for each other channel
+       four lead lanes and the empty short and long lanes are taken
+     - k + 1 lead-lane packets passed to the output, where k records wait
+       for a lead lane ahead of it, counting the packets in the four lead
+       lanes when it is queued. Each of those packets can wait at the output
+       for its own channel's earlier records.
    * - short, waiting in the drain
      - the record being read in the short lane and one short record of each
        other channel ahead of it in the round robin
@@ -507,7 +511,7 @@ declaration is reported within 129 * 440 = 56,760 cycles, however often other
 gaps are declared lost or evicted meanwhile, and within 440 cycles when no report
 or eviction is issued ahead of it. When the held data of another channel is being
 released at the declaration, or waits to be, the loss marker of a lowest gap is
-queued up to 564 cycles after its report, within 1,004 cycles when nothing is
+queued up to 566 cycles after its report, within 1,006 cycles when nothing is
 issued ahead of it,
 while the count and the status keep their figures.
 These figures count only cycles in which fewer than 153 loss and reset markers
@@ -518,7 +522,7 @@ A declaration is held while verified copies of the gap's channel wait in the
 sequencing core for a release of that channel, because one of them may fill the
 gap. The gap keeps its deadline and retry count, and it is declared in the first
 cycle after the hold ends. The report figures above then count from that cycle.
-A hold lasts at most 1,482 cycles (8E + 14C + 522, with E = 64 table entries
+A hold lasts at most 5,578 cycles (8E + 14C + 4,618, with E = 64 table entries
 and C = 32 channels), counted like those figures, when one of the channel's
 waiting copies starts a release. Each further copy that starts a release adds
 at most 970 cycles (8E + 14C + 10), and there are at most 128 waiting copies.
@@ -799,6 +803,10 @@ Where requests meet
        Packets classified after the reset meet the new session and its hold-off
    * - a write to ``CHAN_FLUSH`` while packets of that channel wait for a release
      - the waiting packets are discarded with the held data (Flush)
+   * - a write to ``CHAN_FLUSH`` while a packet of that channel that was accepted
+       and stored behind the channel's earlier records waits for its release
+     - the order is free: the packet is released and delivered before the flush,
+       or the flush discards it with the held data and it stays counted
    * - a write to ``CHAN_FLUSH`` after a loss declaration of the channel's lowest gap
        whose marker is not yet queued (Gaps)
      - the loss stays counted in ``LOST`` and ``LOST_STATUS``, and the flush discards
@@ -1084,6 +1092,12 @@ Reads of the low word of a 48-bit counter latch its upper 16 bits, which the nex
 read of the high word of the same counter returns. A high-word read that does not
 follow a low-word read of the same counter returns the current upper bits. All counters wrap and are cleared only by reset. In
 the clear build the key registers are unmapped.
+
+The per-channel counters, ``GAP_FULL`` and ``REORDER_FULL`` count an event
+within three cycles of the decision that causes it: the classification of a
+packet, the report of a declaration, an eviction, or the drop of a packet that
+cannot get its cells. A read whose address is taken after that returns the new
+value.
 
 .. list-table:: Counter indices
    :header-rows: 1

@@ -46,43 +46,69 @@ Loss bound
 ----------
 
 The model takes the bound ``P + I * (2^L - 1)`` of section Gaps from the
-programmed ``PEER_WAIT``, ``RETRY_INTERVAL`` and ``RETRY_LIMIT``. The gap that holds
-a sequence opens no later than the verdict of the first good line A or B copy of
-a higher sequence of the same session, and we allow 64 cycles from that copy's
-last input beat to its verdict. The gap's declaration is therefore due at that
-beat plus 64 cycles plus the bound. Copies accepted before a flush or a block
-reset are not counted. Early ends (table or reorder buffer full, session reset)
-only make a gap due sooner, so the same due time holds for them. When the peer
-line is stale the specification's bound is shorter, and the model still uses the
-full bound.
+programmed ``PEER_WAIT``, ``RETRY_INTERVAL`` and ``RETRY_LIMIT``. The gap that
+holds a sequence opens no later than the verdict of the first good line A or B
+copy of a higher sequence of the same session, and we allow 64 cycles from that
+copy's last input beat to its classification. The gap's declaration is therefore
+due at that beat plus 64 cycles plus the bound. The specification makes the
+verdict within 24 cycles of the last input beat (Keys) but does not bound the wait
+for the classification, so the 64 cycles are the model's own figure. Copies
+accepted before a flush or a block reset are not counted. Early ends (table or
+reorder buffer full, session reset) only make a gap due sooner, so the same due
+time holds for them. When the peer line is stale the specification's bound is
+shorter, and the model still uses the full bound.
 
 Section Gaps reports a declaration within 440 cycles, and within ``(n + 1) * 440``
 cycles when ``n`` reports or evictions were issued ahead of it. The model counts
 as ahead every other declaration of the same life of the block that was due no
 later than this one (plus the 64-cycle verdict margin), or that a session reset
-declared early, and that lies within the reporting span reached so far. It
-assumes fewer than 153 markers wait to leave the block, which holds in every test.
+declared early, and that lies within the reporting span reached so far. It assumes
+fewer than 153 markers wait to leave the block, which holds in every test.
 
-The report queues the marker behind the channel's earlier records, and the
-marker then shares the message port with every other channel. From the later of
-its report's due time and the last beat of the channel's previous record, the
-model counts the cycles in which ``msg_tready_i`` was high and the port offered
-nothing. The marker fails the check when more than 64 such free cycles pass
-before its beat. Cycles in which the port was stalled or carried a beat of any
-channel are the output's own wait and are not counted. The specification gives no
-cycle figure for this last step (section Release order across channels bounds it
-by the records ahead), so the 64 free cycles are the model's own allowance.
+The report queues the marker behind the channel's earlier records. When the held
+data of another channel is being released at the declaration, or waits to be,
+section Gaps lets the marker be queued up to 566 cycles after its report (1,006
+cycles after the declaration with nothing issued ahead of it). The ports do not
+show releases, so the model allows the 566 cycles when a record of another
+channel left as part of a release between the declaration's due time less 826
+cycles and the marker's beat. Such a record is a marker, or a packet whose copy
+arrived before that of an earlier record of its channel. The 826 cycles are the
+566 and the longest release, 260 cycles (architecture, Depth of the park),
+because a release that ran when the declaration could have been made may have
+started that much earlier.
+
+Section Gaps also holds a declaration while verified copies of the gap's channel
+wait for a release of that channel, for up to 5,578 cycles and 970 more for each
+further copy that starts a release. The model allows the hold when a record of
+the gap's own channel left as part of a release, ahead of the marker, after the
+declaration's due time less 5,838 cycles (the hold and the longest release).
+A copy that fills the channel's lowest gap can start a further release, so the
+model counts as starters the sequences from 1000 below the declared range to its
+top that had a copy that could pass since then. A new session's first copy, which
+can start a release too, is not counted. A copy that fills the gap within such a
+hold is not taken as a late fill.
+
+Once queued, the marker shares the message port with every other channel. From the
+later of the time it was due to be queued and the last beat of the channel's
+previous record, the model counts the cycles in which ``msg_tready_i`` was high
+and the port offered nothing. The marker fails the check when more than 64 such
+free cycles pass before its beat. Cycles in which the port was stalled or carried
+a beat of any channel are the output's own wait and are not counted. The
+specification gives no cycle figure for this last step (section Release order
+across channels bounds it by the records ahead), so the 64 free cycles are the
+model's own allowance.
 
 The model reports a failure when:
 
-* a loss marker leaves more than 64 free cycles after its report was due
+* a loss marker leaves more than 64 free cycles after it was due to be queued
 * a packet is delivered from a copy whose last beat came after its gap's
   declaration was due (the gap should have been lost by then)
 * a gap is still open at a block reset or at the end of the test more than 64
-  free cycles after its report was due
+  free cycles after its marker was due to be queued
 
-Each test prints the bound, the number of markers checked, how close the latest
-one came to its report's due time and the most free cycles seen past it.
+Each test prints the bound, the number of markers checked and how many of them
+were allowed the 566 cycles, how close the latest one came to the time it was
+due to be queued and the most free cycles seen past it.
 
 Latency and peer fill
 ---------------------
@@ -328,6 +354,18 @@ Specification
        on the design that took reports from the lowest pending entry, whose
        starvation no storm that we drove from the ports could reach
      - ``loss_order``
+     - ``c_cnt_lost``
+   * - gaps
+     - declarations held while the channel's copies wait for its own release:
+       a channel's lowest gap is declared lost and releases 40 gaps declared
+       lost in place above it (about 160 cycles) while its packets keep
+       coming on both lines. A gap whose deadline falls 60 cycles into the
+       release is reported within its ``PEER_WAIT`` plus the longest hold of
+       Gaps (5,578 cycles) and the report of a declaration alone (440), the
+       host polling ``LOST`` from before it. A gap whose fill is verified 40
+       cycles before its deadline, and waits with the other copies, is filled
+       (``FILL_PEER`` 1, ``LOST`` 42)
+     - ``loss_hold``
      - ``c_cnt_lost``
    * - gaps
      - the peer line is stale and the gap does not wait
@@ -673,6 +711,17 @@ Specification
      - ``release_overlap`` (known failure)
      -
    * - targets
+     - a peer fill behind its channel's leaving records while another
+       channel's release runs: channel 10 holds 62 gaps and channel 3 two
+       (table full). A late copy fills channel 3's first gap 100 cycles before
+       channel 10's reset, releasing 31 packets, and a late copy of its second
+       gap is verified right after the reset while that run still leaves. The
+       second fill is measured from the later of its verdict and the last
+       beat of the channel's earlier records, within 8 cycles net, and
+       channel 3's in-order packets within 24 cycles
+     - ``release_start``
+     -
+   * - targets
      - 40 us server delay (13,333 cycles) on a burst of 11 sequences lost on
        both lines of a channel that takes 15 of every 16 back-to-back 128-byte
        slots of both lines: nothing dropped, no MAC FIFO overflow, the other
@@ -702,6 +751,20 @@ Specification
        release, so line A's verdict buffer does not fill and its port is not
        held back
      - ``failover``
+     - ``c_msg_reset_marker``, ``c_msg_loss_marker``
+   * - session reset
+     - a full park on one line: 30 channels each hold two gaps (60 entries)
+       and restart within about 100 cycles, 15 on each line, so the resets
+       queue for the release slot. Line A then carries 90 heartbeats of the
+       six channels queued last back to back, which park behind their
+       resets, while line B carries another channel's in-order packets every
+       40 cycles. Line A must be held (a beat offered and not taken) for at
+       least ten cycles in a row while its park is full, longer than the
+       parser's own gaps between frames, and line B never. The other
+       channel's latency stays within 24 cycles, ``RESET`` counts 15 on each
+       line and ``LOST`` two per channel. Known failure on the encrypted build, where line A is not
+       held and the other channel reaches 27 cycles (README, Known issues)
+     - ``failover_park``
      - ``c_msg_reset_marker``, ``c_msg_loss_marker``
    * - session reset
      - session reset on a channel holding 400 one-cell packets above a gap
@@ -1052,21 +1115,24 @@ well above the buffer's use during a stall, and the checks are looser then.
 Each run also prints how many polls saw ``REORDER_FULL`` grow while the bound
 stood below a full buffer less one packet (2025 cells).
 
-The 160-cell slack, the 200 cycles that a span lasts past its last sighting,
-the 100 cycles of counter lag and the poll period are the model's own figures.
-The specification gives none for them: it does not say when the cells of a
-flushed channel are free again, how soon a counter shows its event, nor how
-long a copy may wait for its decision after its verdict. Polls every 100 cycles
-were tried on seeds 1 and 2. Clear seed 2 then reported ten winner inversions
-(a copy up to 1501 cycles earlier lost to the other line's copy) and four
-sequences lost although a good copy had come, all outside the spans in which
-``REORDER_FULL`` grew. In the two traced, ``REORDER_FULL`` grew about 550 and
-1400 cycles after the last beat of the copy that lost, with the reorder bound
-near 3000 cells. Either that copy was decided that late, which the 64 cycles
-of verdict margin do not allow for and which the specification bounds only by
-the releases in progress (Targets), or it was dropped without being counted.
-The polls stay at 2000 cycles until the specification bounds the wait of a
-decision.
+A counter counts its event within three cycles of the decision that causes it
+(Registers), so a growth of ``GAP_FULL`` or ``REORDER_FULL`` is placed in the
+span from the previous poll's start less three cycles to the poll's end, and a
+copy's drop in the span from its last input beat to 64 plus three cycles after
+it. The 160-cell slack, the 200 cycles that a span lasts past its last
+sighting and the poll period are the model's own figures. The specification
+gives none for them: it does not say when the cells of a flushed channel are
+free again, nor how long a copy may wait for its decision after its verdict.
+Polls every 100 cycles were tried on seeds 1 and 2. Clear seed 2 then reported
+ten winner inversions (a copy up to 1501 cycles earlier lost to the other line's
+copy) and four sequences lost although a good copy had come, all outside the
+spans in which ``REORDER_FULL`` grew. In the two traced, ``REORDER_FULL`` grew
+about 550 and 1400 cycles after the last beat of the copy that lost, with the
+reorder bound near 3000 cells. Either that copy was decided that late, which
+the 64 cycles of verdict margin do not allow for and which the specification
+bounds only by the releases in progress (Targets), or it was dropped without
+being counted. The polls stay at 2000 cycles until the specification bounds the
+wait of a decision.
 
 ``make random-long SEEDS="..."`` runs each seed on both builds, one simulation a
 seed and build, and prints a table of the packets delivered, the run time and
@@ -1267,8 +1333,9 @@ both builds at the top level:
      - ``silent_line_clear``, ``lost_uncovered_clear``
    * - zero-message heartbeat closing a gap
      - ``heartbeat_clear``, ``heartbeat_gap_clear``, ``heartbeat_flood_clear``
-   * - peer wait, fills and gap splits
-     - ``loss_peer_clear``, ``drain_fill_clear``, ``meet_timer_clear``
+   * - peer wait, fills and gap splits, declarations held behind a release
+     - ``loss_peer_clear``, ``drain_fill_clear``, ``meet_timer_clear``,
+       ``loss_hold_clear``
    * - requests with retries, backoff, pacing, partial replies, reply timeout
      - ``retx_clear``, ``retx_split_clear``, ``retx_timeout_clear``,
        ``req_pacing_clear``, ``gap_table_clear``
@@ -1276,8 +1343,8 @@ both builds at the top level:
      - ``retx_clear``, ``retx_split_clear``, ``loss_bound_clear``
    * - receive checks of the reply port and the UDP length
      - ``reply_stray_clear``, ``udp_runt_clear``
-   * - publisher failover under host backpressure
-     - ``failover_clear``
+   * - publisher failover under host backpressure, a full park on one line
+     - ``failover_clear``, ``failover_park_clear``
    * - reorder storage and exhaustion, flush
      - ``reorder_low_water_clear``, ``reorder_full_clear``, ``flush_clear``,
        ``flush_full_clear``, ``drain_backlog_clear``
@@ -1294,12 +1361,14 @@ both builds at the top level:
      - ``throughput_clear``, ``throughput_short_clear``, ``timing_clear``,
        ``throughput_round_trip_clear``, ``drain_queue_clear``,
        ``latency_message_clear``, ``latency_queue_clear``,
-       ``latency_streams_clear``, ``release_overlap_clear``
+       ``latency_streams_clear``, ``release_overlap_clear``,
+       ``release_start_clear``
    * - everything at once on fixed seeds
      - ``random_clear.1``, ``random_clear.2``, ``random_clear.3``, ``random_clear.7``
 
 ``release_overlap_clear`` fails as ``release_overlap`` does and is listed as a
-known failure.
+known failure. ``failover_park_clear`` passes, and ``failover_park`` is a known
+failure of the encrypted build only.
 
 Not covered
 -----------

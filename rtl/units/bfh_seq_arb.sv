@@ -106,7 +106,6 @@ module bfh_seq_arb #(
   localparam int unsigned CellBits = $clog2(Cfg.Cells);
   localparam int unsigned CellCntBits = CellBits + 1;
   localparam int unsigned GapCntBits = IdxBits + 1;
-  localparam int unsigned DrainBits = TicketW + 1;
   localparam int unsigned EntryBits = park_entry_bits(Cfg.HoldPackets);
 
   // STAGE RECORDS
@@ -135,6 +134,7 @@ module bfh_seq_arb #(
     logic                   reset;      // part of a session reset
     logic [SeqBits-1:0]     seq;        // session reset: the new packet
     logic [CellCntBits-1:0] cells;      // RUN: cells of the packet
+    logic                   beside;     // one step, beside the slot's release
   } follow_t;
 
   typedef struct packed {
@@ -158,16 +158,12 @@ module bfh_seq_arb #(
   } stage_t;
 
   chan_state_t chan_q[Channels];
-  logic [DrainBits-1:0] drain_q[Channels];
-  logic [DrainBits-1:0] drain_d[Channels];
   logic [Channels-1:0] drain_idle_q;  // no drain record pending
-  logic [Channels-1:0] drain_idle_d;
   logic [CellCntBits-1:0] seg_q[Cfg.GapEntries];
   logic [CellCntBits-1:0] resv_q;
   stage_t s1_q;
   logic s2_gap_q;  // gap operation of the last decision in flight
   logic [ChanBits-1:0] s2_channel_q;
-  follow_t follow_q;
   logic [DeadlineW-1:0] now;
   logic [DeadlineW-1:0] now_q;  // time of the previous cycle
   logic [DeadlineW-1:0] hold_end_q;  // hold-off deadline of a reset decided now
@@ -194,62 +190,35 @@ module bfh_seq_arb #(
   src_e                grant;
   logic                granted;
 
-  // RELEASES
-  logic [Channels-1:0] releasing;
-  logic                slot_busy;  // not free for the decision's channel
-  logic [Channels-1:0] channel_busy;
-  logic [Channels-1:0] slot_waiting;  // parked head waits for the slot
-  logic                slot_claim;
-  logic                claim_valid;  // the slot is kept for a parked head
-  logic                s1_changes;  // the decision may change its channel's state
-  logic                s1_may_follow;  // and may leave a follow-up step
-  logic                start_valid;  // a deferred loss release may start
-  logic [ChanBits-1:0] start_channel;
-
-  bfh_seq_release #(
-      .Cfg(Cfg)
-  ) u_release (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .s1_valid_i      (s1_q.valid),
-      .s1_kind_i       (s1_q.kind),
-      .s1_channel_i    (s1_q.channel),
-      .s1_cls_i        (s1_q.cls),
-      .s1_follow_i     (s1_q.follow.kind),
-      .s1_discard_i    (s1_q.discard),
-      .defer_i         (defer_now),
-      .claim_i         (slot_claim),
-      .waiting_i       (slot_waiting),
-      .follow_valid_i  (follow_q.valid),
-      .follow_channel_i(follow_q.channel),
-      .start_i         (granted && grant == SRC_DEFER),
-      .releasing_o     (releasing),
-      .slot_busy_o     (slot_busy),
-      .channel_busy_o  (channel_busy),
-      .s1_changes_o    (s1_changes),
-      .s1_may_follow_o (s1_may_follow),
-      .claim_valid_o   (claim_valid),
-      .start_valid_o   (start_valid),
-      .start_channel_o (start_channel)
-  );
-
-  // PARK
+  // PARK AND RELEASE SLOT
   typedef struct packed {
     logic                valid;
     logic [ChanBits-1:0] channel;
   } request_t;
 
+  logic                     slot_busy;  // not free for the decision's channel
+  logic                     s1_changes;  // the decision may change its channel's state
+  logic                     s1_may_follow;  // and may leave a follow-up step
+  logic                     start_valid;  // a deferred loss release may start
+  logic     [ ChanBits-1:0] start_channel;
+  follow_t                  follow_d;
+  logic                     follow_valid;  // a step goes as a follow-up
+  logic     [ ChanBits-1:0] follow_channel;
+  logic                     short_park;  // a short step goes on the park's source
+  logic     [ ChanBits-1:0] short_channel;
+  logic                     short_first;
+  logic                     short_free;
+  follow_t                  read_step;
+  src_e                     read_grant;
   logic                     park_now;
   logic                     park_gap_now;
-  logic     [          1:0] port_valid;
-  verdict_t                 port         [2];
-  logic     [          1:0] port_early;
-  class_e                   port_cls     [2];
-  class_e                   port_cls_q   [2];
+  logic                     keep_short;
+  class_e                   port_cls                                                   [2];
+  class_e                   port_cls_q                                                 [2];
   logic     [          1:0] port_ready;
   logic     [          1:0] port_req;
   logic     [          1:0] port_free;
-  logic     [EntryBits-1:0] port_entry   [2];
+  logic     [EntryBits-1:0] port_entry                                                 [2];
   logic                     cand_req;
   logic                     cand_free;
   verdict_t                 cand;
@@ -261,53 +230,58 @@ module bfh_seq_arb #(
 
   assign early_a = EarlyReport && verdict_a_early_i;
   assign early_b = EarlyReport && verdict_b_early_i;
-  assign port_valid = {verdict_b_valid_i, verdict_a_valid_i};
-  assign port[0] = verdict_a_i;
-  assign port[1] = verdict_b_i;
-  assign port_early = {early_b, early_a};
 
-  bfh_seq_park #(
+  bfh_seq_wait #(
       .Cfg      (Cfg),
-      .verdict_t(verdict_t)
-  ) u_park (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .port_valid_i   (port_valid),
-      .port_i         (port),
-      .port_early_i   (port_early),
-      .verified_i     (verified_i),
-      .port_cls_i     (port_cls),
-      .port_ready_o   (port_ready),
-      .port_req_o     (port_req),
-      .port_free_o    (port_free),
-      .port_cls_q_o   (port_cls_q),
-      .port_entry_o   (port_entry),
-      .cand_req_o     (cand_req),
-      .cand_free_o    (cand_free),
-      .cand_o         (cand),
-      .cand_entry_o   (cand_entry),
-      .grant_i        (grant),
-      .granted_i      (granted),
-      .releasing_i    (releasing),
-      .channel_busy_i (channel_busy),
-      .claim_valid_i  (claim_valid),
-      .claim_channel_i(start_channel),
-      .gap_free_i     (gap_free_valid_i),
-      .s1_verdict_i   (s1_q.valid && s1_q.kind == EV_VERDICT),
-      .s1_channel_i   (s1_q.channel),
-      .s1_entry_i     (s1_q.entry),
-      .s1_head_i      (s1_q.head),
-      .s1_port_i      (s1_q.port),
-      .keep_i         (park_now),
-      .keep_gap_i     (park_gap_now),
-      .flush_i        (s1_q.valid && s1_q.kind == EV_FLUSH),
-      .flush_channel_i(s1_q.channel),
-      .write_i        ({hold_clear, state_we}),
-      .write_channel_i('{s1_q.channel, hold_sweep_q}),
-      .parked_o       (parked_o),
-      .waiting_o      (slot_waiting),
-      .listed_o       (gap_hold_o),
-      .evict_req_o    (gap_evict_req_o)
+      .verdict_t(verdict_t),
+      .stage_t  (stage_t),
+      .follow_t (follow_t)
+  ) u_wait (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .port_valid_i    ({verdict_b_valid_i, verdict_a_valid_i}),
+      .port_i          ('{verdict_a_i, verdict_b_i}),
+      .port_early_i    ({early_b, early_a}),
+      .verified_i      (verified_i),
+      .port_cls_i      (port_cls),
+      .port_ready_o    (port_ready),
+      .port_req_o      (port_req),
+      .port_free_o     (port_free),
+      .port_cls_q_o    (port_cls_q),
+      .port_entry_o    (port_entry),
+      .cand_req_o      (cand_req),
+      .cand_free_o     (cand_free),
+      .cand_o          (cand),
+      .cand_entry_o    (cand_entry),
+      .grant_i         (grant),
+      .granted_i       (granted),
+      .follow_valid_o  (follow_valid),
+      .follow_channel_o(follow_channel),
+      .short_park_o    (short_park),
+      .short_channel_o (short_channel),
+      .short_first_o   (short_first),
+      .start_valid_o   (start_valid),
+      .start_channel_o (start_channel),
+      .read_step_o     (read_step),
+      .read_grant_o    (read_grant),
+      .stage_i         (s1_q),
+      .s2_gap_i        (s2_gap_q),
+      .s2_channel_i    (s2_channel_q),
+      .keep_i          (park_now),
+      .keep_gap_i      (park_gap_now),
+      .keep_short_i    (keep_short),
+      .defer_i         (defer_now),
+      .step_i          (follow_d),
+      .gap_free_i      (gap_free_valid_i),
+      .write_i         ({hold_clear, state_we}),
+      .write_channel_i ('{s1_q.channel, hold_sweep_q}),
+      .slot_busy_o     (slot_busy),
+      .short_free_o    (short_free),
+      .s1_changes_o    (s1_changes),
+      .s1_may_follow_o (s1_may_follow),
+      .parked_o        (parked_o),
+      .listed_o        (gap_hold_o),
+      .evict_req_o     (gap_evict_req_o)
   );
 
   // SELECT
@@ -315,37 +289,33 @@ module bfh_seq_arb #(
   // the channel's state may change in the pipeline, unless the request needs
   // no free channel. Sources other than the follow-ups and the deferred loss
   // starts need room in the drain queue.
-  logic                       exhaust_ok;
-  logic                       exhaust_empty;
-  logic     [   ChanBits-1:0] exhaust_channel;
-  logic     [CellCntBits-1:0] exhaust_cells;
-  logic                       exhaust_held_q;  // request presented and not yet taken
-  logic     [   ChanBits-1:0] exhaust_held_channel_q;
-  logic     [   ChanBits-1:0] exhaust_request_channel;
-  request_t                   req                                                    [Sources];
-  logic     [    Sources-1:0] free;
-  logic     [    Sources-1:0] room;
+  logic                    exhaust_req;
+  logic     [ChanBits-1:0] exhaust_channel;
+  request_t                req             [Sources];
+  logic     [ Sources-1:0] free;
+  logic     [ Sources-1:0] room;
 
   always_comb begin
-    req[SRC_FOLLOW] = '{valid: follow_q.valid, channel: follow_q.channel};
-    req[SRC_DEFER] = '{valid: start_valid, channel: start_channel};
-    req[SRC_PARK] = '{valid: cand_req, channel: cand.channel};
+    req[SRC_FOLLOW] = '{valid: follow_valid, channel: follow_channel};
+    req[SRC_DEFER]  = '{valid: start_valid, channel: start_channel};
+    if (short_park) req[SRC_PARK] = '{valid: 1'b1, channel: short_channel};
+    else req[SRC_PARK] = '{valid: cand_req, channel: cand.channel};
     req[SRC_A] = '{valid: port_req[0], channel: verdict_a_i.channel};
     req[SRC_B] = '{valid: port_req[1], channel: verdict_b_i.channel};
     req[SRC_GAP] = '{valid: gap_evt_valid_i, channel: gap_evt_i.channel};
     req[SRC_FLUSH] = '{valid: flush_valid_i, channel: flush_channel_i};
-    req[SRC_EXHAUST] = '{
-        valid: exhaust_valid_i && (exhaust_held_q || exhaust_ok),
-        channel: exhaust_request_channel
-    };
+    req[SRC_EXHAUST] = '{valid: exhaust_req, channel: exhaust_channel};
     free = '0;
-    free[SRC_PARK] = cand_free;
+    free[SRC_PARK] = short_park ? short_first : cand_free;
     free[SRC_A] = port_free[0];
     free[SRC_B] = port_free[1];
   end
 
   // A full drain queue admits only the steps of releases already decided
-  assign room = {{(Sources - 2) {drain_room_i}}, 2'b11};
+  always_comb begin
+    room = {{(Sources - 2) {drain_room_i}}, 2'b11};
+    room[SRC_PARK] = drain_room_i || short_park;
+  end
 
   bfh_seq_select #(
       .Cfg      (Cfg),
@@ -368,49 +338,21 @@ module bfh_seq_arb #(
   assign verdict_b_ready_o = port_ready[1];
   assign gap_evt_ready_o = granted && (grant == SRC_GAP);
   assign flush_ready_o = granted && (grant == SRC_FLUSH);
-  assign exhaust_ready_o = (granted && (grant == SRC_EXHAUST)) || exhaust_empty;
 
-  // Channel with the most held cells, two cycles old
-  logic [Channels-1:0][CellCntBits-1:0] held_flat;
-
-  always_comb begin
-    for (int c = 0; c < Channels; c++) begin
-      held_flat[c] = chan_q[c].held;
-    end
-  end
-
-  bfh_seq_argmax #(
-      .Values(Channels),
-      .Width (CellCntBits)
-  ) u_fullest (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .value_i(held_flat),
-      .index_o(exhaust_channel),
-      .max_o  (exhaust_cells)
+  bfh_seq_exhaust #(
+      .Cfg    (Cfg),
+      .state_t(chan_state_t)
+  ) u_exhaust (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (exhaust_valid_i),
+      .room_i   (drain_room_i),
+      .ready_o  (exhaust_ready_o),
+      .taken_i  (granted && grant == SRC_EXHAUST),
+      .state_i  (chan_q),
+      .req_o    (exhaust_req),
+      .channel_o(exhaust_channel)
   );
-
-  assign exhaust_ok = exhaust_cells != '0;
-
-  // A request raised while no channel holds cells above a gap is taken at
-  // once and declares nothing. Presenting it would name channel 0, the
-  // argmax of all zeros, and declare whatever gap that channel opens next.
-  assign exhaust_empty = exhaust_valid_i && !exhaust_held_q && !exhaust_ok;
-
-  // An exhaustion request keeps the channel it first named until it is taken,
-  // as the wait bound of the select assumes for every low-priority source. The
-  // decision still checks that the channel has an open lowest gap.
-  assign exhaust_request_channel = exhaust_held_q ? exhaust_held_channel_q : exhaust_channel;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      exhaust_held_q         <= 1'b0;
-      exhaust_held_channel_q <= '0;
-    end else begin
-      exhaust_held_q         <= req[SRC_EXHAUST].valid && !exhaust_ready_o;
-      exhaust_held_channel_q <= exhaust_request_channel;
-    end
-  end
 
   // READ
   stage_t s1_d;
@@ -445,10 +387,10 @@ module bfh_seq_arb #(
       .port_cls_o           (port_cls),
       .gap_evt_i            (gap_evt_i),
       .flush_channel_i      (flush_channel_i),
-      .exhaust_channel_i    (exhaust_request_channel),
-      .follow_i             (follow_q),
+      .exhaust_channel_i    (exhaust_channel),
+      .follow_i             (read_step),
       .defer_channel_i      (start_channel),
-      .grant_i              (grant),
+      .grant_i              (read_grant),
       .granted_i            (granted),
       .stage_o              (s1_d),
       .gap_lookup_o         (gap_lookup_o),
@@ -461,6 +403,7 @@ module bfh_seq_arb #(
   logic                           failed_early;
   logic                           park_now_raw;
   logic                           park_gap_raw;
+  logic                           park_short_raw;
   logic                           defer_raw;
   logic                           state_we_raw;
   logic                           disp_valid_d_raw;
@@ -488,7 +431,6 @@ module bfh_seq_arb #(
   logic        [  LineErrors-1:0] lerr_d;
   logic                           lost_d;
   logic                           full_d;
-  follow_t                        follow_d;
   logic                           store;
   logic                           drain_inc;
   logic                           seg_we;
@@ -531,8 +473,10 @@ module bfh_seq_arb #(
       .seg_hit_i       (seg_q[gap_hit_i.index]),
       .seg_next_i      (seg_q[gap_hit_next_index_i]),
       .slot_busy_i     (slot_busy),
+      .short_free_i    (short_free),
       .park_o          (park_now_raw),
       .park_gap_o      (park_gap_raw),
+      .park_short_o    (park_short_raw),
       .defer_o         (defer_raw),
       .state_o         (state_d),
       .state_we_o      (state_we_raw),
@@ -561,12 +505,11 @@ module bfh_seq_arb #(
   // the outputs, which keeps the late bit off the decision logic's inputs.
   assign late_pass = s1_q.line_b ? verdict_b_late_pass_i : verdict_a_late_pass_i;
   assign failed_early = s1_q.early && !late_pass;
-  assign slot_claim = s1_q.valid && s1_q.kind == EV_VERDICT && (s1_q.head || s1_q.port) &&
-      park_now && !park_gap_now;
 
   always_comb begin
     park_now      = park_now_raw && !failed_early;
     park_gap_now  = park_gap_raw && !failed_early;
+    keep_short    = park_short_raw && !failed_early;
     defer_now     = defer_raw && !failed_early;
     state_we      = state_we_raw && !failed_early;
     disp_valid_d  = disp_valid_d_raw || failed_early;
@@ -603,91 +546,40 @@ module bfh_seq_arb #(
       s1_q         <= '0;
       s2_gap_q     <= 1'b0;
       s2_channel_q <= '0;
-      follow_q     <= '0;
     end else begin
       s1_q         <= s1_d;
       s2_gap_q     <= s1_q.valid && gap_valid_d;
       s2_channel_q <= s1_q.channel;
-      follow_q     <= follow_d;
     end
   end
 
   // CHANNEL STATE
-  // Expired hold-offs are cleared by a sweep, so a deadline never ages past
-  // the wrap-safe range of the compare.
-
-  assign hold_clear = chan_q[hold_sweep_q].hold_active && reached(
-      now_q, chan_q[hold_sweep_q].hold_deadline
-  ) && !(state_we && s1_q.channel == hold_sweep_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_sweep_q <= '0;
-      for (int c = 0; c < Channels; c++) begin
-        chan_q[c] <= '0;
-      end
-    end else begin
-      hold_sweep_q <= hold_sweep_q + 1'b1;
-      if (hold_clear) begin
-        chan_q[hold_sweep_q].hold_active <= 1'b0;
-      end
-      if (state_we) begin
-        chan_q[s1_q.channel] <= state_d;
-      end
-    end
-  end
-
-  // The idle flag is formed from compares of the count before the step, so
-  // the late increment only selects one of them.
-  always_comb begin
-    for (int c = 0; c < Channels; c++) begin
-      logic inc;
-      logic done;
-      inc = drain_inc && s1_q.channel == ChanBits'(c);
-      done = drain_done_valid_i && drain_done_channel_i == ChanBits'(c);
-      drain_d[c] = drain_q[c] + DrainBits'(inc) - DrainBits'(done);
-      if (inc == done) begin
-        drain_idle_d[c] = drain_q[c] == '0;
-      end else if (done) begin
-        drain_idle_d[c] = drain_q[c] == DrainBits'(1);
-      end else begin
-        drain_idle_d[c] = drain_q[c] == '1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_idle_q <= '1;
-      for (int c = 0; c < Channels; c++) begin
-        drain_q[c] <= '0;
-      end
-    end else begin
-      drain_idle_q <= drain_idle_d;
-      for (int c = 0; c < Channels; c++) begin
-        drain_q[c] <= drain_d[c];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Cfg.GapEntries; i++) begin
-        seg_q[i] <= '0;
-      end
-    end else if (seg_we) begin
-      seg_q[seg_index] <= seg_value;
-    end
-  end
-
-  // Cells not yet promised to a store
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resv_q <= CellCntBits'(Cfg.Cells);
-    end else begin
-      resv_q <= resv_q - (store ? s1_q.cells : '0) + CellCntBits'(cells_freed_i);
-    end
-  end
+  bfh_seq_state #(
+      .Cfg    (Cfg),
+      .state_t(chan_state_t)
+  ) u_state (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .now_i               (now_q),
+      .state_we_i          (state_we),
+      .channel_i           (s1_q.channel),
+      .state_i             (state_d),
+      .drain_inc_i         (drain_inc),
+      .seg_we_i            (seg_we),
+      .seg_index_i         (seg_index),
+      .seg_value_i         (seg_value),
+      .store_i             (store),
+      .store_cells_i       (s1_q.cells),
+      .drain_done_valid_i  (drain_done_valid_i),
+      .drain_done_channel_i(drain_done_channel_i),
+      .cells_freed_i       (cells_freed_i),
+      .state_o             (chan_q),
+      .hold_clear_o        (hold_clear),
+      .hold_channel_o      (hold_sweep_q),
+      .drain_idle_o        (drain_idle_q),
+      .seg_o               (seg_q),
+      .resv_o              (resv_q)
+  );
 
   // OUTPUT REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -792,14 +684,24 @@ module bfh_seq_arb #(
   ))
   else $error("bfh_seq_arb: disposition B without verdict");
 
-  // One release at a time
+  // One release of several steps at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(follow_d.valid && s1_q.valid && follow_q.valid))
+                   !(follow_d.valid && !follow_d.beside && s1_q.valid && u_wait.u_release.follow_q.valid))
   else $error("bfh_seq_arb: two releases at once");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   granted && grant == SRC_DEFER |-> !follow_q.valid && !s1_may_follow)
+                   granted && grant == SRC_DEFER |-> !u_wait.u_release.follow_q.valid && !s1_may_follow)
   else $error("bfh_seq_arb: deferred loss started beside a release");
 
+  // A short step granted on the park's source, which the select's proof
+  // model takes as a verdict (read by the bound checks only)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic park_step_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) park_step_q <= 1'b0;
+    else park_step_q <= granted && grant == SRC_PARK && short_park;
+  end
 
   logic [SeqBits-1:0] next_step;
   assign next_step = state_d.next - s1_q.state.next;
@@ -810,17 +712,8 @@ module bfh_seq_arb #(
                    !(s1_q.kind == EV_FOLLOW && s1_q.follow.kind == FOLLOW_RESET) &&
                    !(s1_q.kind == EV_VERDICT && s1_q.cls == CLS_RESET) |-> !next_step[SeqBits-1])
   else $error("bfh_seq_arb: next moved backwards");
+
   // Pipeline and resources
-  assert property (@(posedge clk_i) disable iff (!rst_ni) resv_q <= CellCntBits'(Cfg.Cells))
-  else $error("bfh_seq_arb: reservation above the cell count");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   drain_done_valid_i |-> drain_q[drain_done_channel_i] != '0 ||
-                   (drain_inc && s1_q.channel == drain_done_channel_i))
-  else $error("bfh_seq_arb: drain done without a pending record");
-  for (genvar c = 0; c < Channels; c++) begin : g_drain
-    assert property (@(posedge clk_i) disable iff (!rst_ni) drain_idle_q[c] == (drain_q[c] == '0))
-    else $error("bfh_seq_arb: idle flag of channel %0d disagrees with its drain count", c);
-  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    verdict_a_valid_i && !verdict_a_ready_o && !early_a |=>
                    verdict_a_valid_i &&
@@ -841,23 +734,102 @@ module bfh_seq_arb #(
   ))
   else $error("bfh_seq_arb: gap event changed while stalled");
 
-  // Exhaustion request wait, in cycles with room (select age 16 plus 6 E + 30)
-  localparam int unsigned ExhaustWaitBound = 16 + 6 * Cfg.GapEntries + 30;
-  int unsigned exhaust_wait_q;
+
+  // HOLD AND DEFERRED MARKER FIGURES
+  // Both count cycles with the room flag set. A channel with parked verdicts
+  // holds its declarations for the releases queued around its own and its
+  // own (8E + 14C + 10), 36 cycles for each parked verdict of both lines,
+  // and the same releases again for each further parked verdict that starts
+  // one. A loss release deferred at a gap event has its marker out within
+  // A + 8E + 14C + 28 cycles of the event's offer (A = 16).
+  localparam int unsigned QueueWait = 8 * Cfg.GapEntries + 14 * Channels + 10;
+  localparam int unsigned HoldBound = QueueWait + 72 * Cfg.HoldPackets;
+  localparam int unsigned MarkerBound = 16 + 8 * Cfg.GapEntries + 14 * Channels + 28;
+
+  int unsigned hold_q[Channels];
+  int unsigned hold_starts_q[Channels];  // releases started by its parked verdicts
+  int unsigned hold_max_q;
+  int unsigned evt_age_q;  // gap event at the port
+  int unsigned evt_age_s1_q;  // gap event in the decision stage
+  int unsigned marker_age_q[Channels];
+  logic [Channels-1:0] marker_due_q;
+  int unsigned marker_max_q;
+  logic head_starts;
+  logic marker_out;
+
+  assign head_starts = s1_q.valid && s1_q.kind == EV_VERDICT && s1_q.head &&
+      (follow_d.valid || defer_now);
+  assign marker_out = list_op_valid_o && list_op_o.op == LIST_MARKER &&
+      list_op_o.marker == KIND_LOSS;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      exhaust_wait_q <= 0;
-    end else if (!exhaust_valid_i || exhaust_ready_o) begin
-      exhaust_wait_q <= 0;
-    end else if (drain_room_i) begin
-      exhaust_wait_q <= exhaust_wait_q + 1;
+      hold_max_q   <= 0;
+      evt_age_q    <= 0;
+      evt_age_s1_q <= 0;
+      marker_due_q <= '0;
+      marker_max_q <= 0;
+      for (int c = 0; c < Channels; c++) begin
+        hold_q[c]        <= 0;
+        hold_starts_q[c] <= 0;
+        marker_age_q[c]  <= 0;
+      end
+    end else begin
+      for (int c = 0; c < Channels; c++) begin
+        if (!gap_hold_o[c]) begin
+          hold_q[c]        <= 0;
+          hold_starts_q[c] <= 0;
+        end else begin
+          hold_q[c] <= hold_q[c] + 32'(drain_room_i);
+          if (head_starts && s1_q.channel == ChanBits'(c)) hold_starts_q[c] <= hold_starts_q[c] + 1;
+          if (hold_q[c] + 32'(drain_room_i) > hold_max_q)
+            hold_max_q <= hold_q[c] + 32'(drain_room_i);
+        end
+        if (marker_due_q[c]) begin
+          marker_age_q[c] <= marker_age_q[c] + 32'(drain_room_i);
+        end
+        if (marker_due_q[c] && marker_out && list_op_o.channel == ChanBits'(c)) begin
+          marker_due_q[c] <= 1'b0;
+          if (marker_age_q[c] > marker_max_q) marker_max_q <= marker_age_q[c];
+        end
+      end
+      evt_age_q <= (gap_evt_valid_i && !gap_evt_ready_o) ? evt_age_q + 32'(drain_room_i) : 0;
+      evt_age_s1_q <= evt_age_q + 32'(drain_room_i);
+      if (s1_q.valid && s1_q.kind == EV_GAP && defer_now) begin
+        marker_due_q[s1_q.channel] <= 1'b1;
+        marker_age_q[s1_q.channel] <= evt_age_s1_q + 32'(drain_room_i);
+      end
+      if (s1_q.valid && s1_q.kind == EV_FLUSH) marker_due_q[s1_q.channel] <= 1'b0;
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   exhaust_valid_i |-> exhaust_wait_q <= ExhaustWaitBound)
-  else $error("bfh_seq_arb: exhaustion request waited past %0d cycles with room", ExhaustWaitBound);
+  for (genvar c = 0; c < Channels; c++) begin : g_figures
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     gap_hold_o[c] |-> hold_q[c] <= HoldBound + QueueWait *
+                     ((hold_starts_q[c] > 1) ? hold_starts_q[c] - 1 : 0))
+    else
+      $error(
+          "bfh_seq_arb: channel %0d held its declarations %0d cycles with %0d releases started",
+          c,
+          hold_q[c],
+          hold_starts_q[c]
+      );
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     marker_due_q[c] && marker_out && list_op_o.channel == ChanBits'(c) |->
+                     marker_age_q[c] <= MarkerBound)
+    else
+      $error(
+          "bfh_seq_arb: deferred loss marker of channel %0d out %0d cycles after its event",
+          c,
+          marker_age_q[c]
+      );
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     marker_due_q[c] |-> marker_age_q[c] <= MarkerBound)
+    else
+      $error(
+          "bfh_seq_arb: deferred loss marker of channel %0d waits past %0d cycles", c, MarkerBound
+      );
+  end
 `endif
 
 endmodule

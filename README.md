@@ -116,12 +116,12 @@ encrypted build only:
   released behind the old session's data, so its line never waits
 - a park per line with an entry for every packet slot, where the verdicts of a
   channel whose held data is being released wait without holding their line,
-  drops that change only counters are decided at once, one release runs at a
-  time, the two lines' verdicts of a channel are taken in the order of their
+  drops that change only counters are decided at once, one release of several
+  steps runs at a time with one-step releases beside it, the two lines' verdicts of a channel are taken in the order of their
   verification, and the gap table holds the loss declarations of a channel with
   parked verdicts
 - reorder buffer of 2048 cells with per-channel chains, exhaustion handling at
-  `LOW_WATER`, and a per-channel drain with a short, a long and a lead lane, so one
+  `LOW_WATER`, and a per-channel drain with a short, a long and four lead lanes, so one
   channel's backlog delays only that channel
 - three release streams per line beside a store engine, dispositions taken in
   any order, and message splitting with per-channel tickets across the line
@@ -133,8 +133,8 @@ encrypted build only:
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
 
-The clear build runs every top-level scenario that needs no key or tag (52 of the
-58) and the random test on the same seeds as the encrypted build.
+The clear build runs every top-level scenario that needs no key or tag (55 of the
+61) and the random test on the same seeds as the encrypted build.
 
 ## Measured results
 
@@ -175,8 +175,11 @@ resets whose new sessions start on lines A and B in one cycle (a), two
 channels releasing 21 loss markers each (b), fills of two channels in one
 cycle and their second fills 30 cycles later behind the pending drains (c), a
 restart whose new session runs on both lines in the same cycles with another
-channel's packets right behind (d), and fills of two channels in one cycle
-that take the short and long lanes ahead of a heartbeat fill (e).
+channel's packets right behind (d), fills of two channels in one cycle
+that take the short and long lanes ahead of a heartbeat fill (e), and late
+copies that fill the lowest gaps of five channels within 20 cycles, ahead of a
+heartbeat fill whose released packet finds the four lead lanes and the short
+lane taken (f).
 
 | case | latency, encrypted | peer fill over the in-order latency, encrypted | latency, clear | peer fill, clear |
 |---|---|---|---|---|
@@ -184,15 +187,13 @@ that take the short and long lanes ahead of a heartbeat fill (e).
 | b | 20 to 22 over 16 | at most 1 over 9 | 8 to 11 over 16 | at most 1 over 9 |
 | c | 20 to 22 over 25 | at most 0 over 3 | 8 to 11 over 26 | at most 0 over 3 |
 | d | 20 to 23 over 30 | at most 4 over 6 | 8 to 12 over 32 | at most 4 over 6 |
-| e | 22 over 25 | at most 3 over 3 | 11 over 26 | at most 8 over 3 |
+| e | 22 over 25 | at most 5 over 3 | 11 over 26 | at most 2 over 3 |
+| f | 22 over 27 | at most 3 over 3 | 11 over 27 | at most 4 over 3 |
 
 The targets `make top-release_overlap` and `make top-release_overlap_clear`
-measured them. The zero-message fill of case e released its packet 33 cycles
-after its last input beat (25 on the clear build).
-A sixth case (f), a heartbeat fill whose released packet finds the drain's
-lead, short and long lanes taken, misses the peer-fill limit: 21 cycles net
-(22 on the clear build) against 8, so both tests stay known failures (section
-Known issues).
+measured them. The zero-message fills of cases e and f released their packets
+35 and 94 cycles after their last input beats (17 and 83 on the clear build),
+most of it behind the message in progress at the output.
 
 Further top-level figures:
 
@@ -203,6 +204,9 @@ Further top-level figures:
 | latency of another channel with the reorder buffer full | 13 to 21 cycles over 238 packets | `make top-reorder_full` |
 | loss declaration for retry limits 0, 1, 3 and 5 | 440, 830, 1280 and 1990 cycles after the last input beat above the gap, against 400, 800, 1250 and 1960 cycles of programmed bound | `make top-loss_bound` |
 | request pacing under request-port backpressure, `REQ_PACING` 150 | at least 152 cycles between first beats taken | `make top-req_pacing` |
+| declaration of a gap whose deadline falls while its channel's copies wait for the channel's own release of 41 lost gaps | reported at most 220 cycles after its programmed deadline (210 on the clear build), against 5,578 cycles of hold and 440 of report; a gap whose fill is verified before its deadline and waits with them is filled, not lost | `make top-loss_hold`, `make top-loss_hold_clear` |
+| peer fill behind its channel's leaving run of 31 packets while another channel's reset releases 62 gap entries | first beat 40 cycles after the fill's last input beat (30 on the clear build), 2 cycles (3) net, counted from the later of its verdict and the run's last beat | `make top-release_start`, `make top-release_start_clear` |
+| line A held while its park fills behind 29 queued session resets, clear build | 61 cycles with a beat offered and not taken, longest run 21, MAC FIFO high-water 448 bytes, line B not held, the other channel's latency 10 to 15 cycles net | `make top-failover_park_clear` |
 | latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (92 on the clear build), and 13 to 14 net of the messages the limit does not count (9 to 10), over all 156 in-order packets with the test that counts them all | `make top-latency_message`, `make top-latency_message_clear` |
 
 Unit figures:
@@ -219,13 +223,16 @@ Unit figures:
 | wait of another channel's verdict while a release with due gap events runs | at most 1 cycle | `make unit-seq_arb` |
 | offer to acceptance of other channels' verdicts while two releases decided in one cycle overlap and a flush discards parked verdicts | at most 3 cycles over the four seeds | `make unit-seq_arb` |
 | wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 14 for two interleaved chains | `make unit-reorder` |
-| release to first beat of the third of three runs of idle channels released within three cycles | 2 cycles | `make unit-reorder` |
+| release to first beat shown of the sixth of six runs of idle channels released in a row while deliver takes nothing, which starts in the empty long lane with its first packet marked | 2 cycles | `make unit-reorder` |
+| first beat of a seventh such run, queued, after the last beat of the lead lane that deliver empties first | 3 cycles | `make unit-reorder` |
 | rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
 | exhaustion request after the store op that takes the unreserved cells one below `LOW_WATER` | 2 cycles, none while they stand at the mark | `make unit-reorder` |
 | declaration of a gap whose channel is held across its deadline | in the cycle the hold falls, 0 cycles after it; with a full table under the hold the eviction is issued and the 63 other gaps are declared in the cycle of the fall | `make unit-gap_mgr` |
 | first request after a `PEER_WAIT` write around a gap's opening | after the new wait for a write in the cycle before the opening, after the old wait for a write in or after it | `make unit-gap_mgr` |
 | disposition to first beat of a delivery pooled behind three held streams, on a front slot, and of a second one behind it | 1 cycle each | `make unit-verdict_buf` |
+| first beat of a fifth led delivery while the four front slots' first messages are held 40 cycles after its disposition | 47 to 50 cycles after its disposition, 4 after the report that frees its slot | `make unit-verdict_buf` |
 | first message of a front slot behind a long packet of two-beat messages, less the beats of the message in progress | 1 cycle, as on a release stream | `make unit-deliver` |
+| first message of a marked packet of the short or long lane behind a long line packet of two-beat messages, less the beats of the message in progress alone | 3 cycles, the idle latency of the lane (7 in a trial with the mark cleared, which the test rejects) | `make unit-deliver` |
 
 ## Synthesis
 
@@ -366,15 +373,15 @@ added 3,284.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 58 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`release_overlap`) | `make test` |
-| top-level tests, clear build | its own test, 52 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run; one known failure (`release_overlap_clear`) | `make test` |
-| long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the committed RTL, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
-| long mode on seed 1, both builds | 22,335 and 22,377 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
+| top-level tests, encrypted build | 61 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`failover_park`) | `make test` |
+| top-level tests, clear build | its own test, 55 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run | `make test` |
+| long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the RTL before the four lead lanes, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
+| long mode on seed 1, both builds | 22,266 and 22,315 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
-| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4477 of 4494 lines) | `make coverage` |
-| branch coverage of rtl/ under Verilator, both builds | 98.9 % (1416 of 1432 branches) | `make coverage` |
+| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4720 of 4737 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator, both builds | 99.1 % (1534 of 1548 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
-| protocol models | protocol and key runs, 2.29 million states, no error; pipeline runs with and without session reset at cut sizes, 0.93 million states, no error; 4.5 minutes in all, not run again since the release streams and the lead lane | `make model` |
+| protocol models | protocol and key runs with the request frame's range read, 1.84 million states, no error; pipeline runs with the park, the release streams and one lead lane at three cut sizes, 2.08 million states, no error; 12 minutes in all at a load average between 22 and 35 | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once | bounded, depth 10 | `make formal` |
 | formal, gap manager's table: neighbour links, chain order and first flags per channel, entry counts, free offers | proved, unbounded (k-induction, 9 to 17 s) | `make formal` |
@@ -389,6 +396,8 @@ added 3,284.
 | formal, the same verdict buffer checks, unbounded | undecided, abc pdr without a result (Known issues) | `make formal-known` |
 | assertions of the verdict buffer's failed-packet checks (`bfh_vbuf_props`), on both builds | checked in the verdict_buf unit test, seeds 1 to 3 | `make unit-verdict_buf` |
 | assertions, every verdict source of the select granted within 16 cycles in which it can be granted (`VerdictWait`), and the select's pipeline rules (`bfh_select_props`) | checked in the seq_arb unit test and in every top-level test | `make test` |
+| assertions, a channel's declarations held at most 8E + 14C + 10 + 72P cycles with room (5,578), and 8E + 14C + 10 (970) more for each further release that its parked verdicts start, and a loss marker deferred at a gap event out within A + 8E + 14C + 28 cycles of the event's offer (1,004) | checked in the seq_arb unit test and in every top-level test; largest seen in the unit test 440 cycles of hold and 332 of marker wait, seeds 1 to 4 | `make unit-seq_arb`, `make test` |
+| assertion, a short step granted within 48 cycles in which its channel is not busy; unit test, a short step decided two cycles after its one-step release's decision when no port verdict is granted between | checked in the seq_arb unit test (short phase, 4 one-step releases beside a restart each seed, longest 4 cycles with a port verdict between, and one detach that reaches a lost gap and defers its loss) and in every top-level test | `make unit-seq_arb`, `make test` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
 | gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 170 s, on the netlist of commit `683d432` | `make synth-bfh_top_enc`, `make gates-top` |
@@ -519,10 +528,11 @@ fault. They fail on `AUTH_FAIL` one low, on a design without the clear build's
 later fix of that count, and seed 4 also on wins above deliveries (Known
 issues).
 
-All 40 runs were made again on the committed RTL, with the fixes of the parser,
-the gap manager, the park and the exhaustion request, in two groups of
-`make random-long` (the 15 failing runs with the other build of their seeds,
-then the other 23) at four to eight simulations at a time. All 40 pass.
+All 40 runs were made again on the RTL before the four lead lanes, with the
+fixes of the parser, the gap manager, the park and the exhaustion request, in
+two groups of `make random-long` (the 15 failing runs with the other build of
+their seeds, then the other 23) at four to eight simulations at a time. All 40
+pass.
 
 | seed | build | packets delivered | run time (s) | result |
 |---|---|---|---|---|
@@ -639,7 +649,8 @@ last changes where said, we ran:
 - `make synth-NAME` of the changed units and `make synth-bfh_top_enc` with the
   park (section Synthesis), and `make pnr-bfh_gap_mgr`
 
-`make model`, `make gates` and the other layouts have not run on this state.
+`make gates` and the other layouts have not run on this state. `make model`
+ran on it with the models of this state (section Verification).
 
 The missed targets and the proofs not decided are listed below.
 
@@ -651,36 +662,54 @@ which could give a packet the wrong key response, are fixed. The failures of a
 trial with denser polls of the reorder counters are traced only in part.
 
 - The sequencing core parks the verdicts of a channel whose held data is being
-  released and runs one release at a time (`doc/architecture.rst`, Parked
-  verdicts). Cases (a) to (e) of `release_overlap` and `release_overlap_clear`
-  pass with it, with their figures under Measured results. Both tests stay
-  known failures for their case (f), which waits in the drain (below). What remains of the review of the park
-  (`doc/design_review.rst`, K2, K3 and K5):
-  - The verdict buffers' park bits are tied low in the core, because seq_arb
-    lowers a slot's bit in the cycle of its disposition and the verdict
-    buffer checks that it fell a cycle earlier. Until then a parked packet
-    can take a load ahead and delay a direct delivery of its line (K2).
-  - A verdict that must start a release (a store behind its channel's pending
-    drain, a fill behind it, a session reset or the first packet after a flush
-    with records pending) waits while another channel's release runs, up to
-    about 250 cycles for a restart over 62 gap entries. A peer fill of a
-    channel whose previous records are still leaving can then miss the
-    peer-fill target. No test shows it, and it is not fixed (K3).
+  released and runs one release of several steps at a time, with one-step
+  releases beside it (`doc/architecture.rst`, Parked verdicts, One release at
+  a time). Every case of `release_overlap` and `release_overlap_clear`
+  passes with it, with the figures under Measured results. What remains of the review of the park
+  (`doc/design_review.rst`, K3 and K5):
+  - A store behind its channel's pending drain (an in-order packet, a fill or
+    the first packet after a flush) no longer waits for another channel's
+    release: its one step runs from the short register beside it (K3, K12 to
+    K16). The step is decided two cycles after its verdict's decision when no
+    port verdict takes the cycle between, and it waits for port verdicts
+    otherwise, up to 48 cycles in which it can be granted. A fill whose step
+    waits that way, or whose grant falls behind a step of the running
+    release, can miss the peer-fill target. A one-step release that finds
+    the short register holding another channel's step waits for the register
+    or the slot, whichever frees first, and a session reset still waits for
+    the running release, up to about 250 cycles for a restart over 62 gap
+    entries. A flush taken while a channel's short step waits discards the
+    stored packet, which the specification allows. No top-level test forces
+    these meetings, the seq_arb unit test's short phase measures the steps'
+    delays, and no test forces the flush. `release_start` puts a fill behind
+    its channel's leaving run right after a reset over 62 entries and passes.
   - The gap table holds the deadline declarations of channels with parked
-    verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (1,482
+    verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (5,578
     cycles, and 970 more for each further parked verdict that starts a
-    release) is derived from the sequencing core's design and checked by no
-    test or proof. No top-level test measures a hold.
-  - A loss marker whose release waits for releases of other channels is
-    queued within 1,004 cycles of its declaration instead of 440, as the
-    specification now states. The figure is derived only, and the reference
-    model's allowance has not been changed to it yet.
-- The failover case with a full park does not fill a park from the ports:
-  within the longest release a line brings too few packets to fill its 64 slots
-  while the output keeps up. The park's full state is reached only in the
-  seq_arb unit test.
-- `bfh_seq_arb` has 658 lines of logic, above the 600 at which a module is
-  split.
+    release) and the queueing of a deferred loss marker within 1,006 cycles
+    of its declaration are derived from the sequencing core's design. Both
+    are checked by assertions of seq_arb in every simulation, and no proof
+    covers them. The longest case reached is the queue phase of the seq_arb
+    unit test, whose holds stay at or below 440 cycles and whose deferred
+    markers leave within 332 cycles of their events on seeds 1 to 4, well
+    short of the bounds, because its queued releases are short and no port
+    verdict or ripe source delays them. At the top level `loss_hold`
+    measures one hold behind a release of 41 lost gaps, about 200 cycles. The
+    reference model allows both figures only where the ports show a release
+    that could have caused the wait (test plan, Loss bound).
+- `failover_park` fails on the encrypted build, on two counts. Another
+  channel's in-order packets on line B reach 27 cycles net of the latency
+  target's allowance (21 to 27 over 74 packets, 20 to 22 outside the reset
+  queue) while 29 session resets queue for the release slot and line A
+  brings heartbeats of the queued channels. The output is idle for part of
+  that wait, so the packet waits before deliver. Source order lets a port
+  verdict wait up to three cycles, two more for an overdue park turn, two for
+  a ripe low-priority source and two for a deferred start, which together
+  exceed the target. Also, line A is never held there. The smallest encrypted
+  frame takes 6.2 cycles at the test's 42 Gb/s, and the queue of about 550
+  cycles does not keep 64 of them parked, so the full park is reached only on
+  the clear build (`failover_park_clear` passes, with line A held 61 cycles,
+  21 in a row). The latency miss is not fixed.
 - An exhaustion request is taken without a decision when the sequencing core's
   count of held cells, which is two cycles old, shows no channel holding
   cells. A gap that opened in those two cycles is then not declared lost, and
@@ -695,7 +724,19 @@ trial with denser polls of the reorder counters are traced only in part.
 - `loss_order` passes also on the design that took loss reports lowest entry
   first. No shape of storms tried at the ports starved a higher entry there;
   the proof `gap-report` shows the starvation of the former order and proves
-  the present one.
+  the present one. On that design with the present testbench, the victim's
+  report came 30 cycles after its deadline with the committed storm, 280
+  cycles after it with four storm channels opening a gap every 3.3 cycles on
+  alternate lines above 40 freed entries, and 30 cycles after it with the
+  victim in the last free entry above 63 freed ones. Loss markers then left at
+  about one per 7 cycles while both lines were held back, so reports were
+  taken as fast as gaps could be declared and freed. On the committed design
+  with only the gap table's report pick changed back to the lowest entry, two
+  storm channels that restart every 21 packets on one line each, each
+  opening 20 gaps of one sequence with a `PEER_WAIT` of 2, gave the victim's
+  report 40 cycles after its deadline, as on the committed design. The
+  starvation needs declarations that come faster than the table's report
+  register is taken, which the ports do not reach.
 - `deliver` has a full splitter behind each of its eight front slots, which
   nearly doubles its size (153,889 cells against 79,631). A first message
   always starts at byte 2 of the text, so a smaller splitter would do.
@@ -710,19 +751,30 @@ trial with denser polls of the reorder counters are traced only in part.
   a slot, and then its first message follows the message that the slot sent
   before, which the latency target does not allow. It takes a long message at
   the output while a line brings five or more short packets of other channels
-  with its three release streams held. No committed test measures it. The
-  specification's Targets do not name this case, and whether it needs more
-  slots or a condition in the Targets is open.
-- The peer-fill target can be missed by a zero-message fill whose released
-  record finds the lead lane and the empty short and long lanes taken. It then
-  waits for the first packets of the records of other channels that entered the
-  lead lane before it, and those wait at the output for their own channels'
-  earlier records. A record that starts in the short or long lane waits at the
-  output for those lanes' turn, which falls due after two line messages. Case
-  (f) of `release_overlap` measures the first of these: a heartbeat fill whose
-  packet queues for the lead lane behind two first packets of six messages each
-  is released 21 cycles late net of the messages that the limit does not count
-  (22 on the clear build), against 8.
+  with its three release streams held. The verdict buffer's unit test
+  (phase `front_fifth`) holds the four slots' first messages for 40 cycles
+  after the fifth's disposition, and the fifth's first beat follows 47 to 50
+  cycles after its disposition, 4 cycles after the report that freed its
+  slot. The phase checks those 4 cycles of reload, not the target, so it
+  passes. No top-level test builds the case. More slots would only move the
+  count at which a packet waits, at about 2,800 registers a slot and line
+  (its engine and its splitter at deliver), so the design is not changed. The
+  specification's Targets do not name this case, and whether it needs a
+  condition in the Targets is open.
+- The peer-fill target can be missed by a record of an idle channel that is
+  released while the four lead lanes hold first packets of other channels that
+  have not yet passed to deliver and the short and long lanes are busy. It
+  waits in the lead lanes' queue until deliver has taken the whole packet of one
+  of them, and those packets wait at the output for the message in progress
+  and for their own channels' earlier records before all their messages leave.
+  Five fills of idle channels while one long line message holds the output
+  are enough when each first packet has several messages. The review of the
+  lead lanes (`doc/design_review.rst`, Q24) derives 55 cycles net against 8
+  for first packets of six 4-beat messages, and gives the fix that would
+  remove it (lead lanes that carry only a first message). The reorder's unit
+  test shows the queue (a seventh run released while every lane is held starts
+  3 cycles after deliver empties a lead lane), and no top-level test builds
+  the case.
 - On the clear build of long seed 18, in a run on the design before the release
   streams, line B's `tready` stayed low 9 cycles after
   a truncated frame, against the bound of 4 for its missing blocks. Seed 18
@@ -743,30 +795,38 @@ trial with denser polls of the reorder counters are traced only in part.
   the start of this release (section Long random runs), each with a traced
   cause. The key store's read schedule on line B, the retry range, the clear
   build's MAC-error count and the early declarations of seeds 8 and 14 by
-  exhaustion have been fixed since, and all 40 runs pass on the committed RTL.
-  Seed 1 of each build runs in `make test`.
+  exhaustion have been fixed since, and all 40 runs pass on the RTL before the
+  four lead lanes. Seed 1 of each build runs in `make test` and passes with
+  them.
 - The model's allowance for a full reorder buffer in the long mode rests on a
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
   and losses in the spans it allows are checked more loosely (test plan, Long
-  mode). Its slack of 160 cells, the 200 cycles a span lasts, the 100 cycles of
-  counter lag and the poll period are the model's own figures, because the
-  specification says neither when a flushed channel's cells are free again nor
-  how soon a counter or a decision follows its event. With polls every 100
-  cycles, clear seed 2 reported ten winner inversions and four losses of
-  sequences with good copies outside every span in which `REORDER_FULL` grew.
-  In the two traced, `REORDER_FULL` grew 550 and 1400 cycles after the losing
-  copy's last beat, so either its decision came later than the model's 64
-  cycles of verdict margin, which the specification does not bound while
-  releases overlap, or it was dropped without being counted.
-- A low-priority event of the sequencing core waits at most A + 4E + 18
-  cycles by the derivation with one release at a time, and the assertions in
+  mode). Its slack of 160 cells, the 200 cycles a span lasts and the poll period
+  are the model's own figures, because the specification says neither when a
+  flushed channel's cells are free again nor how soon a copy is decided. The lag
+  of a counter behind its decision is the specification's three cycles
+  (Registers). A flushed channel's cells are not free once its records released
+  before the flush have left, because its discard run then frees one packet per
+  turn of the long lane (Drain in the architecture), which the ports do not
+  show. With polls every 100 cycles, clear seed 2 reported ten winner inversions
+  and four losses of sequences with good copies outside every span in which
+  `REORDER_FULL` grew. In the two traced, `REORDER_FULL` grew 550 and 1400
+  cycles after the losing copy's last beat, so either its decision came later
+  than the model's 64 cycles of verdict margin, which the specification does not
+  bound while releases overlap, or it was dropped without being counted.
+- A low-priority event of the sequencing core waits at most A + 4E + 20
+  cycles by the derivation, and the assertions in
   every simulation and the proofs check the looser A + 6E + 30 (430 at the
   shipped size, 52 at one gap entry). The bound is proved on the source select
   only with one gap entry (`make formal`). At the formal size of four entries
   it was not decided on the design before the park, and it has not been run
   again. The select's proof model lets two releases interleave, which the core
-  never does. With the park the proof of the gap event's wait (`wait_gap`) takes
+  does only with a one-step release beside the running one, and it has no
+  short register, so the proofs do not cover a short step granted as a
+  follow-up step without a decision the cycle before, or granted in its
+  first cycle as a request that needs no free channel (architecture, Event
+  arbitration). The derivation and the assertions cover them. With the park the proof of the gap event's wait (`wait_gap`) takes
   16 minutes in the clean-clone run (34 on a loaded machine), and `.ci/run` took
   48 minutes, past the half hour that CI aims at.
 - The proofs of at most once, order and the gap table of the sequencing core are
@@ -785,25 +845,33 @@ trial with denser polls of the reorder counters are traced only in part.
   has been written. The proofs tie a beat to its packet through the engine's
   loaded slot and its disposition in hand, and do not check that the beat's
   data was read from that packet's plaintext. The plaintext banks are cut to
-  free data, and `parked_i` is tied low as in the core. The checks run in
+  free data, and `parked_i` is tied low. The checks run in
   simulation only in the verdict_buf unit test, not in the top-level tests.
-- The protocol models have no park of the sequencing core. They decide each
-  verdict when it arrives and let releases interleave.
-- The pipeline model has no lead lane and releases each verdict buffer's
-  packets in line order on one stream. The lead lane's hand-off to the long
-  lane, the three release streams, the store engine and dispositions in any
-  order are checked by assertions in every simulation and by the unit tests of
-  the reorder and the verdict buffer, but by no model.
-- The pipeline model runs only at cut sizes (three sequences, two cells), where it
-  cannot reach review case S1. The seq_arb unit test and `drain_fill` cover S1.
-- The reference model's late loss check assumes that a copy is classified within
-  64 cycles of its last input beat and that fewer than 153 markers wait. It allows
-  a due marker 64 free output cycles, a figure of its own, because the
-  specification gives none for the marker's beat. The 40 long runs needed at
-  most 10. A flat figure cannot be derived from the specification's drain rules,
-  which count records ahead rather than cycles: with `LOW_WATER` 16 on the
-  stimulus of encrypted seed 8, a marker left after 29 free cycles at the end of
-  a wait of 13,600 cycles behind a busy output.
+- The pipeline model has no front stream, and with two channels and two packet
+  slots per line it never reaches the lead lane's queue and reaches the pool
+  only with one release stream. These are checked by assertions in every
+  simulation and by the unit tests of the verdict buffer and the reorder, but
+  by no model.
+- The pipeline model runs only at cut sizes (three sequences with two or three
+  cells, two sequences for the session reset), where it cannot reach review
+  case S1. The seq_arb unit test and `drain_fill` cover S1.
+- The protocol model makes one request per gap, and its retries are checked only
+  in the key run, on two sequences where no gap splits.
+- The reference model's late loss check takes the figures of section Gaps: 440
+  cycles for each report, 566 more to queue a marker behind releases of other
+  channels, and the hold of a declaration for its own channel's release (5,578
+  cycles and 970 for each further starter). It allows the last two only where
+  the ports show a release that could have caused them. It assumes that fewer
+  than 153 markers wait. It also assumes that a copy is classified within 64
+  cycles of its last input beat and allows a queued marker 64 free output
+  cycles, two figures of its own, because the specification gives neither. The
+  architecture bounds the wait of the verdict at the head of a port
+  (`VerdictWait`) but not of the verdicts queued ahead of it, and the drain
+  rules count records ahead rather than cycles, while a record ahead can wait
+  for a cell that its verdict buffer has not yet written. The long runs needed
+  at most 10 free cycles. With `LOW_WATER` 16 on the stimulus of encrypted seed
+  8, a marker left after 29 free cycles at the end of a wait of 13,600 cycles
+  behind a busy output.
 - The same-cycle meetings of a flush and a verdict, of lines A and B at the
   verdict, and of a grace expiry with a key read, a commit or a retire are not
   forced at the top level. `meet_flush` and `meet_timer` sweep the timing across
