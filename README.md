@@ -248,23 +248,25 @@ Figures are in ps, and every run must meet 333 MHz with at least 25 ps in both.
 
 | run | cells | registers | macros | estimate (period) | static |
 |---|---|---|---|---|---|
-| `bfh_top_enc` | 1,010,891 | 163,797 | 95 | +1217.6 (1782.4) | +711.6 |
+| `bfh_top_enc` | 1,049,915 | 175,457 | 95 | +1161.7 (1838.3) | +731.6 |
 | `bfh_rx_parse` | 11,017 | 1,389 | 0 | +1677.7 (1322.3) | +1710.5 |
 | `bfh_key_store` | 26,712 | 5,252 | 10 | +1740.7 (1259.3) | +1432.8 |
 | `bfh_aes_ctr` | 127,732 | 8,203 | 0 | +1910.2 (1089.8) | +1808.3 |
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
-| `bfh_verdict_buf` | 53,742 | 10,951 | 10 | +1009.5 (1990.5) | +1022.5 |
-| `bfh_seq_arb` | 86,581 | 18,326 | 4 | +1085.7 (1914.3) | +1067.4 |
+| `bfh_verdict_buf` | 53,354 | 10,951 | 10 | +1011.4 (1988.6) | +952.6 |
+| `bfh_seq_arb` | 86,341 | 18,464 | 4 | +1092.2 (1907.8) | +979.5 |
 | `bfh_gap_mgr` | 105,712 | 16,167 | 0 | +1301.1 (1698.9) | +994.8 |
-| `bfh_reorder` | 101,952 | 22,573 | 61 | +1703.4 (1296.6) | +1563.3 |
-| `bfh_deliver` | 151,752 | 31,880 | 0 | +1287.8 (1712.2) | +1222.9 |
+| `bfh_reorder` | 144,690 | 28,351 | 61 | +1730.4 (1269.6) | +1504.2 |
+| `bfh_deliver` | 174,467 | 37,537 | 0 | +1297.0 (1703.0) | +1120.9 |
 | `bfh_retx_if` | 17,460 | 3,901 | 0 | +1450.9 (1549.1) | +1455.4 |
 | `bfh_csr` | 71,652 | 20,992 | 0 | +1615.0 (1385.0) | +1455.2 |
 
-The rows come from `make synth-NAME` of each run on commit `683d432`, and all
-of them meet that target. The full top took 496 s,
-and its estimated period is set by the path from the park's read pointer of
-the verification order to the gap table's lookup result (44 levels).
+The rows come from one `make synth` on commit `56906c3`, the final RTL of this
+release (`42331da`) with the layout branch merged, and all of them meet that
+target. The full top took 297 s. Its estimated period is set by the path from
+`rst_ni` to `s_axil_arready_o`, which has 600 ps of port delay at each end, and
+1.5 ps behind it by the path from the park's read pointer of the verification
+order to the gap table's lookup result (45 levels).
 
 Under the former settings, which built for the SDC's clock, the design before
 the release streams gave +0.9 ps (estimate) and -21.6 ps (static, one
@@ -311,24 +313,25 @@ Slack is in ps.
 |---|---|---|---|---|---|---|---|---|---|
 | `bfh_rx_parse` | whole | 11,017 / 15,662 | 0 | 0 | +1706.2 / +1752.7 | +69.8 / +30.2 | 0 | 0 | proved |
 | `bfh_key_store` | whole | 26,712 / 32,464 | 10 | 546 | +1643.0 / +2009.4 | +74.2 / +11.4 | 0 | 0 | proved |
-| `bfh_verdict_buf` | whole | 53,742 / 60,946 | 10 | 4 | +978.3 / +1393.5 | +61.6 / +10.4 | 0 | 0 | proved |
+| `bfh_verdict_buf` | whole | 53,354 / 60,272 | 10 | 11 | +990.7 / +1386.7 | +67.6 / +17.2 | 0 | 0 | proved |
 | `bfh_retx_if` | whole | 17,460 / 19,686 | 0 | 0 | +1420.2 / +1619.5 | +83.5 / +38.5 | 0 | 0 | proved |
-| `bfh_deliver` | whole | 151,752 / 166,474 | 0 | 2 | +1181.5 / +1501.4 | +64.2 / +28.1 | 0 | 0 | proved |
+| `bfh_deliver` | whole | 174,467 / 191,379 | 0 | 23 | +1152.4 / +1475.7 | +64.9 / +29.1 | 0 | 0 | proved |
 | `bfh_ghash` | whole | 41,453 / 44,924 | 0 | 0 | +1753.9 / +2072.9 | +63.1 / +28.9 | 0 | 0 | proved |
 | `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 9,225 / 10,028 | 0 | 0 | +1645.2 / +2033.3 | +77.1 / +35.8 | 0 | 0 | proved |
-| `bfh_seq_arb` | reduced: 8 channels | 36,402 / 40,659 | 4 | 0 | +1149.6 / +1454.4 | +56.7 / +25.5 | 0 | 0 | proved |
+| `bfh_seq_arb` | reduced: 8 channels | 35,753 / 39,912 | 4 | 0 | +1140.2 / +1463.0 | +64.5 / +28.7 | 0 | 0 | proved |
 | `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 26,869 / 30,134 | 0 | 0 | +1317.0 / +1548.1 | +52.8 / +26.5 | 0 | 0 | proved |
-| `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 51,043 / 59,418 | 31 | 498 | +1292.8 / +1785.6 | +57.5 / +21.1 | 0 | 0 | proved |
+| `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 76,640 / 90,743 | 31 | 3,616 | +1407.6 / +1790.4 | +44.3 / +17.7 | 0 | 0 | proved |
 | `bfh_csr` | reduced: 8 channels, 16 flow entries | 28,922 / 34,042 | 0 | 0 | +1622.0 / +1704.2 | +73.8 / +33.2 | 0 | 0 | proved |
 
-The rows come from `make pnr-NAME` of each run on commit `683d432` with the
-settings above, one layout at a time on a loaded machine, in 3,724 s of layout
-without the equivalence checks. `bfh_verdict_buf` and `bfh_reorder` ran last,
-with the obstruction in its present form.
+The rows come from one `make -j2 pnr` on commit `56906c3`, the final RTL of this
+release (`42331da`) with these layout settings merged. All 11 runs passed with
+their equivalence checks in 32 minutes on a loaded machine (6,584 s of layout
+over the runs, without the equivalence checks). The reduced reorder and
+deliver are laid out with the four lead lanes.
 
 ### Router DRC at the register-file pins
 
-On the committed design before these settings, `make pnr-bfh_reorder` ended
+On commit `683d432`, before these settings, `make pnr-bfh_reorder` ended
 with 9 router DRC violations, all on M4 at three `fakeregfile_128x64` macros
 (the list's `bank1` and `drain_bank0` and the free list). Each macro had one
 faulty pin (`wdata_in[5]` twice, `wmask_in[48]` once) whose edge lies 0.024 um
@@ -338,7 +341,7 @@ in that gap at 0.048 um. At each of these pins the router had run a stub
 0.084 um into the macro beside the stripe end, 0.024 um from it where its width
 asks for 0.072 um (6 spacing violations), and ended it 0.016 um short of the
 obstruction (3 end-of-line violations). The verdict buffer passed on the same
-design.
+commit.
 
 We first closed the whole gap. From one spacing past the pins (0.048 um) it
 kept the router from the vias that it sets into the pins, whose M4 reaches
@@ -354,8 +357,8 @@ end (131 of the 210 signal pins of `fakeregfile_128x64`, 77 of the 208 of
 
 ### Clock tree and hold buffers of the reduced reorder
 
-The reduced reorder's clock tree is 10 to 12 levels deep on its 564 um die. On
-the committed design before these settings it reached the registers between
+On commit `683d432`, before these settings, the reduced reorder's clock tree
+was 10 to 12 levels deep on its 564 um die and reached the registers between
 515 and 565 ps at WC, with 51 ps of skew, and from 286 ps at BC. With one mode
 for both corners the virtual clock of the port delays took one latency for
 both, from 286 ps (early, the soonest arrival at BC) to 550 ps (late). Inputs
@@ -365,9 +368,14 @@ them. Hold repair added 15,176 buffers after the clock tree and 5,601 after
 global routing, 20,777 in all to 51,043 synthesized cells, on paths from the
 ports (`store_a_i`, `list_op_i`) and to `lane_beat_o`. The macros were not the
 cause: their Liberty files give no clock tree latency, and a macro's read data
-arrives 218 ps after its clock. With a mode for each corner the same unit adds
-498 hold buffers, and the verdict buffer 4 where it had
-added 3,284.
+arrives 218 ps after its clock. On the same commit with a mode for each corner
+the unit added 498 hold buffers, and the verdict buffer 4 where it had added 3,284.
+
+With the four lead lanes the reduced reorder's core grows to 575 um and its
+tree to 13 to 15 levels (680 to 758 ps at WC). Its hold repair after global
+routing mended the 7 endpoints that missed hold, by at most 2.2 ps, with its
+first 67 buffers, and then added 3,549 more while the worst hold slack that it
+reported stayed between 7.6 and 21.6 ps, which gives the 3,616 of the table.
 
 ## Verification
 
@@ -399,9 +407,9 @@ added 3,284.
 | assertions, a channel's declarations held at most 8E + 14C + 10 + 72P cycles with room (5,578), and 8E + 14C + 10 (970) more for each further release that its parked verdicts start, and a loss marker deferred at a gap event out within A + 8E + 14C + 28 cycles of the event's offer (1,004) | checked in the seq_arb unit test and in every top-level test; largest seen in the unit test 440 cycles of hold and 332 of marker wait, seeds 1 to 4 | `make unit-seq_arb`, `make test` |
 | assertion, a short step granted within 48 cycles in which its channel is not busy; unit test, a short step decided two cycles after its one-step release's decision when no port verdict is granted between | checked in the seq_arb unit test (short phase, 4 one-step releases beside a restart each seed, longest 4 cycles with a port verdict between, and one detach that reaches a lost gap and defers its loss) and in every top-level test | `make unit-seq_arb`, `make test` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
-| equivalence of each routed netlist with its RTL | all 11 layout runs proved | `make pnr` |
-| gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 170 s, on the netlist of commit `683d432` | `make synth-bfh_top_enc`, `make gates-top` |
-| reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 10 s, on the same netlist | `make gates-reset` |
+| equivalence of each routed netlist with its RTL | all 11 layout runs proved, on commit `56906c3` (final RTL `42331da`) | `make pnr` |
+| gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 122 s, on the netlist of `make synth` on commit `56906c3` (final RTL `42331da`) | `make synth-bfh_top_enc`, `make gates-top` |
+| reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 8 s, on the same netlist | `make gates-reset` |
 
 The random top-level test turns on every line, server, host, key and reset
 impairment at once, with its parameters drawn from the seed. `make test` runs
@@ -895,9 +903,10 @@ trial with denser polls of the reorder counters are traced only in part.
   DRC ran, with no KLayout DRC and no LVS. Some macros of the reduced reorder
   stand 0.27 um apart despite the halo, and the halo and the utilization were
   not tried again.
-- The reduced reorder's die is 564 um wide at 25 % utilization, and its clock
-  tree needs 10 to 12 levels to cross it (515 to 565 ps at WC). No smaller die
-  was tried.
+- The reduced reorder's core is 575 um wide at 25 % utilization, and its clock
+  tree needs 13 to 15 levels to cross it (680 to 758 ps at WC). No smaller die
+  was tried. Of its 3,616 hold buffers, 3,549 went in after the endpoints that
+  missed hold had been mended, and we have not traced which endpoints they pad.
 - The layouts time each corner in a mode of its own only from the global
   placement after pin placement on. Floorplan, macro placement, the placement
   before the pins and pin placement see the slow corner alone.
