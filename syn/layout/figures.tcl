@@ -32,6 +32,16 @@ foreach inst [$block getInsts] {
 puts $figures_file "cells $cells"
 puts $figures_file "macros $macros"
 
+# Hold repair names each buffer that it adds hold followed by a number, and
+# later repairs keep the name when they size or move it.
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts $figures_file "hold_buffers $hold_buffers"
+
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 puts $figures_file [format "core_area_um2 %.1f" $core_area]
@@ -57,7 +67,7 @@ puts $figures_file "unrouted_nets $unrouted"
 foreach clock [all_clocks] {
   puts $figures_file "clock_period_ps [get_full_name $clock] [get_property $clock period]"
 }
-foreach corner $::env(CORNERS) {
+foreach corner $::env(CORNER_MODES) {
   puts $figures_file [format "setup_wns_ps %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $figures_file [format "hold_wns_ps %s %.1f" $corner [worst_slack -min -corner $corner]]
   report_checks -path_delay max -corner $corner -group_path_count 5 -fields {slew cap fanout} \
