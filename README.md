@@ -617,52 +617,33 @@ Release 1.0 of Balsam-FH passed `.ci/run` on a clean clone, `make model`,
 `make synth`, `make pnr` with all 11 layout runs and their equivalence checks,
 and `make gates` on the synthesized full top.
 
-Since release 1.0 the design has gained three release streams per line beside
-a store engine in each verdict buffer, dispositions taken in any order, the
-first-message order of deliver, the drain's lead lane, the parser's credit wait
-before a frame's end, the reply port's `NOT_REPLY` rule and counter, the clear
-build's runt rule, the reorder's low-water count of unreserved cells, the
-unbounded proofs of the gap manager, the long mode of the random test, and
-synthesis and layout settings that time the RTL rather than the area recovery
-of a loose clock. For this state we ran on the committed design:
+Release 1.1 adds to it three release streams per line with a store engine and
+dispositions in any order, the verdict buffers' front streams, the drain's four
+lead lanes, the sequencing core's park with one-step releases beside the
+running release, the round-robin order of loss reports, the request range read
+when its frame is built, the gap table's declaration hold, the parser's START
+spacing, MAC-error and runt rules, the reply port's `NOT_REPLY` rule, the
+reorder's low-water count and the exhaustion request taken at once while no
+channel holds cells, and the long mode of the random test. On the committed
+RTL of this release we ran:
 
-- `.ci/run` on a clean clone with an empty HOME, which ran `make lint test elab
-  coverage formal mutants` and passed all six targets in 18 minutes, on the
-  committed design before a change of the random test's generator that gives
-  byte-identical stimulus
-- `make synth-bfh_top_enc` and `make synth-NAME` of the four changed units
-  (section Synthesis)
-- `make pnr-NAME` of the verdict buffer, deliver and the reduced reorder, of
-  which two fail on router DRC (section Place and route)
+- `make lint`, `make elab`, `make test` (129 top-level runs pass, one known
+  failure), `make coverage`, `make formal` with every task of the gating
+  target, and `make mutants` (22 killed, 6 proved equivalent, 2 waived)
+- `make model`, with the park, the release streams, one lead lane and the
+  request frame's range read in the models, but not the one-step releases
+  (section Verification)
+- `make -j2 pnr` with all 11 layout runs and their equivalence checks, `make
+  synth` of the full top and of every unit, and `make gates` (sections
+  Synthesis and Place and route)
+- the long mode on seeds 1 to 20 of both builds (section Long random runs)
 
-`make model`, `make gates` and the layouts of the other units ran on the design
-before the release streams.
+`.ci/run` on a clean clone with an empty HOME ran on the state of the
+last landing before this one (section Verification gives its figures where
+they differ).
 
-Since then the design has gained the sequencing core's park, the verdict
-buffers' front streams, the round-robin order of loss reports, the request range
-read when its frame is built, the gap table's declaration hold, the parser's
-START spacing and MAC-error rule, and the exhaustion request taken at once while
-no channel holds cells. On the committed design, and on the state before its
-last changes where said, we ran:
-
-- `make lint`, `make elab` and `make test` (122 top-level runs pass, two known
-  failures), `make coverage` (line and branch figures under Verification)
-- `make formal` with every task, on the state before the exhaustion fix and
-  the verdict buffer's proofs, and afterwards the tasks these touch
-  (`formal-seq-*`, `formal-vbuf-*`)
-- `.ci/run` on a clean clone with an empty HOME, on the state with the park
-  and before the exhaustion fix, the verdict buffer's proofs and the compare of
-  the round robins: all six targets passed in 48 minutes
-- `make mutants` on the committed design (section Mutants)
-- the long mode on seeds 1 to 20 of both builds, all 40 of which pass (section
-  Long random runs)
-- `make synth-NAME` of the changed units and `make synth-bfh_top_enc` with the
-  park (section Synthesis), and `make pnr-bfh_gap_mgr`
-
-`make gates` and the other layouts have not run on this state. `make model`
-ran on it with the models of this state (section Verification).
-
-The missed targets and the proofs not decided are listed below.
+Release 1.1 still misses targets in the cases listed below, and the
+unbounded proofs of the sequencing core are not decided.
 
 ## Known issues
 
