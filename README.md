@@ -355,8 +355,8 @@ in `bfh_rx_parse` and one line of `bfh_seq_decide`.
 |---|---|---|
 | top-level tests, encrypted build | 61 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`failover_park`) | `make test` |
 | top-level tests, clear build | its own test, 55 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run | `make test` |
-| long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the RTL before the four lead lanes, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
-| long mode on seed 1, both builds | 22,266 and 22,315 packets delivered, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
+| long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the final RTL (commit 42331da), as on the RTL before the four lead lanes, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
+| long mode on seed 1, both builds | 22,334 and 22,383 packets delivered on commit 42331da, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
 | line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.6 % (4720 of 4737 lines) | `make coverage` |
 | branch coverage of rtl/ under Verilator, both builds | 99.1 % (1534 of 1548 branches) | `make coverage` |
@@ -556,6 +556,59 @@ pass.
 | 19 | clear | 21,774 | 152 | PASS |
 | 20 | encrypted | 21,997 | 179 | PASS |
 | 20 | clear | 21,751 | 169 | PASS |
+
+The 40 runs were made again with `make -j3 random-long-all` on commit 42331da,
+the final RTL of this release, whose reference model takes the report, queue
+and hold figures of section Gaps and the three-cycle counter lag of section
+Registers of the specification. All 40 pass. Over the 40 runs the model checked
+24,868 loss markers, of which it allowed 17,488 the 566 cycles behind releases
+of other channels and 15,861 the hold for their own channel's release. No fill
+needed such a hold, and no queued marker waited more than 20 free output cycles
+(clear seed 2), against the model's 64. The run time is the wall time at three
+simulations at a time on a heavily loaded machine.
+
+| seed | build | packets delivered | run time (s) | result |
+|---|---|---|---|---|
+| 1 | encrypted | 22,334 | 410 | PASS |
+| 1 | clear | 22,383 | 402 | PASS |
+| 2 | encrypted | 21,407 | 398 | PASS |
+| 2 | clear | 20,688 | 272 | PASS |
+| 3 | encrypted | 21,756 | 303 | PASS |
+| 3 | clear | 21,868 | 287 | PASS |
+| 4 | encrypted | 21,957 | 249 | PASS |
+| 4 | clear | 22,153 | 237 | PASS |
+| 5 | encrypted | 21,284 | 238 | PASS |
+| 5 | clear | 21,210 | 228 | PASS |
+| 6 | encrypted | 22,031 | 277 | PASS |
+| 6 | clear | 22,049 | 272 | PASS |
+| 7 | encrypted | 21,976 | 287 | PASS |
+| 7 | clear | 21,936 | 252 | PASS |
+| 8 | encrypted | 21,966 | 284 | PASS |
+| 8 | clear | 22,083 | 310 | PASS |
+| 9 | encrypted | 22,337 | 333 | PASS |
+| 9 | clear | 22,214 | 317 | PASS |
+| 10 | encrypted | 21,564 | 252 | PASS |
+| 10 | clear | 21,622 | 243 | PASS |
+| 11 | encrypted | 22,072 | 261 | PASS |
+| 11 | clear | 22,005 | 253 | PASS |
+| 12 | encrypted | 22,080 | 246 | PASS |
+| 12 | clear | 22,332 | 229 | PASS |
+| 13 | encrypted | 21,906 | 236 | PASS |
+| 13 | clear | 21,996 | 209 | PASS |
+| 14 | encrypted | 21,672 | 211 | PASS |
+| 14 | clear | 21,768 | 169 | PASS |
+| 15 | encrypted | 21,391 | 159 | PASS |
+| 15 | clear | 21,384 | 155 | PASS |
+| 16 | encrypted | 21,274 | 160 | PASS |
+| 16 | clear | 21,414 | 149 | PASS |
+| 17 | encrypted | 21,708 | 164 | PASS |
+| 17 | clear | 21,714 | 175 | PASS |
+| 18 | encrypted | 21,989 | 204 | PASS |
+| 18 | clear | 22,138 | 186 | PASS |
+| 19 | encrypted | 21,517 | 182 | PASS |
+| 19 | clear | 21,758 | 175 | PASS |
+| 20 | encrypted | 21,981 | 197 | PASS |
+| 20 | clear | 21,737 | 138 | PASS |
 
 ## Mutants
 
@@ -848,10 +901,10 @@ trial with denser polls of the reorder counters are traced only in part.
   architecture bounds the wait of the verdict at the head of a port
   (`VerdictWait`) but not of the verdicts queued ahead of it, and the drain
   rules count records ahead rather than cycles, while a record ahead can wait
-  for a cell that its verdict buffer has not yet written. The long runs needed
-  at most 10 free cycles. With `LOW_WATER` 16 on the stimulus of encrypted seed
-  8, a marker left after 29 free cycles at the end of a wait of 13,600 cycles
-  behind a busy output.
+  for a cell that its verdict buffer has not yet written. The 40 long runs on
+  the final RTL needed at most 20 free cycles. With `LOW_WATER` 16 on the
+  stimulus of encrypted seed 8, a marker left after 29 free cycles at the end of
+  a wait of 13,600 cycles behind a busy output.
 - The same-cycle meetings of a flush and a verdict, of lines A and B at the
   verdict, and of a grace expiry with a key read, a commit or a retire are not
   forced at the top level. `meet_flush` and `meet_timer` sweep the timing across
