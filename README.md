@@ -782,7 +782,8 @@ trial with denser polls of the reorder counters are traced only in part.
   starvation needs declarations that come faster than the table's report
   register is taken, which the ports do not reach.
 - `deliver` has a full splitter behind each of its eight front slots, which
-  nearly doubles its size (153,889 cells against 79,631). A first message
+  nearly doubled its size (153,889 cells against 79,631, before the four lead
+  lanes' sources brought it to 174,467). A first message
   always starts at byte 2 of the text, so a smaller splitter would do.
 - The requirements name the message in progress at the output as the latency
   target's only condition. The specification's Targets add one: first messages
@@ -839,9 +840,8 @@ trial with denser polls of the reorder counters are traced only in part.
   the start of this release (section Long random runs), each with a traced
   cause. The key store's read schedule on line B, the retry range, the clear
   build's MAC-error count and the early declarations of seeds 8 and 14 by
-  exhaustion have been fixed since, and all 40 runs pass on the RTL before the
-  four lead lanes. Seed 1 of each build runs in `make test` and passes with
-  them.
+  exhaustion have been fixed since, and all 40 runs pass on the committed
+  RTL. Seed 1 of each build runs in `make test`.
 - The model's allowance for a full reorder buffer in the long mode rests on a
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
