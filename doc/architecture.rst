@@ -1927,6 +1927,12 @@ The pipeline model leaves out:
 - the lead queue, which needs a third channel: with two channels a channel
   whose item finds the lead lane taken always finds the short or long lane
   free,
+- three of the drain's four lead lanes (the model has one),
+- one-step releases beside the running release. The model runs one release
+  at a time and parks a store whose release finds the slot taken, as the core
+  did before the short register, so the short register and its turns are
+  checked only by the seq_arb unit test and the assertions of every
+  simulation,
 - the pool and a busy splitter with a delivery of another channel behind it
   at two streams, which need a third packet slot. The run with two streams
   reaches the assignment to a channel's stream and to the lowest free stream,

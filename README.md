@@ -902,11 +902,12 @@ trial with denser polls of the reorder counters are traced only in part.
   data was read from that packet's plaintext. The plaintext banks are cut to
   free data, and `parked_i` is tied low. The checks run in
   simulation only in the verdict_buf unit test, not in the top-level tests.
-- The pipeline model has no front stream, and with two channels and two packet
-  slots per line it never reaches the lead lane's queue and reaches the pool
-  only with one release stream. These are checked by assertions in every
-  simulation and by the unit tests of the verdict buffer and the reorder, but
-  by no model.
+- The pipeline model has no short register of the sequencing core (it runs
+  one release at a time), one lead lane instead of four and no front stream,
+  and with two channels and two packet slots per line it never reaches the
+  lead lane's queue and reaches the pool only with one release stream. These
+  are checked by assertions in every simulation and by the unit tests of
+  seq_arb, the verdict buffer and the reorder, but by no model.
 - The pipeline model runs only at cut sizes (three sequences with two or three
   cells, two sequences for the session reset), where it cannot reach review
   case S1. The seq_arb unit test and `drain_fill` cover S1.
