@@ -1,7 +1,7 @@
 # EQUIVALENCE (outside CI)
 # eqcheck proves the routed netlist of each layout run equal to its RTL, guided
 # by the stage files that synthesis wrote for that run. Each pnr-NAME ends with
-# eqcheck-NAME. eqcheck-synth-NAME proves the synthesized netlist of the same
+# equiv-NAME. equiv-synth-NAME proves the synthesized netlist of the same
 # run, to tell synthesis from layout when a proof fails. Only exit 0 with an
 # EQUIVALENT verdict passes.
 # Where the reference's findings name x (a case without a default, a read past
@@ -17,19 +17,19 @@ PNR_DIR ?= $(BUILD)/pnr
 EQ_BUDGET_S ?= 1800
 EQ_RUNS ?= $(PNR_RUNS)
 
-.PHONY: eqcheck
+.PHONY: equiv
 
-eqcheck:
-	@test -n "$(strip $(EQ_RUNS))" || { echo "FAIL eqcheck: no layout runs named"; exit 1; }
-	@status=0; $(MAKE) --no-print-directory -k $(EQ_RUNS:%=eqcheck-%) || status=1; \
+equiv:
+	@test -n "$(strip $(EQ_RUNS))" || { echo "FAIL equiv: no layout runs named"; exit 1; }
+	@status=0; $(MAKE) --no-print-directory -k $(EQ_RUNS:%=equiv-%) || status=1; \
 	echo; for run in $(EQ_RUNS); do \
 	  cat $(PNR_DIR)/$$run/eqcheck/result.txt 2>/dev/null || echo "FAIL $$run: no result"; \
 	done | tee $(PNR_DIR)/eqcheck_summary.txt; exit $$status
 
-eqcheck-%:
+equiv-%:
 	@$(call eq_run,$*,$(PNR_DIR)/$*/results/6_final.v,$(PNR_DIR)/$*/eqcheck,routed)
 
-eqcheck-synth-%:
+equiv-synth-%:
 	@$(call eq_run,$*,$(PNR_DIR)/$*/synth/netlist.v,$(PNR_DIR)/$*/eqcheck_synth,synthesized)
 
 # $(call eq_run,RUN,NETLIST,WORK_DIR,KIND)

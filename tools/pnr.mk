@@ -56,6 +56,6 @@ $(PNR_RUNS:%=pnr-%): pnr-%:
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/run_seconds.txt
 	@$(PYTHON) syn/layout/check.py $* "$(call pnr_how,$*)" $(PNR_DIR)/$* syn/bfh.sdc \
 	  > $(PNR_DIR)/$*/summary.txt; layout=$$?; cat $(PNR_DIR)/$*/summary.txt; \
-	$(MAKE) --no-print-directory eqcheck-$*; equal=$$?; \
+	$(MAKE) --no-print-directory equiv-$*; equal=$$?; \
 	cat $(PNR_DIR)/$*/eqcheck/result.txt >> $(PNR_DIR)/$*/summary.txt; \
 	test $$layout -eq 0 -a $$equal -eq 0
