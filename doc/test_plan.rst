@@ -1266,8 +1266,8 @@ RTL.
   ``s_axil_bvalid_o``, ``s_axil_arready_o``, ``s_axil_rvalid_o``, ``irq_o``). The
   run then reads ``ID``, which must return 0x42464801 with OKAY. The testbench
   (``dv/gates``) fails naming the first output that is unknown.
-* ``make eqcheck`` proves the routed netlist of every layout run equal to its
-  RTL, and ``make eqcheck-NAME`` one run. The layout runs are units, reduced
+* ``make equiv`` proves the routed netlist of every layout run equal to its
+  RTL, and ``make equiv-NAME`` one run. The layout runs are units, reduced
   units and the AES round stage, so the full top is proved only through them.
   Where the RTL of a run leaves a value open (a case without a default, a read
   past the end of an array), the proof takes it as don't care and its result

@@ -85,7 +85,7 @@ equivalence checks and `make gates` the gate-level runs, all outside CI.
 | `model` | the protocol models |
 | `synth`, `synth-NAME` | synthesis of the full top and of each unit |
 | `pnr`, `pnr-NAME` | place and route of each layout run, the check of its reports and the equivalence check of its routed netlist |
-| `eqcheck`, `eqcheck-NAME` | the equivalence check of routed netlists alone |
+| `equiv`, `equiv-NAME` | the equivalence check of routed netlists alone |
 | `gates`, `gates-top`, `gates-reset` | the synthesized full top in the simulator: one top-level test, and a reset from unknown values (after `make synth-bfh_top_enc`) |
 
 A top-level test listed in `TOP_KNOWN_FAIL` (`dv/top/test.mk`) still runs and
