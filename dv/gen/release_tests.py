@@ -160,17 +160,23 @@ def held_run(sc, chans, t, count, lost=(), lag=20):
     return t
 
 
-def t_release_overlap(sc):
-    ids = [1, 2, 3, 4, 5, 6, 8, 10, 11, 12]
+def quiet_fast(sc, ids):
+    """Channels whose server is silent, with far timers, on lines at full rate."""
     chans, keys = make_channels(sc, ids)
     timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
               'HOLDOFF': 3000}
     sc.configure(list(chans), keys, timers)
     sc.go()
-    for ch in ids:
+    for ch in chans:
         sc.server_mode(ch, SILENT)
     sc.knob('mac_rate_a', feed.rate_eighths(FAST))
     sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    return chans, keys, timers
+
+
+def t_release_overlap(sc):
+    ids = [1, 2, 3, 4, 5, 6, 8, 10, 11, 12]
+    chans, keys, timers = quiet_fast(sc, ids)
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
     sc.knob('measure_ch', 3)
@@ -342,15 +348,7 @@ def t_release_overlap(sc):
 
 # A RELEASE START BEHIND ANOTHER CHANNEL'S RELEASE
 def t_release_start(sc):
-    chans, keys = make_channels(sc, [10, 3])
-    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
-              'HOLDOFF': 3000}
-    sc.configure(list(chans), keys, timers)
-    sc.go()
-    for ch in chans:
-        sc.server_mode(ch, SILENT)
-    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
-    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    chans, keys, timers = quiet_fast(sc, [10, 3])
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
     sc.knob('measure_ch', 3)
@@ -412,15 +410,7 @@ def t_release_start(sc):
 # PUBLISHER FAILOVER UNDER HOST BACKPRESSURE
 def t_failover(sc):
     ids = list(range(20))
-    chans, keys = make_channels(sc, ids)
-    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
-              'HOLDOFF': 3000}
-    sc.configure(ids, keys, timers)
-    sc.go()
-    for ch in ids:
-        sc.server_mode(ch, SILENT)
-    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
-    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    chans, keys, timers = quiet_fast(sc, ids)
     t = 100.0
     for _ in range(2):
         for ch in ids:
@@ -512,15 +502,7 @@ def t_failover(sc):
 # A FULL PARK ON ONE LINE
 def t_failover_park(sc):
     ids = list(range(30))
-    chans, keys = make_channels(sc, ids + [31])
-    timers = {'PEER_WAIT': 60000, 'RETRY_INTERVAL': 60000, 'RETRY_LIMIT': 0,
-              'HOLDOFF': 3000}
-    sc.configure(list(chans), keys, timers)
-    sc.go()
-    for ch in chans:
-        sc.server_mode(ch, SILENT)
-    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
-    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    chans, keys, timers = quiet_fast(sc, ids + [31])
     z = chans[31]
     t = 100.0
 
