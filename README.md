@@ -691,9 +691,10 @@ RTL of this release we ran:
   Synthesis and Place and route)
 - the long mode on seeds 1 to 20 of both builds (section Long random runs)
 
-`.ci/run` on a clean clone with an empty HOME ran on the state of the
-last landing before this one (section Verification gives its figures where
-they differ).
+`.ci/run` on a clean clone with an empty HOME passed all six targets in 39
+minutes on the committed RTL, before the last changes of the documents, the
+equivalence targets' names and one shared set-up function of the release
+tests, whose stimulus is byte-identical.
 
 Release 1.1 still misses targets in the cases listed below, and the
 unbounded proofs of the sequencing core are not decided.
