@@ -8,7 +8,7 @@ OUT := $(abspath $(BUILD))
 RUMUR_FLAGS := --threads $(THREADS) --pack-state off --set-capacity 268435456
 MODEL_CFLAGS := -O2 -mcx16
 
-MODELS := protocol protocol_keys pipeline pipeline_reset pipeline_park
+MODELS := protocol protocol_keys pipeline pipeline_reset pipeline_park pipeline_short
 
 # The pipeline's clock always ticks, so its deadlock check looks for a state
 # whose every step is idle.
@@ -17,6 +17,7 @@ DEADLOCK_protocol_keys := stuck
 DEADLOCK_pipeline := stuttering
 DEADLOCK_pipeline_reset := stuttering
 DEADLOCK_pipeline_park := stuttering
+DEADLOCK_pipeline_short := stuttering
 
 # The gap protocol makes one request per gap, because a retry on top of the
 # frame's range read runs past five minutes. Key rotation is checked on a
@@ -29,10 +30,12 @@ KEYS_SIZE := -e 's/^  SEQS: 4; /  SEQS: 2; /' \
              -e 's/^  HOST_COMMANDS: 0; /  HOST_COMMANDS: 3; /'
 
 # The pipeline model at its full size runs far past five minutes, so it is
-# checked at three cut sizes: two release streams with neither flush nor
-# session reset, the session reset on channel 0 at two sequences, and a third
-# cell with the flush on channel 0 for the park's collisions. Each run keeps
-# the covers that name it.
+# checked at four cut sizes: two release streams with neither flush nor
+# session reset, the session reset on channel 0 at two sequences, a third
+# cell with the flush on channel 0 for the park's collisions, and a third
+# cell with a session reset of channel 1 at one sequence, whose release is
+# long enough for a short step of channel 0 to wait on the park's source.
+# Each run keeps the covers that name it.
 keep_covers = -e '/-- runs:/{/ $(1)\( \|$$\)/!d;}'
 
 PLAIN_SIZE := -e 's/^  SEQS: 4; /  SEQS: 3; /' -e 's/^  CELLS: 3; /  CELLS: 2; /' \
@@ -47,6 +50,10 @@ RESET_SIZE := -e 's/^  SEQS: 4; /  SEQS: 2; /' -e 's/^  CELLS: 3; /  CELLS: 2; /
 PARK_SIZE := -e 's/^  SEQS: 4; /  SEQS: 3; /' -e 's/^  RESTARTS: 1; /  RESTARTS: 0; /' \
              -e 's/^  FLUSH_CHANNEL: 1; /  FLUSH_CHANNEL: 0; /' \
              -e 's/^  STREAMS: 3; /  STREAMS: 1; /' $(call keep_covers,park)
+SHORT_SIZE := -e 's/^  SEQS: 4; /  SEQS: 3; /' -e 's/^  SEQS_OTHER: 2; /  SEQS_OTHER: 1; /' \
+              -e 's/^  FLUSHES: 1; /  FLUSHES: 0; /' \
+              -e 's/^  RESTART_CHANNEL: 0; /  RESTART_CHANNEL: 1; /' \
+              -e 's/^  STREAMS: 3; /  STREAMS: 1; /' $(call keep_covers,short)
 
 .PHONY: all clean $(MODELS:%=run-%)
 .SECONDARY:
@@ -79,6 +86,11 @@ $(OUT)/pipeline_reset.m: bfh_pipeline.m | $(OUT)
 $(OUT)/pipeline_park.m: bfh_pipeline.m | $(OUT)
 	sed $(PARK_SIZE) $< > $@.tmp
 	test $$(grep -c -E '^  (SEQS: 3|RESTARTS: 0|FLUSH_CHANNEL: 0|STREAMS: 1); ' $@.tmp) -eq 4
+	mv $@.tmp $@
+
+$(OUT)/pipeline_short.m: bfh_pipeline.m | $(OUT)
+	sed $(SHORT_SIZE) $< > $@.tmp
+	test $$(grep -c -E '^  (SEQS: 3|SEQS_OTHER: 1|FLUSHES: 0|RESTART_CHANNEL: 1|STREAMS: 1); ' $@.tmp) -eq 5
 	mv $@.tmp $@
 
 $(OUT)/%.c: $(OUT)/%.m

@@ -16,6 +16,7 @@ const
   TICKETS: 9;            -- tickets outstanding per channel
   PENDING: 7;            -- drain records per channel
   PORT_WAIT: 16;         -- cycles a port's verdict may wait for its grant
+  SHORT_WAIT: 48;        -- cycles a short step may wait for its grant
   FLUSHES: 1;            -- host flushes in the run, 0 or 1
   FLUSH_CHANNEL: 1;      -- the host flushes this channel once
   RESTARTS: 1;           -- session resets in the run, 0 or 1
@@ -80,7 +81,7 @@ type
   end;
 
   class_t: enum { CLS_HOLDOFF, CLS_STALE, CLS_RESET, CLS_IN_ORDER, CLS_INSIDE, CLS_AHEAD };
-  outcome_t: enum { DEC_DONE, DEC_GAP, DEC_RELEASE };
+  outcome_t: enum { DEC_DONE, DEC_GAP, DEC_RELEASE, DEC_SHORT };
 
   follow_t: enum { FU_RUN, FU_DETACH, FU_LOSS, FU_RESET };
 
@@ -93,6 +94,16 @@ type
     last: cell_t;          -- RUN up to this cell
     reset: boolean;        -- steps of a session reset
     fresh: cell_t;         -- the new session's packet, until its marker
+  end;
+
+  short_t: record          -- the short register
+    valid: boolean;
+    wait: boolean;         -- its starter is in the decision stage
+    fresh: boolean;        -- the cycle after its starter's decision
+    channel: chan_t;
+    kind: follow_t;        -- RUN or DETACH
+    gap: entry_opt_t;      -- DETACH up to this gap, -1 for the whole chain
+    last: cell_t;          -- RUN up to this cell
   end;
 
   starter_queue_t: record
@@ -182,6 +193,11 @@ var
   plist: array [chan_t] of park_list_t;     -- parked verdicts, in verification order
   wait_gap: array [chan_t] of boolean;      -- list head waits for a free gap entry
   wait_release: array [chan_t] of boolean;  -- list head waits for the release slot
+  wait_short: array [chan_t] of boolean;    -- and is a one-step release, so the short register will do
+  short_step: short_t;
+  park_short: boolean;                      -- the park's source last granted a short step
+  short_wait: 0..SHORT_WAIT;
+  short_passed: boolean;                    -- a source other than a follow-up step took a cycle of the short step
   discard: array [chan_t] of order_t;       -- list heads a flush discards
   port_turn: line_t;                        -- port granted last
   port_wait: array [line_t] of 0..PORT_WAIT;
@@ -609,9 +625,14 @@ end;
 -- the queue of starters, which gives the slot out in the order of the first
 -- requests.
 
+function short_of(c: chan_t): boolean;
+begin
+  return short_step.valid & short_step.channel = c;
+end;
+
 function releasing(c: chan_t): boolean;
 begin
-  return (rel.valid & rel.channel = c) | deferred[c];
+  return (rel.valid & rel.channel = c) | deferred[c] | short_of(c);
 end;
 
 -- The channel's state is in the decision stage between two release steps
@@ -620,15 +641,29 @@ begin
   return rel.valid & rel.wait & rel.channel = c;
 end;
 
+-- A waiting short step makes the slot taken for its own channel only.
 function slot_free_for(c: chan_t): boolean;
 begin
-  if rel.valid then
+  if rel.valid | short_of(c) then
     return false;
   end;
   if starters.count = 0 then
     return true;
   end;
   return starters.item[0] = c & wait_release[c];
+end;
+
+-- The short step goes as a follow-up step when no release runs and no other
+-- channel is queued ahead of it. Its own deferred start at the front waits
+-- for it.
+function short_as_follow(): boolean;
+begin
+  return !rel.valid & (starters.count = 0 | starters.item[0] = short_step.channel);
+end;
+
+function one_step_waiting(): boolean;
+begin
+  return exists d: chan_t do wait_short[d] end;
 end;
 
 function queued_starter(c: chan_t): boolean;
@@ -690,6 +725,28 @@ procedure end_release();
 begin
   undefine rel;
   rel.valid := false;
+end;
+
+procedure take_short(c: chan_t; kind: follow_t; g: entry_opt_t; last: cell_opt_t);
+begin
+  assert !short_step.valid "short register taken twice";
+  short_step.valid := true;
+  short_step.wait := true;
+  short_step.fresh := true;
+  short_step.channel := c;
+  short_step.kind := kind;
+  short_step.gap := g;
+  if last = -1 then
+    undefine short_step.last;
+  else
+    short_step.last := last;
+  end;
+end;
+
+procedure clear_short();
+begin
+  undefine short_step;
+  short_step.valid := false;
 end;
 
 -- Loss step: the lowest gap's marker, the entry freed, then the run above it
@@ -942,13 +999,15 @@ end;
 -- A decision that needs a free gap entry while none is free, or that would
 -- start a release while the slot is not free for its channel, does not go
 -- ahead, and its verdict waits in the park.
-function decide(l: line_t; k: slot_t): outcome_t;
+function decide(l: line_t; k: slot_t; from_port: boolean): outcome_t;
 var c: chan_t;
 var s: seq_t;
 var cls: class_t;
 var g: entry_opt_t;
 var n: entry_opt_t;
 var x: cell_opt_t;
+var kind: follow_t;
+var step_gap: entry_opt_t;
 begin
   c := vbuf[l].pkt[k].channel;
   s := vbuf[l].pkt[k].seq;
@@ -1023,26 +1082,42 @@ begin
     elsif x = -1 then
       check_order(l, k, cls);
       dispose_drop(l, k);
-    elsif !slot_free_for(c) then
-      return DEC_RELEASE;
+    elsif !slot_free_for(c) & (short_step.valid | (from_port & one_step_waiting())) then
+      -- A port's verdict leaves the short register to a head that waits
+      -- for it.
+      return DEC_SHORT;
     else
       -- Behind a pending drain: the packet is stored at the chain head and
-      -- leaves with the run behind the earlier records.
+      -- leaves with the run behind the earlier records. Its one step takes
+      -- the release slot when that is free for the channel, and the short
+      -- register otherwise.
       check_order(l, k, cls);
       dispose_store(l, k, x);
       take_cell(x, c, s);
       link_after(c, x, -1);
       chan[c].next := s + 1;
+      kind := FU_RUN;
+      step_gap := -1;
       if g = -1 then
         chan[c].highest := s;
-        start_release(c, FU_RUN, -1, x);
       elsif gap[g].hi = s then
         free_gap(g);
-        start_release(c, FU_DETACH, above(c, s), -1);
+        kind := FU_DETACH;
+        step_gap := above(c, s);
       else
         gap[g].lo := s + 1;
         gap[g].ins := x;
-        start_release(c, FU_RUN, -1, x);
+      end;
+      if slot_free_for(c) then
+        if kind = FU_RUN then
+          start_release(c, FU_RUN, -1, x);
+        else
+          start_release(c, FU_DETACH, step_gap, -1);
+        end;
+      elsif kind = FU_RUN then
+        take_short(c, FU_RUN, -1, x);
+      else
+        take_short(c, FU_DETACH, step_gap, -1);
       end;
     end;
 
@@ -1144,6 +1219,42 @@ begin
   endswitch;
 end;
 
+-- SHORT STEP
+-- The step of a one-step release. A detach that reaches a lost gap goes on
+-- with its loss step in the follow-up register, or defers it while the slot
+-- is not free for the channel.
+procedure short_go();
+var c: chan_t;
+var g: entry_opt_t;
+var x: cell_t;
+begin
+  c := short_step.channel;
+  if short_step.kind = FU_RUN then
+    x := short_step.last;
+    clear_short();
+    detach(c, x);
+  else
+    g := short_step.gap;
+    clear_short();
+    if g = -1 then
+      detach(c, chan[c].tail);
+      chan[c].next := chan[c].highest + 1;
+    else
+      assert gap[g].state != GAP_FREE & gap[g].channel = c "short step's next gap taken by another channel";
+      detach(c, gap[g].ins);
+      chan[c].next := gap[g].lo;
+      if gap[g].state = GAP_LOST then
+        if slot_free_for(c) then
+          start_release(c, FU_LOSS, g, -1);
+        else
+          deferred[c] := true;
+          join_starters(c);
+        end;
+      end;
+    end;
+  end;
+end;
+
 -- LOSS EVENT
 -- An event whose entry has been closed or reused since it was posted is
 -- dropped. The decision declares the entry lost, and a lowest entry is
@@ -1199,7 +1310,12 @@ begin
   discard[c] := plist[c].count;
   wait_gap[c] := false;
   wait_release[c] := false;
+  wait_short[c] := false;
   deferred[c] := false;
+  -- A waiting short step leaves with the chain. Its packet stays counted.
+  if short_of(c) then
+    clear_short();
+  end;
   skipped[c] := true;
   flushed := true;
 end;
@@ -1218,7 +1334,7 @@ begin
   end;
   return !releasing(c) & !busy(c)
        & (!wait_gap[c] | free_entry() != -1)
-       & (!wait_release[c] | slot_free_for(c));
+       & (!wait_release[c] | slot_free_for(c) | (wait_short[c] & !short_step.valid));
 end;
 
 procedure park(l: line_t; k: slot_t);
@@ -1236,6 +1352,7 @@ begin
     wait_gap[c] := true;
   else
     wait_release[c] := true;
+    wait_short[c] := outcome = DEC_SHORT;
     join_starters(c);
   end;
 end;
@@ -1251,11 +1368,12 @@ begin
     list_remove(plist[c], ref.line, ref.slot);
     discard[c] := discard[c] - 1;
   else
-    outcome := decide(ref.line, ref.slot);
+    outcome := decide(ref.line, ref.slot, false);
     if outcome = DEC_DONE then
       list_remove(plist[c], ref.line, ref.slot);
       wait_gap[c] := false;
       wait_release[c] := false;
+      wait_short[c] := false;
     else
       hold_head(c, outcome);
     end;
@@ -1328,7 +1446,7 @@ begin
   k := port(l);
   c := vbuf[l].pkt[k].channel;
   unorder(l);
-  outcome := decide(l, k);
+  outcome := decide(l, k, true);
   if outcome != DEC_DONE then
     park(l, k);
     hold_head(c, outcome);
@@ -1646,7 +1764,7 @@ begin
        & (forall c: chan_t do items[c].count = 0 & !long_slot[c].valid & plist[c].count = 0
                               & !deferred[c] end)
        & !short_lane.valid & !lead.valid & lead_queue.count = 0 & !event.valid & !rel.valid
-       & starters.count = 0
+       & starters.count = 0 & !short_step.valid
        & (forall g: entry_t do gap[g].state = GAP_FREE end)
        & (forall c: chan_t do chan[c].next = chan[c].highest + 1
                               & (skipped[c] | out_next[c] = chan[c].next)
@@ -1692,6 +1810,7 @@ begin
     verified[c].count := 0;
     wait_gap[c] := false;
     wait_release[c] := false;
+    wait_short[c] := false;
     discard[c] := 0;
     out_next[c] := 0;
     skipped[c] := false;
@@ -1702,6 +1821,11 @@ begin
   rel.valid := false;
   undefine starters;
   starters.count := 0;
+  undefine short_step;
+  short_step.valid := false;
+  park_short := false;
+  short_wait := 0;
+  short_passed := false;
   port_turn := LINE_B;
   for g: entry_t do
     gap[g].state := GAP_FREE;
@@ -1771,10 +1895,10 @@ ruleset l: line_t; c: chan_t; s: seq_t do
 endruleset;
 
 -- The publisher restarts one channel once. Its first new packet may come on
--- either line, after any part of the old session.
+-- any line that carries the channel, after any part of the old session.
 ruleset l: line_t do
   rule "restart"
-    RESTARTS > 0 & !restart_sent & vbuf[l].count < PACKETS
+    RESTARTS > 0 & !restart_sent & carried(l, RESTART_CHANNEL) & vbuf[l].count < PACKETS
   ==>
   begin
     verify(l, RESTART_CHANNEL, 0, true);
@@ -1822,6 +1946,12 @@ ruleset write_a: boolean; write_b: boolean; pick: source_t; start: chan_opt_t;
   var l: line_t;
   var g: entry_opt_t;
   var pc: chan_opt_t;
+  var short_ready: boolean;
+  var short_follow: boolean;
+  var kept: boolean;
+  var held: boolean;
+  var stepped: boolean;
+  var owner: chan_t;
   begin
     -- DRAIN LANES AND DELIVER
     -- Discard runs read without the output. Deliver takes one source, which
@@ -1893,8 +2023,9 @@ ruleset write_a: boolean; write_b: boolean; pick: source_t; start: chan_opt_t;
     end;
 
     -- SEQ_ARB, ONE GRANT
-    -- Follow-up steps go first, then a deferred start, then the ports in
-    -- turn, the park's candidate, gap events and the host flush.
+    -- Follow-up steps go first, then a short step whose slot is free, ripe
+    -- sources, a deferred start, the ports in turn, the park's source (a
+    -- short step or the candidate), gap events and the host flush.
     for m: line_t do
       if port_grant(m) then
         waiting[m] := port(m);
@@ -1907,8 +2038,34 @@ ruleset write_a: boolean; write_b: boolean; pick: source_t; start: chan_opt_t;
     ripened := false;
     decided := -1;
     between := rel.valid & rel.wait;
-    if rel.valid & !rel.wait then
+
+    -- The model grants and decides in one cycle, so a short step is offered
+    -- two cycles after its starter, as a follow-up step is. That first
+    -- offer must never fall on a step of the running release. The model
+    -- has no busy cycles after a plain decision, so the step's channel is
+    -- never busy while it waits.
+    held := short_step.valid & short_step.wait;
+    short_ready := short_step.valid & !short_step.wait
+                 & (short_step.fresh | !busy(short_step.channel));
+    short_follow := short_ready & short_as_follow();
+    if short_ready & short_step.fresh then
+      assert !(rel.valid & !rel.wait) "short step offered in a cycle of the running release";
+    end;
+
+    -- A short step offered in an earlier cycle that only follow-up steps
+    -- took would be waiting for the release.
+    stepped := rel.valid & !rel.wait;
+    if stepped then
+      owner := rel.channel;
       follow_step();
+      granted := true;
+      if !rel.valid & short_ready then
+        assert short_step.channel = owner | short_passed
+          "one-step release waits for another channel's release";
+      end;
+    end;
+    if !granted & short_follow then
+      short_go();
       granted := true;
     end;
     if !granted & ripe then
@@ -1917,7 +2074,7 @@ ruleset write_a: boolean; write_b: boolean; pick: source_t; start: chan_opt_t;
     end;
     if !granted & !rel.valid & starters.count > 0 then
       c := starters.item[0];
-      if deferred[c] then
+      if deferred[c] & !short_of(c) then
         deferred[c] := false;
         pop_starter();
         start_release(c, FU_LOSS, lowest(c), -1);
@@ -1942,17 +2099,39 @@ ruleset write_a: boolean; write_b: boolean; pick: source_t; start: chan_opt_t;
         end;
       end;
     end;
+
+    -- PARK'S SOURCE
+    -- The head that the slot is kept for goes first, then the lowest
+    -- channel. A short step goes ahead of the candidate unless that head is
+    -- kept or the source's previous grant was a short step.
     pc := -1;
+    kept := false;
+    if starters.count > 0 then
+      if candidate(starters.item[0]) & wait_release[starters.item[0]]
+         & slot_free_for(starters.item[0]) then
+        pc := starters.item[0];
+        kept := true;
+      end;
+    end;
     for d: chan_t do
       if pc = -1 & candidate(d) then
         pc := d;
       end;
     end;
-    if !granted & pc != -1 & room() then
+    if pc != -1 & !room() then
+      pc := -1;
+    end;
+    if !granted & short_ready & !short_follow & !(pc != -1 & (kept | park_short)) then
+      short_go();
+      park_short := true;
+      granted := true;
+    end;
+    if !granted & pc != -1 then
       l := plist[pc].item[0].line;
       decided := pc;
       disposed[l] := true;
       decide_head(pc);
+      park_short := false;
       granted := true;
     end;
     if !granted then
@@ -1961,6 +2140,25 @@ ruleset write_a: boolean; write_b: boolean; pick: source_t; start: chan_opt_t;
 
     if between then
       rel.wait := false;
+    end;
+
+    -- A short step waits at most SHORT_WAIT cycles in which it can be
+    -- granted. Cycles that go to a ripe source do not count, as for the
+    -- ports.
+    if held & short_step.valid then
+      short_step.wait := false;
+    elsif short_ready & short_step.valid then
+      short_step.fresh := false;
+      if !stepped then
+        short_passed := true;
+      end;
+      if !ripened then
+        assert short_wait + 1 < SHORT_WAIT "short step held past its wait bound";
+        short_wait := short_wait + 1;
+      end;
+    elsif !short_step.valid then
+      short_wait := 0;
+      short_passed := false;
     end;
 
     -- PORTS THAT PARK
@@ -2109,7 +2307,7 @@ cover "marker room clear" !room(); -- runs: reset
 cover "item waits for its channel in another lane" exists c: chan_t do items[c].count > 0 & in_lanes(c) end; -- runs: plain reset park
 cover "lead lane hands a run to the long lane" exists c: chan_t do long_slot[c].valid & long_slot[c].rec.kind = REC_RUN & !long_slot[c].rec.short & lead.valid end; -- runs: plain park
 cover "verdict parked behind a release" exists c: chan_t do plist[c].count > 0 & releasing(c) end; -- runs: plain reset park
-cover "parked head waits for the release slot" exists c: chan_t do wait_release[c] end; -- runs: park
+cover "parked head waits for the release slot" exists c: chan_t do wait_release[c] end; -- runs: reset short
 cover "loss release deferred" exists c: chan_t do deferred[c] end; -- runs: plain reset park
 cover "two verdicts of one channel parked" exists c: chan_t do plist[c].count > 1 end; -- runs: plain reset park
 cover "counter-class verdict at a port while its channel releases" exists l: line_t do port(l) != -1 & releasing(vbuf[l].pkt[port(l)].channel) & counter_only(slot_class(l, port(l))) end; -- runs: plain reset park
@@ -2122,3 +2320,8 @@ cover "restart packet held behind its drain while the line moves on" exists x: c
 cover "flush discards a parked verdict" exists c: chan_t do discard[c] > 0 end; -- runs: park
 cover "two streams of a line hold two channels" exists l: line_t do exists i: stream_t do exists j: stream_t do i < j & vbuf[l].split[i] != -1 & vbuf[l].split[j] != -1 & vbuf[l].pkt[vbuf[l].split[i]].channel != vbuf[l].pkt[vbuf[l].split[j]].channel end end end; -- runs: plain
 cover "delivery on another stream behind its channel's splitter" exists l: line_t do exists i: stream_t do exists j: stream_t do i != j & vbuf[l].split[i] != -1 & vbuf[l].split[j] != -1 & vbuf[l].pkt[vbuf[l].split[i]].channel = vbuf[l].pkt[vbuf[l].split[j]].channel end end end; -- runs: plain
+cover "one-step release beside another channel's release" short_step.valid & rel.valid & rel.channel != short_step.channel; -- runs: park short
+cover "short step waits past its first offer" short_step.valid & !short_step.wait & !short_step.fresh; -- runs: short
+cover "short step on the park's source" short_step.valid & !short_step.wait & !short_as_follow(); -- runs: short
+cover "short step goes as a follow-up step" short_step.valid & !short_step.wait & short_as_follow(); -- runs: park short
+cover "short step waits while its channel's flush is pending" FLUSHES > 0 & !flushed & short_of(FLUSH_CHANNEL); -- runs: park
