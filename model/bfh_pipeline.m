@@ -2149,7 +2149,7 @@ ruleset write_a: boolean; write_b: boolean; pick: source_t; start: chan_opt_t;
       short_step.wait := false;
     elsif short_ready & short_step.valid then
       short_step.fresh := false;
-      if !stepped then
+      if granted & !stepped then
         short_passed := true;
       end;
       if !ripened then
