@@ -1719,10 +1719,10 @@ Protocol models
 
 We checked the sequencing protocol with two Murphi models before its RTL was
 written, and the pipeline model has since taken on the park, the release
-streams and the lead lane. The models sit in ``model/`` and run with ``make
-model``, which generates each verifier with rumur, compiles it with ``-O2
--mcx16`` and fails on any error, uncovered scenario or cut-short run. CI does
-not run them.
+streams, the lead lane and the short register. The models sit in ``model/``
+and run with ``make model``, which generates each verifier with rumur,
+compiles it with ``-O2 -mcx16`` and fails on any error, uncovered scenario or
+cut-short run. CI does not run them.
 
 ``bfh_protocol.m`` models the messages between the units. Two lines carry two
 channels with loss, authentication failure, duplication and any skew, and line
@@ -1748,6 +1748,10 @@ and deliver cycle by cycle. It has:
 - the follow-up steps of a release two cycles apart, with the channel busy in
   the cycle between, one release at a time, the queue of starters, deferred
   losses, and the hold of a channel's deadlines while it has parked verdicts,
+- the short register, whose step is offered in the cycle after its starter's
+  decision, as a follow-up step while the release slot is free for its
+  channel and on the park's source otherwise, with the kept head and the
+  candidate that has waited ahead of it there,
 - the cell chains with written flags, the drain's per-channel item lists, its
   short lane, long-lane slots, lead lane and lead queue with the hand-off to
   the long lane, the marker room flag, the per-channel tickets, one session
@@ -1755,7 +1759,8 @@ and deliver cycle by cycle. It has:
 
 The source order of the core is modelled as the architecture states it (Source
 order), except that a low-priority source may be ripe in any cycle and the
-park's candidate is the lowest channel that can be decided.
+park's candidate is the head that the release slot is kept for, or else the
+lowest channel that can be decided.
 
 Both models check that every channel's output is in order with no repeat and
 no skipped sequence (a flush is the only allowed skip), that every gap entry and
@@ -1785,15 +1790,20 @@ output. It also checks:
   cycles taken by a ripe low-priority source, so no line waits for another
   channel's release,
 - that only one release runs and that a loss step finds its lost gap at
-  ``next``.
+  ``next``,
+- that a short step is first offered in a cycle that is not a step of the
+  running release, that it still waits when another channel's release ends
+  only if a source other than that release's steps took one of its cycles,
+  and that it is granted within 48 cycles in which it can be granted, not
+  counting cycles taken by a ripe low-priority source.
 
 Runs
 ~~~~
 
 The figures below are from one run of ``make model`` with two threads per run,
-on an 8-core machine shared with other jobs at a load average between 22 and
-35. Times are the verifiers' own. With the compiles of the generated C, the
-target took 12 minutes of wall time.
+on an 8-core machine shared with other jobs at a load average between 2 and
+15. Times are the verifiers' own. With the compiles of the generated C, the target
+took 12 minutes of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1810,7 +1820,7 @@ target took 12 minutes of wall time.
        request per gap and no retry, 1 server request, 1 reply in flight, no
        key rotation
      - 812,696
-     - 99 s
+     - 84 s
      - no error
    * - protocol_keys
      - as protocol, with one retry, channel 0 at sequences 0 to 1 and rotating
@@ -1818,7 +1828,7 @@ target took 12 minutes of wall time.
        the grace window with its armed bit, and late replies under either
        epoch
      - 1,030,564
-     - 98 s
+     - 78 s
      - no error
    * - pipeline
      - channel 0 with sequences 0 to 2 on both lines, channel 1 with 0 to 1
@@ -1826,20 +1836,26 @@ target took 12 minutes of wall time.
        cells, 2 packet slots and 2 release streams per line, a marker pool of
        4 entries with a reserve of 3, no host flush and no session reset
      - 365,427
-     - 68 s
+     - 45 s
      - no error
    * - pipeline_reset
      - as pipeline, with channel 0 at sequences 0 to 1, one release stream per
        line, a marker pool of 2 entries with a reserve of 2, and one session
        reset of channel 0 on either line at any point
      - 538,991
-     - 95 s
+     - 63 s
      - no error
    * - pipeline_park
      - as pipeline, with 3 cells, one release stream per line and one host
        flush of channel 0
-     - 1,175,407
-     - 253 s
+     - 1,171,400
+     - 182 s
+     - no error
+   * - pipeline_short
+     - as pipeline_park, with no host flush, channel 1 at sequence 0 only and
+       one session reset of channel 1 on line A at any point
+     - 1,075,913
+     - 125 s
      - no error
 
 Every scenario that a run must reach was reached. In the protocol runs these
@@ -1865,7 +1881,15 @@ and one arriving after its epoch expired. In the pipeline runs they are:
   streams of a line holding two channels, and a delivery on another stream
   behind its channel's splitter,
 - a session reset behind held packets, and a session-reset packet held behind
-  its channel's drain while both verdict buffers are empty.
+  its channel's drain while both verdict buffers are empty,
+- a one-step release of channel 0 beside a release of channel 1, its short
+  step offered as a follow-up step and on the park's source, a short step
+  that waits past its first offer, and one whose channel's flush is still to
+  come.
+
+A store behind its pending drain no longer waits for the release slot, so the
+parked head that waits for the slot is now reached by the session resets of
+the reset and short runs, and no longer in the park run.
 
 A d = 0 fill at the chain head during a drain (second review case S1) needs
 gaps at 0 and 2 with 1 and 3 held, which the cut sizes cannot reach. An earlier
@@ -1928,11 +1952,20 @@ The pipeline model leaves out:
   whose item finds the lead lane taken always finds the short or long lane
   free,
 - three of the drain's four lead lanes (the model has one),
-- one-step releases beside the running release. The model runs one release
-  at a time and parks a store whose release finds the slot taken, as the core
-  did before the short register, so the short register and its turns are
-  checked only by the seq_arb unit test and the assertions of every
-  simulation,
+- a one-step release that finds the short register taken, and a port's
+  verdict that leaves the register to such a head. Channel 1 never starts a
+  one-step release at the cut sizes, so only channel 0 uses the register, and
+  the case needs a third channel,
+- the short step that detaches up to the next gap, which a fill of the
+  lowest gap behind the pending drain starts, and with it a detach that
+  reaches a lost gap and a deferred start that waits for its channel's short
+  step. These need a fourth sequence on channel 0 and a fourth cell, a size
+  we did not run. The model has the rules, but no run reaches them,
+- busy cycles after a decision other than a release step, so a short step
+  never waits for its channel's busy flag. Without the park's overdue turn,
+  port verdicts may pass a short step on the park's source more often than
+  the core allows, and the 48-cycle bound is checked against that looser
+  order,
 - the pool and a busy splitter with a delivery of another channel behind it
   at two streams, which need a third packet slot. The run with two streams
   reaches the assignment to a channel's stream and to the lowest free stream,
@@ -2013,12 +2046,29 @@ follow them:
   bubble design must give the same result and has to be checked against this
   model once the choice is made.
 
+The architecture leaves these choices of the short register open, and the
+model makes them as follows. We have not checked them against the RTL.
+
+- The short step is offered in the cycle after its starter's decision. The
+  model grants and decides in one cycle, so it offers the step two cycles
+  after its starter's grant, as it does a follow-up step, and checks that
+  this first offer never falls on a step of the running release.
+- In that first cycle the source order, and not only a port verdict, can
+  take the cycle from a step on the park's source: a ripe low-priority source,
+  and a deferred start of another channel at the front of the queue when no
+  release runs. The model follows the source order.
+- A candidate that has waited is taken to be any candidate of the park while
+  its source's previous grant was a short step. The short step needs no room
+  flag, and the kept head and the candidate still do.
+- A flush of the step's channel discards the step also while its starter is
+  still in the decision stage.
+
 Counterexamples and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The final models pass. The counterexamples below came from separate runs, each
 with one rule of the design removed, which are not part of ``make model``. The
-last three rows come from the current models, the others from earlier ones.
+last four rows come from the current models, the others from earlier ones.
 Each becomes a test. The key store tests of the two rows on key slots exist
 and pass in ``make unit-key_store``. We did not check here whether the tests
 named in the other rows hold the stimulus.
@@ -2099,6 +2149,16 @@ named in the other rows hold the stimulus.
        its limit. The run without the rule asked for 0 only and declared 2
        lost unasked, after 35,975 states.
      - retx_if unit test, trim phase with the frame of a split gap (L3)
+   * - A short step is offered on the park's source while a release runs
+       (pipeline_short)
+     - Channel 0 delivers 0 and releases the run {1}. Channel 1 restarts, and
+       its reset starts a release of two steps. In the cycle between them,
+       channel 0's 2 is stored behind the pending run and its step takes the
+       short register. The ports are idle.
+     - The short step is granted in the cycle between the reset marker's step
+       and the new packet's run. The run without the rule kept the step until
+       the reset had ended, after 151,172 states.
+     - seq_arb unit test, short phase (K12)
 
 One more case came from the first draft of the pipeline model, whose gap timer
 read an entry that seq_arb had closed in the same cycle. The matching test puts

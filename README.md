@@ -389,7 +389,7 @@ reported stayed between 7.6 and 21.6 ps, which gives the 3,616 of the table.
 | line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.7 % (4763 of 4779 lines) | `make coverage` |
 | branch coverage of rtl/ under Verilator, both builds | 99.0 % (1555 of 1570 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
-| protocol models | protocol and key runs with the request frame's range read, 1.84 million states, no error; pipeline runs with the park, the release streams and one lead lane at three cut sizes, 2.08 million states, no error; 12 minutes in all at a load average between 22 and 35 | `make model` |
+| protocol models | protocol and key runs with the request frame's range read, 1.84 million states, no error; pipeline runs with the park, the short register, the release streams and one lead lane at four cut sizes, 3.15 million states, no error; 12 minutes in all at a load average between 2 and 15 | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
 | formal, at most once, in order with consecutive tickets, gap table exactly once, with the drain queue's room flag free | bounded, depth 10 (abc bmc3, 163 s with two runs at a time) | `make formal-seq-bounded` |
 | formal, invariants of the sequencing core's decision stage, follow-up and short registers, release queue and drain counts (20 checks) | proved, unbounded (k-induction, depth 4, 16 s) | `make formal-seq-pipeline` |
@@ -902,12 +902,14 @@ trial with denser polls of the reorder counters are traced only in part.
   data was read from that packet's plaintext. The plaintext banks are cut to
   free data, and `parked_i` is tied low. The checks run in
   simulation only in the verdict_buf unit test, not in the top-level tests.
-- The pipeline model has no short register of the sequencing core (it runs
-  one release at a time), one lead lane instead of four and no front stream,
+- The pipeline model has one lead lane instead of four and no front stream,
   and with two channels and two packet slots per line it never reaches the
-  lead lane's queue and reaches the pool only with one release stream. These
-  are checked by assertions in every simulation and by the unit tests of
-  seq_arb, the verdict buffer and the reorder, but by no model.
+  lead lane's queue and reaches the pool only with one release stream. Its
+  short register serves only channel 0, with run steps, so a one-step release
+  that finds the register taken, a port's verdict that leaves it to such a
+  head, and a short step that detaches up to the next gap are not reached.
+  These are checked by assertions in every simulation and by the unit tests
+  of seq_arb, the verdict buffer and the reorder, but by no model.
 - The pipeline model runs only at cut sizes (three sequences with two or three
   cells, two sequences for the session reset), where it cannot reach review
   case S1. The seq_arb unit test and `drain_fill` cover S1.
