@@ -683,9 +683,9 @@ RTL of this release we ran:
 - `make lint`, `make elab`, `make test` (129 top-level runs pass, one known
   failure), `make coverage`, `make formal` with every task of the gating
   target, and `make mutants` (22 killed, 6 proved equivalent, 2 waived)
-- `make model`, with the park, the release streams, one lead lane and the
-  request frame's range read in the models, but not the one-step releases
-  (section Verification)
+- `make model`, with the park, the short register of one-step releases, the
+  release streams, one lead lane and the request frame's range read in the
+  models (section Verification)
 - `make -j2 pnr` with all 11 layout runs and their equivalence checks, `make
   synth` of the full top and of every unit, and `make gates` (sections
   Synthesis and Place and route)
