@@ -662,7 +662,9 @@ and `gap_table` kills row 37, which the gap manager's unit test does not. Row
 removed their lines, and rows 38 and 39 were drawn in their place.
 The lines of rows 13, 16 and 38, whose texts are no longer unique in their
 files, moved with the park and the front stream, and the table follows them to
-their new line numbers, as it does the other moved rows.
+their new line numbers, as it does the other moved rows. In release 1.1 rows
+13, 16, 17, 18, 19 and 31 followed their lines within their files, and row 32
+followed its line into `bfh_seq_state.sv` when the channel state left seq_arb.
 
 ## Release
 
