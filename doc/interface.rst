@@ -310,9 +310,10 @@ A frame that meets more than one row counts only in the first.
 
 A frame that passes these checks is announced to the decrypt path, also when it
 ends in the beat that completes its clear header. If it then ends before the end
-that its UDP length gives, it is counted ``TRUNCATED``, and if its last beat carries
-a MAC error it is counted ``MAC_ERROR`` instead. Either way the packet fails
-authentication, counts in its channel's ``AUTH_FAIL`` and is handled as a lost copy.
+that its UDP length gives, it is counted ``TRUNCATED``. If its last beat carries a
+MAC error, whether or not it ended early, it is counted ``MAC_ERROR`` instead of
+``TRUNCATED``. Either way the packet fails authentication, counts in its channel's
+``AUTH_FAIL`` and is handled as a lost copy.
 The rule is the same on both builds. A MAC error therefore counts in ``AUTH_FAIL``
 whenever its frame completed the clear header and passed the checks above, and only
 in ``MAC_ERROR`` when the frame ended before its clear header was complete (first
@@ -388,8 +389,9 @@ signed number, ``W`` is ``WINDOW`` and ``Wb`` is ``STALE_DIST``.
 
 A reply only ever fills an open gap. It never synchronises a channel, extends it
 above ``highest``, opens a gap or resets a session. Drops of verified packets count
-in the channel's ``DUPLICATE`` counter. A dropped reply also counts in line R's
-``LATE_REPLY`` counter, and a stale drop in the line's ``STALE`` counter.
+in the channel's ``DUPLICATE`` counter. A dropped reply counts in line R's
+``LATE_REPLY`` counter and never in ``STALE``, and a stale drop of line A or B
+counts in that line's ``STALE`` counter.
 
 Exactly once and in order
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -530,18 +532,20 @@ Retries, fills, splits,
 evictions, the ends on a full table or reorder buffer and the reports of gaps
 already declared are not held.
 
-Every gap counts once in ``GAP_OPEN``. A fill from line A or B counts in
-``FILL_PEER`` and a fill from a reply in ``FILL_RETX``. Each accepted packet counts
-in ``WIN_A``, ``WIN_B`` or ``WIN_R`` by its line.
+Every gap counts once in ``GAP_OPEN``. A copy at ``d = 0`` inside the lowest gap is
+a fill. A fill from line A or B counts in ``FILL_PEER`` and a fill from a reply in
+``FILL_RETX``. Each accepted packet counts in ``WIN_A``, ``WIN_B`` or ``WIN_R`` by
+its line.
 
 Session reset and hold-off
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A session reset ends the channel's current session. Every open gap is declared
 lost, and the held packets are delivered in order with their loss markers in place.
-A reset marker then follows, carrying the new sequence and the old ``next``, and
-then the new packet. The channel continues with ``next = s + 1`` and
-``highest = s``, and counts the reset in the line's ``RESET`` counter.
+A reset marker then follows, carrying the new sequence and the old ``next``, which
+is the old ``highest`` + 1, and then the new packet. The channel continues with
+``next = s + 1`` and ``highest = s``, and counts the reset in the line's ``RESET``
+counter.
 
 The new packet is held in the reorder buffer and released right after the reset
 marker, like every later packet of the channel until the released data has
@@ -551,7 +555,8 @@ session is not reset. The next packet of the new session then resets it, and
 the reset marker carries that packet's sequence.
 
 For ``HOLDOFF`` time units after a reset, a line A or B packet whose sequence lies
-in the old window, from old ``next - Wb`` to old ``next + W - 1``, is dropped as stale.
+in the old window, from ``Wb`` below the reset marker's old ``next`` to ``W - 1``
+above it, is dropped as stale.
 This check comes before the classification above. It keeps the lagging line's
 copies of the old session from resetting the session again. Restarts closer to the
 old sequence than ``W + Wb`` cannot be told from old copies during the hold-off.
@@ -586,8 +591,8 @@ cycles (Gaps). Each eviction counts in ``GAP_FULL``.
 
 The reorder buffer holds 2048 cells of 64 bytes. A held packet takes one cell per
 64 bytes of text, and a heartbeat takes one cell. A packet that cannot get its cells
-is dropped and counted in ``REORDER_FULL``, and its sequence is then missing like a
-lost copy. When the cells not yet promised to stored packets (the free cells
+is dropped and counted in ``REORDER_FULL`` only, and its sequence is then missing
+like a lost copy. When the cells not yet promised to stored packets (the free cells
 less those of packets decided for storage and not yet written) fall below
 ``LOW_WATER``, the lowest gap of the channel holding the most cells above its
 gaps (released cells not counted) is declared lost, which releases that
@@ -596,12 +601,15 @@ channel's held data.
 Retransmission requests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Up to 16 requests are outstanding, one for each gap. A gap whose wait has ended
-while every request slot is busy waits for a slot, counted once per wait in
-``SLOTS_FULL``. Waiting gaps queue for the slots one at a time, and a wait is
-counted when its gap reaches the head of that queue and finds every slot busy. A
-request leaves when the first beat of its frame is taken on the request port, and
-requests leave at least ``REQ_PACING`` time units apart.
+Up to 16 requests are outstanding, each in a request slot. A gap holds at most one
+slot. Its next request takes that slot over when it is made, with its own range,
+the slot's ``REPLY_TIMEOUT`` restarts from the new frame, and the replaced request
+counts in no counter when it is replaced. A gap whose wait has ended while every
+request slot is busy waits for a slot, counted once per wait in ``SLOTS_FULL``.
+Waiting gaps queue for the slots one at a time, and a wait is counted when its gap
+reaches the head of that queue and finds every slot busy. A request leaves when the
+first beat of its frame is taken on the request port, and requests leave at least
+``REQ_PACING`` time units apart.
 
 A gap's request falls due at its deadline and is made when it reaches the head of
 the queue for the slots, 3 cycles after the deadline when no other request
@@ -893,7 +901,8 @@ cycle's worth of time early.
      - ``CHAN_ENABLE``
      - RW
      - 0
-     - bit per channel
+     - bit per channel. A disabled channel keeps its sequencing state, and its gaps
+       go on as in Gaps
    * - 0x0018
      - ``CHAN_FLUSH``
      - WO
@@ -1168,8 +1177,8 @@ value.
      -
 
 ``REPLY_MATCHED`` counts verified replies that fall in the range of a request slot,
-``REPLY_PARTIAL`` counts slots that freed with part of their range unanswered after
-a frame of theirs had left, and
+``REPLY_PARTIAL`` counts slots that freed with some or all of their range unanswered
+after a frame of theirs had left, and
 ``REPLY_UNMATCHED`` counts verified replies outside every outstanding request.
 
 Interrupts
