@@ -1187,7 +1187,9 @@ Interrupts
 ``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. A line and channel
 pair becomes stale when no verified packet of the channel has arrived on that line
 for ``STALE_TIMEOUT``, checked at least once every 128 cycles, and only for an enabled,
-synchronised channel. The stale bit is set once per stale period.
+synchronised channel. On a line that has carried no verified packet of the channel
+since the channel became enabled and synchronised, the timeout counts from that
+moment. The stale bit is set once per stale period.
 
 Reset
 -----
