@@ -465,11 +465,10 @@ window W (at most 2^15) and the stale distance Wb.
    * - -Wb <= d < 0
      - Stale, dropped.
    * - Otherwise, line A or B, outside any hold-off
-     - Session reset: open gaps become LOST, the jump becomes a LOST range, the
-       held data drains in order with its markers, and a session-reset marker
-       precedes the new packet. The new packet is appended to the chain and
-       released alone after the marker. Without cells it is dropped, and the
-       session is not reset.
+     - Session reset: open gaps become LOST, the held data drains in order
+       with its markers, and a session-reset marker precedes the new packet.
+       The new packet is appended to the chain and released alone after the
+       marker. Without cells it is dropped, and the session is not reset.
    * - Otherwise
      - Dropped.
 
