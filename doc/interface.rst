@@ -962,7 +962,7 @@ cycle's worth of time early.
      - ``STALE_TIMEOUT``
      - RW
      - 1000000
-     - line-stale timeout
+     - line-stale timeout, below 2^31, see Interrupts
    * - 0x0060
      - ``GRACE``
      - RW
@@ -1189,7 +1189,11 @@ pair becomes stale when no verified packet of the channel has arrived on that li
 for ``STALE_TIMEOUT``, checked at least once every 128 cycles, and only for an enabled,
 synchronised channel. On a line that has carried no verified packet of the channel
 since the channel became enabled and synchronised, the timeout counts from that
-moment. The stale bit is set once per stale period.
+moment. The stale bit is set once per stale period. A stale period ends when a
+verified packet of the channel arrives on the line or when the channel becomes
+enabled and synchronised again after a flush or a disable, so a line that is still
+silent then becomes stale again, and sets its bit again, once ``STALE_TIMEOUT`` has
+passed.
 
 Reset
 -----
