@@ -227,7 +227,7 @@ def t_auth(sc):
     sc.knob('end_cycle', int(t))
 
 
-def t_throughput(sc, delay=1500, every=66):
+def t_throughput(sc, delay=1500, every=54, reply_load=True):
     chans, keys = make_channels(sc, [24, 25, 26, 27], aes256=(25, 27))
     timers = {'PEER_WAIT': 300, 'RETRY_INTERVAL': 3000, 'RETRY_LIMIT': 3,
               'REQ_PACING': 50}
@@ -240,6 +240,12 @@ def t_throughput(sc, delay=1500, every=66):
     sc.knob('burst_every', every)
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
+    if reply_load:
+        sc.knob('reply_rate_min', 5)
+    # Each burst loses 11 sequences of one channel on both lines, so each
+    # request asks for 11. When every is 2 modulo 4, the bursts fall on
+    # channels 24 and 26 in turn, and channels 25 and 27 stay in order for the
+    # latency figures.
     order = sorted(chans)
     both = set()
     for k in range(1, 1000):

@@ -661,7 +661,9 @@ def t_throughput_round_trip(sc):
     # 850 one-cell packets are held per gap. Retries wait longer than the delay.
     # A burst every 88 sequences keeps at most about 13 requests outstanding,
     # so no gap waits for a slot and every request counts for the target.
-    t_throughput(sc, delay=13333, every=88)
+    # The first replies come about 15,600 cycles into a run of 21,300, so the
+    # test leaves the 5 Gb/s reply load to the throughput test.
+    t_throughput(sc, delay=13333, every=88, reply_load=False)
     sc.write(0, 'RETRY_INTERVAL', 20000)
     sc.knob('retry_interval', 20000)
     sc.knob('max_cycles', 120000)

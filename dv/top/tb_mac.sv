@@ -26,9 +26,9 @@ module tb_mac #(
   int high_water;
   int overflows;
   int frames_in;
-  int frames_out;
   int stall_cycles;
-  longint unsigned bytes_out;
+  longint unsigned wire_end[$];  // cycle after go of each frame's last byte on the wire
+  int wire_bytes[$];
 
   tb_frame wire_frame;
   int wire_index;
@@ -53,9 +53,7 @@ module tb_mac #(
     high_water = 0;
     overflows = 0;
     frames_in = 0;
-    frames_out = 0;
     stall_cycles = 0;
-    bytes_out = 0;
     wire_frame = null;
     credit = 0;
     gap_left = 0;
@@ -103,6 +101,8 @@ module tb_mac #(
       end
       wire_index++;
       if (wire_index == wire_frame.beats.size()) begin
+        wire_end.push_back(cycle - go_cycle);
+        wire_bytes.push_back(wire_frame.nbytes);
         wire_frame = null;
         gap_left = 8 * 20 - credit;
         credit = 0;
@@ -117,7 +117,6 @@ module tb_mac #(
     if (rst_ni && tvalid_o && tready_i) begin
       head = fifo.pop_front();
       fifo_bytes -= 16;
-      bytes_out += head.frame.beat_bytes(head.index);
       if (head.index == 0) begin
         head.frame.t_first = time_i;
         head.frame.live = model.live;
@@ -126,7 +125,6 @@ module tb_mac #(
       if (head.index == 3) head.frame.t_hdr = time_i;
       if (tlast_o) begin
         head.frame.t_last = time_i;
-        frames_out++;
         if (trace)
           $display("TRACE %0d line %0d frame %0d ch %0d seq %0d class %0d first %0d last %0d",
                    time_i, Line, head.frame.id, head.frame.ch, head.frame.seq, head.frame.cls,
@@ -184,9 +182,12 @@ module tb_mac #(
     end
   end
 
-  // Frames accepted by the block, with preamble and gap, over a span of cycles
-  function automatic real wire_rate(longint unsigned span);
-    return (bytes_out + 20.0 * frames_out) * 8.0 / (span * 3.0);
+  // Frames offered on the wire, with preamble and gap, that ended within the
+  // first span cycles after go. A frame dropped at the FIFO counts too.
+  function automatic real offered_rate(longint unsigned span);
+    longint unsigned total = 0;
+    foreach (wire_end[i]) if (wire_end[i] <= span) total += wire_bytes[i] + 20;
+    return total * 8.0 / (span * 3.0);
   endfunction
 
   function automatic bit idle();

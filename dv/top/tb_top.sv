@@ -988,12 +988,15 @@ module tb_top;
     if (model.k("backlog_ch", -1) >= 0 && model.backlog_left_at > model.backlog_peak_at)
       $display("MEASURE %s backlog_drain %0d cycles from the peak to below 16 cells", test_name,
                model.backlog_left_at - model.backlog_peak_at);
+    if (model.k("reply_rate_min") != 0 && mac_r.offered_rate(busy) < model.k("reply_rate_min"))
+      model.error($sformatf("reply load missed: %0.2f Gb/s offered up to the end of the line traffic, target %0d",
+                            mac_r.offered_rate(busy), model.k("reply_rate_min")));
     if (model.k("measure") == 0) return;
 
     // TARGETS
-    $display("MEASURE %s input_rate A %0.2f B %0.2f R %0.2f Gb/s on the wire over %0d cycles",
-             test_name, mac_a.wire_rate(busy), mac_b.wire_rate(busy), mac_r.wire_rate(busy),
-             busy);
+    $display("MEASURE %s input_rate A %0.2f B %0.2f R %0.2f Gb/s offered on the wire up to cycle %0d, the end of the line traffic",
+             test_name, mac_a.offered_rate(busy), mac_b.offered_rate(busy),
+             mac_r.offered_rate(busy), busy);
     if (model.k("burst_len") != 0)
       $display("MEASURE %s loss_model both-line bursts of %0d sequences every %0d, server delay %0d cycles",
                test_name, model.k("burst_len"), model.k("burst_every"), model.k("server_delay"));
