@@ -12,7 +12,6 @@ def t_latency_message(sc, shorts=(7, 9, 11), short_msgs=None):
     sc.go()
     sc.knob('measure', 1)
     sc.knob('latency_target', 1)
-    sc.knob('latency_all_packets', 1)
     t = 100.0
     # Every round, channel 5 sends one message of 1390 bytes and the other
     # channels short packets right behind it on the same line. The other line
@@ -487,7 +486,6 @@ def t_failover(sc):
     sc.knob('measure', 1)
     sc.knob('measure_ch', 22)
     sc.knob('latency_target', 1)
-    sc.knob('latency_all_packets', 1)
     sc.chan_counter(21, 'LOST', 'eq', 60)
     sc.chan_counter(22, 'GAP_OPEN', 'eq', 0)
     sc.line_counter('a', 'RESET', 'eq', 11)
@@ -552,7 +550,6 @@ def t_failover_park(sc):
     sc.knob('measure', 1)
     sc.knob('measure_ch', 31)
     sc.knob('latency_target', 1)
-    sc.knob('latency_all_packets', 1)
     for ch in ids:
         sc.chan_counter(ch, 'LOST', 'eq', 2)
     sc.chan_counter(31, 'GAP_OPEN', 'eq', 0)

@@ -1008,10 +1008,7 @@ module tb_top;
              test_name, model.lat_min, model.lat_max, model.lat_n);
     $display("NOTE worst latency %s", model.lat_worst);
     $display("MEASURE %s latency_net min %0d max %0d cycles over %0d in-order packets, target 24 (not counting the message in progress and the messages ready before the packet's first one)",
-             test_name, model.lat_net_min, model.lat_net_max, model.lat_n - model.lat_busy_n);
-    if (model.lat_busy_n != 0)
-      $display("MEASURE %s latency_net leaves out %0d in-order packets behind three or more packets of other channels of their line",
-               test_name, model.lat_busy_n);
+             test_name, model.lat_net_min, model.lat_net_max, model.lat_n);
     $display("NOTE worst net latency %s", model.lat_net_worst);
     if (model.k("latency_target") != 0 && model.lat_net_max > LatencyLimit)
       model.error($sformatf("latency target missed: %0d cycles net of the messages not counted",

@@ -243,7 +243,6 @@ package tb_top_pkg;
     longint lat_net_min;           // latency less the cycles the limit does not count
     longint lat_net_max;
     string lat_net_worst;
-    int lat_busy_n;                // in-order packets behind three of other channels
     longint fill_net_excess;       // fill figure less the wait for the message in progress
     string fill_net_worst;
     // Figures of the measured channel per span of its sequences, set by the
@@ -1767,17 +1766,13 @@ package tb_top_pkg;
     // latency and peer-fill limits do not count: the message in progress at
     // `from`, of any length, and then one message of each other channel (a
     // channel stands in for a source, which the ports do not show), taken from
-    // a packet that arrived no later, a marker or a released record. busy
-    // returns the packets of other channels of its line that arrived before it
-    // and left messages in that span.
-    function longint ahead_of(tb_record r, longint unsigned from, output int busy);
+    // a packet that arrived no later, a marker or a released record.
+    function longint ahead_of(tb_record r, longint unsigned from);
       int lo = 0;
       int hi = out_end.size();
       longint total = 0;
       bit counted[32];
-      tb_record seen[$];
       longint unsigned stop = r.out_time - 1;
-      busy = 0;
       while (lo < hi) begin
         int mid = (lo + hi) / 2;
         if (out_end[mid] < from) lo = mid + 1;
@@ -1787,14 +1782,6 @@ package tb_top_pkg;
         tb_record m = recs[out_ch[i]][out_rec[i]];
         longint unsigned last = (out_end[i] < stop) ? out_end[i] : stop;
         if (m == r || out_ch[i] == r.ch) continue;
-        if (m.kind == KindData && m.line == r.line && m.ready < r.ready) begin
-          bit known = 0;
-          foreach (seen[j]) if (seen[j] == m) known = 1;
-          if (!known) begin
-            seen.push_back(m);
-            busy++;
-          end
-        end
         if (out_start[i] <= from) begin
           total += longint'(last + 1 - from);
         end else if (!counted[out_ch[i]] && (m.released || m.ready <= r.ready)) begin
@@ -1905,25 +1892,18 @@ package tb_top_pkg;
       // fastest in-order packet of the run had its first beat ready. Packets of
       // one frame length can all wait behind the same long message, so the
       // fastest of their own length can be far too late.
-      lat_busy_n = 0;
       foreach (inorder[n]) begin
-        int busy;
         longint ahead;
         r = inorder[n];
-        beats = (r.frame_bytes + 15) / 16;
         v = longint'(r.out_time - r.ready);
-        ahead = ahead_of(r, r.ready + lat_min - 1, busy);
-        if (busy > 2 && k("latency_all_packets") == 0) begin
-          lat_busy_n++;
-          continue;
-        end
+        ahead = ahead_of(r, r.ready + lat_min - 1);
         v -= ahead;
-        if (n == lat_busy_n || v > lat_net_max)
+        if (n == 0 || v > lat_net_max)
           lat_net_worst = $sformatf("ch %0d seq %0d line %0d frame %0d bytes: last beat %0d, first beat %0d, %0d cycles not counted",
                                     r.ch, r.seq, r.line, r.frame_bytes, r.ready, r.out_time,
                                     ahead);
-        if (n == lat_busy_n || v < lat_net_min) lat_net_min = v;
-        if (n == lat_busy_n || v > lat_net_max) lat_net_max = v;
+        if (n == 0 || v < lat_net_min) lat_net_min = v;
+        if (n == 0 || v > lat_net_max) lat_net_max = v;
         begin
           int sp = span_of(r.seq);
           if (sp >= 0) begin
@@ -1947,7 +1927,6 @@ package tb_top_pkg;
         longint verdict;
         longint ahead;
         longint unsigned from;
-        int busy;
         beats = (fills[i].frame_bytes + 15) / 16;
         verdict = lat_by_beats.exists(beats) ? lat_by_beats[beats] : lat_min;
         v = longint'(fills[i].out_time - fills[i].ready) - verdict;
@@ -1957,7 +1936,7 @@ package tb_top_pkg;
         from = fills[i].ready + verdict - 1;
         if (fills[i].behind > from) from = fills[i].behind;
         if (from > fills[i].out_time - 1) from = fills[i].out_time - 1;
-        ahead = ahead_of(fills[i], from, busy);
+        ahead = ahead_of(fills[i], from);
         begin
           int sp = span_of(fills[i].seq);
           if (sp >= 0) begin
