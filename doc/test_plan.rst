@@ -131,9 +131,7 @@ from a packet that arrived no later, a marker or a released record (a record
 that waited for an earlier record of its channel). That stands for the first
 messages, lead-lane messages and due turns that may go first.
 The sources of messages are not seen at the ports, so a channel stands in for a
-source. A packet behind three or more packets of other channels of its line that
-arrived before it and were still leaving in that span is left out of the net
-figure and counted apart, because the limit holds only while at most two are.
+source. Every in-order packet counts in the figures.
 
 Specification
 -------------
@@ -653,7 +651,11 @@ Specification
      - ``reset``
      - ``c_reset_first_access``
    * - targets
-     - throughput, latency, peer fill and retransmission figures
+     - throughput, latency, peer fill and retransmission figures. In
+       ``throughput`` and ``throughput_short`` both lines carry back-to-back
+       128-byte frames with bursts of 11 sequences lost on both, and each test
+       fails when less than 5 Gb/s of replies is offered on the wire up to the
+       end of the line traffic
      - ``throughput``, ``throughput_short``, ``timing``, ``drain_queue``
      -
    * - targets
@@ -673,9 +675,7 @@ Specification
        message of 1390 bytes of another channel on the same line, 40 rounds
        with the lines taking turns: within 24 cycles net of the long message
        and of the other short packets' first messages (section Latency and
-       peer fill), over all 156 in-order packets. The packets behind three
-       packets of other channels of their line count as well (knob
-       ``latency_all_packets``)
+       peer fill), over all 156 in-order packets
      - ``latency_message``
      -
    * - targets

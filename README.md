@@ -143,30 +143,34 @@ design. Each row names the make target that measured it.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| throughput | both lines at 25 Gb/s of back-to-back 128-byte frames while replies arrive at 5 Gb/s, nothing dropped | 24.88 and 24.84 Gb/s on lines A and B, 4.70 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput` |
-| latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 811 in-order packets (21 with seed 3, 23 with a 100-cycle server delay, 21 with a 40 us server delay); 14 to 21 over 78 in-order packets with short packets right behind 1400-byte packets of another channel, 14 to 22 over 97 with two packets of one channel ahead of them | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short`, `make top-throughput_round_trip`, `make top-latency_mixed`, `make top-latency_streams` |
-| peer fill | within 8 cycles of the fill's verdict | 3 to 4 cycles by the port-side method of the specification, 5 while another channel drains a 40 us backlog, 2 right after another channel released 400 packets | `make top-throughput`, `make top-timing`, `make top-drain_backlog`, `make top-drain_queue` |
+| throughput | both lines at 25 Gb/s of back-to-back 128-byte frames while replies arrive at 5 Gb/s, nothing dropped | 24.81 and 24.85 Gb/s on lines A and B, 5.36 Gb/s of replies, no MAC FIFO overflow, high-water 16, 224 and 96 bytes of 2048 | `make top-throughput` |
+| latency | at most 24 cycles from the last input beat to the first message beat | minimum 16, maximum 21 over 802 in-order packets (21 with seed 3, 21 with a 100-cycle server delay, 21 with a 40 us server delay); 14 to 21 over 78 in-order packets with short packets right behind 1400-byte packets of another channel, 14 to 22 over 97 with two packets of one channel ahead of them | `make top-throughput`, `make top-throughput.3`, `make top-throughput_short`, `make top-throughput_round_trip`, `make top-latency_mixed`, `make top-latency_streams` |
+| peer fill | within 8 cycles of the fill's verdict | 4 cycles by the port-side method of the specification, 4 at full load with seed 3, 5 while another channel drains a 40 us backlog, 2 right after another channel released 400 packets | `make top-timing`, `make top-throughput.3`, `make top-drain_backlog`, `make top-drain_queue` |
 | retransmission request | within 32 cycles of the wait timer expiring | at most 24 cycles, counted from the last input beat of the gap-opening copy plus the peer wait, so the verdict latency is included | `make top-timing` |
 | reorder storage | packets above a gap held for a 40 us round trip at full line rate without stalling other channels | one channel at 15 of 16 line slots with a 40 us server delay: backlog peak 865 of 2048 cells, other channels' latency 16 to 21 cycles, no MAC FIFO overflow | `make top-drain_backlog` |
 
 The loss model of the throughput test drops bursts of 11 sequences on both lines,
-one burst every 66 sequences, with a server delay of 1500 cycles. Messages are 2 to
-4 per packet and at most 32 bytes each, so at most two output beats each. The
-backlog peak is counted from the ports: packets of the busy channel whose first
-good copy had arrived and that had not left the output, one cell per 64 bytes of
-text.
+one burst every 54 sequences, with a server delay of 1500 cycles. Messages are 2 to
+4 per packet and at most 32 bytes each, so at most two output beats each. The rates
+are those of the frames offered on the wire, with preamble and gap, up to the end of
+the line traffic, so replies that arrive after the lines stop are not counted. Seed
+1 of the test has no peer fill that the port-side method can measure.
+
+The latency figures count every in-order packet. The backlog peak is counted from
+the ports: packets of the busy channel whose first good copy had arrived and that
+had not left the output, one cell per 64 bytes of text.
 
 The same targets on the clear build, whose frames are 16 bytes shorter because
 they carry no tag:
 
 | target | measured | make target |
 |---|---|---|
-| throughput | 24.84 and 24.86 Gb/s on lines A and B, 4.69 Gb/s of replies, no MAC FIFO overflow, high-water 16, 208 and 96 bytes of 2048 | `make top-throughput_clear` |
-| latency | minimum 10, maximum 13 over 814 in-order packets (13 with a 100-cycle server delay, 14 with a 40 us server delay); 9 to 11 over 78 in-order packets with short packets right behind 1400-byte packets of another channel, 9 to 12 over 97 with two packets of one channel ahead of them | `make top-throughput_clear`, `make top-throughput_short_clear`, `make top-throughput_round_trip_clear`, `make top-latency_mixed_clear`, `make top-latency_streams_clear` |
-| peer fill | 3 cycles, 3 while another channel drains a 40 us backlog, 1 right after another channel released 400 packets | `make top-timing_clear`, `make top-drain_backlog_clear`, `make top-drain_queue_clear` |
+| throughput | 24.87 and 24.77 Gb/s on lines A and B, 5.37 Gb/s of replies, no MAC FIFO overflow, high-water 16, 240 and 96 bytes of 2048 | `make top-throughput_clear` |
+| latency | minimum 10, maximum 14 over 795 in-order packets (13 with a 100-cycle server delay, 14 with a 40 us server delay); 9 to 11 over 78 in-order packets with short packets right behind 1400-byte packets of another channel, 9 to 12 over 97 with two packets of one channel ahead of them | `make top-throughput_clear`, `make top-throughput_short_clear`, `make top-throughput_round_trip_clear`, `make top-latency_mixed_clear`, `make top-latency_streams_clear` |
+| peer fill | 1 cycle, 2 at full load, 3 while another channel drains a 40 us backlog, 1 right after another channel released 400 packets | `make top-timing_clear`, `make top-throughput_clear`, `make top-drain_backlog_clear`, `make top-drain_queue_clear` |
 | retransmission request | at most 14 cycles | `make top-throughput_clear`, `make top-timing_clear` |
 | reorder storage | 40 us server delay with texts of two cells: backlog peak 1730 of 2048 cells, other channels' latency 10 to 13 cycles, no MAC FIFO overflow | `make top-drain_backlog_clear` |
-| latency of other channels | 9 to 12 cycles during reorder exhaustion, 9 to 11 with the reorder buffer full, 9 to 12 while a session reset releases a 400-packet backlog | `make top-reorder_low_water_clear`, `make top-reorder_full_clear`, `make top-drain_reset_clear` |
+| latency of other channels | 9 to 12 cycles during reorder exhaustion, 9 to 12 with the reorder buffer full, 9 to 12 while a session reset releases a 400-packet backlog | `make top-reorder_low_water_clear`, `make top-reorder_full_clear`, `make top-drain_reset_clear` |
 | loss declaration and request pacing | 430, 830, 1280 and 1990 cycles for retry limits 0, 1, 3 and 5; at least 152 cycles between requests with `REQ_PACING` 150 | `make top-loss_bound_clear`, `make top-req_pacing_clear` |
 
 Figures of `release_overlap` by case, net of the messages that the limits do
@@ -186,7 +190,7 @@ lane taken (f).
 | a | 20 to 22 cycles over 20 packets | at most 0 cycles over 5 fills | 8 to 11 over 21 | at most 0 over 5 |
 | b | 20 to 22 over 16 | at most 1 over 9 | 8 to 11 over 16 | at most 1 over 9 |
 | c | 20 to 22 over 25 | at most 0 over 3 | 8 to 11 over 26 | at most 0 over 3 |
-| d | 20 to 23 over 30 | at most 4 over 6 | 8 to 12 over 32 | at most 4 over 6 |
+| d | 20 to 23 over 30 | at most 1 over 6 | 8 to 12 over 33 | at most 1 over 6 |
 | e | 22 over 25 | at most 5 over 3 | 11 over 26 | at most 2 over 3 |
 | f | 22 over 27 | at most 3 over 3 | 11 over 27 | at most 4 over 3 |
 
@@ -205,9 +209,9 @@ Further top-level figures:
 | loss declaration for retry limits 0, 1, 3 and 5 | 440, 830, 1280 and 1990 cycles after the last input beat above the gap, against 400, 800, 1250 and 1960 cycles of programmed bound | `make top-loss_bound` |
 | request pacing under request-port backpressure, `REQ_PACING` 150 | at least 152 cycles between first beats taken | `make top-req_pacing` |
 | declaration of a gap whose deadline falls while its channel's copies wait for the channel's own release of 41 lost gaps | reported at most 220 cycles after its programmed deadline (210 on the clear build), against 5,578 cycles of hold and 440 of report; a gap whose fill is verified before its deadline and waits with them is filled, not lost | `make top-loss_hold`, `make top-loss_hold_clear` |
-| peer fill behind its channel's leaving run of 31 packets while another channel's reset releases 62 gap entries | first beat 40 cycles after the fill's last input beat (30 on the clear build), 2 cycles (3) net, counted from the later of its verdict and the run's last beat | `make top-release_start`, `make top-release_start_clear` |
-| line A held while its park fills behind 29 queued session resets, clear build | 61 cycles with a beat offered and not taken, longest run 21, MAC FIFO high-water 448 bytes, line B not held, the other channel's latency 10 to 15 cycles net | `make top-failover_park_clear` |
-| latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (92 on the clear build), and 13 to 14 net of the messages the limit does not count (9 to 10), over all 156 in-order packets with the test that counts them all | `make top-latency_message`, `make top-latency_message_clear` |
+| peer fill behind its channel's leaving run of 31 packets while another channel's reset releases 62 gap entries | first beat 41 cycles after the fill's last input beat (25 on the clear build), 3 cycles (1) net, counted from the later of its verdict and the run's last beat | `make top-release_start`, `make top-release_start_clear` |
+| line A held while its park fills behind 29 queued session resets, clear build | 72 cycles with a beat offered and not taken, longest run 52, MAC FIFO high-water 896 bytes, line B not held, the other channel's latency 10 to 17 cycles net | `make top-failover_park_clear` |
+| latency of short packets of three channels right behind one 1390-byte message of another channel on their line | at most 89 cycles (92 on the clear build), and 13 to 14 net of the messages the limit does not count (9 to 10), over all 156 in-order packets | `make top-latency_message`, `make top-latency_message_clear` |
 
 Unit figures:
 
