@@ -988,12 +988,15 @@ module tb_top;
     if (model.k("backlog_ch", -1) >= 0 && model.backlog_left_at > model.backlog_peak_at)
       $display("MEASURE %s backlog_drain %0d cycles from the peak to below 16 cells", test_name,
                model.backlog_left_at - model.backlog_peak_at);
+    if (model.k("reply_rate_min") != 0 && mac_r.offered_rate(busy) < model.k("reply_rate_min"))
+      model.error($sformatf("reply load missed: %0.2f Gb/s offered up to the end of the line traffic, target %0d",
+                            mac_r.offered_rate(busy), model.k("reply_rate_min")));
     if (model.k("measure") == 0) return;
 
     // TARGETS
-    $display("MEASURE %s input_rate A %0.2f B %0.2f R %0.2f Gb/s on the wire over %0d cycles",
-             test_name, mac_a.wire_rate(busy), mac_b.wire_rate(busy), mac_r.wire_rate(busy),
-             busy);
+    $display("MEASURE %s input_rate A %0.2f B %0.2f R %0.2f Gb/s offered on the wire up to cycle %0d, the end of the line traffic",
+             test_name, mac_a.offered_rate(busy), mac_b.offered_rate(busy),
+             mac_r.offered_rate(busy), busy);
     if (model.k("burst_len") != 0)
       $display("MEASURE %s loss_model both-line bursts of %0d sequences every %0d, server delay %0d cycles",
                test_name, model.k("burst_len"), model.k("burst_every"), model.k("server_delay"));
@@ -1005,10 +1008,7 @@ module tb_top;
              test_name, model.lat_min, model.lat_max, model.lat_n);
     $display("NOTE worst latency %s", model.lat_worst);
     $display("MEASURE %s latency_net min %0d max %0d cycles over %0d in-order packets, target 24 (not counting the message in progress and the messages ready before the packet's first one)",
-             test_name, model.lat_net_min, model.lat_net_max, model.lat_n - model.lat_busy_n);
-    if (model.lat_busy_n != 0)
-      $display("MEASURE %s latency_net leaves out %0d in-order packets behind three or more packets of other channels of their line",
-               test_name, model.lat_busy_n);
+             test_name, model.lat_net_min, model.lat_net_max, model.lat_n);
     $display("NOTE worst net latency %s", model.lat_net_worst);
     if (model.k("latency_target") != 0 && model.lat_net_max > LatencyLimit)
       model.error($sformatf("latency target missed: %0d cycles net of the messages not counted",
