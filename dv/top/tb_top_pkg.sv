@@ -1583,6 +1583,11 @@ package tb_top_pkg;
           delay > k("req_delay_max"))
         error($sformatf("request ch %0d [%0d,+%0d] left %0d cycles after the gap opened", q.ch,
                         q.first, q.count, delay));
+      // The copy's last beat comes before the gap opens, so a request this
+      // early has cut its peer wait short.
+      if (k("req_delay_min", -1) >= 0 && delay < k("req_delay_min"))
+        error($sformatf("request ch %0d [%0d,+%0d] left %0d cycles after the last beat of the copy that opened its gap, before the peer wait of %0d",
+                        q.ch, q.first, q.count, delay, k("req_delay_min")));
       delay -= k("peer_wait");
       if (retx_n == 0 || delay < retx_min) retx_min = delay;
       if (retx_n == 0 || delay > retx_max) retx_max = delay;
