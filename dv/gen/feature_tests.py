@@ -525,6 +525,105 @@ def t_drain_reset(sc):
     sc.knob('end_cycle', int(t))
 
 
+# LINE-STALE TIMER FROM SYNCHRONISATION
+def t_stale_start(sc):
+    ids = list(range(32))
+    lone = sc.rng.choice(ids)
+    others = [ch for ch in ids if ch != lone]
+    chans, keys = make_channels(sc, ids)
+    timeout, wait = 100000, 600
+    sc.configure([lone], [k for k in keys if k[0] == lone],
+                 {'STALE_TIMEOUT': timeout, 'PEER_WAIT': wait}, enable=ids, irq_enable=2)
+    sc.at(0, 'CHECKIRQ', 0)
+    sc.go()
+    # The low word of time_i is past 2^31 from reset on and does not wrap.
+    sc.knob('time_start', (sc.rng.randint(1, 1000) << 32) + (1 << 31) +
+            sc.rng.randrange(1 << 30))
+    sc.knob('req_delay_min', wait)
+    sc.server_mode(lone, FULL)
+    host = Host(sc)
+    x = chans[lone]
+
+    def line_a(t, lose=False):
+        pkt = x.packet(small(sc))
+        if not lose:
+            sc.emit('a', pkt, int(t))
+        return pkt
+
+    def status_check(t, stale_b):
+        for name, value in (('STALE_A', 0), ('STALE_B', stale_b),
+                            ('IRQ_STATUS', 2 if stale_b else 0)):
+            t = host.at(t, 'R', '%x' % feed.REG[name], '%x' % value, 'ffffffff')
+        return host.at(t, 'CHECKIRQ', 1 if stale_b else 0)
+
+    # The lone channel comes on line A only, and line B never carries it. Its
+    # third packet is lost, so a gap opens 300 cycles after its first, and the
+    # server answers the request.
+    start = 300
+    synced = start + 50
+    for i in range(8):
+        pkt = line_a(start + 100 * i, lose=i == 2)
+        if i == 2:
+            gap_seq = pkt.seq
+    opened = start + 300
+    status_check(synced + 150, 0)
+    host.at(opened + wait + 300, 'REQSEEN', lone, gap_seq, 1)
+    status_check(synced + 1500, 0)
+
+    # The other channels' flows and keys
+    t = synced + 1700
+    for i, ch in enumerate(others, 1):
+        for j, line in enumerate('ab'):
+            group, port, chan = feed.flow_regs(2 * i + j)
+            t = host.at(t, 'W', '%x' % group, '%x' % feed.ip_word(feed.group_ip(line, ch)))
+            t = host.at(t, 'W', '%x' % port, '%x' % feed.group_port(line, ch))
+            t = host.at(t, 'W', '%x' % chan, '%x' % ((1 << 31) | ch))
+        if not sc.clear:
+            t = host.key(t, ch, 0, chans[ch].keys[chans[ch].epoch])
+    first = host.free + 200
+    for t in range(start + 800, first, 1000):
+        line_a(t)
+
+    # Each of the others carries its line B copies 0 to 24 cycles behind line
+    # A, every lag at least once, and all start within 1500 cycles. Every
+    # channel then sends one packet each 3000 cycles until the end.
+    lags = list(range(25)) + [sc.rng.randint(0, 24) for _ in range(len(others) - 25)]
+    sc.rng.shuffle(lags)
+    lag = dict(zip(others, lags))
+    spacing, period = 48, 3000
+    last_synced = first + spacing * (len(others) - 1) + 50
+    end = start + timeout + 600
+    r = first
+    while r < end:
+        for k, ch in enumerate(others):
+            pkt = chans[ch].packet(small(sc))
+            sc.emit('a', pkt, r + spacing * k)
+            sc.emit('b', pkt, r + spacing * k + lag[ch])
+        line_a(r + 2000)
+        r += period
+    status_check(first + 200, 0)
+    status_check(last_synced + 150, 0)
+    status_check(last_synced + 1500, 0)
+
+    # Line B of the lone channel goes stale STALE_TIMEOUT after its
+    # synchronisation, within the 128-cycle check period.
+    status_check(start + timeout - 100, 0)
+    t = status_check(synced + timeout + 128 + 100, 1 << lone)
+    t = host.at(t, 'W', '%x' % feed.REG['STALE_B'], '%x' % (1 << lone))
+    status_check(t, 0)
+
+    sc.chan_counter(lone, 'GAP_OPEN', 'eq', 1)
+    sc.chan_counter(lone, 'FILL_RETX', 'eq', 1)
+    sc.chan_counter(lone, 'WIN_B', 'eq', 0)
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    for ch in others:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 1)
+    sc.knob('max_cycles', end + 20000)
+    sc.knob('end_cycle', end)
+
+
 TESTS = {
     'key_rotation': t_key_rotation,
     'key_grace_reply': t_key_grace_reply,
@@ -532,4 +631,5 @@ TESTS = {
     'key_grace_reset': t_key_grace_reset,
     'drain_backlog': t_drain_backlog,
     'drain_reset': t_drain_reset,
+    'stale_start': t_stale_start,
 }

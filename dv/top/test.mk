@@ -10,6 +10,8 @@ TOP_TESTS := basic loss_peer retx auth throughput throughput_short timing restar
 TOP_TESTS += retry_range auth_edges reorder_cells low_water_race
 # Directed tests of faults that the long runs and the proofs have shown
 TOP_TESTS += pad_sweep loss_order low_water_drain failover_park release_start loss_hold
+# Directed test of a line's stale timer, which starts when its channel synchronises
+TOP_TESTS += stale_start
 
 # Tests of the clear build, which has its own file list. NAME_clear runs the
 # scenario NAME with clear frames and no key registers, and NAME_clear.SEED
@@ -27,6 +29,7 @@ TOP_CLEAR_TESTS := clear basic_clear loss_peer_clear retx_clear throughput_clear
 	random_clear.1 random_clear.2 random_clear.3 random_clear.7
 TOP_CLEAR_TESTS += retry_range_clear auth_edges_clear reorder_cells_clear low_water_race_clear
 TOP_CLEAR_TESTS += pad_sweep_clear loss_order_clear low_water_drain_clear failover_park_clear release_start_clear loss_hold_clear
+TOP_CLEAR_TESTS += stale_start_clear
 TOP_SEED ?= 1
 TOP_DIR = $(BUILD)/top
 
