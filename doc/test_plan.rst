@@ -644,6 +644,25 @@ Specification
        bits and their clearing
      - ``silent_line``, ``retx``
      - ``c_irq``, ``c_irq_status_lost``, ``c_irq_status_stale``
+   * - interrupts
+     - a line that has carried no packet of its channel goes stale
+       ``STALE_TIMEOUT`` after the channel synchronised, whatever the value of
+       ``time_i``. The low word of ``time_i`` starts past 2^31, with
+       ``STALE_TIMEOUT`` 100,000, ``IRQ_ENABLE`` 2 and ``PEER_WAIT`` 600. One
+       channel comes on line A only, and the other 31 carry line B 0 to 24
+       cycles behind line A, every lag at least once. ``STALE_A``, ``STALE_B``
+       and ``IRQ_STATUS`` must read 0, and ``irq_o`` be low, 150 and 1500
+       cycles after each synchronisation and 100 cycles before the lone
+       channel's timeout. 278 cycles after the timeout only that channel's line
+       B bit is set, with ``IRQ_STATUS`` 2 and ``irq_o`` high, and both fall
+       when the bit is cleared. A gap that the lone channel opens 300 cycles
+       after its first packet must not send its request within ``PEER_WAIT``
+       of the opening copy's last beat, and the reply fills it. Both builds
+       fail it on seeds 1 to 5: the lone channel's line B bit is set within
+       150 cycles, its request leaves 14 to 24 cycles after the opening copy,
+       and line B bits of some channels that carry both lines are set too
+     - ``stale_start``
+     - ``c_irq_status_stale``
    * - reset
      - reset in mid-traffic, nothing valid or ready during reset
      - ``reset``
@@ -1330,7 +1349,7 @@ both builds at the top level:
      - ``restart_clear``, ``reset_gaps_clear``, ``reset_full_clear``,
        ``drain_reset_clear``
    * - line-stale detection by heartbeat timeout
-     - ``silent_line_clear``, ``lost_uncovered_clear``
+     - ``silent_line_clear``, ``lost_uncovered_clear``, ``stale_start_clear``
    * - zero-message heartbeat closing a gap
      - ``heartbeat_clear``, ``heartbeat_gap_clear``, ``heartbeat_flood_clear``
    * - peer wait, fills and gap splits, declarations held behind a release
