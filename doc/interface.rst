@@ -962,7 +962,7 @@ cycle's worth of time early.
      - ``STALE_TIMEOUT``
      - RW
      - 1000000
-     - line-stale timeout, below 2^31, see Interrupts
+     - line-stale timeout
    * - 0x0060
      - ``GRACE``
      - RW
