@@ -1797,12 +1797,17 @@ module tb_seq_arb;
     push(0, make_verdict(LINE_A, x, nx, 40, 1, 0), 0);
     for (int i = 1; i <= 20; i++) push(0, make_verdict(LINE_A, x, nx + 64'(2 * i), 40, 1, 0), 0);
     // The gaps at w's next and two above it are lost by now, the one between waits.
+    // The drain is held until the fill is decided, so the fill finds w's
+    // records of the first loss still pending and is stored.
+    drain_slow_pct = 100;
     for (int i = 0; i < 400 && !(m_gaps[w].size() == 2 && m_gaps[w][1].lost); i++) @(negedge clk);
     push(0, make_verdict(LINE_A, x, nx + 64'(44 + 4 * Window), 40, 1, 0), 0);
     for (int i = 0; i < 40 && !dut.u_wait.releasing[x]; i++) @(negedge clk);
     push(1, make_verdict(LINE_B, w, nw + 3, 40, 1, 0), 0);
     wait (qb.size() == 0);
-    wait_idle(200);
+    wait_idle(20);
+    drain_slow_pct = 97;
+    wait_idle(180);
     alloc_steady = 0;
     drain_slow_pct = keep_slow;
     wait_idle(300);
