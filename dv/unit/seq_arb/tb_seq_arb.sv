@@ -29,7 +29,9 @@ module tb_seq_arb;
 
   longint cycle = 0;
   logic [63:0] now_time;
-  assign now_time = TimeStart + 64'(cycle);
+  logic [63:0] time_extra = 0;
+  longint time_step = 1;  // time units a cycle
+  assign now_time = TimeStart + 64'(cycle) + time_extra;
 
   bfh_regs_t regs;
 
@@ -397,6 +399,108 @@ module tb_seq_arb;
   longint m_in_time[2][int];
   longint m_in_offer[2][int];
 
+  // LINE-STALE REFERENCE
+  // Each line and channel pair counts from the later of the channel's last
+  // start (enabled and synchronised) and the line's last verified packet.
+  // Its event may come one cycle's time early, as any timer may, and the
+  // slack also covers the cycle between a decision and its state. The
+  // design's flags and events of a cycle follow the decisions of earlier
+  // cycles, so they are checked before this cycle's decisions count. A
+  // stale flag holds until a packet of its line or the channel's next start.
+  localparam int StaleSlack = 2;
+  localparam int StaleCheckCycles = 128;
+  localparam int StaleOnlyA = 26;
+  localparam int StaleOnlyB = 27;
+  bit stale_on[Channels];
+  bit stale_on_prev[Channels];
+  bit stale_packet[2][Channels];  // verified packet decided in this cycle
+  logic [63:0] stale_from[2][Channels];
+  longint stale_due[2][Channels];  // cycle in which the timeout passed, or -1
+  int stale_events[2][Channels];
+  bit stale_early[2][Channels];  // an event of this period came early
+  bit stale_flag_bad[2][Channels];  // reported once a period
+  bit stale_missing[2][Channels];  // reported once a period
+  bit stale_measured = 0;
+  int stale_late_max = 0;
+  int stale_event_count = 0;
+  int stale_part = 0;
+  int stale_part_fails[5] = '{0, 0, 0, 0, 0};
+  int stale_gap_opens = 0;
+  int stale_gap_no_wait = 0;
+
+  function automatic void stale_fail(string msg);
+    stale_part_fails[stale_part]++;
+    fail(msg);
+  endfunction
+
+  // 0 not stale, 1 stale, 2 either, for the design's flag in this cycle
+  function automatic int stale_expect(int l, int c);
+    logic [63:0] waited;
+    waited = now_time - stale_from[l][c];
+    if (stale_events[l][c] != 0 && !stale_early[l][c]) return 1;
+    if (waited + 64'(StaleSlack * time_step) < 64'(regs.stale_timeout)) return 0;
+    return 2;
+  endfunction
+
+  function automatic void stale_check();
+    for (int c = 0; c < Channels; c++) begin
+      bit on;
+      on = m_synced[c] && regs.chan_enable[c];
+      for (int l = 0; l < 2; l++) begin
+        int expect_flag;
+        expect_flag = stale_expect(l, c);
+
+        // design output against the state before this cycle
+        if (stale_valid && int'(stale_channel) == c && int'(stale_line == LINE_B) == l) begin
+          stale_event_count++;
+          if (!stale_on[c] && !stale_on_prev[c])
+            stale_fail($sformatf("line %0d stale for ch %0d, which is not enabled and synchronised",
+                                 l, c));
+          else if (expect_flag == 0) begin
+            stale_fail($sformatf("line %0d stale for ch %0d after %0d time units, timeout %0d", l,
+                                 c, now_time - stale_from[l][c], regs.stale_timeout));
+            stale_early[l][c] = 1;
+          end
+          else if (stale_events[l][c] != 0)
+            stale_fail($sformatf("line %0d stale for ch %0d twice in one stale period", l, c));
+          if (stale_due[l][c] >= 0 && (!stale_measured || cycle - stale_due[l][c] > stale_late_max))
+            stale_late_max = int'(cycle - stale_due[l][c]);
+          stale_measured = 1;
+          stale_events[l][c]++;
+          if (expect_flag == 2) expect_flag = 1;
+        end
+        if (stale_on[c] && stale_on_prev[c] && !stale_flag_bad[l][c] &&
+            expect_flag != 2 && line_stale[l][c] != expect_flag[0]) begin
+          stale_fail($sformatf("line %0d flag for ch %0d is %0d after %0d time units, timeout %0d",
+                               l, c, line_stale[l][c], now_time - stale_from[l][c],
+                               regs.stale_timeout));
+          stale_flag_bad[l][c] = 1;
+        end
+
+        // this cycle's start and packets
+        if ((on && !stale_on[c]) || stale_packet[l][c]) begin
+          stale_from[l][c]     = now_time;
+          stale_due[l][c]      = -1;
+          stale_events[l][c]   = 0;
+          stale_early[l][c]    = 0;
+          stale_flag_bad[l][c] = 0;
+          stale_missing[l][c]  = 0;
+        end
+        stale_packet[l][c] = 0;
+        if (stale_due[l][c] < 0 && now_time - stale_from[l][c] >= 64'(regs.stale_timeout))
+          stale_due[l][c] = cycle;
+        if (on && stale_events[l][c] == 0 && !stale_missing[l][c] && stale_due[l][c] >= 0 &&
+            cycle - stale_due[l][c] > StaleCheckCycles + StaleSlack) begin
+          stale_fail($sformatf("line %0d silent for ch %0d for %0d time units without an event", l,
+                               c, now_time - stale_from[l][c]));
+          stale_missing[l][c] = 1;
+        end
+      end
+      stale_on_prev[c] = stale_on[c];
+      stale_on[c] = on;
+    end
+  endfunction
+
   // Coverage of the cases the brief names
   int cov_peer_fill = 0, cov_retx_fill = 0, cov_drain_fill = 0, cov_reset = 0, cov_stale = 0;
   int cov_holdoff = 0, cov_split = 0, cov_lost = 0, cov_stale_evt = 0, cov_park = 0;
@@ -592,6 +696,7 @@ module tb_seq_arb;
     k = cells_of(v.text_bytes);
     r_line = (v.line == LINE_R);
     disp = "DROP";
+    if (v.pass && !r_line) stale_packet[v.line == LINE_B][ch] = 1;
     hdiff = time_s0 - m_hold_deadline[ch];
     hold_live = m_hold[ch] && hdiff[31];
     dold = s - m_hold_next[ch];
@@ -1247,6 +1352,19 @@ module tb_seq_arb;
         entry_origin[gop.index]  = cycle;
         entry_no_wait[gop.index] = line_stale[(gop.line==LINE_B)?0 : 1][gop.channel];
         entry_held[gop.index]    = 0;
+        begin
+          int peer, expect_flag;
+          peer = (gop.line == LINE_B) ? 0 : 1;
+          expect_flag = stale_expect(peer, gop.channel);
+          if (expect_flag != 2 && line_stale[peer][gop.channel] != expect_flag[0])
+            stale_fail($sformatf("ch %0d gap at %0h opens with line %0d stale %0d, expected %0d",
+                                 gop.channel, gop.lo, peer, line_stale[peer][gop.channel],
+                                 expect_flag));
+          if (int'(gop.channel) == StaleOnlyA && stale_part == 1 && expect_flag == 0)
+            stale_gap_opens++;
+          if (int'(gop.channel) == StaleOnlyA && stale_part == 3 && expect_flag == 1)
+            stale_gap_no_wait++;
+        end
       end
       if (gop_valid && gop.op == GAP_OP_SPLIT) begin
         entry_origin[gop.index]  = entry_origin[gop_link];
@@ -1297,8 +1415,10 @@ module tb_seq_arb;
           replies.push_back(r);
         end
       end
+      stale_check();
       time_prev <= now_time[31:0];
       cycle <= cycle + 1;
+      time_extra <= time_extra + 64'(time_step - 1);
     end
   end
 
@@ -1877,6 +1997,84 @@ module tb_seq_arb;
     silent_pct = 10;
   endtask
 
+  // LINE-STALE PERIODS
+  // Runs first, while the low word of the time is above 2^31. Channel 26
+  // is carried by line A only and channel 27 by line B only. Each part
+  // starts an active period and waits out the timeout:
+  // 1. the first synchronisation, with a gap 100 cycles later that must
+  //    still wait for line B,
+  // 2. a flush and resynchronisation,
+  // 3. a disable, during which a packet already past the header check opens
+  //    a gap that does not wait for the stale line B, and an enable whose
+  //    timeout spans the wrap of the low word of the time,
+  // 4. a flush and resynchronisation with a timeout just below 2^32 and a
+  //    time step of 2^21 units a cycle.
+  task automatic stale_wait();
+    wait_idle(int'((longint'(regs.stale_timeout) + time_step - 1) / time_step) +
+              StaleCheckCycles + 64);
+    for (int l = 0; l < 2; l++) begin
+      if (stale_events[l][StaleOnlyA] != 1 || stale_events[l][StaleOnlyB] != 1)
+        stale_fail($sformatf("stale part %0d: line %0d had %0d and %0d events for ch %0d and %0d",
+                             stale_part, l, stale_events[l][StaleOnlyA],
+                             stale_events[l][StaleOnlyB], StaleOnlyA, StaleOnlyB));
+    end
+  endtask
+
+  task automatic stale_resync(logic [63:0] a, logic [63:0] b);
+    flush(StaleOnlyA);
+    flush(StaleOnlyB);
+    push(0, make_verdict(LINE_A, StaleOnlyA, a, 40, 1, 0), 0);
+    push(1, make_verdict(LINE_B, StaleOnlyB, b, 40, 1, 0), 0);
+  endtask
+
+  task automatic stale_periods();
+    logic [63:0] a, b;
+    longint wrap_at;
+    a = pub_next[StaleOnlyA];
+    b = pub_next[StaleOnlyB];
+    pub_text[StaleOnlyA][a+1] = 40;
+    pub_text[StaleOnlyA][a+4] = 40;
+    alloc_steady = 1;
+
+    stale_part = 1;
+    push(0, make_verdict(LINE_A, StaleOnlyA, a, 40, 1, 0), 0);
+    push(0, make_verdict(LINE_A, StaleOnlyA, a + 2, 40, 1, 0), 100);
+    push(1, make_verdict(LINE_B, StaleOnlyB, b, 40, 1, 0), 0);
+    stale_wait();
+    if (stale_gap_opens == 0) stale_fail("stale part 1 opened no gap");
+
+    stale_part = 2;
+    stale_resync(a + 3, b + 1);
+    stale_wait();
+
+    stale_part = 3;
+    regs.chan_enable[StaleOnlyA] = 1'b0;
+    regs.chan_enable[StaleOnlyB] = 1'b0;
+    wait_idle(2);
+    push(0, make_verdict(LINE_A, StaleOnlyA, a + 5, 40, 1, 0), 0);
+    wrap_at = longint'(33'h1_0000_0000 - 33'(TimeStart[31:0]));
+    while (cycle < wrap_at - StaleTimeout / 2) @(negedge clk);
+    if (stale_gap_no_wait == 0) stale_fail("stale part 3 opened no gap beside a stale line");
+    regs.chan_enable[StaleOnlyA] = 1'b1;
+    regs.chan_enable[StaleOnlyB] = 1'b1;
+    stale_wait();
+
+    stale_part = 4;
+    regs.stale_timeout = 32'hffff_ff00;
+    time_step = longint'(1) << 21;
+    stale_resync(a + 6, b + 2);
+    stale_wait();
+    time_step = 1;
+    regs.stale_timeout = StaleTimeout;
+
+    stale_part = 0;
+    alloc_steady = 0;
+    $display("STALE parts 1 to 4: %0d, %0d, %0d and %0d failed checks", stale_part_fails[1],
+             stale_part_fails[2], stale_part_fails[3], stale_part_fails[4]);
+    pub_next[StaleOnlyA] = a + 7;
+    pub_next[StaleOnlyB] = b + 3;
+  endtask
+
   initial begin
     regs = '0;
     regs.chan_enable = '1;
@@ -1925,6 +2123,7 @@ module tb_seq_arb;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1;
 
+    stale_periods();
     // random traffic with loss, duplicates, swaps, failures and skew
     run_random(6000, 8, 30);
     restart(2, pub_next[2] + 64'(Window * 40));
@@ -2053,6 +2252,8 @@ module tb_seq_arb;
     $display("MEASURE seq_arb deferred_marker_cycles max %0d bound %0d", dut.marker_max_q,
              dut.MarkerBound);
     if (!queue_marker_seen) fail("the long queue deferred no loss marker");
+    $display("MEASURE seq_arb stale_event_after_timeout_cycles max %0d count %0d", stale_late_max,
+             stale_event_count);
     $display("MEASURE seq_arb short_step_after_decision_cycles max %0d count %0d",
              short_step_max, short_count);
     $display("MEASURE seq_arb one_step_release_offer_to_step_cycles max %0d", short_offer_max);
