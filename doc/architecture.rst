@@ -576,6 +576,61 @@ the table when the entry splits reads only the lower part at its issue, so the
 split copies the pending flag into the upper part, which then asks for its own
 range.
 
+Line-stale tracking
+~~~~~~~~~~~~~~~~~~~
+
+``bfh_seq_stale`` keeps a time and a stale flag for each of the 64 line and
+channel pairs. A channel is active while its ``CHAN_ENABLE`` bit is set and it
+is synchronised. Every decided verdict of a verified line A or B packet writes
+the time of its cycle into its pair and clears the pair's flag, whatever the
+packet's class. Replies never count.
+
+A sweep reads one pair a cycle into a register, so each pair is compared once
+every 64 cycles. In the cycle after the read the pair becomes stale when its
+channel is active, its flag is clear and ``now - seen >= STALE_TIMEOUT``. The
+flag is then set, and the stale event goes to the register block, which sets
+the pair's bit in ``STALE_A`` or ``STALE_B``. The compare is skipped for a pair
+that a packet writes in the compare cycle or wrote in the read cycle, because
+the read time is old then. The event reaches the register block at most 65
+cycles after the timeout has passed, inside the 128 cycles that the
+specification allows.
+
+A channel's active period starts in the first cycle in which it is active
+again: after the first packet synchronises it, after a packet resynchronises
+it following a flush, or after the host sets its enable bit while it is
+synchronised. A session reset keeps the channel synchronised and starts no
+period. In the first cycle of a period both pairs of the channel take the
+time of that cycle, as a packet would, and both flags are cleared. A line
+that has carried no packet of the channel since then therefore counts from
+there. The sweep's read in that cycle and its compare in the next can still
+see the old time, so both compares of the channel are skipped, using
+registered copies of the active flags and of the start flags. The count
+starts one cycle after the synchronising decision, which can only make the
+event later.
+
+A flag outlives a disable and a flush. A disabled channel still decides the
+packets that passed the header check before the disable, and a gap that one
+of them opens does not wait for a line that is stale. A flushed channel has
+no gaps until it is synchronised again, and its period then starts with the
+flags clear. gap_mgr reads the flags when a gap opens, one cycle after the
+decision, so a gap opened in a new period waits ``PEER_WAIT`` until the
+timeout has passed with its peer line silent. A bit already set in
+``STALE_A`` or ``STALE_B`` stays set until the host clears it, and
+``IRQ_STATUS`` follows it. A line that is still silent when the timeout has
+passed in the new period starts a new stale period and sets its bit again.
+
+The times are 33 bits wide, the low 33 bits of ``time_i``, one bit more than
+``STALE_TIMEOUT``. The difference is taken modulo 2^33, and a pair's flag
+holds once it is set, so every timeout value is reached before the
+difference can wrap, as long as ``time_i`` advances by less than 2^25 units
+a cycle. A wrap of the 64-bit time is a wrap of the low bits too.
+
+The start writes the same value as a packet, so each time register only
+gains an OR term on its enable. The start adds 64 flops (the active and start
+copies) and about 200 gates, and the 33rd time bit adds 66 flops (one per
+pair, the read register and the time of the previous cycle in seq_arb), next
+to the 2,112 flops of the times.
+
 Parked verdicts
 ~~~~~~~~~~~~~~~
 

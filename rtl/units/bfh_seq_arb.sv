@@ -16,7 +16,7 @@ module bfh_seq_arb #(
 ) (
     input  logic                                                             clk_i,
     input  logic                                                             rst_ni,
-    // Only the low 32 bits of time and some of the registers are used here.
+    // Only the low 33 bits of time and some of the registers are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic           [        bfh_pkg::TimeW-1:0]                      time_i,
     input  regs_t                                                            regs_i,
@@ -166,6 +166,7 @@ module bfh_seq_arb #(
   logic [ChanBits-1:0] s2_channel_q;
   logic [DeadlineW-1:0] now;
   logic [DeadlineW-1:0] now_q;  // time of the previous cycle
+  logic now_top_q;  // and its next bit, for the line-stale compare
   logic [DeadlineW-1:0] hold_end_q;  // hold-off deadline of a reset decided now
 
   assign now = time_i[DeadlineW-1:0];
@@ -176,9 +177,11 @@ module bfh_seq_arb #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q <= '0;
+      now_top_q <= 1'b0;
       hold_end_q <= '0;
     end else begin
       now_q <= now;
+      now_top_q <= time_i[DeadlineW];
       hold_end_q <= now + regs_i.holdoff;
     end
   end
@@ -635,7 +638,7 @@ module bfh_seq_arb #(
   ) u_stale (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .now_i         (now_q),
+      .now_i         ({now_top_q, now_q}),
       .timeout_i     (regs_i.stale_timeout),
       .active_i      (chan_active),
       .seen_valid_i  (seen_valid),

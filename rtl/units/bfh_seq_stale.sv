@@ -4,7 +4,7 @@ module bfh_seq_stale #(
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
-    input  logic [bfh_pkg::DeadlineW-1:0]               now_i,
+    input  logic [  bfh_pkg::DeadlineW:0]               now_i,
     input  logic [bfh_pkg::DeadlineW-1:0]               timeout_i,
     input  logic [          Channels-1:0]               active_i,
     input  logic                                        seen_valid_i,
@@ -19,7 +19,9 @@ module bfh_seq_stale #(
   localparam int unsigned ChanBits = $clog2(Channels);
   localparam int unsigned Pairs = 2 * Channels;
   localparam int unsigned PairBits = ChanBits + 1;
-  localparam int unsigned TimeBits = bfh_pkg::DeadlineW;
+  // One bit above the timeout, so a silent pair is flagged for every timeout
+  // value before its difference can wrap.
+  localparam int unsigned TimeBits = bfh_pkg::DeadlineW + 1;
 
   logic [TimeBits-1:0] seen_q        [Pairs];
   logic [   Pairs-1:0] stale_q;
@@ -29,17 +31,28 @@ module bfh_seq_stale #(
   logic [TimeBits-1:0] read_time_q;
   logic                wrote_valid_q;
   logic [PairBits-1:0] wrote_pair_q;
+  logic [Channels-1:0] active_q;
+  logic [Channels-1:0] started_q;
   logic [PairBits-1:0] seen_pair;
+  logic [ChanBits-1:0] read_channel;
+  logic [Channels-1:0] start;
   logic [TimeBits-1:0] idle;
   logic                expire;
 
   assign seen_pair = {seen_line_i, seen_channel_i};
+  assign read_channel = read_pair_q[ChanBits-1:0];
   assign idle = now_i - read_time_q;
 
+  // A channel that becomes active restarts both lines' times, so a line that
+  // has carried nothing since counts from here.
+  assign start = active_i & ~active_q;
+
   // A pair written while its old time was in flight is skipped this round.
-  // Only enabled, synchronised channels go stale.
-  assign expire = read_valid_q && active_i[read_pair_q[ChanBits-1:0]] && !stale_q[read_pair_q] &&
-      (idle >= timeout_i) &&
+  // The restart is such a write for both pairs, in the first active cycle,
+  // so the compares of that cycle and the next are skipped.
+  assign expire = read_valid_q && active_i[read_channel] && active_q[read_channel] &&
+      !started_q[read_channel] && !stale_q[read_pair_q] &&
+      (idle >= TimeBits'(timeout_i)) &&
       !(seen_valid_i && seen_pair == read_pair_q) &&
       !(wrote_valid_q && wrote_pair_q == read_pair_q);
 
@@ -68,7 +81,21 @@ module bfh_seq_stale #(
     end
   end
 
+  // ACTIVE PERIODS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q  <= '0;
+      started_q <= '0;
+    end else begin
+      active_q  <= active_i;
+      started_q <= start;
+    end
+  end
+
   // PAIR STATE
+  // A restart and a packet write the same time, so a pair's register only
+  // gains a term on its enable. A flag outlives a disable, as the line stays
+  // stale for the gaps that packets already past the header check can open.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q <= '0;
@@ -76,12 +103,17 @@ module bfh_seq_stale #(
         seen_q[p] <= '0;
       end
     end else begin
+      stale_q <= stale_q & ~{start, start};
       if (expire) begin
         stale_q[read_pair_q] <= 1'b1;
       end
       if (seen_valid_i) begin
         stale_q[seen_pair] <= 1'b0;
-        seen_q[seen_pair]  <= now_i;
+      end
+      for (int p = 0; p < Pairs; p++) begin
+        if (start[p%Channels] || (seen_valid_i && seen_pair == PairBits'(p))) begin
+          seen_q[p] <= now_i;
+        end
       end
     end
   end
@@ -106,6 +138,36 @@ module bfh_seq_stale #(
       seen_pair
   )])
   else $error("bfh_seq_stale: pair stale right after a packet");
+
+  // Time of each channel's period start, kept apart from the pair times
+  logic [TimeBits-1:0] since_q[Channels];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < Channels; c++) begin
+        since_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Channels; c++) begin
+        if (start[c]) begin
+          since_q[c] <= now_i;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expire |->
+      active_q[read_channel] && (now_i - since_q[read_channel] >= TimeBits'(timeout_i)))
+  else $error("bfh_seq_stale: stale before the timeout has passed since the period start");
+
+  for (genvar c = 0; c < Channels; c++) begin : g_period
+    assert property (@(posedge clk_i) disable iff (!rst_ni) started_q[c] |->
+        seen_q[c] == since_q[c] && seen_q[Channels+c] == since_q[c])
+    else $error("bfh_seq_stale: period start left a line's time behind");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) started_q[c] |->
+        !stale_q[c] && !stale_q[Channels+c])
+    else $error("bfh_seq_stale: stale flag before the first compare of a period");
+  end
 `endif
 
 endmodule
