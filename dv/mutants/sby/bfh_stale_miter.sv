@@ -2,7 +2,7 @@
 module bfh_stale_miter (
     input logic                            clk_i,
     input logic                            rst_ni,
-    input logic [bfh_pkg::DeadlineW-1:0]   now_i,
+    input logic [bfh_pkg::DeadlineW:0]     now_i,
     input logic [bfh_pkg::DeadlineW-1:0]   timeout_i,
     input logic [bfh_pkg::BfhCfgEnc.Channels-1:0] active_i,
     input logic                            seen_valid_i,
@@ -79,7 +79,8 @@ module bfh_stale_miter (
       u_gold.sweep_q == u_gate.sweep_q && u_gold.read_valid_q == u_gate.read_valid_q &&
       u_gold.read_pair_q == u_gate.read_pair_q &&
       (!u_gold.read_valid_q || u_gold.read_time_q == u_gate.read_time_q) &&
-      u_gold.wrote_valid_q == u_gate.wrote_valid_q && u_gold.wrote_pair_q == u_gate.wrote_pair_q;
+      u_gold.wrote_valid_q == u_gate.wrote_valid_q && u_gold.wrote_pair_q == u_gate.wrote_pair_q &&
+      u_gold.active_q == u_gate.active_q && u_gold.started_q == u_gate.started_q;
 
   always_comb begin
     assert (outputs_match && state_match);
