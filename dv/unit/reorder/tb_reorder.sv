@@ -162,6 +162,7 @@ module tb_reorder;
   int model_store_cells;
   logic [CellCntW-1:0] model_low_water;
   logic [1:0] freed_last;
+  int unsigned handle_misses;  // cycles with cells unreserved and no handle offered
 
   // Traffic controls
   int unsigned store_weight;
@@ -600,6 +601,14 @@ module tb_reorder;
     #0.5;
     alloc_pop  = 1'b0;
     list_valid = 1'b0;
+    // The sequencer refuses a store that finds no handle, so the handle must
+    // be there whenever a cell is unreserved.
+    if (reserve >= 1 && !alloc_valid) begin
+      handle_misses++;
+      if (handle_misses <= 5) begin
+        $error("reorder: cycle %0d, %0d cells unreserved and no handle offered", cycle, reserve);
+      end
+    end
     drive_writers();
     // Deliver takes one beat a cycle, a lead lane in one cycle of three
     // when one has a beat, and otherwise the short lane first. It reports the
@@ -1084,6 +1093,105 @@ module tb_reorder;
     settle();
   endtask
 
+  // CELL ALLOCATION
+  // A store that the count allows is refused when no handle is offered, as
+  // the sequencer would drop it.
+  task automatic try_store(int unsigned channel, int unsigned text_bytes, int unsigned line,
+                           inout int unsigned refused, output bit stored);
+    stored = 1'b0;
+    if (reserve < int'((text_bytes == 0) ? 1 : (text_bytes + 63) / 64)) return;
+    if (!alloc_valid) begin
+      refused++;
+      return;
+    end
+    do_store(channel, text_bytes, line, 0, -1);
+    stored = 1'b1;
+  endtask
+
+  task automatic release_chains(int unsigned first, int unsigned count);
+    for (int c = first; c < first + count; c++) begin
+      if (chain[c].size() != 0) begin
+        step();
+        do_detach(c, chain[c].size());
+      end
+    end
+  endtask
+
+  // Stores in consecutive cycles while both writers take cells, the buffer
+  // filled to its last cell with one-cell packets, and single cells freed
+  // from the free list with a store waiting for each.
+  task automatic alloc_phase(output int unsigned burst_refused, output int unsigned fill_left,
+                             output int unsigned free_refused, output int free_gap);
+    bit stored;
+    int unsigned fill_refused;
+    longint last_store;
+    burst_refused = 0;
+    fill_refused = 0;
+    free_refused = 0;
+    free_gap = 0;
+    drain_ready_pct = 100;
+    writer_valid_pct[0] = 100;
+    writer_valid_pct[1] = 100;
+    if (dut.alloc.bump_left) begin
+      $error("reorder: allocation phase started before the bump pointer reached the end");
+      errors++;
+    end
+
+    // Runs of stores while the writers take a cell every four cycles
+    for (int round = 0; round < 200; round++) begin
+      step();
+      try_store(20, 600, 0, burst_refused, stored);
+      step();
+      try_store(21, 600, 1, burst_refused, stored);
+      idle($urandom_range(10, 2));
+      for (int i = 0; i < 2 + round % 3; i++) begin
+        step();
+        try_store(22 + i % 4, $urandom_range(64, 1), i % 2, burst_refused, stored);
+      end
+      if (round % 4 == 3) release_chains(20, 6);
+    end
+    settle();
+
+    // Every cell promised, one store a cycle
+    last_store = cycle;
+    while (reserve > 0 && cycle - last_store < 64) begin
+      step();
+      try_store(30, $urandom_range(64), $urandom_range(1), fill_refused, stored);
+      if (stored) last_store = cycle;
+    end
+    fill_left = reserve;
+    while (writer_q[0].size() != 0 || writer_q[1].size() != 0) idle(1);
+    idle(8);
+
+    // One packet of one cell released at a time. The first cycle in which
+    // the count has the freed cell must offer the handle as well.
+    for (int k = 0; k < 40; k++) begin
+      int reserve_before;
+      longint start;
+      longint rise_at;
+      step();
+      do_detach(30, 1);
+      reserve_before = reserve;
+      start = cycle;
+      rise_at = -1;
+      while (cycle - start < 40) begin
+        step();
+        if (rise_at < 0 && reserve > reserve_before) rise_at = cycle;
+        if (rise_at >= 0 && alloc_valid) begin
+          if (int'(cycle - rise_at) > free_gap) free_gap = int'(cycle - rise_at);
+          break;
+        end
+      end
+      if (rise_at < 0) begin
+        $error("reorder: no cell came back within 40 cycles of a release");
+        errors++;
+      end
+      try_store(31, $urandom_range(64), k % 2, free_refused, stored);
+      idle(k % 5);
+    end
+    settle();
+  endtask
+
   // PHASES
   initial begin
     int detach_cycles;
@@ -1103,6 +1211,7 @@ module tb_reorder;
     model_store_cells = 0;
     model_low_water = '0;
     freed_last = '0;
+    handle_misses = 0;
     exhaust_rise = -1;
     next_seq = 64'h1000;
     foreach (next_ticket[i]) next_ticket[i] = '0;
@@ -1391,7 +1500,27 @@ module tb_reorder;
     $display("MEASURE reorder drain_share beats_per_cycle %0.3f (one-cell packets, writers busy)",
              real'(share_min) / 1000.0);
 
+    // Cell allocation with the free list in use
+    begin
+      int unsigned burst_refused;
+      int unsigned fill_left;
+      int unsigned free_refused;
+      int free_gap;
+      alloc_phase(burst_refused, fill_left, free_refused, free_gap);
+      $display("MEASURE reorder alloc refused %0d (store runs, writers busy), cells left %0d (filled one store a cycle), refused %0d and handle %0d cycles after the count (single cells freed)",
+               burst_refused, fill_left, free_refused, free_gap);
+      if (burst_refused != 0 || fill_left != 0 || free_refused != 0 || free_gap != 0) begin
+        $error("reorder: stores refused with cells unreserved: %0d in runs, %0d cells left unpromised, %0d after a free, handle %0d cycles late",
+               burst_refused, fill_left, free_refused, free_gap);
+        errors++;
+      end
+    end
+
     // FINAL CHECKS
+    if (handle_misses != 0) begin
+      $error("reorder: %0d cycles with cells unreserved and no handle offered", handle_misses);
+      errors++;
+    end
     if (reserve != int'(Cells) - HeldCells || freed_cells != stored_cells) begin
       $error("reorder: cells stored %0d freed %0d reserve %0d", stored_cells, freed_cells, reserve);
       errors++;
