@@ -478,14 +478,15 @@ gap or resets a session. After a session reset the channel keeps the old window
 for the hold-off time (default the peer wait), and a line packet inside it is
 dropped as stale, so the lagging line cannot reset the session a second time.
 
-Space is reserved when the decision is made. A store takes its packet handle
-from the reorder's prefetched free handle and is accepted only while the
-reservation count covers its cells. A zero-message packet takes exactly one
-cell. A store that cannot get its cells is dropped like a lost copy, so a store
-never waits for space. A writer that waits for a cell when none is free takes the cell
-held for another client (the other writer's prefetched cell, then the handle
-register's), because a promised cell can sit in either register when the
-promises run out.
+Space is reserved when the decision is made. seq_arb keeps a count of the
+cells not yet promised to a store. A store's cells leave the count in its
+decision cycle, and a freed cell joins it a cycle after the reorder reports it.
+A store is accepted while the count covers its cells, and it takes its packet
+handle from the reorder's handle register. The reorder keeps a handle there in
+every cycle in which the count is at least one (Reorder buffer), so a store is
+refused only when the buffer lacks its cells. A zero-message packet takes
+exactly one cell. A store that cannot get its cells is dropped like a lost
+copy, so a store never waits for space.
 
 Two events of one channel in consecutive cycles must see each other's updates.
 The models assume forwarding, which is what the architecture states. A bubble
@@ -1137,14 +1138,80 @@ Loss and session-reset markers are drain items too. A flush detaches the whole
 chain as a discard run, which frees each cell once it is written and outputs
 nothing.
 
+The free list has two banks, each a FIFO in a two-port RAM of 1024 entries
+with a three-entry output stage. A freed cell goes to the bank that holds
+fewer cells, and a single pop takes from the bank that holds more, so the
+banks never differ by more than one cell. A freed cell that finds its bank's
+RAM empty is written straight into the output stage, behind a read still in
+flight. The output stage therefore holds a cell whenever its bank does, and a
+freed cell can be handed out in the next cycle. The reorder reports a freed
+cell to seq_arb in that cycle, a cycle after the drain frees it.
+
+The allocator keeps three prefetch registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Register
+     - Holds
+     - Taken by
+   * - handle
+     - the packet handle of the next store
+     - the decision of a store
+   * - writer A, writer B
+     - the next cell of the packet that the writer gathers
+     - the writer, when a cell that does not end its packet moves to landing
+
+Up to two registers are filled in a cycle, from the bump pointer and the cell
+above it or from the output stages of both banks. The handle register goes
+first, and the second cell goes to the first writer register that is open.
+The handle register is therefore refilled in the cycle in which a store takes
+its handle. A writer takes a cell at most once in four cycles and is refilled
+in the cycle of its take, or in the next cycle when the other writer takes in
+the same cycle, so stores in consecutive cycles do not hold the writers back.
+
+Only one cell is in reach when the free list holds at most one cell, and it
+goes to the handle register. The buffer is then full but for its prefetch
+registers. A writer that needs a cell waits while stores take each freed cell
+as it arrives, which can last as long as a run of stores in consecutive
+cycles. Such a run is at most 256 cycles long, because at most 64 verdicts of
+each line are undecided and a line verifies at most one packet in four
+cycles. Its line's store engine holds the store meanwhile, and the verdict
+buffer keeps the beats.
+
+When no free cell is in reach, the three registers share what they hold:
+
+- A writer that waits for a cell takes the other writer's cell, or failing
+  that the handle register's (donation).
+- An empty handle register takes a writer's cell that is not taken in that
+  cycle, writer A's first, when the writers' registers hold more cells than
+  the writers still have to take for decided stores (reclaim). The reorder
+  counts the cells still to be taken. A store's cells, less its handle, join
+  the count when its list op arrives, and every cell that a writer takes
+  leaves it.
+
+The handle register therefore holds a cell in every cycle in which seq_arb's
+count is at least one, from the second cycle after reset. Every cell is free,
+held in a register or taken, and the count is the free cells reported so far
+plus the held cells, less the cells promised to decided stores and not yet
+taken. When the handle register is empty, it was empty or taken in the cycle
+before and nothing filled it. No cell was in reach then, so neither bank held
+a reported cell. It reclaimed nothing, so the writers' registers held no more
+cells than were promised to them, or its own cell had gone to a waiting
+writer, which had been promised that cell. In each case the count is zero or
+less. A store decided in the cycle of a reclaim may need the reclaimed cell
+for its writer, and the writer then gets a cell back by donation.
+
 The reorder keeps its own count of the cells not yet reserved. It starts at
 2048, loses the cells of every store as its list op arrives (``bfh_seq_arb``
-gives them in the op, the figure it takes from its own reservation), and gains
-every cell freed. It is therefore the free cells less those of decided stores
-not yet written. When it falls below the low-water mark, the reorder asks
-``bfh_seq_arb`` to declare the lowest gap of the channel holding the most cells
-LOST. The compare is registered, so a request is raised in the second cycle
-after the store op that takes the count below the mark.
+gives them in the op, the figure it takes from its own count), and gains each
+freed cell when it is reported to seq_arb. It is therefore seq_arb's count
+plus the cells of the store decided in the cycle before. When it falls below
+the low-water mark, the reorder asks ``bfh_seq_arb`` to declare the lowest gap
+of the channel holding the most cells LOST. The compare is registered, so a
+request is raised in the second cycle after the store op that takes the count
+below the mark.
 
 The request is a valid and ready handshake. Once raised it stays up until
 ``bfh_seq_arb`` takes it, even if frees have brought the count back above the
@@ -1468,7 +1535,9 @@ A drain item waits for three things, each of which makes progress:
 
 - its channel's older direct deliveries, which progress as above,
 - a cell that is not yet written, whose store was decided before the run was
-  released and waits only for older stores on its store engine,
+  released and waits only for older stores on its store engine and, with at
+  most one cell in the free list, for its writer's next cell, which stores
+  can take first only for as long as a run of store decisions lasts,
 - before it starts, a record of its channel in another lane, which that
   lane finishes because a started item waits only for the first two,
 - for the rest of a run in the long lane, the end of the run's first packet
@@ -1569,6 +1638,10 @@ RAMs
      - reorder
      - 2048 entries
      - chosen by the reorder design
+   * - Free cells, two banks
+     - reorder allocator
+     - 2 x 1024 x 11
+     - 1R1W each
    * - Run items and their item links
      - reorder drain
      - 2048 x 25 and 2048 x 13
@@ -1668,6 +1741,9 @@ fifth led packet for a slot (Verdict buffer) is outside this budget.
        slot when the short register holds another channel's step, and a fill
        granted in a cycle behind a step of the running release starts that
        much later.
+       With at most one cell left in the free list, a stored fill of more
+       than one cell can also wait for its writer's second cell while
+       stores take the freed cells first (Reorder buffer).
    * - Low-priority wait
      - A gap event, flush or exhaustion request is taken within A + 6E + 30
        cycles, 430 at the shipped size, counting cycles with the marker room

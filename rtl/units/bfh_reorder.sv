@@ -66,11 +66,13 @@ module bfh_reorder #(
   logic [ClientHandle:0][CellW-1:0] client_cell;
   logic [ClientHandle:0] client_take;
   logic [Writers-1:0] client_want;
-  logic clear_valid;
-  logic [CellW-1:0] clear_cell;
+  logic [1:0] clear_valid;
+  logic [1:0][CellW-1:0] clear_cell;
   logic [CellCntW-1:0] free_count;
   logic free_valid;
   logic [CellW-1:0] free_cell;
+  logic freed;  // a cell freed in the cycle before, now in reach of the handle
+  logic [CellCntW-1:0] writer_promise;
 
   // WRITERS
   logic [Writers-1:0] store_valid;
@@ -147,6 +149,7 @@ module bfh_reorder #(
       .cell_o(client_cell),
       .cell_take_i(client_take),
       .cell_want_i(client_want),
+      .promise_i(writer_promise),
       .clear_valid_o(clear_valid),
       .clear_cell_o(clear_cell),
       .free_count_o(free_count)
@@ -155,7 +158,20 @@ module bfh_reorder #(
   assign alloc_valid_o = client_valid[ClientHandle];
   assign alloc_handle_o = client_cell[ClientHandle];
   assign client_take[ClientHandle] = alloc_pop_i;
-  assign cells_freed_o = {1'b0, free_valid};
+  assign writer_promise = store_op ? list_op_i.cells - 1'b1 : '0;
+
+  // A freed cell is reported a cycle late, when the free list can first
+  // hand it out. The count then never holds a cell that the handle register
+  // cannot reach.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed <= 1'b0;
+    end else begin
+      freed <= free_valid;
+    end
+  end
+
+  assign cells_freed_o = {1'b0, freed};
 
   // LINE WRITERS
   assign store_valid = {store_b_valid_i, store_a_valid_i};
@@ -395,8 +411,10 @@ module bfh_reorder #(
     if (!rst_ni) begin
       written <= '0;
     end else begin
-      if (clear_valid) begin
-        written[clear_cell] <= 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (clear_valid[k]) begin
+          written[clear_cell[k]] <= 1'b0;
+        end
       end
       if (land_any) begin
         written[land_addr] <= 1'b1;
@@ -407,7 +425,9 @@ module bfh_reorder #(
   // Written flags for the drain as they stand after this cycle, and for the
   // last new chain head as it stands now
   for (genvar l = 0; l < DrainLanes; l++) begin : gen_flag
-    assign flag_written[l] = (written[flag_cell[l]] && !(clear_valid && clear_cell == flag_cell[l])) ||
+    assign flag_written[l] = (written[flag_cell[l]] &&
+        !(clear_valid[0] && clear_cell[0] == flag_cell[l]) &&
+        !(clear_valid[1] && clear_cell[1] == flag_cell[l])) ||
         (land_any && land_addr == flag_cell[l]);
   end
   assign head_written = written[head_cell];
@@ -415,14 +435,15 @@ module bfh_reorder #(
   // EXHAUSTION
   // The low-water check counts the cells not yet promised. Every store's list
   // op carries the cells that the sequencer reserved for it, so the count is
-  // the free cells less those of decided stores not yet written.
+  // the free cells less those of decided stores not yet written. It is the
+  // sequencer's count plus the cells of the store decided a cycle before.
   assign store_op = list_valid_i && (list_op_i.op inside {LIST_APPEND, LIST_INSERT});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unreserved <= CellCntW'(Cells);
     end else begin
-      unreserved <= unreserved - (store_op ? list_op_i.cells : '0) + CellCntW'(free_valid);
+      unreserved <= unreserved - (store_op ? list_op_i.cells : '0) + CellCntW'(freed);
     end
   end
 
@@ -546,6 +567,22 @@ module bfh_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(unreserved) <= 32'(free_count) + ClientHandle + 2)
   else $error("bfh_reorder: more cells unreserved than free");
+  // The sequencer's count is this count less the store op arriving now. The
+  // handle register is filled in the first cycle after reset.
+  logic shadow_started;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_started <= 1'b0;
+    end else begin
+      shadow_started <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   shadow_started && unreserved > (store_op ? list_op_i.cells : '0) |->
+                   alloc_valid_o)
+  else $error("bfh_reorder: cells unreserved and no packet handle offered");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    exhaust_valid_o && !exhaust_ready_i |=> exhaust_valid_o)
   else $error("bfh_reorder: exhaustion request dropped before it was taken");

@@ -1,7 +1,8 @@
 // FIFO held in a two-port RAM with a three-entry flop stage at its output.
 module bfh_reorder_queue #(
-    parameter type         T     = logic [7:0],
-    parameter int unsigned Depth = 64
+    parameter type         T      = logic [7:0],
+    parameter int unsigned Depth  = 64,
+    parameter bit          Bypass = 1'b0  // a push into an empty RAM goes to the output stage
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -26,6 +27,7 @@ module bfh_reorder_queue #(
   logic [Width-1:0] ram_rdata;
   logic             pop;
   logic             read;
+  logic             direct;  // push written straight into the output stage
   logic [      1:0] out_after_pop;
 
   // A read is issued while the output stage has room even if nothing pops,
@@ -34,6 +36,11 @@ module bfh_reorder_queue #(
   assign pop = pop_valid_o && pop_ready_i;
   assign out_after_pop = out_count - 2'(pop);
   assign read = (stored != '0) && ((3'(out_count) + 3'(in_flight)) < 3'd3);
+
+  // With the bypass the output stage holds an entry whenever the queue does,
+  // so a pop every cycle never finds it empty behind a RAM read.
+  assign direct = Bypass && push_i && (stored == '0) &&
+      ((3'(out_after_pop) + 3'(in_flight)) < 3'd3);
 
   assign pop_valid_o = (out_count != '0);
   assign pop_data_o = out_data[0];
@@ -46,7 +53,7 @@ module bfh_reorder_queue #(
   ) ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(push_i),
+      .we_i(push_i && !direct),
       .waddr_i(write_ptr),
       .wdata_i(push_data_i),
       .re_i(read),
@@ -63,15 +70,15 @@ module bfh_reorder_queue #(
       in_flight <= 1'b0;
       out_count <= '0;
     end else begin
-      if (push_i) begin
+      if (push_i && !direct) begin
         write_ptr <= (write_ptr == PtrW'(Depth - 1)) ? '0 : write_ptr + 1'b1;
       end
       if (read) begin
         read_ptr <= (read_ptr == PtrW'(Depth - 1)) ? '0 : read_ptr + 1'b1;
       end
-      stored    <= stored + CntW'(push_i) - CntW'(read);
+      stored    <= stored + CntW'(push_i && !direct) - CntW'(read);
       in_flight <= read;
-      out_count <= out_after_pop + 2'(in_flight);
+      out_count <= out_after_pop + 2'(in_flight) + 2'(direct);
     end
   end
 
@@ -84,6 +91,9 @@ module bfh_reorder_queue #(
     if (in_flight) begin
       out_data[out_after_pop] <= T'(ram_rdata);
     end
+    if (direct) begin
+      out_data[out_after_pop+2'(in_flight)] <= push_data_i;
+    end
   end
 
   // ASSERTIONS
@@ -94,6 +104,11 @@ module bfh_reorder_queue #(
   else $error("bfh_reorder_queue: output stage overrun");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({push_i, pop_ready_i}))
   else $error("bfh_reorder_queue: unknown handshake");
+  if (Bypass) begin : gen_bypass_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (stored != '0 || in_flight) |-> out_count != '0)
+    else $error("bfh_reorder_queue: output stage empty with entries behind it");
+  end
 `endif
 
 endmodule
