@@ -77,6 +77,31 @@ module tb_reorder;
       .drain_room_o(drain_room)
   );
 
+  // FREE LIST QUEUE
+  // A bypass queue of the allocator's kind, driven alone by the queue checks
+  localparam int unsigned QueueDepth = 16;
+  logic                              queue_push = 1'b0;
+  logic                              queue_pop = 1'b0;
+  logic                              queue_valid;
+  logic [                       7:0] queue_in = '0;
+  logic [                       7:0] queue_out;
+  logic [$clog2(QueueDepth + 1)-1:0] queue_count;
+
+  bfh_reorder_queue #(
+      .T(logic [7:0]),
+      .Depth(QueueDepth),
+      .Bypass(1'b1)
+  ) queue_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .push_i(queue_push),
+      .push_data_i(queue_in),
+      .pop_valid_o(queue_valid),
+      .pop_ready_i(queue_pop),
+      .pop_data_o(queue_out),
+      .count_o(queue_count)
+  );
+
   // MODEL
   class packet_c;
     int unsigned         handle;
@@ -1117,11 +1142,53 @@ module tb_reorder;
     end
   endtask
 
+  // One cycle of the queue check. An entry in the queue must be ready to pop,
+  // or a free cell counted by the sequencer is out of the allocator's reach.
+  task automatic queue_cycle(bit push, bit pop, ref logic [7:0] model[$],
+                             inout int unsigned misses);
+    step();
+    if (queue_count != 0 && !queue_valid) misses++;
+    queue_pop = pop && queue_valid;
+    if (queue_pop) begin
+      if (model.size() == 0 || queue_out !== model[0]) begin
+        $error("reorder: queue popped %0h, expected %0h", queue_out,
+               (model.size() != 0) ? model[0] : 8'hxx);
+        errors++;
+      end
+      if (model.size() != 0) void'(model.pop_front());
+    end
+    queue_push = push && int'(queue_count) < int'(QueueDepth);
+    if (queue_push) begin
+      queue_in = 8'($urandom);
+      model.push_back(queue_in);
+    end
+  endtask
+
+  // A few entries pushed and popped at once, one of them while a RAM read is
+  // in flight, then random traffic at several rates
+  task automatic queue_phase(output int unsigned misses);
+    logic [7:0] model[$];
+    bit push_seq[10] = '{1, 1, 1, 1, 0, 0, 1, 0, 0, 0};
+    bit pop_seq[10] = '{0, 0, 0, 0, 1, 1, 1, 1, 1, 1};
+    misses = 0;
+    foreach (push_seq[i]) queue_cycle(push_seq[i], pop_seq[i], model, misses);
+    for (int i = 0; i < 20000; i++) begin
+      int unsigned rate;
+      rate = 20 + 20 * ((i / 1000) % 4);
+      queue_cycle($urandom_range(99) < rate, $urandom_range(99) < 100 - rate / 2, model, misses);
+    end
+    while (model.size() != 0) queue_cycle(1'b0, 1'b1, model, misses);
+    step();
+    queue_push = 1'b0;
+    queue_pop  = 1'b0;
+  endtask
+
   // Stores in consecutive cycles while both writers take cells, the buffer
   // filled to its last cell with one-cell packets, and single cells freed
   // from the free list with a store waiting for each.
   task automatic alloc_phase(output int unsigned burst_refused, output int unsigned fill_left,
-                             output int unsigned free_refused, output int free_gap);
+                             output int unsigned free_refused, output int free_gap,
+                             output int unsigned writer_waits);
     bit stored;
     int unsigned fill_refused;
     longint last_store;
@@ -1129,6 +1196,7 @@ module tb_reorder;
     fill_refused = 0;
     free_refused = 0;
     free_gap = 0;
+    writer_waits = 0;
     drain_ready_pct = 100;
     writer_valid_pct[0] = 100;
     writer_valid_pct[1] = 100;
@@ -1149,6 +1217,27 @@ module tb_reorder;
         try_store(22 + i % 4, $urandom_range(64, 1), i % 2, burst_refused, stored);
       end
       if (round % 4 == 3) release_chains(20, 6);
+    end
+    settle();
+
+    // A store every cycle for 60 cycles while both writers write long
+    // packets. With the free list well stocked no writer may wait for a cell.
+    for (int round = 0; round < 20; round++) begin
+      step();
+      try_store(20, 1400, 0, burst_refused, stored);
+      step();
+      try_store(21, 1400, 1, burst_refused, stored);
+      idle(6);
+      for (int i = 0; i < 60; i++) begin
+        step();
+        if (dut.client_want != '0) writer_waits++;
+        try_store(22 + i % 4, $urandom_range(64, 1), i % 2, burst_refused, stored);
+      end
+      while (writer_q[0].size() != 0 || writer_q[1].size() != 0) begin
+        step();
+        if (dut.client_want != '0) writer_waits++;
+      end
+      release_chains(20, 6);
     end
     settle();
 
@@ -1188,6 +1277,17 @@ module tb_reorder;
       end
       try_store(31, $urandom_range(64), k % 2, free_refused, stored);
       idle(k % 5);
+    end
+
+    // Runs of eight cells released with the buffer full and a store tried in
+    // every cycle, so the free list is popped as fast as it is filled
+    for (int k = 0; k < 40; k++) begin
+      step();
+      do_detach(30, 8);
+      for (int i = 0; i < 30; i++) begin
+        step();
+        try_store(31, $urandom_range(64), i % 2, free_refused, stored);
+      end
     end
     settle();
   endtask
@@ -1506,12 +1606,25 @@ module tb_reorder;
       int unsigned fill_left;
       int unsigned free_refused;
       int free_gap;
-      alloc_phase(burst_refused, fill_left, free_refused, free_gap);
-      $display("MEASURE reorder alloc refused %0d (store runs, writers busy), cells left %0d (filled one store a cycle), refused %0d and handle %0d cycles after the count (single cells freed)",
-               burst_refused, fill_left, free_refused, free_gap);
+      int unsigned writer_waits;
+      int unsigned queue_misses;
+      queue_phase(queue_misses);
+      $display("MEASURE reorder queue cycles with entries and nothing to pop %0d", queue_misses);
+      if (queue_misses != 0) begin
+        $error("reorder: queue held entries with nothing to pop in %0d cycles", queue_misses);
+        errors++;
+      end
+      alloc_phase(burst_refused, fill_left, free_refused, free_gap, writer_waits);
+      $display("MEASURE reorder alloc refused %0d (store runs, writers busy), cells left %0d (filled one store a cycle), refused %0d and handle %0d cycles after the count (cells freed with the buffer full), writer waits %0d cycles (store every cycle)",
+               burst_refused, fill_left, free_refused, free_gap, writer_waits);
       if (burst_refused != 0 || fill_left != 0 || free_refused != 0 || free_gap != 0) begin
         $error("reorder: stores refused with cells unreserved: %0d in runs, %0d cells left unpromised, %0d after a free, handle %0d cycles late",
                burst_refused, fill_left, free_refused, free_gap);
+        errors++;
+      end
+      if (writer_waits != 0) begin
+        $error("reorder: writers waited %0d cycles for a cell with the free list stocked",
+               writer_waits);
         errors++;
       end
     end
