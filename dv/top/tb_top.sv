@@ -805,6 +805,18 @@ module tb_top;
             seen = 1;
         if (!seen) model.error($sformatf("no request for ch %0d [%0d,+%0d]", ch, seq, n));
       end
+      "RESETSEEN": begin
+        longint unsigned old_next;
+        bit seen = 0;
+        void'($sscanf(text, "%s %d %d %d", cmd, ch, seq, old_next));
+        foreach (model.resets[i])
+          if (model.resets[i].ch == ch && model.resets[i].new_seq == seq &&
+              model.resets[i].old_next == old_next)
+            seen = 1;
+        if (!seen)
+          model.error($sformatf("ch %0d: no reset marker to %0d from old next %0d by now", ch, seq,
+                                old_next));
+      end
       "RMONO": begin
         longint unsigned value, previous = 0;
         void'($sscanf(text, "%s %h %d", cmd, a, n));

@@ -162,6 +162,12 @@ package tb_top_pkg;
     longint unsigned t;
   endclass
 
+  class tb_reset_mark;
+    int ch;
+    longint unsigned new_seq;
+    longint unsigned old_next;
+  endclass
+
   // REFERENCE MODEL AND SCOREBOARD
   class tb_model;
     longint knob[string];
@@ -225,6 +231,7 @@ package tb_top_pkg;
     longint unsigned last_request;
     bit any_request;
     tb_request reqs[$];
+    tb_reset_mark resets[$];
 
     // message assembly
     logic [127:0] msg_beats[$];
@@ -372,6 +379,7 @@ package tb_top_pkg;
       requests = 0;
       any_request = 0;
       reqs.delete();
+      resets.delete();
       msg_beats.delete();
       msg_keep.delete();
     endfunction
@@ -1251,6 +1259,13 @@ package tb_top_pkg;
           error($sformatf("ch %0d: reset to %0d from next %0d lies inside the window", ch, lo,
                           hi));
         held_past_reset(ch, lo, hi);
+        begin
+          tb_reset_mark mark = new();
+          mark.ch = ch;
+          mark.new_seq = lo;
+          mark.old_next = hi;
+          resets.push_back(mark);
+        end
         // Gaps declared lost by the reset itself: the markers right before it,
         // and every marker that left after the new session's packet arrived,
         // since the reset releases held packets between its markers.
@@ -1533,6 +1548,9 @@ package tb_top_pkg;
       last_request = t;
       if (copy_log != 0) $fdisplay(copy_log, "Q %0d %0h %0d %0d", ch, first, count, t);
       requests++;
+      if (k("max_requests", -1) >= 0 && requests > k("max_requests", -1))
+        error($sformatf("request ch %0d [%0d,+%0d] at %0d: request frame %0d, the test allows %0d",
+                        ch, first, count, t, requests, k("max_requests", -1)));
       for (int i = 0; i < count && i < 100000; i++) begin
         inf = find(ch, first + i);
         if (inf == null || inf.exp == null) begin
