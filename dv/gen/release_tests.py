@@ -708,6 +708,122 @@ def t_udp_runt(sc):
     sc.knob('end_cycle', int(t))
 
 
+# STORES DECIDED BACK TO BACK
+FILL_ROUNDS = 16
+
+
+def sized_packet(sc, chan, low, high):
+    """A packet whose frame has low to high bytes."""
+    text = sc.rng.randint(low, high) - sc.overhead()
+    return chan.packet(feed.random_msgs(sc.rng, text))
+
+
+def wire_cycles(pkt):
+    return line_cycles(42 + len(pkt.payload), FAST)
+
+
+def out_beats(pkts):
+    return sum(-(-len(m) // 16) for pkt in pkts for m in pkt.msgs)
+
+
+def held_runs(sc, x, y):
+    """Three one-sequence gaps on each channel, with one to three packets
+    above each gap. The two channels' packets pair up with equal frames, and
+    half the pairs run up to the longest frame. Returns the gaps and held
+    packets of each channel."""
+    longest = sc.overhead() + feed.MAX_TEXT
+    gaps = {x.ch: [], y.ch: []}
+    held = {x.ch: [], y.ch: []}
+    for _ in range(3):
+        for c in (x, y):
+            gaps[c.ch].append(sized_packet(sc, c, 80, 145))
+        for _ in range(sc.rng.randint(1, 3)):
+            length = sc.rng.choice((sc.rng.randint(80, 145), sc.rng.randint(1000, longest)))
+            for c in (x, y):
+                held[c.ch].append(sized_packet(sc, c, length, length))
+    return gaps[x.ch], held[x.ch], gaps[y.ch], held[y.ch]
+
+
+def interleaved_fills(sc, x, y, t):
+    """Channel x holds packets above three gaps on line A and channel y on
+    line B, each pair's last beats 0 to 2 cycles apart. About 100 cycles
+    later the other lines send the six fills, y's and x's in turn, and each
+    fill's last beat comes 0 to 23 cycles after the one before. Returns the
+    time of the last fill and the round's packets."""
+    gaps_x, held_x, gaps_y, held_y = held_runs(sc, x, y)
+    # The verdicts of a pair come within two cycles, line A's first, and the
+    # long pairs keep both line writers busy while the next pairs come.
+    last = t
+    for a, b in zip(held_x, held_y):
+        offset = sc.rng.randint(0, 2)
+        last += wire_cycles(a) + 1
+        sc.emit('a', a, int(last - wire_cycles(a)))
+        sc.emit('b', b, int(last + offset - wire_cycles(b)))
+        last += offset
+    fills = []
+    for k in range(3):
+        fills += [(gaps_y[k], 'a'), (gaps_x[k], 'b')]
+    last += 100
+    free = {'a': 0.0, 'b': 0.0}
+    for k, (pkt, line) in enumerate(fills):
+        if k:
+            last += sc.rng.randint(0, 23)
+        # A fill whose line is still busy starts when it is free, so its last
+        # beat comes later than drawn.
+        start = max(last - wire_cycles(pkt), free[line])
+        sc.emit(line, pkt, int(start))
+        free[line] = start + wire_cycles(pkt) + 0.5
+        last = start + wire_cycles(pkt)
+    return last, gaps_x + held_x + gaps_y + held_y
+
+
+def silent_synced(sc, ids):
+    """Channels with a silent server and a peer wait of 3000 on lines at
+    full rate, each synchronised by two packets on both lines. Returns the
+    channels and the time after them. No request may leave."""
+    chans, keys = make_channels(sc, ids)
+    sc.configure(list(chans), keys, {'PEER_WAIT': 3000, 'RETRY_INTERVAL': 50000})
+    sc.go()
+    for ch in ids:
+        sc.server_mode(ch, SILENT)
+    sc.knob('mac_rate_a', feed.rate_eighths(FAST))
+    sc.knob('mac_rate_b', feed.rate_eighths(FAST))
+    sc.knob('max_requests', 0)
+    t = 100.0
+    for _ in range(2):
+        for ch in ids:
+            both_lines(sc, sized_packet(sc, chans[ch], 80, 145), t, lag=20)
+            t += 12
+    return chans, t + 300
+
+
+def t_fill_interleave(sc):
+    ids = list(range(2 * FILL_ROUNDS))
+    chans, t = silent_synced(sc, ids)
+
+    # Each round has a channel pair of its own, so a packet dropped in one
+    # round leaves the other rounds to be judged alone.
+    first = {}
+    for r in range(FILL_ROUNDS):
+        x, y = chans[2 * r], chans[2 * r + 1]
+        first.update({x.ch: x.seq, y.ch: y.seq})
+        last, pkts = interleaved_fills(sc, x, y, t)
+        t = last + out_beats(pkts) + 300
+    t = max(t + 2 * out_beats(pkts), last + 3000)
+    sc.read(int(t), feed.global_reg(feed.GLOBAL_CNT['REORDER_FULL']), 0)
+    for ch in ids:
+        sc.at(int(t), 'DELIVERED', ch, first[ch], chans[ch].seq - first[ch])
+    for ch in ids:
+        sc.chan_counter(ch, 'GAP_OPEN', 'eq', 3)
+        sc.chan_counter(ch, 'FILL_PEER', 'eq', 3)
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    # The run goes on past the last round's peer wait, so that a gap left
+    # open asks for its copy.
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
     'latency_message': t_latency_message,
     'latency_queue': t_latency_queue,
@@ -716,6 +832,7 @@ TESTS = {
     'release_start': t_release_start,
     'failover': t_failover,
     'failover_park': t_failover_park,
+    'fill_interleave': t_fill_interleave,
     'reply_stray': t_reply_stray,
     'udp_runt': t_udp_runt,
 }
