@@ -824,6 +824,84 @@ def t_fill_interleave(sc):
     sc.knob('end_cycle', int(t))
 
 
+# A SESSION RESET WHILE ANOTHER CHANNEL'S FILL RELEASES
+RESET_ROUNDS = 8
+
+
+def t_reset_fill(sc):
+    ids = list(range(2 * RESET_ROUNDS))
+    chans, t = silent_synced(sc, ids)
+    longest = sc.overhead() + feed.MAX_TEXT
+
+    # Channel f holds one to three long packets above a gap on line A, and
+    # line B's late copy fills the gap. While the run leaves, f's next
+    # packets are stored behind it: two long ones of one length, on line A
+    # and two cycles later on line B, then a short one on line A beside
+    # channel r's restart packet on line B, a frame of the same length. The
+    # restart packet's last beat comes 0 or 1 cycle after the short one's,
+    # and the pair moves one cycle later every two rounds, so it meets the
+    # long packets' writes at four phases. Line A carries the restart packet
+    # only after r's next packet has come on line B, so its copy cannot stand
+    # in for a dropped one.
+    restarts = []
+    filled = []
+    for k in range(RESET_ROUNDS):
+        f, r = chans[2 * k], chans[2 * k + 1]
+        both_lines(sc, sized_packet(sc, r, 80, 145), t, lag=20)
+        gap = sized_packet(sc, f, 80, 145)
+        filled.append((f, gap.seq))
+        last = t + 40
+        for _ in range(sc.rng.randint(1, 3)):
+            pkt = sized_packet(sc, f, 1000, longest)
+            last += wire_cycles(pkt) + 1
+            sc.emit('a', pkt, int(last - wire_cycles(pkt)))
+        last += 100
+        sc.emit('b', gap, int(last - wire_cycles(gap)))
+        last += sc.rng.randint(0, 23)
+        length = sc.rng.randint(1000, longest)
+        long_a = sized_packet(sc, f, length, length)
+        long_b = sized_packet(sc, f, length, length)
+        sc.emit('a', long_a, int(last))
+        sc.emit('b', long_b, int(last) + 2)
+        last += wire_cycles(long_a) + 3 + k // 2
+        length = sc.rng.randint(80, 145)
+        short = sized_packet(sc, f, length, length)
+        old_next = r.seq
+        r.restart(r.seq + 1000000 + 7919 * k)
+        first = sized_packet(sc, r, length, length)
+        last += wire_cycles(short)
+        sc.emit('a', short, int(last - wire_cycles(short)))
+        sc.emit('b', first, int(last + k % 2 - wire_cycles(first)))
+        restarts.append((r, first.seq, old_next))
+        after = sized_packet(sc, r, 80, 145)
+        sc.emit('b', after, int(last + 20))
+        sc.emit('a', first, int(last + 40))
+        sc.emit('a', after, int(last + 60))
+        last += 100
+        for _ in range(3):
+            for c in (f, r):
+                both_lines(sc, sized_packet(sc, c, 80, 145), last, lag=20)
+                last += 12
+        t = last + 3000
+    sc.read(int(t), feed.global_reg(feed.GLOBAL_CNT['REORDER_FULL']), 0)
+    for r, seq, old_next in restarts:
+        sc.at(int(t), 'RESETSEEN', r.ch, seq, old_next)
+        sc.at(int(t), 'DELIVERED', r.ch, seq, r.seq - seq)
+    for f, seq in filled:
+        sc.at(int(t), 'DELIVERED', f.ch, seq, f.seq - seq)
+    for k in range(RESET_ROUNDS):
+        sc.chan_counter(2 * k, 'GAP_OPEN', 'eq', 1)
+        sc.chan_counter(2 * k, 'FILL_PEER', 'eq', 1)
+        sc.chan_counter(2 * k + 1, 'GAP_OPEN', 'eq', 0)
+    for ch in ids:
+        sc.chan_counter(ch, 'LOST', 'eq', 0)
+    sc.line_counter('a', 'RESET', 'eq', 0)
+    sc.line_counter('b', 'RESET', 'eq', RESET_ROUNDS)
+    sc.global_counter('REORDER_FULL', 'eq', 0)
+    sc.global_counter('REQ_SENT', 'eq', 0)
+    sc.knob('end_cycle', int(t))
+
+
 TESTS = {
     'latency_message': t_latency_message,
     'latency_queue': t_latency_queue,
@@ -833,6 +911,7 @@ TESTS = {
     'failover': t_failover,
     'failover_park': t_failover_park,
     'fill_interleave': t_fill_interleave,
+    'reset_fill': t_reset_fill,
     'reply_stray': t_reply_stray,
     'udp_runt': t_udp_runt,
 }
