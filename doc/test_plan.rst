@@ -1243,6 +1243,45 @@ These top-level tests come from failures of the long runs:
        filled by line B after 500 cycles. It fails on both builds: in the five
        rounds where the fill came first, the fresh gap is declared lost.
 
+These top-level tests bring stores of lines A and B to the decision within
+two cycles of each other while the line writers are busy. Each round runs on
+channels of its own, with ``PEER_WAIT`` 3000, ``RETRY_INTERVAL`` 50,000, a
+silent server and both lines at 42 Gb/s, and no request frame may leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - what it checks
+   * - ``fill_interleave``, ``fill_interleave_clear``
+     - 16 rounds of two channels. Each channel holds one to three packets
+       above each of three one-sequence gaps, one channel on line A and the
+       other on line B. The held packets of the two channels pair up with
+       equal frames whose last beats are 0 to 2 cycles apart, and half the
+       pairs have frames of 1000 bytes or more. About 100 cycles later the
+       other line sends the six fills in frames of 80 to 145 bytes, the
+       channels in turn, each fill's last beat 0 to 23 cycles after the one
+       before. Every packet must be delivered once and in order, and
+       ``REORDER_FULL`` and ``LOST`` must stay 0. It fails on both builds on
+       seeds 1 to 5: ``REORDER_FULL`` reaches 8 to 19 while the packets that
+       have arrived and not yet left take fewer than 600 cells, and each
+       dropped held packet leaves a gap that is asked for at its peer
+       deadline.
+   * - ``reset_fill``, ``reset_fill_clear``
+     - 8 rounds. A late copy on line B fills a gap below one to three long
+       packets of one channel, and while they leave, the channel stores two
+       more long packets and then a short one on line A. The publisher of
+       another channel restarts, and its first packet comes on line B in a
+       frame of the short one's length, its last beat 0 or 1 cycle after the
+       short one's, at four phases over the rounds. Line A's copy of it comes
+       after the next packet. Each reset marker must carry the restart
+       packet's sequence and the old ``next``, the restart packet must be
+       delivered after it, line B must count 8 resets, and ``REORDER_FULL``
+       must stay 0. It fails on both builds on seeds 1 to 5: 2 to 6 of the 8
+       restart packets are dropped, and the reset marker carries the next
+       packet's sequence.
+
 Netlists
 --------
 
