@@ -27,7 +27,7 @@ TOP_CLEAR_TESTS := clear basic_clear loss_peer_clear retx_clear throughput_clear
 	random_clear.1 random_clear.2 random_clear.3 random_clear.7
 TOP_CLEAR_TESTS += retry_range_clear auth_edges_clear reorder_cells_clear low_water_race_clear
 TOP_CLEAR_TESTS += pad_sweep_clear loss_order_clear low_water_drain_clear failover_park_clear release_start_clear loss_hold_clear
-# Directed tests of stores that the two lines bring to a decision in consecutive cycles
+# Directed tests of stores of the two lines decided within two cycles
 TOP_TESTS += fill_interleave reset_fill
 TOP_CLEAR_TESTS += fill_interleave_clear reset_fill_clear
 TOP_SEED ?= 1
