@@ -17,8 +17,9 @@ the front stream, which sends the first message of a pooled delivery, added M1
 to M5, and a review of the sequencing core's park, with the order of line A's
 and line B's verdicts by their verification cycle, added K1 to K11. A review
 of the drain's four lead lanes added Q24 to Q27, and a review of one-step
-releases beside the running release (K3) added K12 to K16. Q24 is not fixed,
-and its row says so. The architecture carries every fix listed here, except
+releases beside the running release (K3) added K12 to K16. A review of the
+line-stale periods added T2 to T5 to the fault T1. Q24 is not fixed, and its
+row says so. The architecture carries every fix listed here, except
 where a row says otherwise.
 
 The last column names the tests and runs that cover each finding. The protocol models
@@ -953,3 +954,50 @@ Protocol models.
      - The slot sends such a packet whole with its message count, and its
        splitter counts the error.
      - deliver unit test (framing counts per line, with damaged counts)
+   * - T1
+     - Every line and channel pair's last-seen time reset to 0 and was
+       compared as soon as the channel was enabled and synchronised. With
+       ``time_i`` at 2^31 when reset ends, a line that had not yet carried the
+       channel was stale within one sweep of the synchronisation, so its
+       ``STALE_B`` bit and ``irq_o`` rose and the channel's next gap skipped
+       its peer wait. A flush and resynchronisation or an enable did the same
+       when the line's last packet was old.
+     - high
+     - The first cycle in which a channel is enabled and synchronised starts
+       a period. Both pairs take that cycle's time and clear their flags, and
+       the channel's compares are skipped in that cycle and the next, whose
+       reads may be older than the write.
+     - ``stale_start``, ``stale_start_clear``; seq_arb unit test, line-stale
+       phase
+   * - T2
+     - Holding the flags clear while a channel is disabled lost a stale peer.
+       A packet already past the header check is decided after the disable,
+       opens a gap, and the gap waits ``PEER_WAIT`` although ``STALE_B`` still
+       reads 1.
+     - medium
+     - The flags are cleared only when a period starts, so a flag outlives a
+       disable.
+     - seq_arb unit test, line-stale phase part 3
+   * - T3
+     - With a ``STALE_TIMEOUT`` near 2^32 and a time step of more than one unit
+       a cycle, the 32-bit difference wraps before it reaches the timeout, and
+       a silent line is never reported.
+     - medium
+     - The pair times hold the low 33 bits of the time. Every 32-bit timeout
+       is reached before the difference wraps while the time advances less
+       than 2^25 units a cycle.
+     - seq_arb unit test, line-stale phase part 4
+   * - T4
+     - The plan had no top-level test of ``STALE_A``, ``STALE_B``,
+       ``IRQ_STATUS`` and ``irq_o``, nor a case with both lines carrying the
+       channel a few cycles apart.
+     - low
+     - A top-level test with both cases on both builds.
+     - ``stale_start``, ``stale_start_clear``
+   * - T5
+     - The specification did not say whether a line that is still silent in a
+       new period becomes stale and sets its bit again.
+     - low
+     - The specification's Interrupts paragraph says when a stale period ends
+       and that the line then becomes stale again once the timeout has passed.
+     - seq_arb unit test, line-stale phase parts 2 to 4

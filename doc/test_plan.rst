@@ -655,10 +655,7 @@ Specification
        B bit is set, with ``IRQ_STATUS`` 2 and ``irq_o`` high, and both fall
        when the bit is cleared. A gap that the lone channel opens 300 cycles
        after its first packet must not send its request within ``PEER_WAIT``
-       of the opening copy's last beat, and the reply fills it. Both builds
-       fail it on seeds 1 to 5: the lone channel's line B bit is set within
-       150 cycles, its request leaves 14 to 24 cycles after the opening copy,
-       and line B bits of some channels that carry both lines are set too
+       of the opening copy's last beat, and the reply fills it
      - ``stale_start``
      - ``c_irq_status_stale``
    * - reset
@@ -986,6 +983,18 @@ Review findings
        in order
      - ``lost_uncovered``
      - ``c_msg_loss_marker``, ``c_model_held_after_loss``
+   * - T1 to T5, line-stale periods
+     - a channel synchronised on one line only, with the low word of the time
+       past 2^31, then flushed and resynchronised, disabled while a packet
+       opens a gap beside its stale line, enabled again with its timeout
+       across the wrap of the low word, and resynchronised with
+       ``STALE_TIMEOUT`` 0xffffff00 and a time step of 2^21 units a cycle. A
+       reference of every line and channel pair checks that no flag or event
+       comes before the timeout of the period, that exactly one event comes
+       within 128 cycles after it, and that every gap sees its peer line's
+       expected state
+     - seq_arb unit test, ``stale_start``
+     -
 
 Random test
 -----------
