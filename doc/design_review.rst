@@ -18,7 +18,8 @@ to M5, and a review of the sequencing core's park, with the order of line A's
 and line B's verdicts by their verification cycle, added K1 to K11. A review
 of the drain's four lead lanes added Q24 to Q27, and a review of one-step
 releases beside the running release (K3) added K12 to K16. A review of the
-line-stale periods added T2 to T5 to the fault T1. Q24 is not fixed, and its
+line-stale periods added T2 to T5 to the fault T1, and a review of the
+reorder's cell allocation added H2 to H5 to the fault H1. Q24 is not fixed, and its
 row says so. The architecture carries every fix listed here, except
 where a row says otherwise.
 
@@ -1001,3 +1002,55 @@ Protocol models.
      - The specification's Interrupts paragraph says when a stale period ends
        and that the line then becomes stale again once the timeout has passed.
      - seq_arb unit test, line-stale phase parts 2 to 4
+   * - H1
+     - The allocator refilled the line writers' prefetch registers ahead of
+       the packet-handle register. A store decided in the cycle or two after
+       another store found the handle register empty and was dropped and
+       counted in ``REORDER_FULL`` with about 2000 cells free, so a held copy
+       or a fill was asked for and declared lost, and a session-reset packet
+       moved the reset to the next packet. A freed cell also joined the
+       reservation count three cycles before it could reach the handle
+       register, and the last unreserved cells could sit in the writers'
+       registers while the handle register was empty.
+     - high
+     - Up to two registers are filled a cycle, the handle register first,
+       from the bump pointer or from a free list of two balanced banks. A
+       freed cell that finds its bank's RAM empty goes straight into the
+       output stage and is reported to seq_arb a cycle after it is freed. An
+       empty handle register with no cell in reach reclaims a writer's cell
+       that no decided store needs. The reorder asserts that a handle is
+       offered in every cycle in which seq_arb's count is at least one.
+     - reorder unit test, allocation phase and per-cycle handle check;
+       ``fill_interleave``, ``reset_fill`` and their clear forms
+   * - H2
+     - With the straight write refused while a read is in flight, pops could
+       empty the output stage while a counted cell was still in the RAM, and
+       a store was dropped with one cell unreserved.
+     - high
+     - The straight write goes behind the read in flight whenever the bank's
+       RAM is empty, and the banks assert that the output stage holds a cell
+       whenever the bank does.
+     - reorder unit test, queue check; free list bank assertion
+   * - H3
+     - With one fill a cycle and the handle first, writer B is refilled only
+       in a cycle without a store in which writer A needs nothing, and its
+       wait grows to about 513 cycles.
+     - low
+     - Two fills a cycle, so no writer waits while two cells are in reach.
+     - reorder unit test, writer wait count
+   * - H4
+     - With one fill a cycle and the handle first, a stored fill of more than
+       one cell inside a run of stores waits for its writer's second cell and
+       misses the peer-fill target by up to the length of the run.
+     - medium
+     - Two fills a cycle. A writer waits only while the free list holds at
+       most one cell, which the Budgets and the known issues state.
+     - reorder unit test, writer wait count (1,166 cycles with one fill, none
+       with two)
+   * - H5
+     - Deadlock freedom said that a cell not yet written waits only for
+       older stores on its store engine, and left out its writer's wait for a
+       cell.
+     - low
+     - The item names that wait and why it ends.
+     - architecture, Deadlock freedom

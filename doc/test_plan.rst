@@ -995,6 +995,16 @@ Review findings
        expected state
      - seq_arb unit test, ``stale_start``
      -
+   * - H1 to H5, packet handle and cell allocation
+     - reorder unit test, allocation phase: a handle is offered in every
+       cycle in which a cell is unreserved, and no store is refused with
+       cells unreserved, in runs of stores with both writers busy, when the
+       buffer is filled to its last cell, and after single cells and runs of
+       eight are freed into a full buffer. No writer waits during 60 stores
+       in consecutive cycles with the free list stocked. A bypass queue
+       offers an entry in every cycle in which it holds one
+     - reorder unit test, ``fill_interleave``, ``reset_fill``
+     -
 
 Random test
 -----------
@@ -1291,11 +1301,8 @@ silent server and both lines at 42 Gb/s, and no request frame may leave.
        other line sends the six fills in frames of 80 to 145 bytes, the
        channels in turn, each fill's last beat 0 to 23 cycles after the one
        before. Every packet must be delivered once and in order, and
-       ``REORDER_FULL`` and ``LOST`` must stay 0. It fails on both builds on
-       seeds 1 to 5: ``REORDER_FULL`` reaches 8 to 19 while the packets that
-       have arrived and not yet left take fewer than 600 cells, and each
-       dropped held packet leaves a gap that is asked for at its peer
-       deadline.
+       ``REORDER_FULL`` and ``LOST`` must stay 0, and no request frame may
+       leave. Fewer than 600 cells are ever in use, counted from the ports.
    * - ``reset_fill``, ``reset_fill_clear``
      - 8 rounds. A late copy on line B fills a gap below one to three long
        packets of one channel, and while they leave, the channel stores two
@@ -1306,9 +1313,7 @@ silent server and both lines at 42 Gb/s, and no request frame may leave.
        after the next packet. Each reset marker must carry the restart
        packet's sequence and the old ``next``, the restart packet must be
        delivered after it, line B must count 8 resets, and ``REORDER_FULL``
-       must stay 0. It fails on both builds on seeds 1 to 5: 2 to 6 of the 8
-       restart packets are dropped, and the reset marker carries the next
-       packet's sequence.
+       must stay 0.
 
 Netlists
 --------

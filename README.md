@@ -133,8 +133,8 @@ encrypted build only:
   gap-lost and line-stale interrupts; the clear build answers every key register
   with SLVERR
 
-The clear build runs every top-level scenario that needs no key or tag (56 of the
-62) and the random test on the same seeds as the encrypted build.
+The clear build runs every top-level scenario that needs no key or tag (58 of the
+64) and the random test on the same seeds as the encrypted build.
 
 ## Measured results
 
@@ -385,8 +385,8 @@ reported stayed between 7.6 and 21.6 ps, which gives the 3,616 of the table.
 
 | figure | value | make target |
 |---|---|---|
-| top-level tests, encrypted build | 62 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`failover_park`) | `make test` |
-| top-level tests, clear build | its own test, 56 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run | `make test` |
+| top-level tests, encrypted build | 64 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`failover_park`) | `make test` |
+| top-level tests, clear build | its own test, 58 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run | `make test` |
 | long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the final RTL (commit 42331da), as on the RTL before the four lead lanes, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,334 and 22,383 packets delivered on commit 42331da, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
@@ -707,18 +707,19 @@ unbounded proofs of the sequencing core are not decided.
 
 ## Known issues
 
-The one data loss traced so far is the first item below. None of the other
-issues is a data corruption or a hang. The line B key reads closer than the key
-store's schedule, which the long runs showed and which could give a packet the
-wrong key response, are fixed. The failures of a trial with denser polls of the
-reorder counters are traced only in part.
+None of the issues traced so far is a data corruption or a hang. The line B
+key reads closer than the key store's schedule, which the long runs showed and
+which could give a packet the wrong key response, are fixed, and so are the
+stores dropped as `REORDER_FULL` while cells were free. The failures of a trial
+with denser polls of the reorder counters are traced only in part.
 
-- A store decided in the cycle or two after another store can find the
-  reorder's handle register empty, because the allocator refills the line
-  writers' registers first. The store is then dropped and counted in
-  `REORDER_FULL` while nearly every cell is free, and its sequence is asked
-  for and declared lost like a lost copy. A session-reset packet dropped this
-  way moves the reset to the next packet. No test on this commit shows it.
+- With at most one cell left in the reorder's free list, the one cell in reach
+  goes to the packet-handle register, and a line writer that needs its next
+  cell waits while stores take each freed cell as it arrives. A stored packet
+  of more than one cell can then wait up to a run of store decisions in
+  consecutive cycles (at most 256 cycles) before its first cell lands, and a
+  peer fill stored that way can miss its target. This happens only while the
+  buffer is full, and no test forces it.
 - The reference model measures a session reset's jump from the reset
   marker's old `next`, the old `highest` + 1 (specification, Session reset
   and hold-off), rather than from `next` at the decision. A forward restart
