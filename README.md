@@ -252,25 +252,27 @@ Figures are in ps, and every run must meet 333 MHz with at least 25 ps in both.
 
 | run | cells | registers | macros | estimate (period) | static |
 |---|---|---|---|---|---|
-| `bfh_top_enc` | 1,049,915 | 175,457 | 95 | +1161.7 (1838.3) | +731.6 |
+| `bfh_top_enc` | 1,058,090 | 175,678 | 95 | +1104.4 (1895.6) | +789.8 |
 | `bfh_rx_parse` | 11,017 | 1,389 | 0 | +1677.7 (1322.3) | +1710.5 |
 | `bfh_key_store` | 26,712 | 5,252 | 10 | +1740.7 (1259.3) | +1432.8 |
 | `bfh_aes_ctr` | 127,732 | 8,203 | 0 | +1910.2 (1089.8) | +1808.3 |
 | `bfh_ghash` | 41,453 | 3,310 | 0 | +1950.9 (1049.1) | +1987.4 |
 | `bfh_verdict_buf` | 53,354 | 10,951 | 10 | +1011.4 (1988.6) | +952.6 |
-| `bfh_seq_arb` | 86,341 | 18,464 | 4 | +1092.2 (1907.8) | +979.5 |
+| `bfh_seq_arb` | 84,905 | 18,594 | 4 | +1039.4 (1960.6) | +1017.9 |
 | `bfh_gap_mgr` | 105,712 | 16,167 | 0 | +1301.1 (1698.9) | +994.8 |
-| `bfh_reorder` | 144,690 | 28,351 | 61 | +1730.4 (1269.6) | +1504.2 |
+| `bfh_reorder` | 144,005 | 28,432 | 61 | +1682.3 (1317.7) | +1476.0 |
 | `bfh_deliver` | 174,467 | 37,537 | 0 | +1297.0 (1703.0) | +1120.9 |
 | `bfh_retx_if` | 17,460 | 3,901 | 0 | +1450.9 (1549.1) | +1455.4 |
 | `bfh_csr` | 71,652 | 20,992 | 0 | +1615.0 (1385.0) | +1455.2 |
 
-The rows come from one `make synth` on commit `56906c3`, the final RTL of this
-release (`42331da`) with the layout branch merged, and all of them meet that
-target. The full top took 297 s. Its estimated period is set by the path from
-`rst_ni` to `s_axil_arready_o`, which has 600 ps of port delay at each end, and
-1.5 ps behind it by the path from the park's read pointer of the verification
-order to the gap table's lookup result (45 levels).
+The rows of the full top, `bfh_seq_arb` and `bfh_reorder` come from `make
+synth-bfh_top_enc synth-bfh_seq_arb synth-bfh_reorder` on commit `caebe56`,
+whose RTL is the committed RTL. The other rows come from one `make synth` on
+commit `56906c3`, and the RTL of those units has not changed since. All of them
+meet the target. The full top took 225 s. Its estimated period is set by the
+path from the park's read pointer of the verification order to the gap table's
+lookup result (51 levels), and 8.3 ps behind it by the path from `rst_ni` to
+`s_axil_arready_o`, which has 600 ps of port delay at each end.
 
 Under the former settings, which built for the SDC's clock, the design before
 the release streams gave +0.9 ps (estimate) and -21.6 ps (static, one
@@ -322,16 +324,20 @@ Slack is in ps.
 | `bfh_deliver` | whole | 174,467 / 191,379 | 0 | 23 | +1152.4 / +1475.7 | +64.9 / +29.1 | 0 | 0 | proved |
 | `bfh_ghash` | whole | 41,453 / 44,924 | 0 | 0 | +1753.9 / +2072.9 | +63.1 / +28.9 | 0 | 0 | proved |
 | `bfh_aes_ctr` | one round stage (`bfh_aes_stage`, round 10) | 9,225 / 10,028 | 0 | 0 | +1645.2 / +2033.3 | +77.1 / +35.8 | 0 | 0 | proved |
-| `bfh_seq_arb` | reduced: 8 channels | 35,753 / 39,912 | 4 | 0 | +1140.2 / +1463.0 | +64.5 / +28.7 | 0 | 0 | proved |
+| `bfh_seq_arb` | reduced: 8 channels | 36,014 / 40,441 | 4 | 0 | +1133.1 / +1453.9 | +62.3 / +28.5 | 0 | 0 | proved |
 | `bfh_gap_mgr` | reduced: 8 channels, 16 gap entries | 26,869 / 30,134 | 0 | 0 | +1317.0 / +1548.1 | +52.8 / +26.5 | 0 | 0 | proved |
-| `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 76,640 / 90,743 | 31 | 3,616 | +1407.6 / +1790.4 | +44.3 / +17.7 | 0 | 0 | proved |
+| `bfh_reorder` | reduced: 4 channels, 512 cells, 32 markers | 95,084 / 110,368 | 30 | 5,012 | +1344.7 / +1784.9 | +55.0 / +20.7 | 0 | 0 | proved |
 | `bfh_csr` | reduced: 8 channels, 16 flow entries | 28,922 / 34,042 | 0 | 0 | +1622.0 / +1704.2 | +73.8 / +33.2 | 0 | 0 | proved |
 
-The rows come from one `make -j2 pnr` on commit `56906c3`, the final RTL of this
-release (`42331da`) with these layout settings merged. All 11 runs passed with
-their equivalence checks in 32 minutes on a loaded machine (6,584 s of layout
-over the runs, without the equivalence checks). The reduced reorder and
-deliver are laid out with the four lead lanes.
+The rows of `bfh_seq_arb` and `bfh_reorder` come from `make -j2
+pnr-bfh_reorder pnr-bfh_seq_arb` on commit `caebe56`, whose RTL is the
+committed RTL, with the line-stale periods and the reorder's two-bank free list.
+Both passed with their equivalence checks (212 s and 444 s of layout). The
+other rows come from one `make -j2 pnr` on commit `56906c3`, on which all 11
+runs passed with their equivalence checks, and the RTL of those units has not
+changed since. The reduced reorder and deliver are laid out with the four lead
+lanes. The reduced reorder's free list banks of 256 cells are flops, so it has
+one macro fewer than before.
 
 ### Router DRC at the register-file pins
 
@@ -375,11 +381,13 @@ cause: their Liberty files give no clock tree latency, and a macro's read data
 arrives 218 ps after its clock. On the same commit with a mode for each corner
 the unit added 498 hold buffers, and the verdict buffer 4 where it had added 3,284.
 
-With the four lead lanes the reduced reorder's core grows to 575 um and its
-tree to 13 to 15 levels (680 to 758 ps at WC). Its hold repair after global
-routing mended the 7 endpoints that missed hold, by at most 2.2 ps, with its
-first 67 buffers, and then added 3,549 more while the worst hold slack that it
-reported stayed between 7.6 and 21.6 ps, which gives the 3,616 of the table.
+With the four lead lanes and the two-bank free list the reduced reorder's
+core is 584 um wide and its tree 14 levels deep, reaching the registers
+between 503 and 649 ps at WC after global routing. Its hold repair after global
+routing mended the 134 endpoints that missed hold, by at most 34.1 ps, with
+its first 534 buffers, and then added 4,478 more while the worst hold slack
+that it reported stayed between 3.0 and 23.0 ps, which gives the 5,012 of the
+table.
 
 ## Verification
 
@@ -413,9 +421,9 @@ reported stayed between 7.6 and 21.6 ps, which gives the 3,616 of the table.
 | assertions, a channel's declarations held at most 8E + 14C + 10 + 72P cycles with room (5,578), and 8E + 14C + 10 (970) more for each further release that its parked verdicts start, and a loss marker deferred at a gap event out within A + 8E + 14C + 28 cycles of the event's offer (1,004) | checked in the seq_arb unit test and in every top-level test; largest seen in the unit test 440 cycles of hold and 332 of marker wait, seeds 1 to 4 | `make unit-seq_arb`, `make test` |
 | assertion, a short step granted within 48 cycles in which its channel is not busy; unit test, a short step decided two cycles after its one-step release's decision when no port verdict is granted between | checked in the seq_arb unit test (short phase, 4 one-step releases beside a restart each seed, longest 4 cycles with a port verdict between, and one detach that reaches a lost gap and defers its loss) and in every top-level test | `make unit-seq_arb`, `make test` |
 | mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
-| equivalence of each routed netlist with its RTL | all 11 layout runs proved, on commit `56906c3` (final RTL `42331da`) | `make pnr` |
-| gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 122 s, on the netlist of `make synth` on commit `56906c3` (final RTL `42331da`) | `make synth-bfh_top_enc`, `make gates-top` |
-| reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 8 s, on the same netlist | `make gates-reset` |
+| equivalence of each routed netlist with its RTL | all 11 layout runs proved, `bfh_seq_arb` and `bfh_reorder` on commit `caebe56` (the committed RTL), the others on commit `56906c3` | `make pnr` |
+| gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 322 s, on the netlist of `make synth-bfh_top_enc` on commit `caebe56` (the committed RTL) | `make synth-bfh_top_enc`, `make gates-top` |
+| reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 5 s, on the same netlist | `make gates-reset` |
 
 The random top-level test turns on every line, server, host, key and reset
 impairment at once, with its parameters drawn from the seed. `make test` runs
@@ -705,6 +713,13 @@ tests, whose stimulus is byte-identical.
 Release 1.1 still misses targets in the cases listed below, and the
 unbounded proofs of the sequencing core are not decided.
 
+Since release 1.1 the reorder keeps a packet handle offered whenever a cell is
+unreserved, with two cell fills a cycle from a free list of two banks, and the
+line-stale timer of a line that has not carried a channel counts from the start
+of the channel's active period. `bfh_seq_arb` and `bfh_reorder` were laid out
+again with their equivalence checks, and the full top was synthesized and run
+at gate level again (sections Synthesis and Place and route).
+
 ## Known issues
 
 None of the issues traced so far is a data corruption or a hang. The line B
@@ -975,9 +990,9 @@ with denser polls of the reorder counters are traced only in part.
   DRC ran, with no KLayout DRC and no LVS. Some macros of the reduced reorder
   stand 0.27 um apart despite the halo, and the halo and the utilization were
   not tried again.
-- The reduced reorder's core is 575 um wide at 25 % utilization, and its clock
-  tree needs 13 to 15 levels to cross it (680 to 758 ps at WC). No smaller die
-  was tried. Of its 3,616 hold buffers, 3,549 went in after the endpoints that
+- The reduced reorder's core is 584 um wide at 25 % utilization, and its clock
+  tree needs 14 levels to cross it (503 to 649 ps at WC). No smaller die
+  was tried. Of its 5,012 hold buffers, 4,478 went in after the endpoints that
   missed hold had been mended, and we have not traced which endpoints they pad.
 - The layouts time each corner in a mode of its own only from the global
   placement after pin placement on. Floorplan, macro placement, the placement
