@@ -223,13 +223,15 @@ Unit figures:
 | key load, commit to slot valid | 143 to 145 cycles (AES-128), 158 (AES-256) | `make unit-key_store` |
 | request accepted to first request beat, with the range read from the gap table | 3 cycles | `make unit-retx_if` |
 | loss report of a higher gap entry while two lower entries are declared lost again and again, each event taken 8 cycles after it is raised | 23 cycles after its declaration, 2 events ahead of it | `make unit-gap_mgr` |
-| release to first beat of a short run while another channel drains 300 packets | 2 cycles | `make unit-reorder` |
+| release to first beat of a short run while another channel drains 300 packets | 2 to 4 cycles over seeds 1 to 3 | `make unit-reorder` |
 | wait of another channel's verdict while a release with due gap events runs | at most 1 cycle | `make unit-seq_arb` |
 | offer to acceptance of other channels' verdicts while two releases decided in one cycle overlap and a flush discards parked verdicts | at most 3 cycles over the four seeds | `make unit-seq_arb` |
 | wait between beats of a channel whose items queue behind its own release chain | at most 7 cycles for one chain, 14 for two interleaved chains | `make unit-reorder` |
 | release to first beat shown of the sixth of six runs of idle channels released in a row while deliver takes nothing, which starts in the empty long lane with its first packet marked | 2 cycles | `make unit-reorder` |
 | first beat of a seventh such run, queued, after the last beat of the lead lane that deliver empties first | 3 cycles | `make unit-reorder` |
-| rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 to 3 cycles | `make unit-reorder` |
+| rest of a run started in the lead lane, shown after deliver reports the end of its first packet | 2 cycles | `make unit-reorder` |
+| stores refused while a cell is unreserved, in runs of stores with both writers busy, when the buffer is filled to its last cell and after cells are freed into a full buffer | none, and no cycle with a cell unreserved and no packet handle offered; no writer wait during 60 stores in consecutive cycles | `make unit-reorder` |
+| line-stale event after the timeout of its channel's active period has passed, with the low word of the time past 2^31, across its wrap and with a time step of 2^21 units a cycle | at most 65 cycles over 114 events on each seed, none before the timeout | `make unit-seq_arb` |
 | exhaustion request after the store op that takes the unreserved cells one below `LOW_WATER` | 2 cycles, none while they stand at the mark | `make unit-reorder` |
 | declaration of a gap whose channel is held across its deadline | in the cycle the hold falls, 0 cycles after it; with a full table under the hold the eviction is issued and the 63 other gaps are declared in the cycle of the fall | `make unit-gap_mgr` |
 | first request after a `PEER_WAIT` write around a gap's opening | after the new wait for a write in the cycle before the opening, after the old wait for a write in or after it | `make unit-gap_mgr` |
