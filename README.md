@@ -400,8 +400,8 @@ table.
 | long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the final RTL (commit 42331da), as on the RTL before the four lead lanes, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,334 and 22,383 packets delivered on commit 42331da, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
-| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.7 % (4783 of 4799 lines) | `make coverage` |
-| branch coverage of rtl/ under Verilator, both builds | 99.0 % (1563 of 1578 branches) | `make coverage` |
+| line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.7 % (4859 of 4875 lines) | `make coverage` |
+| branch coverage of rtl/ under Verilator, both builds | 99.1 % (1595 of 1610 branches) | `make coverage` |
 | cover points of the test plan | all hit | `make coverage` |
 | protocol models | protocol and key runs with the request frame's range read, 1.84 million states, no error; pipeline runs with the park, the short register, the release streams and one lead lane at four cut sizes, 3.15 million states, no error; 12 minutes in all at a load average between 2 and 15 | `make model` |
 | formal, generation check of gap events | proved, unbounded | `make formal` |
