@@ -174,13 +174,19 @@
     endfunction
 
     // Called when the last beat of a copy is taken. Sets the class of a copy
-    // that the generator sent as good from the key slots at its key read.
+    // that the generator sent as good or as a key miss from the key slots at
+    // its key read.
     function void classify(tb_frame f, longint unsigned t);
       int ch;
       int epoch;
       int outcome;
       tb_key_life l;
-      if (!enabled || f.cls != ClsGood || f.lerr != -1 || f.ch >= 32) return;
+      bit sent_good = f.cls == ClsGood && f.lerr == -1;
+      // A reply placed after the window by its schedule still reads the older
+      // slot when the ports were held back at the switch, because the window
+      // then starts late.
+      bit sent_miss = f.cls == ClsAuthFail && f.lerr == LerrKeyMiss;
+      if (!enabled || !(sent_good || sent_miss) || f.ch >= 32) return;
       ch = f.ch;
       epoch = frame_epoch(f);
       outcome = read_outcome(ch, epoch, f.t_hdr, f.t_hdr + KeyReadSlack, t, l);
@@ -195,6 +201,10 @@
           else if (l != null && l.retired) key_events[KevMissRetired]++;
         end
         return;
+      end
+      if (sent_miss) begin
+        f.cls = ClsGood;
+        f.lerr = -1;
       end
       if (outcome == 2) begin
         f.cls = ClsMaybe;
