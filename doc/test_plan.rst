@@ -1125,7 +1125,10 @@ its peer wait; two to four heartbeats lost on both lines and filled by their
 replies; two to four late peer fills; three to six output stalls of 1500 to 3000
 cycles with a reply waiting; three to six spells in which the host takes only
 15 % to 60 % of the output beats; and every receive error twice. The model's key
-timeline classifies every copy of the rotating channels, as in the key tests.
+timeline classifies every copy of the rotating channels, as in the key tests,
+the replies under the older epoch included. A reply sent after the window by its
+schedule is a good copy when its key read came before a window that started
+late, because the first copy under the newer epoch was held back at the ports.
 
 A probe follows the tail. ``LOW_WATER`` is raised to 1800 over the drained
 buffer, one gap of the heartbeat channel is opened with a single packet above
