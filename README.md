@@ -397,8 +397,8 @@ table.
 |---|---|---|
 | top-level tests, encrypted build | 64 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`failover_park`) | `make test` |
 | top-level tests, clear build | its own test, 58 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run | `make test` |
-| long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on the final RTL (commit 42331da), as on the RTL before the four lead lanes, and 25 of 40 on the design at the start of this release, every failure traced (Long random runs) | `make random-long-all` |
-| long mode on seed 1, both builds | 22,334 and 22,383 packets delivered on commit 42331da, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
+| long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on commit 8411676 (Long random runs) | `make random-long-all` |
+| long mode on seed 1, both builds | 22,332 and 22,381 packets delivered on commit 8411676, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
 | line coverage of rtl/ under Verilator, both builds, with the random test on seed 1 of each build | 99.7 % (4859 of 4875 lines) | `make coverage` |
 | branch coverage of rtl/ under Verilator, both builds | 99.1 % (1595 of 1610 branches) | `make coverage` |
@@ -441,218 +441,54 @@ probe of the reorder's cell count at `LOW_WATER` 1800 (test plan, Long mode). A
 run passes only when the reference model finds no fault, no assertion fires and
 at least 20,000 packets were delivered.
 
-The table lists `make -j4 random-long-all` on the design of commit 6bf73be, with
-the testbench of commit 67ae65c. The run time is the wall time of generation and
-simulation on a shared and heavily loaded machine. The same runs with the
-testbench of commit 6576d69, which read the final counters after 4000 idle
-output cycles, gave the same results.
+The table lists `make -j3 random-long-all` on commit 8411676, whose RTL is the
+committed RTL. All 40 runs pass. The run time is the wall time of generation
+and simulation at three simulations at a time, beside a clean-clone CI run on
+the same machine.
 
-| seed | build | packets delivered | run time (s) | result | traced cause |
-|---|---|---|---|---|---|
-| 1 | encrypted | 22,335 | 245 | PASS |  |
-| 1 | clear | 22,377 | 236 | PASS |  |
-| 2 | encrypted | 21,392 | 231 | FAIL: key read spacing | parser: line B copy cut at its clear header, next frame at once |
-| 2 | clear | 20,634 | 227 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 3 | encrypted | 21,755 | 135 | PASS |  |
-| 3 | clear | 21,865 | 136 | PASS |  |
-| 4 | encrypted | 21,985 | 148 | FAIL: stale retry range, key read spacing | gap manager: retry range taken before the fills it waited behind; parser: line B copy cut at its clear header, next frame at once |
-| 4 | clear | 22,145 | 133 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 5 | encrypted | 21,271 | 141 | PASS |  |
-| 5 | clear | 21,211 | 133 | PASS |  |
-| 6 | encrypted | 22,031 | 173 | PASS |  |
-| 6 | clear | 22,049 | 170 | PASS |  |
-| 7 | encrypted | 21,976 | 285 | PASS |  |
-| 7 | clear | 21,934 | 253 | PASS |  |
-| 8 | encrypted | 21,976 | 328 | FAIL: lost with a good copy | reorder: exhaustion with the buffer nearly empty |
-| 8 | clear | 22,040 | 293 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 9 | encrypted | 22,335 | 422 | PASS |  |
-| 9 | clear | 22,217 | 371 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 10 | encrypted | 21,614 | 374 | PASS |  |
-| 10 | clear | 21,610 | 351 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 11 | encrypted | 22,064 | 268 | PASS |  |
-| 11 | clear | 22,009 | 238 | PASS |  |
-| 12 | encrypted | 22,078 | 246 | FAIL: stale retry range | gap manager: retry range taken before the fills it waited behind |
-| 12 | clear | 22,309 | 224 | FAIL: stale retry range, AUTH_FAIL low | gap manager: retry range taken before the fills it waited behind; parser: MAC error on the beat that ends the clear header not counted |
-| 13 | encrypted | 21,912 | 218 | PASS |  |
-| 13 | clear | 21,981 | 196 | PASS |  |
-| 14 | encrypted | 21,686 | 212 | FAIL: lost with a good copy | reorder: exhaustion with the buffer nearly empty |
-| 14 | clear | 21,762 | 215 | PASS |  |
-| 15 | encrypted | 21,391 | 186 | PASS |  |
-| 15 | clear | 21,383 | 169 | FAIL: stale retry range, AUTH_FAIL low | gap manager: retry range taken before the fills it waited behind; parser: MAC error on the beat that ends the clear header not counted |
-| 16 | encrypted | 21,277 | 174 | PASS |  |
-| 16 | clear | 21,404 | 163 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 17 | encrypted | 21,723 | 133 | FAIL: key read spacing | parser: line B copy cut at its clear header, next frame at once |
-| 17 | clear | 21,722 | 122 | PASS |  |
-| 18 | encrypted | 22,008 | 124 | PASS |  |
-| 18 | clear | 22,117 | 113 | FAIL: AUTH_FAIL low | parser: MAC error on the beat that ends the clear header not counted |
-| 19 | encrypted | 21,515 | 144 | PASS |  |
-| 19 | clear | 21,759 | 149 | PASS |  |
-| 20 | encrypted | 21,996 | 171 | PASS |  |
-| 20 | clear | 21,705 | 165 | PASS |  |
-
-25 of the 40 runs pass. Every failure was traced from the ports with the
-model's copy dump (`PLUSARGS=+copies`, test plan, Long mode):
-
-- Key reads of line B 4 cycles apart (encrypted seeds 2, 4 and 17). The key
-  store's assertion "line 1 reads more often than once in 5 cycles" fires each
-  time a line B copy is cut within 6 bytes after its clear header, so that the
-  header beat is its last beat, and the next line B frame follows at once while
-  a reply passes or waits at the merge. No test on this commit other than these
-  runs shows it.
-- `AUTH_FAIL` one low on the clear build (seeds 2, 4, 8, 9, 10, 12, 15, 16 and
-  18). A copy with a MAC error whose last beat completes the clear header (58 to
-  64 bytes, clear heartbeats included) is not counted. On every channel the
-  deficit equals the number of such copies. `auth_edges_clear` shows the same
-  fault.
-- Stale retry ranges (encrypted seeds 4 and 12, clear seeds 12 and 15). A retry
-  that waited behind paced requests of other channels asked again for sequences
-  that replies had filled and that had left, about 230 cycles before its frame
-  in encrypted seed 4. `retry_range`, whose retry waits for `REQ_PACING` alone,
-  passes.
-- Gaps declared lost while a good copy was on its way (encrypted seeds 8 and 14).
-  A gap of a silent key rotation channel is declared lost 21 (seed 8) and 18
-  (seed 14) cycles after it opens, with no request sent and no growth of
-  `GAP_FULL` or `REORDER_FULL`. The cells in use, bounded from the ports, were at
-  most 2 and 635, against the 898 and 930 that `LOW_WATER` 1150 and 1118 need
-  before exhaustion may declare a gap lost. With `LOW_WATER` 16 and the same
-  stimulus, 32 of the 33 and 28 of the 29 declarations made before `PEER_WAIT`
-  had passed go away and both runs pass that check, so these come from the
-  reorder's exhaustion request. The probe at the end of seed 8 passes, so the
-  reorder's count is not short for good. The directed test `low_water_race`
-  reproduces the pattern on both builds: when a fill closes the gap under held
-  data as that data takes the cells below `LOW_WATER`, the exhaustion is not
-  dropped but declares the channel's next gap lost, 8000 cycles later over a
-  drained buffer. In seeds 8 and 14 the buffer had last stood near `LOW_WATER`
-  32,500 and 2,400 cycles before the early declaration. The requests behind
-  these declarations had been raised while no channel held cells above a gap,
-  and the sequencing core presented them only once a channel did. It now takes
-  such a request at once without a decision, and `make random-long SEEDS="8 14"`
-  passes on both builds (21,986 and 21,672 packets delivered on the encrypted
-  build, 22,076 and 21,768 on the clear build).
-
-The failures of the runs on the design before the release streams that are not
-in this list (winner inversions, late loss markers, the padding of clear seed 18
-and the flush channel's copies of encrypted seed 19) did not recur. Without
-the closing probe, clear seed 4 also counted one win more than deliveries on
-channel 4. That was a fault of the test: it read the counters 700 cycles before
-the bound of the channel's last gap ran out, with the packet held above the gap
-counted but not yet delivered. The long and short modes now wait for the loss
-bound plus 2000 cycles of idle output before they read the counters.
-
-No stored case was made from these runs, whose stimulus up to a failure is
-about 20 MB. The MAC-error count has `auth_edges_clear` and the exhaustion has
-`low_water_race`. Directed tests of the key read spacing and of the retry range
-are not on this commit.
-
-Seeds 4, 12 and 15, whose encrypted runs failed on a stale retry range, ran
-again on both builds once requests read their range when the frame is built
-(`make random-long SEEDS="4 12 15"`). The three encrypted runs pass, with
-21,957, 22,093 and 21,387 packets delivered. The clear runs report no request
-fault. They fail on `AUTH_FAIL` one low, on a design without the clear build's
-later fix of that count, and seed 4 also on wins above deliveries (Known
-issues).
-
-All 40 runs were made again on the RTL before the four lead lanes, with the
-fixes of the parser, the gap manager, the park and the exhaustion request, in
-two groups of `make random-long` (the 15 failing runs with the other build of
-their seeds, then the other 23) at four to eight simulations at a time. All 40
-pass.
 
 | seed | build | packets delivered | run time (s) | result |
 |---|---|---|---|---|
-| 1 | encrypted | 22,336 | 217 | PASS |
-| 1 | clear | 22,383 | 210 | PASS |
-| 2 | encrypted | 21,384 | 313 | PASS |
-| 2 | clear | 20,697 | 295 | PASS |
-| 3 | encrypted | 21,756 | 204 | PASS |
-| 3 | clear | 21,872 | 186 | PASS |
-| 4 | encrypted | 21,979 | 326 | PASS |
-| 4 | clear | 22,150 | 312 | PASS |
-| 5 | encrypted | 21,282 | 196 | PASS |
-| 5 | clear | 21,210 | 184 | PASS |
-| 6 | encrypted | 22,031 | 206 | PASS |
-| 6 | clear | 22,049 | 196 | PASS |
-| 7 | encrypted | 21,976 | 211 | PASS |
-| 7 | clear | 21,932 | 192 | PASS |
-| 8 | encrypted | 21,986 | 309 | PASS |
-| 8 | clear | 22,076 | 305 | PASS |
-| 9 | encrypted | 22,337 | 206 | PASS |
-| 9 | clear | 22,217 | 316 | PASS |
-| 10 | encrypted | 21,588 | 209 | PASS |
-| 10 | clear | 21,655 | 314 | PASS |
-| 11 | encrypted | 22,055 | 202 | PASS |
-| 11 | clear | 22,025 | 192 | PASS |
-| 12 | encrypted | 22,111 | 286 | PASS |
-| 12 | clear | 22,333 | 276 | PASS |
-| 13 | encrypted | 21,906 | 190 | PASS |
-| 13 | clear | 21,996 | 160 | PASS |
-| 14 | encrypted | 21,672 | 265 | PASS |
-| 14 | clear | 21,768 | 251 | PASS |
-| 15 | encrypted | 21,391 | 185 | PASS |
-| 15 | clear | 21,384 | 271 | PASS |
-| 16 | encrypted | 21,275 | 167 | PASS |
-| 16 | clear | 21,421 | 269 | PASS |
-| 17 | encrypted | 21,719 | 252 | PASS |
-| 17 | clear | 21,739 | 233 | PASS |
-| 18 | encrypted | 21,989 | 180 | PASS |
-| 18 | clear | 22,115 | 165 | PASS |
-| 19 | encrypted | 21,521 | 176 | PASS |
-| 19 | clear | 21,774 | 152 | PASS |
-| 20 | encrypted | 21,997 | 179 | PASS |
-| 20 | clear | 21,751 | 169 | PASS |
-
-The 40 runs were made again with `make -j3 random-long-all` on commit 42331da,
-the final RTL of this release, whose reference model takes the report, queue
-and hold figures of section Gaps and the three-cycle counter lag of section
-Registers of the specification. All 40 pass. Over the 40 runs the model checked
-24,868 loss markers, of which it allowed 17,488 the 566 cycles behind releases
-of other channels and 15,861 the hold for their own channel's release. No fill
-needed such a hold, and no queued marker waited more than 20 free output cycles
-(clear seed 2), against the model's 64. The run time is the wall time at three
-simulations at a time on a heavily loaded machine.
-
-| seed | build | packets delivered | run time (s) | result |
-|---|---|---|---|---|
-| 1 | encrypted | 22,334 | 410 | PASS |
-| 1 | clear | 22,383 | 402 | PASS |
-| 2 | encrypted | 21,407 | 398 | PASS |
-| 2 | clear | 20,688 | 272 | PASS |
-| 3 | encrypted | 21,756 | 303 | PASS |
-| 3 | clear | 21,868 | 287 | PASS |
-| 4 | encrypted | 21,957 | 249 | PASS |
-| 4 | clear | 22,153 | 237 | PASS |
-| 5 | encrypted | 21,284 | 238 | PASS |
-| 5 | clear | 21,210 | 228 | PASS |
-| 6 | encrypted | 22,031 | 277 | PASS |
-| 6 | clear | 22,049 | 272 | PASS |
-| 7 | encrypted | 21,976 | 287 | PASS |
-| 7 | clear | 21,936 | 252 | PASS |
-| 8 | encrypted | 21,966 | 284 | PASS |
-| 8 | clear | 22,083 | 310 | PASS |
-| 9 | encrypted | 22,337 | 333 | PASS |
-| 9 | clear | 22,214 | 317 | PASS |
-| 10 | encrypted | 21,564 | 252 | PASS |
-| 10 | clear | 21,622 | 243 | PASS |
-| 11 | encrypted | 22,072 | 261 | PASS |
-| 11 | clear | 22,005 | 253 | PASS |
-| 12 | encrypted | 22,080 | 246 | PASS |
-| 12 | clear | 22,332 | 229 | PASS |
-| 13 | encrypted | 21,906 | 236 | PASS |
-| 13 | clear | 21,996 | 209 | PASS |
-| 14 | encrypted | 21,672 | 211 | PASS |
-| 14 | clear | 21,768 | 169 | PASS |
-| 15 | encrypted | 21,391 | 159 | PASS |
-| 15 | clear | 21,384 | 155 | PASS |
-| 16 | encrypted | 21,274 | 160 | PASS |
-| 16 | clear | 21,414 | 149 | PASS |
-| 17 | encrypted | 21,708 | 164 | PASS |
-| 17 | clear | 21,714 | 175 | PASS |
-| 18 | encrypted | 21,989 | 204 | PASS |
-| 18 | clear | 22,138 | 186 | PASS |
-| 19 | encrypted | 21,517 | 182 | PASS |
-| 19 | clear | 21,758 | 175 | PASS |
-| 20 | encrypted | 21,981 | 197 | PASS |
-| 20 | clear | 21,737 | 138 | PASS |
+| 1 | encrypted | 22,332 | 292 | PASS |
+| 1 | clear | 22,381 | 284 | PASS |
+| 2 | encrypted | 21,393 | 279 | PASS |
+| 2 | clear | 20,670 | 227 | PASS |
+| 3 | encrypted | 21,756 | 240 | PASS |
+| 3 | clear | 21,869 | 228 | PASS |
+| 4 | encrypted | 21,982 | 225 | PASS |
+| 4 | clear | 22,176 | 220 | PASS |
+| 5 | encrypted | 21,279 | 212 | PASS |
+| 5 | clear | 21,210 | 206 | PASS |
+| 6 | encrypted | 22,030 | 249 | PASS |
+| 6 | clear | 22,049 | 219 | PASS |
+| 7 | encrypted | 21,976 | 231 | PASS |
+| 7 | clear | 21,936 | 219 | PASS |
+| 8 | encrypted | 21,996 | 254 | PASS |
+| 8 | clear | 22,079 | 376 | PASS |
+| 9 | encrypted | 22,343 | 379 | PASS |
+| 9 | clear | 22,221 | 360 | PASS |
+| 10 | encrypted | 21,653 | 243 | PASS |
+| 10 | clear | 21,648 | 239 | PASS |
+| 11 | encrypted | 22,083 | 214 | PASS |
+| 11 | clear | 22,017 | 198 | PASS |
+| 12 | encrypted | 22,098 | 206 | PASS |
+| 12 | clear | 22,325 | 192 | PASS |
+| 13 | encrypted | 21,915 | 204 | PASS |
+| 13 | clear | 21,987 | 190 | PASS |
+| 14 | encrypted | 21,686 | 202 | PASS |
+| 14 | clear | 21,779 | 191 | PASS |
+| 15 | encrypted | 21,391 | 207 | PASS |
+| 15 | clear | 21,379 | 192 | PASS |
+| 16 | encrypted | 21,318 | 194 | PASS |
+| 16 | clear | 21,440 | 183 | PASS |
+| 17 | encrypted | 21,728 | 196 | PASS |
+| 17 | clear | 21,758 | 204 | PASS |
+| 18 | encrypted | 22,019 | 234 | PASS |
+| 18 | clear | 22,123 | 223 | PASS |
+| 19 | encrypted | 21,529 | 212 | PASS |
+| 19 | clear | 21,772 | 197 | PASS |
+| 20 | encrypted | 21,989 | 220 | PASS |
+| 20 | clear | 21,745 | 162 | PASS |
 
 ## Mutants
 
@@ -859,28 +695,18 @@ with denser polls of the reorder counters are traced only in part.
   test shows the queue (a seventh run released while every lane is held starts
   3 cycles after deliver empties a lead lane), and no top-level test builds
   the case.
-- On the clear build of long seed 18, in a run on the design before the release
-  streams, line B's `tready` stayed low 9 cycles after
-  a truncated frame, against the bound of 4 for its missing blocks. Seed 18
-  of the clear build passes on this design, and a rerun on the tree of the
-  commit that lists these runs did not show it either (22,149 packets
-  delivered against the table's 22,126, so that run differs from the listed
-  one). The parser's unit test checks the bound with credits at hand, for
-  cut frames back to back, in pairs and on both ports of line B. The port
-  takes a cut frame's last beat while the parser may still wait for credits
-  on the beat before it, so the bound is exceeded while the verdict buffer
-  withholds those credits (seen in a trial of the parser's unit test with
-  every credit withheld, which is not part of the test). The specification
-  now holds the bound only while output backpressure does not reach the
-  line. `pad_sweep` meets the bound outside its rounds with a stalled
-  output, and in those rounds `tready` stays low until the stall ends.
-  Whether seed 18 was such a case is not known.
-- The long mode of the random test failed 15 of its 40 runs on the design at
-  the start of this release (section Long random runs), each with a traced
-  cause. The key store's read schedule on line B, the retry range, the clear
-  build's MAC-error count and the early declarations of seeds 8 and 14 by
-  exhaustion have been fixed since, and all 40 runs pass on the committed
-  RTL. Seed 1 of each build runs in `make test`.
+- A port of line B takes a cut frame's last beat while the parser may still
+  wait for credits on the beat before it, so `tready` can stay low past the
+  bound of 4 cycles for the frame's missing blocks while the verdict buffer
+  withholds those credits. The specification holds the bound only while output
+  backpressure does not reach the line. The parser's unit test checks the bound
+  with credits at hand, for cut frames back to back, in pairs and on both ports
+  of line B, and `pad_sweep` meets it outside its rounds with a stalled output.
+  A trial of the parser's unit test with every credit withheld, which is not
+  part of the test, exceeded it. One long run on the clear build of seed 18,
+  on the design before the release streams, held `tready` low 9 cycles after a
+  truncated frame, and whether that was such a case is not known. No run of
+  the present design shows it.
 - The model's allowance for a full reorder buffer in the long mode rests on a
   bound of the buffer's use counted from the ports, which missed a full buffer
   once, and on polls of `GAP_FULL` and `REORDER_FULL` every 2000 cycles. Copies
