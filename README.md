@@ -30,6 +30,7 @@ Two builds ship with the same ports. `bfh_top_enc` is the encrypted build.
 | `doc/interface.rst` | ports, wire format, sequencing rules, registers, reset and targets |
 | `doc/architecture.rst` | units, records between them, RAMs, ordering, budgets, protocol models |
 | `doc/design_review.rst` | plan faults with their fixes and covering tests |
+| `doc/test_plan.rst` | what each test drives and checks |
 | `sw/bfh_regs.h` | register header for software |
 | `tools/README.rst` | the tools behind each make target, with versions |
 
@@ -43,6 +44,7 @@ Two builds ship with the same ports. `bfh_top_enc` is the encrypted build.
 | `rtl/gen/` | generator of the one constant table (AES S-box) |
 | `dv/unit/` | unit testbenches, each with its file list and seeds |
 | `dv/top/`, `dv/gen/` | top-level testbench, reference model and frame generator |
+| `dv/lat/` | latency probes bound into the top-level testbench, outside `make test` |
 | `dv/gates/` | gate-level testbench of the reset check and the netlist file lists |
 | `dv/mutants/` | mutant table, its draw and its runner |
 | `dv/tests/cases/` | stimulus kept from long random runs after shrinking |
@@ -310,7 +312,7 @@ from 0.059 um behind the macro edge (`syn/layout/macro_pins.tcl`). The macros
 keep a 20 um halo, and the reduced reorder is laid out at 25 % utilization.
 
 Units under 40,000 cells are laid out whole, and so are `bfh_ghash`, just above
-the limit, and `bfh_deliver`. `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and
+the limit, `bfh_verdict_buf` and `bfh_deliver`. `bfh_seq_arb`, `bfh_gap_mgr`, `bfh_reorder` and
 `bfh_csr` are laid out at the reduced sizes of `syn/layout/bfh_layout_pkg.sv`,
 with the full build's record widths, and `bfh_aes_ctr` as one round stage. The
 reduced `bfh_seq_arb` has the park with its four register-file macros. The hold
@@ -501,7 +503,7 @@ proof instead. Rows that did not build or whose line was gone after later RTL
 changes have left the table, and new draws added rows in their place. A row whose
 line moved verbatim to another file follows it there.
 
-The last full run (`make mutants` on the committed design) gave 22 killed, 6
+The last full run (`make mutants` on commit 8411676, in `.ci/run`) gave 22 killed, 6
 proved equivalent and 2 waived (rows 13 and 32, each with its reason in the table). Row 26 changes a reset value and is proved equivalent from reset by an
 sby miter of both trees. Rows 7 and 27 are proved on their unit with its
 unchanged submodules boxed, row 7 at the two-channel size, and row 18 on the
@@ -532,7 +534,7 @@ reorder's low-water count and the exhaustion request taken at once while no
 channel holds cells, and the long mode of the random test. On the committed
 RTL of this release we ran:
 
-- `make lint`, `make elab`, `make test` (129 top-level runs pass, one known
+- `make lint`, `make elab`, `make test` (every top-level run passes but one known
   failure), `make coverage`, `make formal` with every task of the gating
   target, and `make mutants` (22 killed, 6 proved equivalent, 2 waived)
 - `make model`, with the park, the short register of one-step releases, the
@@ -541,12 +543,7 @@ RTL of this release we ran:
 - `make -j2 pnr` with all 11 layout runs and their equivalence checks, `make
   synth` of the full top and of every unit, and `make gates` (sections
   Synthesis and Place and route)
-- the long mode on seeds 1 to 20 of both builds (section Long random runs)
-
-`.ci/run` on a clean clone with an empty HOME passed all six targets in 39
-minutes on the committed RTL, before the last changes of the documents, the
-equivalence targets' names and one shared set-up function of the release
-tests, whose stimulus is byte-identical.
+- the long mode on seeds 1 to 20 of both builds
 
 Release 1.1 still misses targets in the cases listed below, and the
 unbounded proofs of the sequencing core are not decided.
@@ -556,15 +553,15 @@ unreserved, with two cell fills a cycle from a free list of two banks, and the
 line-stale timer of a line that has not carried a channel counts from the start
 of the channel's active period. `bfh_seq_arb` and `bfh_reorder` were laid out
 again with their equivalence checks, and the full top was synthesized and run
-at gate level again (sections Synthesis and Place and route).
+at gate level again (sections Synthesis and Place and route). On commit
+8411676, `.ci/run` on a clean clone with an empty HOME passed all six targets,
+and the long mode passed on seeds 1 to 20 of both builds (section Long random
+runs).
 
 ## Known issues
 
-None of the issues traced so far is a data corruption or a hang. The line B
-key reads closer than the key store's schedule, which the long runs showed and
-which could give a packet the wrong key response, are fixed, and so are the
-stores dropped as `REORDER_FULL` while cells were free. The failures of a trial
-with denser polls of the reorder counters are traced only in part.
+None of the issues traced so far is a data corruption or a hang. The failures
+of a trial with denser polls of the reorder counters are traced only in part.
 
 - With at most one cell left in the reorder's free list, the one cell in reach
   goes to the packet-handle register, and a line writer that needs its next
@@ -582,10 +579,10 @@ with denser polls of the reorder counters are traced only in part.
 
 - The sequencing core parks the verdicts of a channel whose held data is being
   released and runs one release of several steps at a time, with one-step
-  releases beside it (`doc/architecture.rst`, Parked verdicts, One release at
+  releases beside it (architecture, Parked verdicts, One release at
   a time). Every case of `release_overlap` and `release_overlap_clear`
   passes with it, with the figures under Measured results. What remains of the review of the park
-  (`doc/design_review.rst`, K3 and K5):
+  (design review, K3 and K5):
   - A store behind its channel's pending drain (an in-order packet, a fill or
     the first packet after a flush) no longer waits for another channel's
     release: its one step runs from the short register beside it (K3, K12 to
@@ -603,7 +600,7 @@ with denser polls of the reorder counters are traced only in part.
     delays, and no test forces the flush. `release_start` puts a fill behind
     its channel's leaving run right after a reset over 62 entries and passes.
   - The gap table holds the deadline declarations of channels with parked
-    verdicts (`gap_hold_o`, K5). The longest hold stated in Gaps (5,578
+    verdicts (`gap_hold_o`, K5). The longest hold stated in the specification's Gaps (5,578
     cycles, and 970 more for each further parked verdict that starts a
     release) and the queueing of a deferred loss marker within 1,006 cycles
     of its declaration are derived from the sequencing core's design. Both
@@ -627,8 +624,8 @@ with denser polls of the reorder counters are traced only in part.
   exceed the target. Also, line A is never held there. The smallest encrypted
   frame takes 6.2 cycles at the test's 42 Gb/s, and the queue of about 550
   cycles does not keep 64 of them parked, so the full park is reached only on
-  the clear build (`failover_park_clear` passes, with line A held 61 cycles,
-  21 in a row). The latency miss is not fixed.
+  the clear build (`failover_park_clear` passes, with line A held 72 cycles,
+  52 in a row). The latency miss is not fixed.
 - An exhaustion request is taken without a decision when the sequencing core's
   count of held cells, which is two cycles old, shows no channel holding
   cells. A gap that opened in those two cycles is then not declared lost, and
@@ -689,7 +686,7 @@ with denser polls of the reorder counters are traced only in part.
   and for their own channels' earlier records before all their messages leave.
   Five fills of idle channels while one long line message holds the output
   are enough when each first packet has several messages. The review of the
-  lead lanes (`doc/design_review.rst`, Q24) derives 55 cycles net against 8
+  lead lanes (design review, Q24) derives 55 cycles net against 8
   for first packets of six 4-beat messages, and gives the fix that would
   remove it (lead lanes that carry only a first message). The reorder's unit
   test shows the queue (a seventh run released while every lane is held starts
@@ -735,9 +732,10 @@ with denser polls of the reorder counters are traced only in part.
   short register, so the proofs do not cover a short step granted as a
   follow-up step without a decision the cycle before, or granted in its
   first cycle as a request that needs no free channel (architecture, Event
-  arbitration). The derivation and the assertions cover them. With the park the proof of the gap event's wait (`wait_gap`) takes
-  16 minutes in the clean-clone run (34 on a loaded machine), and `.ci/run` took
-  48 minutes, past the half hour that CI aims at.
+  arbitration). The derivation and the assertions cover them. With the park
+  the proof of the gap event's wait (`wait_gap`) takes 18 minutes in the
+  clean-clone run of commit 8411676, which took 61 minutes in all beside the
+  40 long runs and 21 minutes on commit 951ac96 with the machine to itself.
 - The proofs of at most once, order and the gap table of the sequencing core are
   bounded at depth 10. The drain queue's room flag is free in them. We wrote
   strengthening invariants for an unbounded proof (`formal/bfh_seq_fv.sv`).
@@ -780,7 +778,7 @@ with denser polls of the reorder counters are traced only in part.
   case S1. The seq_arb unit test and `drain_fill` cover S1.
 - The protocol model makes one request per gap, and its retries are checked only
   in the key run, on two sequences where no gap splits.
-- The reference model's late loss check takes the figures of section Gaps: 440
+- The reference model's late loss check takes the figures of the specification's section Gaps: 440
   cycles for each report, 566 more to queue a marker behind releases of other
   channels, and the hold of a declaration for its own channel's release (5,578
   cycles and 970 for each further starter). It allows the last two only where
@@ -792,7 +790,7 @@ with denser polls of the reorder counters are traced only in part.
   (`VerdictWait`) but not of the verdicts queued ahead of it, and the drain
   rules count records ahead rather than cycles, while a record ahead can wait
   for a cell that its verdict buffer has not yet written. The 40 long runs on
-  the final RTL needed at most 20 free cycles. With `LOW_WATER` 16 on the
+  commit 42331da needed at most 20 free cycles. With `LOW_WATER` 16 on the
   stimulus of encrypted seed 8, a marker left after 29 free cycles at the end of
   a wait of 13,600 cycles behind a busy output.
 - The same-cycle meetings of a flush and a verdict, of lines A and B at the
