@@ -33,6 +33,11 @@ TOP_CLEAR_TESTS += stale_start_clear
 # Directed tests of stores of the two lines decided within two cycles
 TOP_TESTS += fill_interleave reset_fill
 TOP_CLEAR_TESTS += fill_interleave_clear reset_fill_clear
+# Tests of the encrypted build with the RAM macro models of the platform in
+# place of the behavioural RAMs, as synthesis builds it (the macro tiling of the
+# RAM wrappers). NAME_macros runs the scenario NAME on this build.
+TOP_MACRO_TESTS := basic_macros tiny_macros retx_macros keys_macros throughput_macros \
+	reorder_full_macros random_macros
 TOP_SEED ?= 1
 TOP_DIR = $(BUILD)/top
 
@@ -56,12 +61,12 @@ case_seed_winner_stall_clear := 4
 
 # The long runs are left off .PHONY, which would keep make from their pattern rules.
 .PHONY: top top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) \
-	$(TOP_CLEAR_TESTS:%=top-%)
+	$(TOP_CLEAR_TESTS:%=top-%) $(TOP_MACRO_TESTS:%=top-%)
 
 top: top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) $(TOP_CLEAR_TESTS:%=top-%) \
-	$(TOP_CASES:%=top-%) $(TOP_LONG:%=top-%)
+	$(TOP_CASES:%=top-%) $(TOP_LONG:%=top-%) $(TOP_MACRO_TESTS:%=top-%)
 	@fail=0; for t in model_check $(TOP_TESTS) $(TOP_RERUNS) $(TOP_CLEAR_TESTS) $(TOP_CASES) \
-	    $(TOP_LONG); do \
+	    $(TOP_LONG) $(TOP_MACRO_TESTS); do \
 	  if [ "$$(cat $(TOP_DIR)/$$t/rc 2>/dev/null)" = 0 ] && \
 	     grep -q "^PASS $$t$$" $(TOP_DIR)/$$t/sim.log; then \
 	    echo "PASS top $$t"; \
@@ -73,7 +78,8 @@ top: top-model_check $(TOP_TESTS:%=top-%) $(TOP_RERUNS:%=top-%) $(TOP_CLEAR_TEST
 	  fi; \
 	done; \
 	grep -h "^MEASURE" $(TOP_TESTS:%=$(TOP_DIR)/%/sim.log) $(TOP_RERUNS:%=$(TOP_DIR)/%/sim.log) \
-	  $(TOP_CLEAR_TESTS:%=$(TOP_DIR)/%/sim.log) $(TOP_LONG:%=$(TOP_DIR)/%/sim.log) 2>/dev/null; \
+	  $(TOP_CLEAR_TESTS:%=$(TOP_DIR)/%/sim.log) $(TOP_LONG:%=$(TOP_DIR)/%/sim.log) \
+	  $(TOP_MACRO_TESTS:%=$(TOP_DIR)/%/sim.log) 2>/dev/null; \
 	exit $$fail
 
 top-model_check:
@@ -109,6 +115,15 @@ $(TOP_CLEAR_TESTS:%=top-%): top-%:
 	  > $(TOP_DIR)/$*/gen.log 2>&1 && \
 	$(PYTHON) dv/gen/check.py $(TOP_DIR)/$* >> $(TOP_DIR)/$*/gen.log 2>&1 && \
 	$(call sim_run,dv/top/files_clear.f,tb_top,$(call clear_seed,$*),$(TOP_DIR)/$*,bfh_top_clear) \
+	  > $(TOP_DIR)/$*/sim.log 2>&1; echo $$? > $(TOP_DIR)/$*/rc
+
+$(TOP_MACRO_TESTS:%=top-%): top-%:
+	@rm -rf $(TOP_DIR)/$*; mkdir -p $(TOP_DIR)/$*
+	@echo "top $* seed $(TOP_SEED) (RAM macro models)"
+	@$(PYTHON) dv/gen/gen.py --test $(patsubst %_macros,%,$*) --seed $(TOP_SEED) --name $* \
+	  --out $(TOP_DIR)/$* > $(TOP_DIR)/$*/gen.log 2>&1 && \
+	$(PYTHON) dv/gen/check.py $(TOP_DIR)/$* >> $(TOP_DIR)/$*/gen.log 2>&1 && \
+	$(call sim_run,dv/top/files_macros.f,tb_top,$(TOP_SEED),$(TOP_DIR)/$*,bfh_top_enc) \
 	  > $(TOP_DIR)/$*/sim.log 2>&1; echo $$? > $(TOP_DIR)/$*/rc
 
 # More seeds of the random test, outside CI: make random-seeds SEEDS="4 5 6"

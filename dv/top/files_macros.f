@@ -1,0 +1,2 @@
+-f rtl/common/macros/macros.f
+-f dv/top/files.f

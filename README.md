@@ -399,6 +399,7 @@ table.
 |---|---|---|
 | top-level tests, encrypted build | 64 tests, 5 runs on further seeds and the long mode on seed 1, each checked by the reference model, with a self-test of the model; one known failure (`failover_park`) | `make test` |
 | top-level tests, clear build | its own test, 58 of the encrypted build's scenarios, the random test on seeds 1, 2, 3 and 7, the long mode on seed 1 and one stored case from a long run | `make test` |
+| top-level tests, encrypted build with the platform's RAM macro models | `basic`, `tiny`, `retx`, `keys`, `throughput`, `reorder_full` and `random` on seed 1, each checked by the reference model (test plan, RAM macro build) | `make test` |
 | long mode of the random test, seeds 1 to 20 on both builds | 40 of 40 runs pass on commit 8411676 (Long random runs) | `make random-long-all` |
 | long mode on seed 1, both builds | 22,332 and 22,381 packets delivered on commit 8411676, PASS | `make top-random_long.1`, `make top-random_long_clear.1` |
 | long mode alone in the coverage build, seed 1 on both builds, on the design before the release streams | 95.7 % of lines, 94.4 % of branches, 72 of 87 cover points (its steps run one by one, see the test plan) | `make random-long-coverage SEEDS=1` |
@@ -494,9 +495,9 @@ the same machine.
 
 ## Mutants
 
-`dv/mutants/table.csv` holds 30 deliberate one-line test bugs, drawn with `shuf`
-on a fixed random source across the units by `dv/mutants/draw.py`, half in control
-logic. Each row gives the file, the line, the old and new text and the test that
+`dv/mutants/table.csv` holds 31 deliberate one-line test bugs. Thirty of them were
+drawn with `shuf` on a fixed random source across the units by
+`dv/mutants/draw.py`, half in control logic. Each row gives the file, the line, the old and new text and the test that
 should catch it. `make mutants` applies each row to a copy of the tree, never to
 `rtl/`, and runs its test. A row whose note names an equivalence job runs that
 proof instead. Rows that did not build or whose line was gone after later RTL
@@ -512,6 +513,8 @@ and `gap_table` kills row 37, which the gap manager's unit test does not. Row
 23 left the table when the splitter's input register removed its line, and row
 37 was drawn in its place. Rows 9 and 20 left it when the release streams
 removed their lines, and rows 38 and 39 were drawn in their place.
+Row 40 is not drawn: it is a fault of the RAM wrapper's macro tiling, which
+runs only on the build with the RAM macro models, and `tiny_macros` kills it.
 The lines of rows 13, 16 and 38, whose texts are no longer unique in their
 files, moved with the park and the front stream, and the table follows them to
 their new line numbers, as it does the other moved rows. In release 1.1 rows
@@ -625,7 +628,9 @@ of a trial with denser polls of the reorder counters are traced only in part.
   frame takes 6.2 cycles at the test's 42 Gb/s, and the queue of about 550
   cycles does not keep 64 of them parked, so the full park is reached only on
   the clear build (`failover_park_clear` passes, with line A held 72 cycles,
-  52 in a row). The latency miss is not fixed.
+  52 in a row). The latency miss is not fixed. The build with the RAM macro
+  models fails it with the same figures (`make top-failover_park_macros
+  TOP_MACRO_TESTS=failover_park_macros`, not run by `make test`).
 - An exhaustion request is taken without a decision when the sequencing core's
   count of held cells, which is two cycles old, shows no channel holding
   cells. A gap that opened in those two cycles is then not declared lost, and
