@@ -1356,12 +1356,14 @@ RAM macro build
 
 The RAM wrappers ``bfh_ram_1r1w`` and ``bfh_ram_sp`` model a RAM with flops
 unless ``BFH_RAM_MACROS`` is defined, as synthesis defines it. With it, a RAM of
-more than 4,096 bits is tiled onto the platform's macros: words of up to 32 bits
-are packed two or four to a 64-bit row and written under the bit mask, a deep
-RAM is split into banks, and registers keep the bank and the word of a row of
-the last read. These lines run only on this build. In the encrypted top, the
-reorder buffer's four list RAMs, its two free lists and its run link RAM pack
-four words to a row, and its run RAM two.
+more than 4,096 bits is tiled onto the platform's macros, and a deep RAM is split
+into banks. ``bfh_ram_1r1w`` also packs words of up to 32 bits two or four to a
+64-bit row, written under the bit mask, and registers the bank and the word of
+the row of each read. ``bfh_ram_sp`` registers the bank of each read, but every
+``bfh_ram_sp`` of the block fits one bank at its size, so that register is not
+exercised. These lines run only on this build. In the encrypted top, the reorder buffer's four list
+RAMs, its two free lists and its run link RAM pack four words to a row, and its
+run RAM two.
 
 The test ``NAME_macros`` runs scenario ``NAME`` on seed 1 on the encrypted build
 with the macro models of ``rtl/common/macros`` in place of the flop models, through
@@ -1370,13 +1372,13 @@ the same testbench, reference model and checks (file list
 ``keys``, ``throughput``, ``reorder_full`` and ``random`` this way. Any other
 scenario runs with ``make top-NAME_macros TOP_MACRO_TESTS=NAME_macros``.
 One run of each of the 64 scenarios of ``TOP_TESTS`` and of ``random`` this
-way passed all but ``failover_park``, which fails there with the same figures as
-with the flop models (README, Known issues).
+way passed all but ``failover_park``, which fails there with the same two errors
+as with the flop models (README, Known issues).
 
-A read of a packed RAM whose word register takes the address of an idle cycle
-instead of that of the read makes the reorder buffer read the wrong word of a
-row: ``tiny_macros`` then fails with packets delivered twice, out of order and
-starting past their first message.
+If the word register of a packed RAM took the address of an idle cycle instead
+of that of the read, the reorder buffer would read the wrong word of a row.
+``tiny_macros`` fails on that fault with packets delivered twice, out of order
+and starting past their first message.
 
 Clear build
 -----------

@@ -495,10 +495,10 @@ the same machine.
 
 ## Mutants
 
-`dv/mutants/table.csv` holds 31 deliberate one-line test bugs. Thirty of them were
-drawn with `shuf` on a fixed random source across the units by
-`dv/mutants/draw.py`, half in control logic. Each row gives the file, the line, the old and new text and the test that
-should catch it. `make mutants` applies each row to a copy of the tree, never to
+`dv/mutants/table.csv` holds 31 deliberate one-line test bugs. Thirty of them
+were drawn with `shuf` on a fixed random source across the units by
+`dv/mutants/draw.py`, half in control logic. Each row gives the file, the line,
+the old and new text and the test that should catch it. `make mutants` applies each row to a copy of the tree, never to
 `rtl/`, and runs its test. A row whose note names an equivalence job runs that
 proof instead. Rows that did not build or whose line was gone after later RTL
 changes have left the table, and new draws added rows in their place. A row whose
@@ -513,7 +513,7 @@ and `gap_table` kills row 37, which the gap manager's unit test does not. Row
 23 left the table when the splitter's input register removed its line, and row
 37 was drawn in its place. Rows 9 and 20 left it when the release streams
 removed their lines, and rows 38 and 39 were drawn in their place.
-Row 40 is not drawn: it is a fault of the RAM wrapper's macro tiling, which
+Row 40 was not drawn. It is a fault of the RAM wrapper's macro tiling, which
 runs only on the build with the RAM macro models, and `tiny_macros` kills it.
 The lines of rows 13, 16 and 38, whose texts are no longer unique in their
 files, moved with the park and the front stream, and the table follows them to
@@ -629,7 +629,7 @@ of a trial with denser polls of the reorder counters are traced only in part.
   cycles does not keep 64 of them parked, so the full park is reached only on
   the clear build (`failover_park_clear` passes, with line A held 72 cycles,
   52 in a row). The latency miss is not fixed. The build with the RAM macro
-  models fails it with the same figures (`make top-failover_park_macros
+  models fails it with the same two errors (`make top-failover_park_macros
   TOP_MACRO_TESTS=failover_park_macros`, not run by `make test`).
 - An exhaustion request is taken without a decision when the sequencing core's
   count of held cells, which is two cycles old, shows no channel holding
