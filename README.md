@@ -425,7 +425,7 @@ table.
 | assertions, every verdict source of the select granted within 16 cycles in which it can be granted (`VerdictWait`), and the select's pipeline rules (`bfh_select_props`) | checked in the seq_arb unit test and in every top-level test | `make test` |
 | assertions, a channel's declarations held at most 8E + 14C + 10 + 72P cycles with room (5,578), and 8E + 14C + 10 (970) more for each further release that its parked verdicts start, and a loss marker deferred at a gap event out within A + 8E + 14C + 28 cycles of the event's offer (1,004) | checked in the seq_arb unit test and in every top-level test; largest seen in the unit test 440 cycles of hold and 332 of marker wait, seeds 1 to 4 | `make unit-seq_arb`, `make test` |
 | assertion, a short step granted within 48 cycles in which its channel is not busy; unit test, a short step decided two cycles after its one-step release's decision when no port verdict is granted between | checked in the seq_arb unit test (short phase, 4 one-step releases beside a restart each seed, longest 4 cycles with a port verdict between, and one detach that reaches a lost gap and defers its loss) and in every top-level test | `make unit-seq_arb`, `make test` |
-| mutants | 22 killed, 6 proved equivalent, 2 waived | `make mutants` |
+| mutants | 23 killed, 6 proved equivalent, 2 waived (commit d7c8de9) | `make mutants` |
 | equivalence of each routed netlist with its RTL | all 11 layout runs proved, `bfh_seq_arb` and `bfh_reorder` on commit `caebe56` (the committed RTL), the others on commit `56906c3` | `make pnr` |
 | gate level, synthesized `bfh_top_enc` from unknown values, top-level test `timing` checked by the reference model | PASS in 322 s, on the netlist of `make synth-bfh_top_enc` on commit `caebe56` (the committed RTL) | `make synth-bfh_top_enc`, `make gates-top` |
 | reset of the synthesized `bfh_top_enc` from unknown values | the 11 control outputs low in reset and known for 4,012 cycles after it, `ID` read back correctly, PASS in 5 s, on the same netlist | `make gates-reset` |
@@ -504,8 +504,9 @@ proof instead. Rows that did not build or whose line was gone after later RTL
 changes have left the table, and new draws added rows in their place. A row whose
 line moved verbatim to another file follows it there.
 
-The last full run (`make mutants` on commit 8411676, in `.ci/run`) gave 22 killed, 6
-proved equivalent and 2 waived (rows 13 and 32, each with its reason in the table). Row 26 changes a reset value and is proved equivalent from reset by an
+The last full run (`make mutants` on commit d7c8de9, in `.ci/run`) gave 23 killed,
+6 proved equivalent and 2 waived (rows 13 and 32, each with its reason in the
+table). Row 26 changes a reset value and is proved equivalent from reset by an
 sby miter of both trees. Rows 7 and 27 are proved on their unit with its
 unchanged submodules boxed, row 7 at the two-channel size, and row 18 on the
 splitter with its skid buffer. The top-level test `verdict_fill` kills row 36,
@@ -559,7 +560,9 @@ again with their equivalence checks, and the full top was synthesized and run
 at gate level again (sections Synthesis and Place and route). On commit
 8411676, `.ci/run` on a clean clone with an empty HOME passed all six targets,
 and the long mode passed on seeds 1 to 20 of both builds (section Long random
-runs).
+runs). `make test` then gained the top-level tests on the build with the RAM
+macro models. On commit d7c8de9, `.ci/run` on a clean clone with an empty HOME
+passed all six targets in 43 minutes, its `wait_gap` proof taking 9.5 minutes.
 
 ## Known issues
 
