@@ -1361,9 +1361,9 @@ into banks. ``bfh_ram_1r1w`` also packs words of up to 32 bits two or four to a
 64-bit row, written under the bit mask, and registers the bank and the word of
 the row of each read. ``bfh_ram_sp`` registers the bank of each read, but every
 ``bfh_ram_sp`` of the block fits one bank at its size, so that register is not
-exercised. These lines run only on this build. In the encrypted top, the reorder buffer's four list
-RAMs, its two free lists and its run link RAM pack four words to a row, and its
-run RAM two.
+exercised. These lines run only on this build. In the encrypted top, the
+reorder buffer's four list RAMs, its two free lists and its run link RAM pack
+four words to a row, and its run RAM two.
 
 The test ``NAME_macros`` runs scenario ``NAME`` on seed 1 on the encrypted build
 with the macro models of ``rtl/common/macros`` in place of the flop models, through

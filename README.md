@@ -498,11 +498,12 @@ the same machine.
 `dv/mutants/table.csv` holds 31 deliberate one-line test bugs. Thirty of them
 were drawn with `shuf` on a fixed random source across the units by
 `dv/mutants/draw.py`, half in control logic. Each row gives the file, the line,
-the old and new text and the test that should catch it. `make mutants` applies each row to a copy of the tree, never to
-`rtl/`, and runs its test. A row whose note names an equivalence job runs that
-proof instead. Rows that did not build or whose line was gone after later RTL
-changes have left the table, and new draws added rows in their place. A row whose
-line moved verbatim to another file follows it there.
+the old and new text and the test that should catch it. `make mutants` applies
+each row to a copy of the tree, never to `rtl/`, and runs its test. A row whose
+note names an equivalence job runs that proof instead. Rows that did not build
+or whose line was gone after later RTL changes have left the table, and new
+draws added rows in their place. A row whose line moved verbatim to another file
+follows it there.
 
 The last full run (`make mutants` on commit d7c8de9, in `.ci/run`) gave 23 killed,
 6 proved equivalent and 2 waived (rows 13 and 32, each with its reason in the
